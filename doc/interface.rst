@@ -1,0 +1,898 @@
+Torsk-L1T interface specification
+=================================
+
+Torsk-L1T processes one bunch crossing every 11 cycles of its 440 MHz clock. Each crossing
+arrives as one frame on each of 36 input lanes and leaves, a fixed number of cycles later,
+as one frame on each of four output lanes. Software configures the block and reads its
+monitors over an APB4 port on the same clock. This document gives everything that can be
+seen at those ports, bit by bit, so that the block can be verified without its RTL.
+
+The numbers below are the block's own. ``T_N`` is a cycle number at the ports, and "the
+bank of crossing N" is the configuration bank that crossing N runs on.
+
+Ports
+-----
+
+All inputs are sampled and all outputs change on the rising edge of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - port
+     - width
+     - dir
+     - use
+   * - ``clk_i``
+     - 1
+     - in
+     - core and APB clock, 440 MHz
+   * - ``rst_ni``
+     - 1
+     - in
+     - asynchronous reset, active low, released synchronously inside the block
+   * - ``bc0_i``
+     - 1
+     - in
+     - orbit marker, high for one cycle at phase 0 of crossing 0
+   * - ``lane_valid_i``
+     - 36
+     - in
+     - word valid, one bit per lane
+   * - ``lane_sof_i``
+     - 36
+     - in
+     - start of frame, marks the header word
+   * - ``lane_data_i``
+     - 36 × 32
+     - in
+     - lane words, lane ``l`` in bits ``[32l+31:32l]``
+   * - ``vtx_valid_i``
+     - 1
+     - in
+     - vertex valid
+   * - ``vtx_crossing_i``
+     - 12
+     - in
+     - crossing number of the vertex
+   * - ``vtx_z_i``
+     - 12
+     - in
+     - vertex z, two's complement, 1 mm per LSB (−2,048 to +2,047 mm)
+   * - ``out_valid_o``
+     - 4
+     - out
+     - output word valid per output lane
+   * - ``out_sof_o``
+     - 4
+     - out
+     - output start of frame
+   * - ``out_data_o``
+     - 4 × 32
+     - out
+     - output words, lane ``k`` in bits ``[32k+31:32k]``
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - 1
+     - in
+     - APB4
+   * - ``paddr_i``
+     - 20
+     - in
+     - APB4 byte address
+   * - ``pwdata_i``
+     - 32
+     - in
+     - APB4
+   * - ``pstrb_i``
+     - 4
+     - in
+     - APB4
+   * - ``pprot_i``
+     - 3
+     - in
+     - APB4, accepted and ignored
+   * - ``prdata_o``
+     - 32
+     - out
+     - APB4
+   * - ``pready_o``, ``pslverr_o``
+     - 1
+     - out
+     - APB4
+   * - ``irq_o``
+     - 1
+     - out
+     - level interrupt, ``|(ERR & IRQ_EN)``
+
+The top-level parameters are ``OUT_LATENCY`` (the latency L, default 240) and
+``SPY_DEPTH`` (crossings held by the input spy, default 32). Elaboration fails when
+``OUT_LATENCY`` is above 264 or below the pipeline depth that the README reports.
+
+Region and numbering
+--------------------
+
+The region is 24 × 24 towers, η rows 0 to 23 and φ columns 0 to 23. Rows and columns 4
+to 19 are the core and the rest is halo. The η ring of a tower is its row.
+
+Lane ``l`` (0 to 35) covers the 4 × 4 block of towers at block row ``l / 6`` and block
+column ``l % 6``. Tower field ``t`` (0 to 15) of that lane is the tower at row
+``4·(l / 6) + t / 4`` and column ``4·(l % 6) + t % 4``. For example, lane 7 tower 6 is
+row 5, column 6.
+
+A cell is a tower and a depth cell ``d`` (0 to 7). Its channel number is
+``128·l + 8·t + d``, so there are 4,608 channels.
+
+Crossing timing
+---------------
+
+Reset and synchronization
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reset is released inside the block two rising edges after ``rst_ni`` rises. Counting the
+first rising edge after ``rst_ni`` rises as edge 1, ``bc0_i`` is first sampled at edge 3,
+and an APB setup phase sampled at edge 3 is the first one served. A ``bc0_i`` pulse at
+edges 1 or 2 is lost.
+
+Until the block is synchronized no crossing exists. The first ``bc0_i`` taken makes its
+cycle ``T_0``, the launch of crossing 0. Crossing ``N`` of that orbit is launched at
+``T_N = T_0 + 11·N``. The crossing number runs from 0 to ``ORBIT_LEN − 1`` and then starts
+again at 0, so the next orbit's crossing 0 is launched at ``T_0 + 11·ORBIT_LEN``. The orbit
+number starts at 0 with the first orbit and counts up by one at every launch of crossing 0
+(32 bits, wrapping).
+
+Each launched crossing also gets a sequence number that counts launches since reset and
+never wraps with the orbit. It is internal, but it is why ``ORBIT_LEN`` need not be a
+multiple of anything.
+
+While synchronized, a ``bc0_i`` pulse in any cycle other than the launch of a crossing 0
+sets ``ERR.BC0`` and changes nothing else. A launch of crossing 0 without a pulse is not an
+error.
+
+Resync
+~~~~~~
+
+Writing 1 to ``CTRL.RESYNC`` stops launches at once. No crossing whose launch cycle comes
+after the APB write completes is launched. The crossings already launched complete and
+their frames are sent. ``STATUS.SYNC`` falls and ``STATUS.RESYNC`` is high until the block is
+synchronized again.
+
+The block then waits until both of these hold:
+
+* the last launched crossing's frame has been sent (``OUT_LATENCY + 11`` cycles after its
+  launch), and
+* at least 352 cycles have passed since the last launch of a crossing 0.
+
+The first ``bc0_i`` after that becomes the new ``T_0``, with crossing number 0 and a new
+orbit number (the count goes on). A ``bc0_i`` pulse while waiting is ignored and is not an
+error. ``ORBIT_LEN`` takes effect only when the block synchronizes, after reset or after a
+resync. The second condition lets every monitor bank finish clearing before it becomes
+live again, and the first lets configuration writes wait for the pipeline to drain (see
+Configuration banks).
+
+Input frames
+------------
+
+Each lane sends one frame of 11 words per crossing. A frame is a word with
+``lane_sof_i`` and ``lane_valid_i`` high (the header), followed by ten more valid words.
+Words are normally sent on consecutive cycles, but a cycle with ``lane_valid_i`` low pauses
+the frame. ``lane_sof_i`` is ignored when ``lane_valid_i`` is low.
+
+.. list-table:: Header (word 0)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:24
+     - CRC-8 of the frame
+   * - 23:15
+     - reserved, covered by the CRC, otherwise ignored
+   * - 14:12
+     - count, the number of valid cell records (0 to 5)
+   * - 11:0
+     - crossing number
+
+Words 1 to 5 hold the sixteen 10-bit tower energies (ET counts). With
+``E = {word5, word4, word3, word2, word1}`` (160 bits), tower ``t`` is ``E[10t+9:10t]``.
+So tower 0 is word 1 bits 9:0 and tower 3 is word 1 bits 31:30 with word 2 bits 7:0.
+
+Words 6 to 10 are cell records 0 to 4. Records at and above the count are ignored, but
+still covered by the CRC.
+
+.. list-table:: Cell record (words 6 to 10)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31
+     - saturation
+   * - 30:19
+     - time, unsigned, 10 ps per LSB (0 to 4,095)
+   * - 18:7
+     - energy, unsigned (0 to 4,095)
+   * - 6:4
+     - depth cell
+   * - 3:0
+     - tower
+
+CRC-8
+~~~~~
+
+The CRC uses the polynomial x⁸ + x² + x + 1 (0x07), initial value 0xFF, no reflection and
+no final XOR. It runs over 344 bits, most significant bit first: header bits 23:0, then
+words 1 to 10, each from bit 31 down to bit 0. The output frames use the same CRC.
+
+Arrival and checks
+~~~~~~~~~~~~~~~~~~
+
+A header that arrives in cycles ``T_N`` to ``T_N + 8`` belongs to crossing N. A header in
+``T_N + 9`` or ``T_N + 10`` falls in no window, and its frame is charged to crossing N + 1
+with a window error. Headers are ignored, with no error, while the block is not
+synchronized or is waiting after a resync.
+
+A frame charged to crossing N is bad when any of these holds. Each condition has an error
+kind, numbered as in the error-kind field of the output frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - name
+     - condition
+   * - 0
+     - CRC
+     - the CRC in the header differs from the CRC of the frame
+   * - 1
+     - count
+     - the count field is above 5
+   * - 2
+     - length
+     - a new header arrives before the eleventh word (the frame is short), or a valid word
+       without start of frame follows the eleventh word before the next header and before
+       crossing N is read out (the frame is long)
+   * - 3
+     - crossing
+     - the header's crossing number is not N
+   * - 4
+     - window
+     - the header arrived in ``T_{N-1} + 9`` or ``T_{N-1} + 10``
+   * - 5
+     - missing
+     - at readout, no complete frame is charged to crossing N
+
+A valid word without start of frame when no frame is open, and not covered by the length
+rule, is dropped with no error. Crossing N is read out at a fixed cycle after ``T_N``, after
+the last word of a frame with skew 8 (``T_N + 18``) can have arrived. A frame still
+incomplete then is missing. The lane is good for crossing N when exactly one complete
+frame is charged to N and no error of kinds 0 to 4 was seen on a frame charged to N.
+
+Lane health
+~~~~~~~~~~~
+
+Each lane has a sticky bit and a recovery count. At the readout of crossing N:
+
+* a bad lane is masked for N, its sticky bit is set and its recovery count is cleared;
+* a good lane that is not sticky is used;
+* a good lane that is sticky is masked for N and its count goes up by one. When the count
+  reaches ``RECOVER_COUNT`` the sticky bit clears, so the lane is used from the next
+  crossing on.
+
+With the default ``RECOVER_COUNT`` of 16, a lane that turns clean is masked for 16 more
+crossings and used on the 17th. A masked lane gives zero for its 16 tower energies, no
+cells, and its towers are left out of the pile-up mean. Reset clears every sticky bit.
+``LANE_STICKY0`` and ``LANE_STICKY1`` show the sticky bits.
+
+Vertex
+------
+
+A vertex is taken for crossing N when ``vtx_valid_i`` is high in one of cycles ``T_N`` to
+``T_N + 10`` with ``vtx_crossing_i`` equal to N. The first such vertex is used and later ones
+for the same crossing are ignored. A crossing with no vertex uses z = 0.
+
+The z bin is the number of the 15 edges ``Z_EDGE0`` to ``Z_EDGE14`` of the crossing's bank
+that are at or below z (signed compare), so it is 0 to 15 and the edges need not be sorted.
+
+Cell processing
+---------------
+
+Every number in this section is exact integer arithmetic with no intermediate rounding or
+wrap. ``bank`` is the crossing's bank.
+
+Time correction
+~~~~~~~~~~~~~~~
+
+For a valid cell record of lane ``l`` with tower ``t``, depth ``d``, energy ``E`` and raw time
+``traw``, with ring ``r = 4·(l / 6) + t / 4`` and the crossing's z bin ``zb``::
+
+    offset = OFFSET[bank][128·l + 8·t + d]        signed 16 bits
+    walk   = WALK[bank][E >> 2]                   signed 13 bits
+    flight = PATH[bank][128·r + 16·d + zb]        unsigned 13 bits
+    x      = traw − offset − walk − T0[bank] − flight
+    t      = min(max(x, −4096), 4095)             signed 13 bits
+
+Weighting and cuts
+~~~~~~~~~~~~~~~~~~
+
+A cell with ``E < E_MIN`` is dropped: it adds nothing to any tower. For a kept cell::
+
+    w  = WEIGHT[bank][E]     if the cell is not saturated and |t| ≤ T_MAX
+    w  = 0                   otherwise
+    timed = (w > 0)
+
+A saturated cell, or one outside the time cut, still adds its energy to ΣE. The weight
+table is loaded with the curve software wants (E, E², an inverse variance or any other).
+
+Tower moments
+~~~~~~~~~~~~~
+
+For every tower, over its kept cells::
+
+    S0 = Σ w            19 bits
+    S1 = Σ w·t          32 bits signed
+    S2 = Σ w·t²         43 bits
+    E  = Σ E            15 bits
+    Et = Σ E over timed cells
+
+A lane carries at most five cells, so these widths cannot overflow.
+
+Time histograms
+~~~~~~~~~~~~~~~
+
+Every valid cell record of an unmasked lane whose saturation bit is clear adds one to the
+histogram of its ring in bin ``min(max((t >>> HIST_SHIFT) + 32, 0), 63)``, with ``t`` the
+corrected time and ``HIST_SHIFT`` from the crossing's bank. Cells that the energy or time cut
+removes are still counted. ``>>>`` is an arithmetic shift (floor).
+
+Jet finding
+-----------
+
+Pile-up
+~~~~~~~
+
+``ET(r, c)`` is the tower energy from the lanes, zero for a masked lane. For each ring
+``r``, let B be the towers of row r (all 24 columns) whose lane is unmasked and whose
+``ET < SEED_THR``. With ``n = |B|`` and ``s`` the sum of their ET::
+
+    rho(r) = floor(s / n)   if PU_EN = 1 and n > 0
+    rho(r) = 0              otherwise
+    ET'(r, c) = ET(r, c)                       if ET(r, c) ≥ SEED_THR
+    ET'(r, c) = max(ET(r, c) − rho(r), 0)      otherwise
+
+Windows and seeds
+~~~~~~~~~~~~~~~~~
+
+The window size W is 3, 5, 7 or 9 (``WINDOW`` = 0 to 3) and ``h = (W − 1) / 2``. The window of
+tower (r, c) is every tower (r', c') with ``|r' − r| ≤ h`` and ``|c' − c| ≤ h``. For a core
+tower it lies inside the region. The jet ET is the window sum of ``ET'`` (17 bits).
+
+A core tower (r, c) is a seed when ``ET'(r, c) ≥ SEED_THR`` and, for every other tower
+(r', c') of its window:
+
+* ``ET'(r, c) > ET'(r', c')`` if (r', c') comes earlier in raster order (``r' < r``, or
+  ``r' = r`` and ``c' < c``), and
+* ``ET'(r, c) ≥ ET'(r', c')`` otherwise.
+
+A plateau of equal towers therefore gives exactly one seed, its last tower in raster
+order, and no two seeds lie within one window of each other. Halo towers take part in
+the comparisons but are never seeds. There are at most 64 seeds in a crossing.
+
+Selection
+~~~~~~~~~
+
+The block reports the 12 seeds with the highest jet ET as ranks 0 to 11. Of two seeds with
+equal jet ET, the one with the lower raster index ``24·r + c`` ranks first. With fewer than
+12 seeds the remaining ranks are empty. Flags, counts and HT cover the reported jets only,
+so a delayed jet ranked 13th is not counted.
+
+Jet timing
+~~~~~~~~~~
+
+For each reported jet the five tower moments are summed over its window (the same W),
+giving ``S0`` (22 bits), ``S1`` (35 bits signed), ``S2`` (46 bits), ``E`` and ``Et`` (18 bits).
+Then::
+
+    time   = floor((32·S1 + S0) / (2·S0))     if S0 > 0, else 0
+    V      = S0·S2 − S1²                      (never negative)
+    spread = floor(sqrt(floor(256·V / S0²)))  if S0 > 0, else 0
+
+``time`` is ``16·S1 / S0`` rounded to nearest with ties rounded up, for either sign of S1.
+It is in 1/16 of the input time LSB (0.625 ps), as a signed 18-bit number. ``spread`` is the
+energy-weighted RMS time in the same unit (16 bits). For example, three cells of equal
+weight at 1,000, 1,000 and 1,001 LSB give a time of 16,005 and a spread of 7.
+
+Classification
+~~~~~~~~~~~~~~
+
+The ET bin of a jet is the number of the 15 edges ``ET_EDGE0`` to ``ET_EDGE14`` at or below its
+jet ET (0 to 15). The thresholds are ``THR_DELAYED[bank][16·r + bin]`` and
+``THR_EARLY[bank][16·r + bin]`` with r the seed's row, both signed 18 bits in the unit of
+``time``. Then::
+
+    timed   = S0 > 0 and E > 0 and 256·Et ≥ FRAC_MIN·E
+    delayed = timed and time > THR_DELAYED
+    early   = timed and not delayed and time < THR_EARLY
+    prompt  = timed and not delayed and not early
+
+The crossing summary counts the delayed, early and prompt reported jets and sums the jet
+ET of the delayed ones (HT, 21 bits).
+
+Output frames
+-------------
+
+Crossing N's frame starts on all four output lanes in cycle ``T_N + OUT_LATENCY`` and takes
+11 consecutive cycles with ``out_valid_o`` high and ``out_sof_o`` high on word 0. Every
+launched crossing gives exactly one frame, and no other frames exist. Between frames the
+lanes are idle (valid, start of frame and data all zero).
+
+Output lane k (0 to 3) carries jets of ranks ``3k``, ``3k + 1`` and ``3k + 2`` in words 1 to 3,
+4 to 6 and 7 to 9.
+
+.. list-table:: Header (word 0 of every output lane)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:24
+     - CRC-8 of this lane's frame, computed as for input frames
+   * - 23
+     - error flag, set when any input lane is masked for the crossing
+   * - 22:21
+     - output lane number k
+   * - 20:17
+     - number of reported jets (0 to 12)
+   * - 16
+     - the crossing's bank
+   * - 15
+     - first crossing of the orbit (crossing number 0)
+   * - 14:12
+     - reserved, 0
+   * - 11:0
+     - crossing number
+
+.. list-table:: Jet words (all zero for an empty rank)
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - J0
+     - 31
+     - valid
+   * - J0
+     - 30
+     - timed
+   * - J0
+     - 29, 28, 27
+     - prompt, delayed, early
+   * - J0
+     - 26:22
+     - η (seed row)
+   * - J0
+     - 21:17
+     - φ (seed column)
+   * - J0
+     - 16:0
+     - jet ET
+   * - J1
+     - 31:22
+     - reserved, 0
+   * - J1
+     - 21:18
+     - ET bin
+   * - J1
+     - 17:0
+     - time, signed
+   * - J2
+     - 31:16
+     - reserved, 0
+   * - J2
+     - 15:0
+     - spread
+
+.. list-table:: Word 10, per output lane
+   :header-rows: 1
+
+   * - lane
+     - bits
+     - field
+   * - 0
+     - 31:28, 27:24, 20:0
+     - delayed count, early count, HT of delayed jets (bits 23:21 reserved)
+   * - 1
+     - 31:0
+     - lane mask, input lanes 31 to 0 (1 is masked)
+   * - 2
+     - 3:0, 9:4, 10, 14:11
+     - lane mask for lanes 35 to 32, error kinds seen on any lane for this crossing (bit
+       4 + kind), vertex taken, z bin (bits 31:15 reserved)
+   * - 3
+     - 6:0, 10:7
+     - number of seeds found (0 to 64), prompt count (bits 31:11 reserved)
+
+Configuration banks
+-------------------
+
+Every physics parameter (the banked registers below) and every LUT exists twice. Each
+crossing takes the active bank at its launch and uses it in every unit, so a swap never
+splits a crossing. The other bank is the shadow bank. APB writes go to the shadow bank and
+reads return it. Reset makes bank 0 active.
+
+Writing 1 to ``CTRL.COMMIT`` arms a swap. At the next launch of a crossing 0 the active bank
+flips, and that crossing 0 is the first on the new bank. ``STATUS.COMMIT`` is high from the
+write until the flip. Because the banks alternate, after a swap the shadow bank holds the
+previous configuration, not a copy of the active one.
+
+The old bank is still read by crossings in flight. From the swap until the frame of the last
+crossing of the old bank has been sent (``OUT_LATENCY + 11`` cycles after that crossing's
+launch), writes to banked registers and LUTs are held with ``pready_o`` low, and
+``STATUS.HOLD`` is high. Reads, and writes to other registers, are not held.
+
+The bank a write goes to is fixed when the write is accepted, which is the cycle of its
+setup phase. A LUT write accepted just before a swap still lands in the bank that was then
+the shadow bank, even if it completes after the swap.
+
+While the block is not synchronized, writes go to both banks, so the first crossing after
+synchronization runs on what software loaded. After a resync request, writes to banked
+registers and LUTs are held until the last launched crossing's frame has been sent, and go
+to both banks from then until the block is synchronized again. An armed commit stays armed
+across a resync and flips the bank at the first crossing 0 after it.
+
+Registers
+---------
+
+All registers are 32 bits wide and word aligned. Reserved bits read as 0 and are ignored on
+write. "W1S" bits act when written with 1 and read back as stated. "W1C" bits clear when
+written with 1.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x00000
+     - ID
+     - RO
+     - 0x54534B31
+     - block identifier
+   * - 0x00004
+     - VERSION
+     - RO
+     - 0x00010000
+     - major 31:16, minor 15:0
+   * - 0x00008
+     - CTRL
+     - W1S
+     - 0
+     - 0 COMMIT (reads 1 while armed), 1 RESYNC (reads 1 while waiting)
+   * - 0x0000C
+     - STATUS
+     - RO
+     - 0
+     - 0 SYNC, 1 COMMIT armed, 2 active bank, 3 RESYNC waiting, 4 HOLD, 5 snapshot
+       pending, 6 snapshot held, 7 spy capturing, 8 spy playing
+   * - 0x00010
+     - ERR
+     - W1C
+     - 0
+     - 0 BC0 mismatch, 1 lane error (any bad frame), 2 snapshot ready, 3 synchronized, 4
+       APB error (an access ended with PSLVERR), 5 spy done
+   * - 0x00014
+     - IRQ_EN
+     - RW
+     - 0
+     - enable per ERR bit
+   * - 0x00018
+     - ORBIT_LEN
+     - RW
+     - 3564
+     - 11:0, 32 to 4,095, takes effect at synchronization
+   * - 0x0001C
+     - RECOVER_COUNT
+     - RW
+     - 16
+     - 11:0, 1 to 4,095
+   * - 0x00020
+     - CROSSING
+     - RO
+     - 0
+     - 11:0 crossing number of the last launch, 19:16 phase (0 to 10, 15 while not
+       synchronized)
+   * - 0x00024
+     - ORBIT
+     - RO
+     - 0
+     - orbit number of the last launch
+   * - 0x00028
+     - LANE_STICKY0
+     - RO
+     - 0
+     - sticky bits of lanes 31 to 0
+   * - 0x0002C
+     - LANE_STICKY1
+     - RO
+     - 0
+     - 3:0 sticky bits of lanes 35 to 32
+   * - 0x00030
+     - ORBIT_LEN_ACTIVE
+     - RO
+     - 3564
+     - 11:0 the orbit length in use
+
+Banked physics parameters
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both banks reset to the value shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 14 58
+
+   * - address
+     - name
+     - reset
+     - fields
+   * - 0x00100
+     - WINDOW
+     - 0
+     - 1:0, window size 3, 5, 7 or 9
+   * - 0x00104
+     - SEED_THR
+     - 0
+     - 9:0, seed threshold in ET counts
+   * - 0x00108
+     - PU_EN
+     - 0
+     - 0, pile-up subtraction enable
+   * - 0x0010C
+     - T0
+     - 0
+     - 15:0, signed, the crossing's t0 in time LSB
+   * - 0x00110
+     - E_MIN
+     - 0
+     - 11:0, energy cut
+   * - 0x00114
+     - T_MAX
+     - 4096
+     - 12:0, time cut on \|t\|
+   * - 0x00118
+     - FRAC_MIN
+     - 0
+     - 8:0, 0 to 256, minimum timed-energy fraction in 1/256
+   * - 0x0011C
+     - HIST_SHIFT
+     - 0
+     - 2:0, histogram bin width is 2^HIST_SHIFT time LSB
+   * - 0x00140 + 4i
+     - Z_EDGE\ *i*, i = 0 to 14
+     - 0
+     - 11:0, signed, mm
+   * - 0x00180 + 4i
+     - ET_EDGE\ *i*, i = 0 to 14
+     - 0
+     - 16:0, jet ET counts
+
+LUT windows
+~~~~~~~~~~~
+
+Each LUT entry is one word, with the field in its low bits. A read returns the field with
+the upper bits 0, so a signed field is not sign-extended. Reads and writes address the
+shadow bank (both banks while not synchronized).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 12 14 46
+
+   * - base
+     - name
+     - entries
+     - field
+     - entry index
+   * - 0x10000
+     - OFFSET
+     - 4,608
+     - 15:0 signed
+     - channel ``128·l + 8·t + d``
+   * - 0x18000
+     - WALK
+     - 1,024
+     - 12:0 signed
+     - energy bits 11:2
+   * - 0x1C000
+     - PATH
+     - 3,072
+     - 12:0
+     - ``128·r + 16·d + zbin``
+   * - 0x20000
+     - WEIGHT
+     - 4,096
+     - 15:0
+     - cell energy
+   * - 0x24000
+     - THR_DELAYED
+     - 384
+     - 17:0 signed
+     - ``16·r + ET bin``
+   * - 0x24800
+     - THR_EARLY
+     - 384
+     - 17:0 signed
+     - ``16·r + ET bin``
+
+LUT contents are not reset and must be loaded before use. A LUT access is served in a cycle
+in which the datapath does not read that LUT, so it takes wait states. It completes within
+32 cycles unless it is held as described under Configuration banks.
+
+Monitor
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 60
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x30000
+     - MON_CTRL
+     - W1S
+     - 0 SNAP_REQ (reads 1 while pending), 1 SNAP_REL
+   * - 0x30004
+     - SNAP_ORBIT
+     - RO
+     - orbit number of the held snapshot
+   * - 0x30008
+     - SNAP_SKIPPED
+     - RO
+     - orbit boundaries passed while the snapshot was held (saturates at 2³²−1)
+   * - 0x3000C
+     - SNAP_CROSSINGS
+     - RO
+     - crossings in the snapshot's orbit
+   * - 0x30010
+     - SNAP_PROMPT
+     - RO
+     - prompt jets reported in the orbit
+   * - 0x30014
+     - SNAP_DELAYED
+     - RO
+     - delayed jets reported in the orbit
+   * - 0x30018
+     - SNAP_EARLY
+     - RO
+     - early jets reported in the orbit
+   * - 0x3001C
+     - SNAP_ERRXING
+     - RO
+     - crossings with the error flag in the orbit
+   * - 0x30100 + 4·(8·l + k)
+     - SNAP_LANEERR
+     - RO
+     - crossings of the orbit for which lane l saw error kind k (k = 0 to 5), 16 bits,
+       saturating
+   * - 0x40000 + 4·(64·r + b)
+     - HIST
+     - RO
+     - time histogram of ring r, bin b, 24 bits
+
+Every count belongs to the orbit of the crossing it comes from, however late in the
+pipeline it is counted. Writing ``SNAP_REQ`` arms a snapshot. At the next launch of a crossing
+0 the request is taken, and the orbit that just ended is frozen into the snapshot. When its
+last count has arrived (at most ``OUT_LATENCY + 11`` cycles after that launch) the snapshot
+is held, ``STATUS.6`` and ``ERR.2`` are set, and it stays unchanged until software writes
+``SNAP_REL``. Orbits that end while it is held are counted in ``SNAP_SKIPPED`` and lost. A
+request while a snapshot is pending or held is ignored. A release takes effect at once and
+a request in the same write is taken at the next boundary after it. Snapshot registers and
+the histograms read as 0 with PSLVERR while no snapshot is held.
+
+Spy and playback
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 62
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x50000
+     - SPY_CTRL
+     - RW
+     - 0 ARM (capture from the next launch of crossing 0), 1 PLAY (replay from the next
+       launch of crossing 0), both clear when done
+   * - 0x50004
+     - SPY_STICKY0
+     - RO
+     - saved sticky bits, lanes 31 to 0
+   * - 0x50008
+     - SPY_STICKY1
+     - RO
+     - saved sticky bits, lanes 35 to 32
+   * - 0x80000 + 8·(512·l + i)
+     - SPY_DATA
+     - RW
+     - word i (0 to ``11·SPY_DEPTH + 7``) of lane l
+   * - 0x80004 + 8·(512·l + i)
+     - SPY_FLAGS
+     - RW
+     - 0 valid, 1 start of frame
+   * - 0xB0000 + 4·n
+     - SPY_VTX
+     - RW
+     - 12 taken, 11:0 z, for crossing n (0 to ``SPY_DEPTH − 1``)
+
+A capture records every lane's valid, start of frame and data, cycle for cycle, for
+``11·SPY_DEPTH + 8`` cycles from the launch of crossing 0, and the vertex taken (or not) for
+crossings 0 to ``SPY_DEPTH − 1``. It also saves every lane's sticky bit and recovery count
+as they stand after the readout of the last crossing before that crossing 0 and before the
+readout of crossing 0.
+
+A playback replaces the lanes and the vertex port with the recorded values, cycle for
+cycle, from the launch of crossing 0 for ``11·SPY_DEPTH + 8`` cycles, and loads the saved
+health just before the readout of crossing 0, so that no earlier live frame can change it.
+At the switch each lane starts with no frame open. Words of a frame cut by the switch are
+dropped with no error. After the playback the lanes are idle until ``PLAY`` is written with
+0, and then take live input from the next frame boundary. The spy memory is accessible over
+APB only while neither capture nor playback is running. Otherwise the access ends with
+PSLVERR.
+
+Wait states and errors
+~~~~~~~~~~~~~~~~~~~~~~
+
+Register accesses complete with no wait state. LUT, histogram and spy accesses, and held
+writes, insert wait states. ``pready_o`` is low while the block is in reset.
+
+An access ends with ``pslverr_o`` high, and has no effect, when:
+
+* the address is not listed in this section, or ``paddr_i[1:0]`` is not 0;
+* it is a write with ``pstrb_i`` other than 0b1111;
+* it is a write to a read-only register;
+* it writes ``ORBIT_LEN`` below 32, ``RECOVER_COUNT`` of 0 or ``FRAC_MIN`` above 256;
+* it reads a snapshot register or histogram while no snapshot is held;
+* it accesses the spy memory while a capture or playback is running.
+
+A read that ends with PSLVERR returns 0. Every access ending with PSLVERR sets ``ERR.4``.
+
+Reset
+-----
+
+While ``rst_ni`` is low, all control state returns to its reset value: the block is not
+synchronized, bank 0 is active, no commit, resync or snapshot is armed, every lane is
+healthy, the monitor counts are cleared, the output lanes are idle, the lane and vertex
+inputs are ignored, and APB accesses are not answered. LUT, histogram and spy memory
+contents are kept. Crossings launched before a reset give no frame after it.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - requests
+     - outcome
+   * - a banked write and a swap in the same cycle
+     - the write was accepted before the swap, so it goes to the bank that was the shadow
+       bank and is not held
+   * - a LUT write and a datapath read of the same LUT
+     - the datapath read goes first and the write waits for a free cycle
+   * - ``SNAP_REL`` and a crossing-0 launch in the same cycle
+     - the release acts first, and a pending request is taken at that launch
+   * - ``SNAP_REQ`` and a crossing-0 launch in the same cycle
+     - the request is taken at the next crossing-0 launch
+   * - ``ARM`` and ``PLAY`` in one write
+     - PSLVERR, neither acts
+   * - ``RESYNC`` and an armed ``COMMIT``
+     - the commit stays armed and flips the bank at the first crossing 0 after the resync
+   * - ``COMMIT`` and a crossing-0 launch in the same cycle
+     - the commit is armed for the following crossing-0 launch
+   * - ``RESYNC`` and a launch in the same cycle
+     - that crossing is launched, and no later one

@@ -1,0 +1,33 @@
+// Assertion macros
+`ifndef TSK_ASSERT_SVH
+`define TSK_ASSERT_SVH
+
+`ifndef SYNTHESIS
+`define TSK_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni) \
+  name : assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
+    else $error("[%m] assertion %s failed", `"name`");
+
+`define TSK_ASSERT_NEVER(name, prop, clk = clk_i, rst_n = rst_ni) \
+  name : assert property (@(posedge clk) disable iff (!(rst_n)) !(prop)) \
+    else $error("[%m] assertion %s failed", `"name`");
+
+`define TSK_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni) \
+  name : assert property (@(posedge clk) disable iff (!(rst_n)) !$isunknown(sig)) \
+    else $error("[%m] %s is unknown", `"sig`");
+
+`define TSK_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
+  name : cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
+
+`define TSK_ASSERT_INIT(name, cond) \
+  initial begin : name \
+    if (!(cond)) $fatal(1, "[%m] elaboration check %s failed", `"name`"); \
+  end
+`else
+`define TSK_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
+`define TSK_ASSERT_NEVER(name, prop, clk = clk_i, rst_n = rst_ni)
+`define TSK_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
+`define TSK_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
+`define TSK_ASSERT_INIT(name, cond)
+`endif
+
+`endif

@@ -1,0 +1,87 @@
+// One-read-one-write RAM wrapper, one-cycle read latency
+//
+// A read of the address written in the same cycle returns the old contents, so callers
+// that read back their own writes must forward. Arrays of more than 4,096 bits are tiled
+// from the PDK's 128 x 64 register-file macro, smaller ones are flops.
+module tsk_ram_1r1w #(
+    parameter  int unsigned Words = 256,
+    parameter  int unsigned Width = 24,
+    localparam int unsigned AddrW = (Words > 1) ? $clog2(Words) : 1
+) (
+    input  logic             clk_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o
+);
+
+  `include "tsk_assert.svh"
+
+  localparam int unsigned Bits = Words * Width;
+  localparam bit UseMacro = Bits > 4096;
+  localparam int unsigned MacroDepth = 128;
+  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned MacroAddrW = 7;
+  localparam int unsigned DepthTiles = (Words + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned WidthTiles = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned TileSelW = (DepthTiles > 1) ? $clog2(DepthTiles) : 1;
+
+  if (!UseMacro) begin : g_flops
+    logic [Width-1:0] mem_q[Words];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) mem_q[waddr_i] <= wdata_i;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) rdata_q <= mem_q[raddr_i];
+    end
+
+    assign rdata_o = rdata_q;
+  end else begin : g_macro
+    logic [DepthTiles-1:0][WidthTiles*MacroWidth-1:0] tile_rdata;
+    logic [WidthTiles*MacroWidth-1:0] wdata_wide;
+    logic [TileSelW-1:0] wsel;
+    logic [TileSelW-1:0] rsel;
+    logic [TileSelW-1:0] rsel_q;
+
+    assign wdata_wide = (WidthTiles * MacroWidth)'(wdata_i);
+
+    if (DepthTiles > 1) begin : g_sel
+      assign wsel = waddr_i[AddrW-1:MacroAddrW];
+      assign rsel = raddr_i[AddrW-1:MacroAddrW];
+    end else begin : g_nosel
+      assign wsel = '0;
+      assign rsel = '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) rsel_q <= rsel;
+    end
+
+    for (genvar d = 0; d < DepthTiles; d++) begin : g_depth
+      for (genvar w = 0; w < WidthTiles; w++) begin : g_width
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (re_i && (rsel == TileSelW'(d))),
+            .raddr_in (raddr_i[MacroAddrW-1:0]),
+            .rdata_out(tile_rdata[d][w*MacroWidth+:MacroWidth]),
+            .wen_in   (we_i && (wsel == TileSelW'(d))),
+            .waddr_in (waddr_i[MacroAddrW-1:0]),
+            .wdata_in (wdata_wide[w*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}})
+        );
+      end
+    end
+
+    assign rdata_o = tile_rdata[rsel_q][Width-1:0];
+  end
+
+  `TSK_ASSERT(a_waddr_range, we_i |-> (32'(waddr_i) < Words), clk_i, 1'b1)
+  `TSK_ASSERT(a_raddr_range, re_i |-> (32'(raddr_i) < Words), clk_i, 1'b1)
+
+endmodule

@@ -1,0 +1,454 @@
+// Torsk-L1T region processor
+//
+// All lane, vertex and marker inputs are registered once here and all output lanes once,
+// so a unit sees a header of port cycle T_N + s at its launch + s, and the output unit
+// starts a frame OUT_LATENCY - 2 cycles after the launch. The control unit owns the
+// crossing timer and both configuration banks. Every stream between units carries its
+// crossing context, so no unit has a timer of its own.
+module tsk_top
+  import tsk_pkg::*;
+#(
+    parameter int unsigned OUT_LATENCY = 240,
+    parameter int unsigned SPY_DEPTH   = SpyDepthDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic bc0_i,
+
+    input logic [NumLanes-1:0]       lane_valid_i,
+    input logic [NumLanes-1:0]       lane_sof_i,
+    input logic [NumLanes-1:0][31:0] lane_data_i,
+
+    input logic             vtx_valid_i,
+    input logic [XingW-1:0] vtx_crossing_i,
+    input logic [   ZW-1:0] vtx_z_i,
+
+    output logic [OutLanes-1:0]       out_valid_o,
+    output logic [OutLanes-1:0]       out_sof_o,
+    output logic [OutLanes-1:0][31:0] out_data_o,
+
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [19:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic [31:0] prdata_o,
+    output logic        pready_o,
+    output logic        pslverr_o,
+
+    output logic irq_o
+);
+
+  `include "tsk_assert.svh"
+
+  localparam int unsigned OutOffset = OUT_LATENCY - InputRegStages - OutputRegStages;
+
+  `TSK_ASSERT_INIT(a_latency_max, OUT_LATENCY <= MaxOutLatency)
+  `TSK_ASSERT_INIT(a_latency_min, OUT_LATENCY >= PipelineDepth)
+
+  logic rst_n;
+
+  // Reset release
+  tsk_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Input registers
+  logic bc0_q;
+  logic [NumLanes-1:0] lane_valid_q;
+  logic [NumLanes-1:0] lane_sof_q;
+  logic [NumLanes-1:0][31:0] lane_data_q;
+  logic vtx_valid_q;
+  logic [XingW-1:0] vtx_crossing_q;
+  logic [ZW-1:0] vtx_z_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      bc0_q <= 1'b0;
+      lane_valid_q <= '0;
+      lane_sof_q <= '0;
+      vtx_valid_q <= 1'b0;
+    end else begin
+      bc0_q <= bc0_i;
+      lane_valid_q <= lane_valid_i;
+      lane_sof_q <= lane_sof_i;
+      vtx_valid_q <= vtx_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lane_data_q <= lane_data_i;
+    vtx_crossing_q <= vtx_crossing_i;
+    vtx_z_q <= vtx_z_i;
+  end
+
+  // Control
+  logic launch;
+  ctx_t launch_ctx;
+  cfg_t [1:0] cfg;
+  logic [RecoverW-1:0] recover_count;
+  lut_req_t lut_req;
+  lut_rsp_t lut_rsp;
+  lut_rsp_t lut_rsp_tcorr;
+  lut_rsp_t lut_rsp_weight;
+  lut_rsp_t lut_rsp_classify;
+  lut_rsp_t lut_rsp_monitor;
+  logic snap_release;
+  logic spy_arm;
+  logic spy_play;
+  logic spy_capturing;
+  logic spy_playing;
+  logic spy_done;
+  lane_mask_t lane_sticky;
+  logic lane_bad;
+
+  assign lut_rsp = lut_rsp_tcorr | lut_rsp_weight | lut_rsp_classify | lut_rsp_monitor;
+
+  tsk_ctrl #(
+      .OutLatency(OUT_LATENCY)
+  ) u_ctrl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .pprot_i        (pprot_i),
+      .prdata_o       (prdata_o),
+      .pready_o       (pready_o),
+      .pslverr_o      (pslverr_o),
+      .irq_o          (irq_o),
+      .bc0_i          (bc0_q),
+      .launch_o       (launch),
+      .ctx_o          (launch_ctx),
+      .cfg_o          (cfg),
+      .recover_count_o(recover_count),
+      .lut_req_o      (lut_req),
+      .lut_rsp_i      (lut_rsp),
+      .lane_sticky_i  (lane_sticky),
+      .lane_bad_i     (lane_bad),
+      .snap_release_o (snap_release),
+      .spy_arm_o      (spy_arm),
+      .spy_play_o     (spy_play),
+      .spy_capturing_i(spy_capturing),
+      .spy_playing_i  (spy_playing),
+      .spy_done_i     (spy_done)
+  );
+
+  // Input spy and playback sit in front of the receiver
+  logic [NumLanes-1:0] rx_valid;
+  logic [NumLanes-1:0] rx_sof;
+  logic [NumLanes-1:0][31:0] rx_data;
+  logic rx_vtx_valid;
+  logic [XingW-1:0] rx_vtx_crossing;
+  logic [ZW-1:0] rx_vtx_z;
+  logic rx_lane_reset;
+  health_t health;
+  logic health_save;
+  logic health_load;
+  health_t health_restore;
+
+  // Receiver
+  slice_cell_t [NumSlices-1:0] rx_cell;
+  logic rx_cell_start;
+  ctx_t rx_cell_ctx;
+  logic et_valid;
+  logic [2:0] et_group;
+  et_rows_t et_rows;
+  ctx_t et_ctx;
+  logic err_event_valid;
+  ctx_t err_event_ctx;
+  lane_err_t [NumLanes-1:0] err_event;
+  logic vtx_done;
+  logic vtx_taken;
+  logic [ZW-1:0] vtx_taken_z;
+
+  tsk_rx u_rx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .lane_valid_i   (rx_valid),
+      .lane_sof_i     (rx_sof),
+      .lane_data_i    (rx_data),
+      .lane_reset_i   (rx_lane_reset),
+      .vtx_valid_i    (rx_vtx_valid),
+      .vtx_crossing_i (rx_vtx_crossing),
+      .vtx_z_i        (rx_vtx_z),
+      .launch_i       (launch),
+      .ctx_i          (launch_ctx),
+      .cfg_i          (cfg),
+      .recover_count_i(recover_count),
+      .health_o       (health),
+      .health_save_o  (health_save),
+      .health_load_i  (health_load),
+      .health_i       (health_restore),
+      .lane_sticky_o  (lane_sticky),
+      .lane_bad_o     (lane_bad),
+      .vtx_done_o     (vtx_done),
+      .vtx_taken_o    (vtx_taken),
+      .vtx_taken_z_o  (vtx_taken_z),
+      .cell_o         (rx_cell),
+      .cell_start_o   (rx_cell_start),
+      .cell_ctx_o     (rx_cell_ctx),
+      .et_valid_o     (et_valid),
+      .et_group_o     (et_group),
+      .et_rows_o      (et_rows),
+      .et_ctx_o       (et_ctx),
+      .err_valid_o    (err_event_valid),
+      .err_ctx_o      (err_event_ctx),
+      .err_o          (err_event)
+  );
+
+  // Time correction
+  corr_cell_t [NumSlices-1:0] corr_cell;
+  logic corr_start;
+  ctx_t corr_ctx;
+
+  tsk_tcorr u_tcorr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cell_i      (rx_cell),
+      .cell_start_i(rx_cell_start),
+      .cell_ctx_i  (rx_cell_ctx),
+      .cfg_i       (cfg),
+      .lut_req_i   (lut_req),
+      .lut_rsp_o   (lut_rsp_tcorr),
+      .corr_o      (corr_cell),
+      .corr_start_o(corr_start),
+      .corr_ctx_o  (corr_ctx)
+  );
+
+  // Weighting
+  wcell_t [NumSlices-1:0] wcell;
+  logic wcell_start;
+  ctx_t wcell_ctx;
+
+  tsk_weight u_weight (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .corr_i       (corr_cell),
+      .corr_start_i (corr_start),
+      .corr_ctx_i   (corr_ctx),
+      .cfg_i        (cfg),
+      .lut_req_i    (lut_req),
+      .lut_rsp_o    (lut_rsp_weight),
+      .wcell_o      (wcell),
+      .wcell_start_o(wcell_start),
+      .wcell_ctx_o  (wcell_ctx)
+  );
+
+  // Tower accumulator
+  logic mom_valid;
+  logic [2:0] mom_group;
+  mom_rows_t mom_rows;
+  ctx_t mom_ctx;
+
+  tsk_acc u_acc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .wcell_i      (wcell),
+      .wcell_start_i(wcell_start),
+      .wcell_ctx_i  (wcell_ctx),
+      .mom_valid_o  (mom_valid),
+      .mom_group_o  (mom_group),
+      .mom_rows_o   (mom_rows),
+      .mom_ctx_o    (mom_ctx)
+  );
+
+  // Jet finder
+  logic cand_valid;
+  logic [2:0] cand_group;
+  cand_t [SlotsPerGroup-1:0] cand;
+  ctx_t cand_ctx;
+
+  tsk_jetfind u_jetfind (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .et_valid_i  (et_valid),
+      .et_group_i  (et_group),
+      .et_rows_i   (et_rows),
+      .et_ctx_i    (et_ctx),
+      .cfg_i       (cfg),
+      .cand_valid_o(cand_valid),
+      .cand_group_o(cand_group),
+      .cand_o      (cand),
+      .cand_ctx_o  (cand_ctx)
+  );
+
+  // Sorter
+  logic rank_valid;
+  rank_t [NumJets-1:0] rank;
+  logic [SeedCountW-1:0] rank_seed_count;
+  ctx_t rank_ctx;
+
+  tsk_sort u_sort (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cand_valid_i(cand_valid),
+      .cand_group_i(cand_group),
+      .cand_i      (cand),
+      .cand_ctx_i  (cand_ctx),
+      .rank_valid_o(rank_valid),
+      .rank_o      (rank),
+      .seed_count_o(rank_seed_count),
+      .rank_ctx_o  (rank_ctx)
+  );
+
+  // Jet timing
+  logic tjet_valid;
+  logic [2:0] tjet_pair;
+  tjet_t [JetsPerCycle-1:0] tjet;
+  logic [SeedCountW-1:0] tjet_seed_count;
+  ctx_t tjet_ctx;
+
+  tsk_jettime u_jettime (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .mom_valid_i (mom_valid),
+      .mom_group_i (mom_group),
+      .mom_rows_i  (mom_rows),
+      .mom_ctx_i   (mom_ctx),
+      .cand_valid_i(cand_valid),
+      .cand_group_i(cand_group),
+      .cand_i      (cand),
+      .cand_ctx_i  (cand_ctx),
+      .rank_valid_i(rank_valid),
+      .rank_i      (rank),
+      .seed_count_i(rank_seed_count),
+      .rank_ctx_i  (rank_ctx),
+      .cfg_i       (cfg),
+      .tjet_valid_o(tjet_valid),
+      .tjet_pair_o (tjet_pair),
+      .tjet_o      (tjet),
+      .seed_count_o(tjet_seed_count),
+      .tjet_ctx_o  (tjet_ctx)
+  );
+
+  // Classifier
+  logic fjet_valid;
+  logic [2:0] fjet_pair;
+  fjet_t [JetsPerCycle-1:0] fjet;
+  logic summary_valid;
+  summary_t summary;
+  logic [SeedCountW-1:0] fjet_seed_count;
+  ctx_t fjet_ctx;
+
+  tsk_classify u_classify (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .tjet_valid_i   (tjet_valid),
+      .tjet_pair_i    (tjet_pair),
+      .tjet_i         (tjet),
+      .seed_count_i   (tjet_seed_count),
+      .tjet_ctx_i     (tjet_ctx),
+      .cfg_i          (cfg),
+      .lut_req_i      (lut_req),
+      .lut_rsp_o      (lut_rsp_classify),
+      .fjet_valid_o   (fjet_valid),
+      .fjet_pair_o    (fjet_pair),
+      .fjet_o         (fjet),
+      .summary_valid_o(summary_valid),
+      .summary_o      (summary),
+      .seed_count_o   (fjet_seed_count),
+      .fjet_ctx_o     (fjet_ctx)
+  );
+
+  // Output framer and latency buffer
+  logic [OutLanes-1:0] out_valid;
+  logic [OutLanes-1:0] out_sof;
+  logic [OutLanes-1:0][31:0] out_data;
+  logic flag_valid;
+  flag_event_t flag_event;
+  ctx_t flag_ctx;
+
+  tsk_out #(
+      .OutOffset(OutOffset)
+  ) u_out (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .launch_i       (launch),
+      .launch_ctx_i   (launch_ctx),
+      .fjet_valid_i   (fjet_valid),
+      .fjet_pair_i    (fjet_pair),
+      .fjet_i         (fjet),
+      .summary_valid_i(summary_valid),
+      .summary_i      (summary),
+      .seed_count_i   (fjet_seed_count),
+      .fjet_ctx_i     (fjet_ctx),
+      .out_valid_o    (out_valid),
+      .out_sof_o      (out_sof),
+      .out_data_o     (out_data),
+      .flag_valid_o   (flag_valid),
+      .flag_o         (flag_event),
+      .flag_ctx_o     (flag_ctx)
+  );
+
+  // Monitor, spy and playback
+  tsk_monitor #(
+      .SpyDepth  (SPY_DEPTH),
+      .OutLatency(OUT_LATENCY)
+  ) u_monitor (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .lane_valid_i   (lane_valid_q),
+      .lane_sof_i     (lane_sof_q),
+      .lane_data_i    (lane_data_q),
+      .vtx_valid_i    (vtx_valid_q),
+      .vtx_crossing_i (vtx_crossing_q),
+      .vtx_z_i        (vtx_z_q),
+      .lane_valid_o   (rx_valid),
+      .lane_sof_o     (rx_sof),
+      .lane_data_o    (rx_data),
+      .lane_reset_o   (rx_lane_reset),
+      .vtx_valid_o    (rx_vtx_valid),
+      .vtx_crossing_o (rx_vtx_crossing),
+      .vtx_z_o        (rx_vtx_z),
+      .launch_i       (launch),
+      .launch_ctx_i   (launch_ctx),
+      .vtx_done_i     (vtx_done),
+      .vtx_taken_i    (vtx_taken),
+      .vtx_taken_z_i  (vtx_taken_z),
+      .health_i       (health),
+      .health_save_i  (health_save),
+      .health_load_o  (health_load),
+      .health_o       (health_restore),
+      .corr_i         (corr_cell),
+      .corr_start_i   (corr_start),
+      .corr_ctx_i     (corr_ctx),
+      .cfg_i          (cfg),
+      .err_valid_i    (err_event_valid),
+      .err_ctx_i      (err_event_ctx),
+      .err_i          (err_event),
+      .flag_valid_i   (flag_valid),
+      .flag_i         (flag_event),
+      .flag_ctx_i     (flag_ctx),
+      .snap_release_i (snap_release),
+      .spy_arm_i      (spy_arm),
+      .spy_play_i     (spy_play),
+      .spy_capturing_o(spy_capturing),
+      .spy_playing_o  (spy_playing),
+      .spy_done_o     (spy_done),
+      .lut_req_i      (lut_req),
+      .lut_rsp_o      (lut_rsp_monitor)
+  );
+
+  // Output registers
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_o <= '0;
+      out_sof_o   <= '0;
+      out_data_o  <= '0;
+    end else begin
+      out_valid_o <= out_valid;
+      out_sof_o   <= out_sof;
+      out_data_o  <= out_data;
+    end
+  end
+
+endmodule
