@@ -371,7 +371,7 @@ A core tower (r, c) is a seed when ``ET'(r, c) ≥ SEED_THR`` and, for every oth
   ``r' = r`` and ``c' < c``), and
 * ``ET'(r, c) ≥ ET'(r', c')`` otherwise.
 
-A plateau of equal towers therefore gives exactly one seed, its last tower in raster
+A plateau of equal towers therefore gives exactly one seed, its first tower in raster
 order, and no two seeds lie within one window of each other. Halo towers take part in
 the comparisons but are never seeds. There are at most 64 seeds in a crossing.
 
