@@ -1,0 +1,4 @@
++incdir+rtl/common
+-f rtl/common/common.f
+-f rtl/jetfind/jetfind.f
+dv/unit/jetfind/tb_jetfind.sv

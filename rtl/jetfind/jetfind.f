@@ -1,0 +1,6 @@
+rtl/jetfind/tsk_jetfind_pkg.sv
+rtl/jetfind/tsk_jetfind_pileup.sv
+rtl/jetfind/tsk_jetfind_strip.sv
+rtl/jetfind/tsk_jetfind_seed.sv
+rtl/jetfind/tsk_jetfind_compact.sv
+rtl/jetfind/tsk_jetfind.sv

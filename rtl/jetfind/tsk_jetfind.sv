@@ -1,0 +1,267 @@
+// Jet finder
+//
+// The ET map streams in as eight beats of three rows. Each beat is pile-up corrected and
+// reduced to phi strip sums and maxima, and a shift register of five groups then gives the
+// seed test and the eta sums of the center group every row it can reach. The seeds of row
+// groups 1 to 6 leave as six beats of 16 candidate slots, 15 cycles after the first beat.
+module tsk_jetfind
+  import tsk_pkg::*;
+  import tsk_jetfind_pkg::*;
+(
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic           et_valid_i,
+    input logic     [2:0] et_group_i,
+    input et_rows_t       et_rows_i,
+    input ctx_t           et_ctx_i,
+
+    input cfg_t [1:0] cfg_i,
+
+    output logic                      cand_valid_o,
+    output logic  [              2:0] cand_group_o,
+    output cand_t [SlotsPerGroup-1:0] cand_o,
+    output ctx_t                      cand_ctx_o
+);
+
+  `include "tsk_assert.svh"
+
+  localparam logic [GroupW-1:0] LastGroup = GroupW'(NumRowGroups - 1);
+  localparam logic [GroupW-1:0] FirstGroup = GroupW'(FirstCandGroup);
+  localparam logic [GroupW-1:0] LastCandGroup = GroupW'(FirstCandGroup + CandGroups - 1);
+  localparam int unsigned MaxSeeds = (CoreSize / 2) * (CoreSize / 2);
+  localparam int unsigned SinceW = $clog2(CyclesPerCrossing + 1);
+  localparam int unsigned CrossingSeedsW = $clog2(MaxSeeds + 1);
+
+  // The context of a crossing is read until its last candidate beat, which comes before
+  // the second crossing after it starts, so two entries suffice.
+  `TSK_ASSERT_INIT(a_ctx_entries, JetfindLatency + CandGroups <= 2 * CyclesPerCrossing)
+
+  // Crossing context
+  logic entry_q;
+  ctx_t [1:0] ctx_q;
+  logic start;
+
+  assign start = et_valid_i && et_group_i == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= 1'b0;
+    end else if (et_valid_i && et_group_i == LastGroup) begin
+      entry_q <= !entry_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) ctx_q[entry_q] <= et_ctx_i;
+  end
+
+  // Input beat
+  beat_t beat_in;
+
+  always_comb begin
+    beat_in.valid = et_valid_i;
+    beat_in.group = et_group_i;
+    beat_in.entry = entry_q;
+    beat_in.window = cfg_i[et_ctx_i.bank].window;
+    beat_in.seed_thr = cfg_i[et_ctx_i.bank].seed_thr;
+    beat_in.pu_en = cfg_i[et_ctx_i.bank].pu_en;
+  end
+
+  // Pile-up
+  beat_t pileup_beat;
+  et_rows_t corrected_rows;
+
+  tsk_jetfind_pileup u_pileup (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .beat_i     (beat_in),
+      .et_rows_i  (et_rows_i),
+      .lane_mask_i(et_ctx_i.lane_mask),
+      .beat_o     (pileup_beat),
+      .et_rows_o  (corrected_rows)
+  );
+
+  // Phi strips
+  beat_t strip_beat;
+  et_rows_t strip_rows;
+  strip_sum_t strip_sum;
+  strip_max_t strip_max;
+
+  tsk_jetfind_strip u_strip (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .beat_i     (pileup_beat),
+      .et_rows_i  (corrected_rows),
+      .beat_o     (strip_beat),
+      .et_rows_o  (strip_rows),
+      .strip_sum_o(strip_sum),
+      .strip_max_o(strip_max)
+  );
+
+  // Group shift register, newest group first
+  beat_t [CenterDelay:1] shift_beat_q;
+  et_rows_t [CenterDelay:1] shift_rows_q;
+  strip_sum_t [GroupPositions-2:1] shift_sum_q;
+  strip_max_t [GroupPositions-2:1] shift_max_q;
+  logic [CoreSize-1:0][StripSumW-1:0] oldest_sum_q;
+  logic [CoreSize-1:0][TowerEtW-1:0] oldest_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_beat_q <= '0;
+    end else begin
+      shift_beat_q <= {shift_beat_q[CenterDelay-1:1], strip_beat};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    shift_rows_q <= {shift_rows_q[CenterDelay-1:1], strip_rows};
+    shift_sum_q  <= {shift_sum_q[GroupPositions-3:1], strip_sum};
+    shift_max_q  <= {shift_max_q[GroupPositions-3:1], strip_max};
+    oldest_sum_q <= shift_sum_q[GroupPositions-2][RowsPerGroup-1];
+    oldest_max_q <= shift_max_q[GroupPositions-2][RowsPerGroup-1];
+  end
+
+  // Rows 3g-4 to 3g+6 around the center group g
+  logic [WindowRows-1:0][CoreSize-1:0][StripSumW-1:0] window_sum;
+  logic [WindowRows-1:0][CoreSize-1:0][ TowerEtW-1:0] window_max;
+
+  always_comb begin
+    window_sum[0] = oldest_sum_q;
+    window_max[0] = oldest_max_q;
+    for (int k = 0; k < RowsPerGroup; k++) begin
+      window_sum[1+k] = shift_sum_q[3][k];
+      window_max[1+k] = shift_max_q[3][k];
+      window_sum[1+RowsPerGroup+k] = shift_sum_q[2][k];
+      window_max[1+RowsPerGroup+k] = shift_max_q[2][k];
+      window_sum[1+2*RowsPerGroup+k] = shift_sum_q[1][k];
+      window_max[1+2*RowsPerGroup+k] = shift_max_q[1][k];
+    end
+    window_sum[WindowRows-1] = strip_sum[0];
+    window_max[WindowRows-1] = strip_max[0];
+  end
+
+  // Seeds and jet ET
+  beat_t seed_beat;
+  seed_flags_t seed;
+  seed_rank_t seed_rank;
+  jet_et_t jet_et;
+
+  tsk_jetfind_seed u_seed (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .beat_i     (shift_beat_q[CenterDelay]),
+      .et_rows_i  (shift_rows_q[CenterDelay]),
+      .strip_sum_i(window_sum),
+      .strip_max_i(window_max),
+      .beat_o     (seed_beat),
+      .seed_o     (seed),
+      .seed_rank_o(seed_rank),
+      .jet_et_o   (jet_et)
+  );
+
+  // Candidate slots
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_t out_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [OrdinalW-1:0] group_seeds;
+
+  tsk_jetfind_compact u_compact (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_i      (seed_beat),
+      .seed_i      (seed),
+      .seed_rank_i (seed_rank),
+      .jet_et_i    (jet_et),
+      .beat_o      (out_beat),
+      .cand_o      (cand_o),
+      .seed_count_o(group_seeds)
+  );
+
+  assign cand_valid_o = out_beat.valid && out_beat.group >= FirstGroup
+      && out_beat.group <= LastCandGroup;
+  assign cand_group_o = out_beat.group;
+  assign cand_ctx_o = ctx_q[out_beat.entry];
+
+  // Input stream checks
+  logic [SinceW-1:0] since_start_q;
+  logic et_more;
+  logic et_after_first;
+  logic cand_more;
+  logic [GroupW-1:0] et_next;
+  logic [GroupW-1:0] cand_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_start_q <= SinceW'(CyclesPerCrossing);
+    end else if (start) begin
+      since_start_q <= SinceW'(1);
+    end else if (since_start_q < SinceW'(CyclesPerCrossing)) begin
+      since_start_q <= since_start_q + 1'b1;
+    end
+  end
+
+  assign et_more = et_valid_i && et_group_i != LastGroup;
+  assign et_after_first = et_valid_i && et_group_i != '0;
+  assign cand_more = cand_valid_o && cand_group_o != LastCandGroup;
+  assign et_next = et_group_i + 1'b1;
+  assign cand_next = cand_group_o + 1'b1;
+
+  `TSK_ASSERT_KNOWN(a_et_valid_known, et_valid_i)
+  `TSK_ASSERT(a_et_next_beat, et_more |=> et_valid_i && et_group_i == $past(et_next))
+  `TSK_ASSERT(a_et_prev_beat, et_after_first |-> $past(et_more))
+  `TSK_ASSERT(a_et_ctx_stable, et_after_first |-> et_ctx_i == $past(et_ctx_i))
+  `TSK_ASSERT(a_et_spacing, start |-> since_start_q >= SinceW'(CyclesPerCrossing))
+
+  // Output stream checks
+  `TSK_ASSERT_KNOWN(a_cand_valid_known, cand_valid_o)
+  `TSK_ASSERT(a_cand_next_beat, cand_more |=> cand_valid_o && cand_group_o == $past(cand_next))
+
+`ifndef SYNTHESIS
+  // Fixed latency
+  logic [JetfindLatency-1:0] start_pipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_pipe_q <= '0;
+    end else begin
+      start_pipe_q <= {start_pipe_q[JetfindLatency-2:0], start};
+    end
+  end
+
+  `TSK_ASSERT(a_cand_latency,
+              start_pipe_q[JetfindLatency-1] == (cand_valid_o && cand_group_o == FirstGroup))
+
+  // Context entries in use, and the seeds of the crossing on its way out
+  logic [1:0] busy_q;
+  logic last_out;
+  logic [CrossingSeedsW-1:0] crossing_seeds;
+  logic [CrossingSeedsW-1:0] crossing_seeds_q;
+
+  assign last_out = cand_valid_o && cand_group_o == LastCandGroup;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      if (last_out) busy_q[out_beat.entry] <= 1'b0;
+      if (start) busy_q[entry_q] <= 1'b1;
+    end
+  end
+
+  assign crossing_seeds = ((cand_group_o == FirstGroup) ? '0 : crossing_seeds_q)
+      + CrossingSeedsW'(group_seeds);
+
+  always_ff @(posedge clk_i) begin
+    if (cand_valid_o) crossing_seeds_q <= crossing_seeds;
+  end
+
+  `TSK_ASSERT(a_ctx_entry_free,
+              start |-> !busy_q[entry_q] || (last_out && out_beat.entry == entry_q))
+  `TSK_ASSERT(a_crossing_seeds, last_out |-> crossing_seeds <= CrossingSeedsW'(MaxSeeds))
+`endif
+
+endmodule
