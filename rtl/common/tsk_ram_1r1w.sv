@@ -42,13 +42,16 @@ module tsk_ram_1r1w #(
 
     assign rdata_o = rdata_q;
   end else begin : g_macro
-    logic [DepthTiles-1:0][WidthTiles*MacroWidth-1:0] tile_rdata;
+    logic [(1<<TileSelW)-1:0][WidthTiles*MacroWidth-1:0] tile_rdata;
     logic [WidthTiles*MacroWidth-1:0] wdata_wide;
     logic [TileSelW-1:0] wsel;
     logic [TileSelW-1:0] rsel;
     logic [TileSelW-1:0] rsel_q;
 
-    assign wdata_wide = (WidthTiles * MacroWidth)'(wdata_i);
+    always_comb begin
+      wdata_wide = '0;
+      wdata_wide[Width-1:0] = wdata_i;
+    end
 
     if (DepthTiles > 1) begin : g_sel
       assign wsel = waddr_i[AddrW-1:MacroAddrW];
@@ -76,6 +79,10 @@ module tsk_ram_1r1w #(
             .wmask_in ({MacroWidth{1'b1}})
         );
       end
+    end
+
+    for (genvar d = DepthTiles; d < (1 << TileSelW); d++) begin : g_pad
+      assign tile_rdata[d] = '0;
     end
 
     assign rdata_o = tile_rdata[rsel_q][Width-1:0];

@@ -43,14 +43,17 @@ module tsk_ram_sp #(
 
     assign rdata_o = rdata_q;
   end else begin : g_macro
-    logic [DepthTiles-1:0][WidthTiles*MacroWidth-1:0] tile_rdata;
+    logic [(1<<TileSelW)-1:0][WidthTiles*MacroWidth-1:0] tile_rdata;
     logic [WidthTiles*MacroWidth-1:0] wdata_wide;
     logic [TileSelW-1:0] tile_sel;
     logic [TileSelW-1:0] tile_sel_q;
     logic [MacroAddrW-1:0] tile_addr;
 
-    assign wdata_wide = (WidthTiles * MacroWidth)'(wdata_i);
-    assign tile_addr  = addr_i[MacroAddrW-1:0];
+    always_comb begin
+      wdata_wide = '0;
+      wdata_wide[Width-1:0] = wdata_i;
+    end
+    assign tile_addr = addr_i[MacroAddrW-1:0];
 
     if (DepthTiles > 1) begin : g_sel
       assign tile_sel = addr_i[AddrW-1:MacroAddrW];
@@ -87,6 +90,11 @@ module tsk_ram_sp #(
           );
         end
       end
+    end
+
+    // Unused tile positions read as zero, so an out-of-range select is never a dangling index
+    for (genvar d = DepthTiles; d < (1 << TileSelW); d++) begin : g_pad
+      assign tile_rdata[d] = '0;
     end
 
     assign rdata_o = tile_rdata[tile_sel_q][Width-1:0];
