@@ -1,0 +1,442 @@
+// Classifier against a reference built from the specification's classification rules
+module tb_classify;
+  import tsk_pkg::*;
+
+  localparam int unsigned Seed = 11;
+  localparam int unsigned Crossings = 400;
+  localparam int unsigned WatchdogCycles = 200_000;
+  localparam int unsigned FjetLatency = 4;
+  localparam int unsigned SummaryLatency = 10;
+  localparam int unsigned LutTimeout = 32;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic tjet_valid = 1'b0;
+  logic [2:0] tjet_pair = '0;
+  tjet_t [JetsPerCycle-1:0] tjet = '0;
+  logic [SeedCountW-1:0] seed_count = '0;
+  ctx_t tjet_ctx = '0;
+  cfg_t [1:0] cfg = '0;
+  lut_req_t lut_req = '0;
+  lut_rsp_t lut_rsp;
+  logic fjet_valid;
+  logic [2:0] fjet_pair;
+  fjet_t [JetsPerCycle-1:0] fjet;
+  logic summary_valid;
+  summary_t summary;
+  logic [SeedCountW-1:0] fjet_seed_count;
+  ctx_t fjet_ctx;
+
+  tsk_classify u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .tjet_valid_i   (tjet_valid),
+      .tjet_pair_i    (tjet_pair),
+      .tjet_i         (tjet),
+      .seed_count_i   (seed_count),
+      .tjet_ctx_i     (tjet_ctx),
+      .cfg_i          (cfg),
+      .lut_req_i      (lut_req),
+      .lut_rsp_o      (lut_rsp),
+      .fjet_valid_o   (fjet_valid),
+      .fjet_pair_o    (fjet_pair),
+      .fjet_o         (fjet),
+      .summary_valid_o(summary_valid),
+      .summary_o      (summary),
+      .seed_count_o   (fjet_seed_count),
+      .fjet_ctx_o     (fjet_ctx)
+  );
+
+  int unsigned passed;
+  int unsigned failed;
+  longint unsigned cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  initial begin
+    #(10 * WatchdogCycles);
+    $display("tb_classify: watchdog expired at cycle %0d", cycle);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_classify: watchdog");
+  end
+
+  // Threshold tables as software loaded them: [table][bank][index], table 0 delayed
+  logic signed [ThrW-1:0] thr_model[2][2][ThrEntries];
+
+  // Reference classification
+  function automatic fjet_t ref_jet(input tjet_t jet, input logic bank);
+    fjet_t f;
+    int bin;
+    longint lhs;
+    longint rhs;
+    int index;
+
+    f = '0;
+    if (!jet.valid) return f;
+    bin = 0;
+    for (int i = 0; i < NumEtEdges; i++) if (cfg[bank].et_edge[i] <= jet.et) bin++;
+    lhs = 256 * longint'(jet.e_timed);
+    rhs = longint'(cfg[bank].frac_min) * longint'(jet.e);
+    index = 16 * int'(jet.eta) + bin;
+    f.valid = 1'b1;
+    f.timed = jet.s0_pos && jet.e > 0 && lhs >= rhs;
+    f.delayed = f.timed && jet.time_q > thr_model[0][bank][index];
+    f.early = f.timed && !f.delayed && jet.time_q < thr_model[1][bank][index];
+    f.prompt = f.timed && !f.delayed && !f.early;
+    f.et_bin = EtBinW'(bin);
+    f.et = jet.et;
+    f.eta = jet.eta;
+    f.phi = jet.phi;
+    f.time_q = jet.time_q;
+    f.spread = jet.spread;
+    return f;
+  endfunction
+
+  // LUT bus
+  semaphore lut_lock = new(1);
+  int unsigned lut_accesses;
+
+  task automatic lut_access(input logic write, input lut_id_e id, input bank_sel_e bank,
+                            input int unsigned index, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic err);
+    int unsigned waited;
+    lut_lock.get(1);
+    @(negedge clk);
+    lut_req.valid = 1'b1;
+    lut_req.write = write;
+    lut_req.id = id;
+    lut_req.bank = bank;
+    lut_req.index = LutIndexW'(index);
+    lut_req.wdata = wdata;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      #1;
+      waited++;
+    end while (!lut_rsp.ack && waited < 200);
+    check(lut_rsp.ack, $sformatf("LUT access %s %0d not acked", id.name(), index));
+    check(waited <= LutTimeout, $sformatf("LUT access took %0d cycles", waited));
+    rdata = lut_rsp.rdata;
+    err   = lut_rsp.err;
+
+    // The request drops in the cycle after the ack
+    @(posedge clk);
+    #1;
+    lut_req = '0;
+    @(posedge clk);
+    #1;
+    check(!lut_rsp.ack, "second ack for one LUT access");
+    lut_accesses++;
+    lut_lock.put(1);
+  endtask
+
+  task automatic thr_write(input int table_sel, input bank_sel_e bank, input int unsigned index,
+                           input logic [ThrW-1:0] value);
+    logic [31:0] rdata;
+    logic err;
+    lut_access(1'b1, table_sel == 0 ? LutThrDelayed : LutThrEarly, bank, index, {
+               14'($urandom()), value}, rdata, err);
+    check(!err, "threshold write answered with an error");
+    for (int b = 0; b < 2; b++) begin
+      if (bank == BankSelBoth || int'(bank) == b) thr_model[table_sel][b][index] = value;
+    end
+  endtask
+
+  task automatic thr_read_check(input int table_sel, input int bank, input int unsigned index);
+    logic [31:0] rdata;
+    logic err;
+    lut_access(1'b0, table_sel == 0 ? LutThrDelayed : LutThrEarly, bank_sel_e'(bank), index, '0,
+               rdata, err);
+    check(!err && rdata == {14'b0, thr_model[table_sel][bank][index]}, $sformatf(
+          "read of table %0d bank %0d index %0d gave %h, expected %h",
+          table_sel,
+          bank,
+          index,
+          rdata,
+          thr_model[table_sel][bank][index]
+          ));
+  endtask
+
+  // Expected output beats
+  typedef struct {
+    longint unsigned due;
+    logic [2:0] pair;
+    fjet_t [JetsPerCycle-1:0] jet;
+    logic [SeedCountW-1:0] seed;
+    ctx_t ctx;
+  } beat_t;
+
+  typedef struct {
+    longint unsigned due;
+    summary_t sum;
+  } sum_t;
+
+  beat_t expect_beat[$];
+  sum_t  expect_sum [$];
+
+  // Jet generator, biased to land on edges, thresholds and the fraction boundary
+  function automatic tjet_t make_jet(input logic bank, input bit valid, input int mode);
+    tjet_t j;
+    int bin;
+    int index;
+    int boundary;
+    logic signed [ThrW-1:0] thr;
+
+    j = '0;
+    j.valid = valid;
+    j.eta = RowW'($urandom_range(CoreHi, CoreLo));
+    j.phi = ColW'($urandom_range(CoreHi, CoreLo));
+    case ($urandom_range(
+        3
+    ))
+      0: j.et = cfg[bank].et_edge[$urandom_range(NumEtEdges-1)];
+      1: j.et = cfg[bank].et_edge[$urandom_range(NumEtEdges-1)] - JetEtW'(1);
+      2: j.et = JetEtW'($urandom_range(3) == 0 ? 0 : $urandom_range(400));
+      default: j.et = JetEtW'($urandom());
+    endcase
+    j.s0_pos = $urandom_range(9) != 0;
+    j.e = JetEW'($urandom_range(9) == 0 ? 0 : $urandom_range(1, 200000));
+    j.e_timed = JetEW'($urandom_range(int'(j.e)));
+    j.spread = SpreadW'($urandom());
+
+    // Fraction exactly at, just above or just below FRAC_MIN
+    if (mode == 1 && j.e != 0) begin
+      if ($urandom_range(1) == 0) j.e = JetEW'(256 * $urandom_range(1, 700));
+      boundary  = int'((longint'(cfg[bank].frac_min) * longint'(j.e) + 255) / 256);
+      j.e_timed = JetEW'(boundary + $urandom_range(2) - 1);
+      if (j.e_timed > j.e) j.e_timed = j.e;
+    end
+
+    // Time at or next to a threshold
+    bin = 0;
+    for (int i = 0; i < NumEtEdges; i++) if (cfg[bank].et_edge[i] <= j.et) bin++;
+    index = 16 * int'(j.eta) + bin;
+    thr   = thr_model[$urandom_range(1)][bank][index];
+    case ($urandom_range(
+        3
+    ))
+      0: j.time_q = thr;
+      1: j.time_q = thr + 18'sd1;
+      2: j.time_q = thr - 18'sd1;
+      default: j.time_q = JetTimeW'($urandom());
+    endcase
+    return j;
+  endfunction
+
+  // Random configuration; edges may repeat and need not be sorted
+  task automatic make_cfg(input int b);
+    cfg[b].frac_min = FracW'($urandom_range(256));
+    if ($urandom_range(4) == 0) cfg[b].frac_min = '0;
+    if ($urandom_range(4) == 0) cfg[b].frac_min = FracW'(256);
+    for (int i = 0; i < NumEtEdges; i++) begin
+      cfg[b].et_edge[i] = JetEtW'($urandom_range(1, 2000));
+      if (i == 3 && b == 1) cfg[b].et_edge[i] = '0;
+      if (i == 7) cfg[b].et_edge[i] = cfg[b].et_edge[6];
+      if (i == 14) cfg[b].et_edge[i] = '1;
+    end
+  endtask
+
+  // Crossing driver
+  int unsigned seq;
+  int unsigned bin_seen[2][16];
+  int unsigned flags_seen[4];
+  int unsigned frac_edge_seen;
+
+  task automatic send_crossing(input logic bank, input int unsigned n_jets, input int mode);
+    tjet_t jets[NumJets];
+    fjet_t refs[NumJets];
+    summary_t sum;
+    ctx_t ctx;
+    logic [SeedCountW-1:0] seeds;
+
+    ctx = '0;
+    ctx.xing = XingW'(seq % 3564);
+    ctx.seq = SeqW'(seq);
+    ctx.seq_mod3 = 2'(seq % 3);
+    ctx.bank = bank;
+    ctx.first = (seq % 3564) == 0;
+    ctx.lane_mask = NumLanes'({$urandom(), $urandom()});
+    ctx.zbin = ZBinW'($urandom());
+    seeds = SeedCountW'(n_jets + (n_jets == NumJets ? $urandom_range(50) : 0));
+    sum = '0;
+    for (int r = 0; r < NumJets; r++) begin
+      jets[r] = make_jet(bank, r < int'(n_jets), mode);
+      refs[r] = ref_jet(jets[r], bank);
+      if (refs[r].valid) begin
+        bin_seen[r%2][refs[r].et_bin]++;
+        flags_seen[{refs[r].delayed, refs[r].early} == 0 ? (refs[r].prompt ? 1 : 0) :
+                   (refs[r].delayed ? 2 : 3)]++;
+        if (jets[r].e != 0 && 256 * longint'(jets[r].e_timed) ==
+            longint'(cfg[bank].frac_min) * longint'(jets[r].e))
+          frac_edge_seen++;
+      end
+      sum.n_delayed += JetCountW'(refs[r].delayed);
+      sum.n_early += JetCountW'(refs[r].early);
+      sum.n_prompt += JetCountW'(refs[r].prompt);
+      if (refs[r].delayed) sum.ht_delayed += HtW'(jets[r].et);
+    end
+
+    for (int p = 0; p < PairsPerCrossing; p++) begin
+      beat_t b;
+      @(negedge clk);
+      tjet_valid = 1'b1;
+      tjet_pair = 3'(p);
+      tjet[0] = jets[2*p];
+      tjet[1] = jets[2*p+1];
+      seed_count = seeds;
+      tjet_ctx = ctx;
+      b.due = cycle + longint'(FjetLatency);
+      b.pair = 3'(p);
+      b.jet[0] = refs[2*p];
+      b.jet[1] = refs[2*p+1];
+      b.seed = seeds;
+      b.ctx = ctx;
+      expect_beat.push_back(b);
+      if (p == 0) expect_sum.push_back('{due: cycle + longint'(SummaryLatency), sum: sum});
+    end
+    @(negedge clk);
+    tjet_valid = 1'b0;
+    tjet = 'x;
+    tjet_ctx = 'x;
+    seq++;
+  endtask
+
+  // Output checker
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (fjet_valid) begin
+        if (expect_beat.size() == 0) check(1'b0, "unexpected flagged-jet beat");
+        else begin
+          beat_t b;
+          b = expect_beat.pop_front();
+          check(cycle == b.due, $sformatf("beat at cycle %0d, expected %0d", cycle, b.due));
+          check(fjet_pair == b.pair, $sformatf("pair %0d, expected %0d", fjet_pair, b.pair));
+          check(fjet_ctx == b.ctx && fjet_seed_count == b.seed, "context or seed count");
+          for (int j = 0; j < JetsPerCycle; j++) begin
+            if (b.jet[j].valid) begin
+              check(fjet[j] == b.jet[j], $sformatf(
+                    "pair %0d jet %0d: got %p, expected %p", b.pair, j, fjet[j], b.jet[j]));
+            end else begin
+              check(!fjet[j].valid && !fjet[j].prompt && !fjet[j].delayed && !fjet[j].early,
+                    $sformatf("pair %0d jet %0d: empty rank carries a flag", b.pair, j));
+            end
+          end
+        end
+      end else begin
+        check(expect_beat.size() == 0 || expect_beat[0].due != cycle, "missing beat");
+      end
+
+      if (summary_valid) begin
+        if (expect_sum.size() == 0) check(1'b0, "unexpected summary");
+        else begin
+          sum_t s;
+          s = expect_sum.pop_front();
+          check(cycle == s.due, $sformatf("summary at cycle %0d, expected %0d", cycle, s.due));
+          check(summary == s.sum, $sformatf("summary %p, expected %p", summary, s.sum));
+        end
+      end
+    end
+  end
+
+  // LUT traffic on the bank that the crossings in flight do not use
+  bit   stream_done;
+  logic stream_bank;
+
+  task automatic shadow_traffic();
+    while (!stream_done) begin
+      int t;
+      int unsigned index;
+      t = $urandom_range(1);
+      index = $urandom_range(ThrEntries - 1);
+      if ($urandom_range(2) == 0) thr_read_check(t, int'(!stream_bank), index);
+      else thr_write(t, bank_sel_e'(!stream_bank), index, ThrW'($urandom()));
+    end
+  endtask
+
+  initial begin
+    logic [31:0] rdata;
+    logic err;
+
+    void'($urandom(Seed));
+    make_cfg(0);
+    make_cfg(1);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // Load both tables, each bank alone, then some entries through both banks at once
+    for (int t = 0; t < 2; t++) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int i = 0; i < int'(ThrEntries); i++) begin
+          thr_write(t, bank_sel_e'(b), i, ThrW'($urandom()));
+        end
+      end
+    end
+    for (int k = 0; k < 40; k++) begin
+      thr_write($urandom_range(1), BankSelBoth, $urandom_range(ThrEntries - 1), ThrW'($urandom()));
+    end
+
+    // Writing one table leaves the other alone
+    for (int k = 0; k < 40; k++) begin
+      thr_read_check($urandom_range(1), $urandom_range(1), $urandom_range(ThrEntries - 1));
+    end
+
+    // Entries past the table end are refused
+    lut_access(1'b0, LutThrEarly, BankSel0, ThrEntries, '0, rdata, err);
+    check(err, "read of index 384 not refused");
+
+    // Crossings every 11 cycles with shadow-bank traffic, then back to back
+    stream_bank = 1'b0;
+    fork
+      shadow_traffic();
+      begin
+        for (int n = 0; n < int'(Crossings); n++) begin
+          int gap;
+          if (n == Crossings / 2) begin
+            // Swap the bank the stream uses once the traffic has let go of it
+            while (expect_beat.size() != 0) @(negedge clk);
+            lut_lock.get(1);
+            stream_bank = !stream_bank;
+            lut_lock.put(1);
+          end
+          send_crossing(stream_bank, n % 13 == 0 ? 0 : (n % 3 == 0 ? $urandom_range(11) : 12),
+                        n % 2);
+          gap = n < 3 * Crossings / 4 ? 11 - 7 : $urandom_range(2);
+          repeat (gap) @(negedge clk);
+        end
+        stream_done = 1'b1;
+      end
+    join
+
+    repeat (20) @(negedge clk);
+    check(expect_beat.size() == 0 && expect_sum.size() == 0,
+          "beats or summaries missing at the end");
+
+    // Coverage of the cases the test is about
+    for (int l = 0; l < 2; l++) begin
+      for (int b = 0; b < 16; b++) begin
+        check(bin_seen[l][b] != 0, $sformatf("ET bin %0d never seen in jet lane %0d", b, l));
+      end
+    end
+    for (int f = 0; f < 4; f++)
+    check(flags_seen[f] != 0, $sformatf("flag class %0d never seen", f));
+    check(frac_edge_seen != 0, "fraction boundary never hit");
+    $display("tb_classify: %0d LUT accesses, %0d jets at the fraction boundary", lut_accesses,
+             frac_edge_seen);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_classify: %0d checks failed", failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/classify/tsk_classify.sv

@@ -1,0 +1,315 @@
+// Jet classifier
+//
+// Each beat brings the two timed jets of one rank pair. We bin the jet ET against the bank's
+// edges, read the delayed and early thresholds of (seed row, bin) from the jet lane's own copy
+// of the threshold tables, and flag the jet delayed, early or prompt. LUT bus accesses use the
+// table ports in the cycles in which no pair is being looked up. The crossing summary leaves one
+// cycle after the beat of pair 5.
+module tsk_classify
+  import tsk_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                     tjet_valid_i,
+    input logic  [             2:0] tjet_pair_i,
+    input tjet_t [JetsPerCycle-1:0] tjet_i,
+    input logic  [  SeedCountW-1:0] seed_count_i,
+    input ctx_t                     tjet_ctx_i,
+
+    input cfg_t [1:0] cfg_i,
+
+    input  lut_req_t lut_req_i,
+    output lut_rsp_t lut_rsp_o,
+
+    output logic                        fjet_valid_o,
+    output logic     [             2:0] fjet_pair_o,
+    output fjet_t    [JetsPerCycle-1:0] fjet_o,
+    output logic                        summary_valid_o,
+    output summary_t                    summary_o,
+    output logic     [  SeedCountW-1:0] seed_count_o,
+    output ctx_t                        fjet_ctx_o
+);
+
+  `include "tsk_assert.svh"
+
+  localparam int unsigned ThrIndexW = $clog2(ThrEntries);
+  localparam int unsigned ThrWords = 2 * ThrEntries;
+  localparam int unsigned ThrAddrW = $clog2(ThrWords);
+  localparam int unsigned ProdW = FracW + JetEW;
+  localparam int unsigned NumTables = 2;
+  localparam int unsigned LastPair = PairsPerCrossing - 1;
+
+  typedef logic [ThrAddrW-1:0] thr_addr_t;
+
+  // Table word of an entry index in a bank. Bank 1 sits above the 384 entries of bank 0.
+  function automatic thr_addr_t thr_addr(input logic bank, input logic [ThrIndexW-1:0] index);
+    return bank ? thr_addr_t'(index) + thr_addr_t'(ThrEntries) : thr_addr_t'(index);
+  endfunction
+
+  // Stage 1: edge compares and the fraction product
+  logic s1_valid_q;
+  logic [2:0] s1_pair_q;
+  ctx_t s1_ctx_q;
+  logic [SeedCountW-1:0] s1_seed_q;
+  tjet_t [JetsPerCycle-1:0] s1_jet_q;
+  logic [JetsPerCycle-1:0][NumEtEdges-1:0] s1_ge_q;
+  logic [JetsPerCycle-1:0][ProdW-1:0] s1_prod_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s1_valid_q <= 1'b0;
+    else s1_valid_q <= tjet_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tjet_valid_i) begin
+      s1_pair_q <= tjet_pair_i;
+      s1_ctx_q  <= tjet_ctx_i;
+      s1_seed_q <= seed_count_i;
+      s1_jet_q  <= tjet_i;
+      for (int j = 0; j < JetsPerCycle; j++) begin
+        for (int i = 0; i < NumEtEdges; i++) begin
+          s1_ge_q[j][i] <= tjet_i[j].et >= cfg_i[tjet_ctx_i.bank].et_edge[i];
+        end
+        s1_prod_q[j] <= ProdW'(cfg_i[tjet_ctx_i.bank].frac_min) * ProdW'(tjet_i[j].e);
+      end
+    end
+  end
+
+  // Stage 2: bin, fraction test and table address
+  logic s2_valid_q;
+  logic [2:0] s2_pair_q;
+  ctx_t s2_ctx_q;
+  logic [SeedCountW-1:0] s2_seed_q;
+  fjet_t [JetsPerCycle-1:0] s2_jet_q;
+  thr_addr_t [JetsPerCycle-1:0] s2_addr_q;
+
+  fjet_t [JetsPerCycle-1:0] s1_fjet;
+  thr_addr_t [JetsPerCycle-1:0] s1_addr;
+
+  always_comb begin
+    for (int j = 0; j < JetsPerCycle; j++) begin
+      logic [EtBinW-1:0] bin;
+      logic frac_ok;
+
+      bin = '0;
+      for (int i = 0; i < NumEtEdges; i++) bin += EtBinW'(s1_ge_q[j][i]);
+      frac_ok = ProdW'({s1_jet_q[j].e_timed, 8'b0}) >= s1_prod_q[j];
+
+      s1_fjet[j] = '0;
+      if (s1_jet_q[j].valid) begin
+        s1_fjet[j].valid = 1'b1;
+        s1_fjet[j].timed = s1_jet_q[j].s0_pos && (s1_jet_q[j].e != '0) && frac_ok;
+        s1_fjet[j].et_bin = bin;
+        s1_fjet[j].et = s1_jet_q[j].et;
+        s1_fjet[j].eta = s1_jet_q[j].eta;
+        s1_fjet[j].phi = s1_jet_q[j].phi;
+        s1_fjet[j].time_q = s1_jet_q[j].time_q;
+        s1_fjet[j].spread = s1_jet_q[j].spread;
+      end
+      s1_addr[j] = thr_addr(s1_ctx_q.bank, {s1_jet_q[j].eta, bin});
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s2_valid_q <= 1'b0;
+    else s2_valid_q <= s1_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_pair_q <= s1_pair_q;
+      s2_ctx_q  <= s1_ctx_q;
+      s2_seed_q <= s1_seed_q;
+      s2_jet_q  <= s1_fjet;
+      s2_addr_q <= s1_addr;
+    end
+  end
+
+  // LUT bus
+  logic lut_mine;
+  logic lut_go;
+  logic lut_in_range;
+  logic lut_access;
+  logic lut_last;
+  logic lut_hold_q;
+  logic lut_second_q;
+  logic lut_read_q;
+  logic lut_table_q;
+  logic lut_table;
+  logic lut_bank;
+  thr_addr_t lut_addr;
+  lut_rsp_t lut_rsp_q;
+
+  assign lut_mine = lut_req_i.valid && !lut_hold_q &&
+      (lut_req_i.id == LutThrDelayed || lut_req_i.id == LutThrEarly);
+  assign lut_go = lut_mine && !s2_valid_q;
+  assign lut_in_range = 32'(lut_req_i.index) < ThrEntries;
+  assign lut_access = lut_go && lut_in_range;
+  assign lut_table = lut_req_i.id == LutThrEarly;
+  assign lut_bank = (lut_req_i.bank == BankSel1) || (lut_req_i.bank == BankSelBoth && lut_second_q);
+  assign lut_addr = thr_addr(lut_bank, lut_req_i.index[ThrIndexW-1:0]);
+
+  // A write to both banks takes two table cycles
+  assign lut_last = !lut_in_range || !lut_req_i.write || lut_req_i.bank != BankSelBoth ||
+      lut_second_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lut_hold_q   <= 1'b0;
+      lut_second_q <= 1'b0;
+      lut_read_q   <= 1'b0;
+      lut_table_q  <= 1'b0;
+    end else begin
+      if (lut_go && lut_last) lut_hold_q <= 1'b1;
+      else if (!lut_req_i.valid) lut_hold_q <= 1'b0;
+      if (lut_go) lut_second_q <= !lut_last;
+      lut_read_q  <= lut_access && !lut_req_i.write;
+      lut_table_q <= lut_table;
+    end
+  end
+
+  // Threshold tables, one copy per jet lane
+  logic [JetsPerCycle-1:0][NumTables-1:0][ThrW-1:0] thr_rdata;
+
+  for (genvar j = 0; j < JetsPerCycle; j++) begin : g_copy
+    for (genvar t = 0; t < NumTables; t++) begin : g_table
+      logic lut_here;
+      assign lut_here = lut_access && (lut_table == 1'(t)) && (lut_req_i.write || j == 0);
+
+      tsk_ram_sp #(
+          .Words(ThrWords),
+          .Width(ThrW)
+      ) u_thr (
+          .clk_i  (clk_i),
+          .req_i  (s2_valid_q || lut_here),
+          .we_i   (!s2_valid_q && lut_req_i.write),
+          .addr_i (s2_valid_q ? s2_addr_q[j] : lut_addr),
+          .wdata_i(lut_req_i.wdata[ThrW-1:0]),
+          .rdata_o(thr_rdata[j][t])
+      );
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lut_rsp_q <= '0;
+    end else begin
+      lut_rsp_q.ack   <= (lut_go && lut_last && !(lut_access && !lut_req_i.write)) || lut_read_q;
+      lut_rsp_q.err   <= lut_go && !lut_in_range;
+      lut_rsp_q.rdata <= lut_read_q ? 32'(thr_rdata[0][lut_table_q]) : '0;
+    end
+  end
+
+  assign lut_rsp_o = lut_rsp_q;
+
+  // Stage 3: thresholds arrive
+  logic s3_valid_q;
+  logic [2:0] s3_pair_q;
+  ctx_t s3_ctx_q;
+  logic [SeedCountW-1:0] s3_seed_q;
+  fjet_t [JetsPerCycle-1:0] s3_jet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s3_valid_q <= 1'b0;
+    else s3_valid_q <= s2_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_pair_q <= s2_pair_q;
+      s3_ctx_q  <= s2_ctx_q;
+      s3_seed_q <= s2_seed_q;
+      s3_jet_q  <= s2_jet_q;
+    end
+  end
+
+  fjet_t [JetsPerCycle-1:0] s3_fjet;
+
+  always_comb begin
+    for (int j = 0; j < JetsPerCycle; j++) begin
+      logic signed [ThrW-1:0] thr_delayed;
+      logic signed [ThrW-1:0] thr_early;
+
+      thr_delayed = thr_rdata[j][0];
+      thr_early = thr_rdata[j][1];
+      s3_fjet[j] = s3_jet_q[j];
+      s3_fjet[j].delayed = s3_jet_q[j].timed && (s3_jet_q[j].time_q > thr_delayed);
+      s3_fjet[j].early = s3_jet_q[j].timed && !s3_fjet[j].delayed &&
+          (s3_jet_q[j].time_q < thr_early);
+      s3_fjet[j].prompt = s3_jet_q[j].timed && !s3_fjet[j].delayed && !s3_fjet[j].early;
+    end
+  end
+
+  // Flagged jets
+  logic fjet_valid_q;
+  logic [2:0] fjet_pair_q;
+  ctx_t fjet_ctx_q;
+  logic [SeedCountW-1:0] fjet_seed_q;
+  fjet_t [JetsPerCycle-1:0] fjet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fjet_valid_q <= 1'b0;
+    else fjet_valid_q <= s3_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_q) begin
+      fjet_pair_q <= s3_pair_q;
+      fjet_ctx_q  <= s3_ctx_q;
+      fjet_seed_q <= s3_seed_q;
+      fjet_q      <= s3_fjet;
+    end
+  end
+
+  assign fjet_valid_o = fjet_valid_q;
+  assign fjet_pair_o  = fjet_pair_q;
+  assign fjet_o       = fjet_q;
+  assign seed_count_o = fjet_seed_q;
+  assign fjet_ctx_o   = fjet_ctx_q;
+
+  // Summary over the six beats
+  summary_t run_q;
+  summary_t run_next;
+  logic summary_valid_q;
+  summary_t summary_q;
+
+  always_comb begin
+    run_next = (fjet_pair_q == '0) ? '0 : run_q;
+    for (int j = 0; j < JetsPerCycle; j++) begin
+      run_next.n_delayed += JetCountW'(fjet_q[j].delayed);
+      run_next.n_early += JetCountW'(fjet_q[j].early);
+      run_next.n_prompt += JetCountW'(fjet_q[j].prompt);
+      if (fjet_q[j].delayed) run_next.ht_delayed += HtW'(fjet_q[j].et);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) summary_valid_q <= 1'b0;
+    else summary_valid_q <= fjet_valid_q && (fjet_pair_q == 3'(LastPair));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fjet_valid_q) run_q <= run_next;
+    if (fjet_valid_q && (fjet_pair_q == 3'(LastPair))) summary_q <= run_next;
+  end
+
+  assign summary_valid_o = summary_valid_q;
+  assign summary_o = summary_q;
+
+  // Stream shape and LUT bus. Verilator takes the disable condition of an assertion for a
+  // synchronous use of the reset, so that warning is off for the checks.
+  // verilator lint_off SYNCASYNCNET
+  `TSK_ASSERT(
+      a_pair_order,
+      s1_valid_q && s1_pair_q != 3'(LastPair) |-> tjet_valid_i && tjet_pair_i == s1_pair_q + 3'd1)
+  `TSK_ASSERT(a_pair_start, tjet_valid_i && !s1_valid_q |-> tjet_pair_i == '0)
+  `TSK_ASSERT(a_pair_range, tjet_valid_i |-> tjet_pair_i <= 3'(LastPair))
+  `TSK_ASSERT(a_lut_idle, lut_access |-> !s2_valid_q)
+  `TSK_ASSERT(a_lut_ack_pulse, lut_rsp_q.ack |=> !lut_rsp_q.ack)
+  `TSK_ASSERT(a_lut_ack_held, lut_rsp_q.ack |-> lut_req_i.valid)
+  `TSK_ASSERT_KNOWN(a_fjet_valid_known, fjet_valid_o)
+  `TSK_ASSERT_KNOWN(a_summary_valid_known, summary_valid_o)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
