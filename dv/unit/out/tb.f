@@ -1,0 +1,6 @@
++incdir+rtl/common
+-f rtl/common/common.f
+-f rtl/macros_sim.f
+-f rtl/sort_out/out.f
+dv/unit/out/tb_out_harness.sv
+dv/unit/out/tb_out.sv

@@ -1,0 +1,1 @@
+rtl/sort_out/tsk_out.sv

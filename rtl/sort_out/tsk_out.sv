@@ -1,0 +1,559 @@
+// Output framer and latency-matching buffer
+//
+// The jets of a crossing are collected as they arrive, and when its summary comes we compute
+// the four lane CRCs in one cycle and store the frame in a slot of the frame RAM picked by the
+// low bits of the sequence number. Every launch is queued with its due cycle, and at that
+// cycle the slot is read out over the four lanes, so the frame of a crossing leaves exactly
+// OutOffset cycles after its launch. A frame that has not arrived by then is replaced by an
+// empty frame with the error flag set, and an assertion reports it.
+module tsk_out
+  import tsk_pkg::*;
+#(
+    parameter int unsigned OutOffset = 238
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic launch_i,
+    input ctx_t launch_ctx_i,
+
+    input logic                        fjet_valid_i,
+    input logic     [             2:0] fjet_pair_i,
+    input fjet_t    [JetsPerCycle-1:0] fjet_i,
+    input logic                        summary_valid_i,
+    input summary_t                    summary_i,
+    input logic     [  SeedCountW-1:0] seed_count_i,
+    input ctx_t                        fjet_ctx_i,
+
+    output logic [OutLanes-1:0]       out_valid_o,
+    output logic [OutLanes-1:0]       out_sof_o,
+    output logic [OutLanes-1:0][31:0] out_data_o,
+
+    output logic        flag_valid_o,
+    output flag_event_t flag_o,
+    output ctx_t        flag_ctx_o
+);
+
+  `include "tsk_assert.svh"
+
+  localparam int unsigned Slots = 32;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned TimeW = 9;
+  localparam int unsigned RowsPerSlot = 4;
+  localparam int unsigned PosW = $clog2(RowsPerSlot);
+  localparam int unsigned InfoPos = RowsPerSlot - 1;
+  localparam int unsigned JetBits = $bits(fjet_t);
+  localparam int unsigned RowBits = OutLanes * JetBits;
+  localparam int unsigned LastPair = PairsPerCrossing - 1;
+  localparam int unsigned LastWord = WordsPerFrame - 1;
+  localparam int unsigned HeaderBits = 24;
+  localparam int unsigned MsgBits = HeaderBits + (WordsPerFrame - 1) * 32;
+
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [TimeW-1:0] time_t;
+  typedef logic [SlotW+PosW-1:0] row_addr_t;
+  typedef logic [RowBits-1:0] row_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    summary_t summary;
+    logic [SeedCountW-1:0] seed_count;
+    logic [JetCountW-1:0] jet_count;
+    logic [OutLanes-1:0][7:0] crc;
+  } info_t;
+
+  typedef struct packed {
+    time_t due;
+    xing_t xing;
+    seq_t seq;
+    logic [1:0] seq_mod3;
+    logic bank;
+    logic first;
+    logic snap;
+  } launch_t;
+
+  `TSK_ASSERT_INIT(a_offset_min, OutOffset >= 4)
+  `TSK_ASSERT_INIT(a_offset_slots, (OutOffset + 2 * WordsPerFrame) / WordsPerFrame < Slots)
+  `TSK_ASSERT_INIT(a_offset_time, OutOffset + WordsPerFrame < 2 ** TimeW)
+  `TSK_ASSERT_INIT(a_info_fits, $bits(info_t) <= RowBits)
+
+  // CRC-8 as a parity matrix. Column p is what a one followed by p further message bits adds
+  // to a CRC that starts at zero, and the initial value adds a constant.
+  typedef logic [7:0][MsgBits-1:0] crc_masks_t;
+
+  function automatic logic [7:0] crc_step(input logic [7:0] crc);
+    return crc[7] ? {crc[6:0], 1'b0} ^ CrcPoly : {crc[6:0], 1'b0};
+  endfunction
+
+  function automatic crc_masks_t crc_masks();
+    crc_masks_t masks;
+    logic [7:0] column;
+    column = CrcPoly;
+    for (int p = 0; p < MsgBits; p++) begin
+      for (int b = 0; b < 8; b++) masks[b][p] = column[b];
+      column = crc_step(column);
+    end
+    return masks;
+  endfunction
+
+  function automatic logic [7:0] crc_init_term();
+    logic [7:0] crc;
+    crc = CrcInit;
+    for (int p = 0; p < MsgBits; p++) crc = crc_step(crc);
+    return crc;
+  endfunction
+
+  localparam crc_masks_t CrcMasks = crc_masks();
+  localparam logic [7:0] CrcInitTerm = crc_init_term();
+
+  function automatic logic [7:0] frame_crc(input logic [MsgBits-1:0] msg);
+    logic [7:0] crc;
+    for (int b = 0; b < 8; b++) crc[b] = CrcInitTerm[b] ^ (^(msg & CrcMasks[b]));
+    return crc;
+  endfunction
+
+  // Frame words
+  function automatic logic [HeaderBits-1:0] header_low(
+      input logic err, input logic [1:0] lane, input logic [JetCountW-1:0] jet_count,
+      input logic bank, input logic first, input xing_t xing);
+    return {err, lane, jet_count, bank, first, 3'b000, xing};
+  endfunction
+
+  function automatic logic [31:0] jet_word(input fjet_t jet, input logic [1:0] sub);
+    logic [31:0] word;
+    word = '0;
+    if (jet.valid) begin
+      case (sub)
+        2'd0: begin
+          word = {1'b1, jet.timed, jet.prompt, jet.delayed, jet.early, jet.eta, jet.phi, jet.et};
+        end
+        2'd1: word = {10'b0, jet.et_bin, jet.time_q};
+        default: word = {16'b0, jet.spread};
+      endcase
+    end
+    return word;
+  endfunction
+
+  function automatic logic [31:0] last_word(input logic [1:0] lane, input lane_mask_t lane_mask,
+                                            input lane_err_t err, input logic vtx_valid,
+                                            input zbin_t zbin, input summary_t summary,
+                                            input logic [SeedCountW-1:0] seed_count);
+    logic [31:0] word;
+    case (lane)
+      2'd0: word = {summary.n_delayed, summary.n_early, 3'b000, summary.ht_delayed};
+      2'd1: word = lane_mask[31:0];
+      2'd2: word = {17'b0, zbin, vtx_valid, err, lane_mask[NumLanes-1:32]};
+      default: word = {21'b0, summary.n_prompt, seed_count};
+    endcase
+    return word;
+  endfunction
+
+  // Jet collection
+  fjet_t [NumJets-1:0] jets_q;
+  ctx_t ctx_q;
+  logic [SeedCountW-1:0] seed_q;
+  fjet_t [NumJets-1:0] jets_now;
+  ctx_t ctx_now;
+  logic [SeedCountW-1:0] seed_now;
+
+  always_ff @(posedge clk_i) begin
+    if (fjet_valid_i) begin
+      for (int p = 0; p < PairsPerCrossing; p++) begin
+        if (fjet_pair_i == 3'(p)) begin
+          jets_q[2*p]   <= fjet_i[0];
+          jets_q[2*p+1] <= fjet_i[1];
+        end
+      end
+      ctx_q  <= fjet_ctx_i;
+      seed_q <= seed_count_i;
+    end
+  end
+
+  // The summary may come with the beat of pair 5
+  always_comb begin
+    jets_now = jets_q;
+    ctx_now  = ctx_q;
+    seed_now = seed_q;
+    if (fjet_valid_i && fjet_pair_i == 3'(LastPair)) begin
+      jets_now[NumJets-2] = fjet_i[0];
+      jets_now[NumJets-1] = fjet_i[1];
+      ctx_now = fjet_ctx_i;
+      seed_now = seed_count_i;
+    end
+  end
+
+  // Frame info and CRCs
+  info_t info_new;
+
+  always_comb begin
+    logic err;
+    logic [MsgBits-1:0] msg;
+
+    info_new = '0;
+    info_new.ctx = ctx_now;
+    info_new.summary = summary_i;
+    info_new.seed_count = seed_now;
+    for (int r = 0; r < NumJets; r++) info_new.jet_count += JetCountW'(jets_now[r].valid);
+    err = ctx_now.lane_mask != '0;
+
+    for (int k = 0; k < OutLanes; k++) begin
+      msg = '0;
+      msg[MsgBits-1-:HeaderBits] =
+          header_low(err, 2'(k), info_new.jet_count, ctx_now.bank, ctx_now.first, ctx_now.xing);
+      for (int w = 1; w < WordsPerFrame - 1; w++) begin
+        msg[MsgBits-HeaderBits-32*(w-1)-1-:32] =
+            jet_word(jets_now[JetsPerOutLane*k+(w-1)/3], 2'((w - 1) % 3));
+      end
+      msg[31:0] = last_word(2'(k), ctx_now.lane_mask, ctx_now.err, ctx_now.vtx_valid, ctx_now.zbin,
+                            summary_i, seed_now);
+      info_new.crc[k] = frame_crc(msg);
+    end
+  end
+
+  // Frame RAM writes: the info row first, then the three jet rows
+  logic [JetsPerOutLane-1:0] row_pending_q;
+  slot_t row_slot_q;
+  logic ram_we;
+  row_addr_t ram_waddr;
+  row_t ram_wdata;
+  logic [JetsPerOutLane-1:0] row_take;
+  slot_t info_slot;
+
+  assign info_slot = ctx_now.seq[SlotW-1:0];
+
+  always_comb begin
+    ram_we = 1'b0;
+    ram_waddr = '0;
+    ram_wdata = '0;
+    row_take = '0;
+    if (summary_valid_i) begin
+      ram_we = 1'b1;
+      ram_waddr = {info_slot, PosW'(InfoPos)};
+      ram_wdata = row_t'(info_new);
+    end else begin
+      for (int j = JetsPerOutLane - 1; j >= 0; j--) begin
+        if (row_pending_q[j]) begin
+          row_take = '0;
+          row_take[j] = 1'b1;
+          ram_we = 1'b1;
+          ram_waddr = {row_slot_q, PosW'(j)};
+          for (int k = 0; k < OutLanes; k++) begin
+            ram_wdata[JetBits*k+:JetBits] = jets_q[JetsPerOutLane*k+j];
+          end
+        end
+      end
+    end
+  end
+
+  // Row 0 is complete after pair 4, rows 1 and 2 after pair 5
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_pending_q <= '0;
+      row_slot_q <= '0;
+    end else begin
+      row_pending_q <= row_pending_q & ~row_take;
+      if (fjet_valid_i && fjet_pair_i == 3'(LastPair - 1)) begin
+        row_pending_q[0] <= 1'b1;
+        row_slot_q <= fjet_ctx_i.seq[SlotW-1:0];
+      end
+      if (fjet_valid_i && fjet_pair_i == 3'(LastPair)) row_pending_q[2:1] <= 2'b11;
+    end
+  end
+
+  // Launch queue
+  time_t now_q;
+  logic [SlotW:0] queue_wr_q;
+  logic [SlotW:0] queue_rd_q;
+  launch_t launch_new;
+  launch_t queue_rdata;
+  launch_t head_q;
+  logic head_valid_q;
+  logic head_load_q;
+  logic queue_re;
+  logic send_pre;
+
+  // The receiver fills the rest of the context after the launch
+  logic unused_launch_ctx;
+  assign unused_launch_ctx = ^{
+    launch_ctx_i.lane_mask, launch_ctx_i.err, launch_ctx_i.vtx_valid, launch_ctx_i.zbin
+  };
+
+  always_comb begin
+    launch_new = '0;
+    launch_new.due = now_q + time_t'(OutOffset - 1);
+    launch_new.xing = launch_ctx_i.xing;
+    launch_new.seq = launch_ctx_i.seq;
+    launch_new.seq_mod3 = launch_ctx_i.seq_mod3;
+    launch_new.bank = launch_ctx_i.bank;
+    launch_new.first = launch_ctx_i.first;
+    launch_new.snap = launch_ctx_i.snap;
+  end
+
+  assign queue_re = !head_valid_q && !head_load_q && (queue_wr_q != queue_rd_q);
+  assign send_pre = head_valid_q && (now_q == head_q.due);
+
+  tsk_ram_1r1w #(
+      .Words(Slots),
+      .Width($bits(launch_t))
+  ) u_queue (
+      .clk_i  (clk_i),
+      .we_i   (launch_i),
+      .waddr_i(queue_wr_q[SlotW-1:0]),
+      .wdata_i(launch_new),
+      .re_i   (queue_re),
+      .raddr_i(queue_rd_q[SlotW-1:0]),
+      .rdata_o(queue_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+      queue_wr_q <= '0;
+      queue_rd_q <= '0;
+      head_valid_q <= 1'b0;
+      head_load_q <= 1'b0;
+    end else begin
+      now_q <= now_q + time_t'(1);
+      if (launch_i) queue_wr_q <= queue_wr_q + 1'b1;
+      if (queue_re) queue_rd_q <= queue_rd_q + 1'b1;
+      head_load_q <= queue_re;
+      if (head_load_q) head_valid_q <= 1'b1;
+      else if (send_pre) head_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load_q) head_q <= queue_rdata;
+  end
+
+  // Frame slots waiting for their launch to come due
+  logic [Slots-1:0] ready_q;
+  slot_t send_slot;
+
+  assign send_slot = head_q.seq[SlotW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      if (summary_valid_i) ready_q[info_slot] <= 1'b1;
+      if (send_pre) ready_q[send_slot] <= 1'b0;
+    end
+  end
+
+  // Send sequence
+  logic sending_q;
+  logic [3:0] word_q;
+  logic [1:0] sub_q;
+  logic [PosW-1:0] read_pos;
+  launch_t send_launch_q;
+  logic send_ready_q;
+  logic start_q;
+  info_t info_q;
+  logic frame_ok_q;
+  logic ram_re;
+  row_addr_t ram_raddr;
+  row_t ram_rdata;
+  info_t info_rd;
+  logic frame_ok;
+  logic frame_missing;
+
+  assign info_rd = info_t'(ram_rdata[$bits(info_t)-1:0]);
+  assign frame_ok = send_ready_q && (info_rd.ctx.seq == send_launch_q.seq);
+  assign frame_missing = start_q && !frame_ok;
+
+  // The info row is read the cycle before the start, each jet row just before its words
+  always_comb begin
+    case (word_q)
+      4'd3: read_pos = PosW'(1);
+      4'd6: read_pos = PosW'(2);
+      default: read_pos = PosW'(0);
+    endcase
+    ram_re = 1'b0;
+    ram_raddr = '0;
+    if (send_pre) begin
+      ram_re = 1'b1;
+      ram_raddr = {send_slot, PosW'(InfoPos)};
+    end else if (sending_q && sub_q == 2'd2 && word_q != 4'(LastWord - 1)) begin
+      ram_re = 1'b1;
+      ram_raddr = {send_launch_q.seq[SlotW-1:0], read_pos};
+    end
+  end
+
+  tsk_ram_1r1w #(
+      .Words(Slots * RowsPerSlot),
+      .Width(RowBits)
+  ) u_frames (
+      .clk_i  (clk_i),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  // Word 0 is sent with sub 2, so the first jet row is read in the start cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sending_q <= 1'b0;
+      start_q <= 1'b0;
+      word_q <= '0;
+      sub_q <= '0;
+      send_ready_q <= 1'b0;
+      frame_ok_q <= 1'b0;
+    end else begin
+      start_q <= send_pre;
+      if (send_pre) begin
+        sending_q <= 1'b1;
+        word_q <= '0;
+        sub_q <= 2'd2;
+        send_ready_q <= ready_q[send_slot];
+      end else if (sending_q) begin
+        word_q <= word_q + 4'd1;
+        sub_q  <= (sub_q == 2'd2) ? 2'd0 : sub_q + 2'd1;
+        if (word_q == 4'(LastWord)) sending_q <= 1'b0;
+      end
+      if (start_q) frame_ok_q <= frame_ok;
+    end
+  end
+
+  logic unused_send;
+  assign unused_send = ^{send_launch_q.due, info_q.crc, info_q.jet_count};
+
+  always_ff @(posedge clk_i) begin
+    if (send_pre) send_launch_q <= head_q;
+    if (start_q) info_q <= info_rd;
+  end
+
+  // Lane words
+  logic [OutLanes-1:0][7:0] missing_crc;
+
+  always_comb begin
+    for (int k = 0; k < OutLanes; k++) begin
+      logic [MsgBits-1:0] msg;
+      msg = '0;
+      msg[MsgBits-1-:HeaderBits] =
+          header_low(1'b1, 2'(k), '0, send_launch_q.bank, send_launch_q.first, send_launch_q.xing);
+      missing_crc[k] = frame_crc(msg);
+    end
+  end
+
+  always_comb begin
+    out_valid_o = '0;
+    out_sof_o   = '0;
+    out_data_o  = '0;
+    if (sending_q) begin
+      out_valid_o = '1;
+      out_sof_o   = {OutLanes{word_q == '0}};
+      for (int k = 0; k < OutLanes; k++) begin
+        if (word_q == '0) begin
+          if (frame_ok) begin
+            out_data_o[k] = {
+              info_rd.crc[k],
+              header_low(
+                info_rd.ctx.lane_mask != '0,
+                2'(k),
+                info_rd.jet_count,
+                info_rd.ctx.bank,
+                info_rd.ctx.first,
+                info_rd.ctx.xing
+              )
+            };
+          end else begin
+            out_data_o[k] = {
+              missing_crc[k],
+              header_low(
+                1'b1, 2'(k), '0, send_launch_q.bank, send_launch_q.first, send_launch_q.xing
+              )
+            };
+          end
+        end else if (!frame_ok_q) begin
+          out_data_o[k] = '0;
+        end else if (word_q == 4'(LastWord)) begin
+          out_data_o[k] = last_word(
+            2'(k),
+            info_q.ctx.lane_mask,
+            info_q.ctx.err,
+            info_q.ctx.vtx_valid,
+            info_q.ctx.zbin,
+            info_q.summary,
+            info_q.seed_count
+          );
+        end else begin
+          out_data_o[k] = jet_word(fjet_t'(ram_rdata[JetBits*k+:JetBits]), sub_q);
+        end
+      end
+    end
+  end
+
+  // Flag events, one per launched crossing
+  logic flag_valid_q;
+  flag_event_t flag_q;
+  ctx_t flag_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flag_valid_q <= 1'b0;
+    else flag_valid_q <= start_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_q) begin
+      if (frame_ok) begin
+        flag_ctx_q <= info_rd.ctx;
+        flag_q.err_flag <= info_rd.ctx.lane_mask != '0;
+        flag_q.n_prompt <= info_rd.summary.n_prompt;
+        flag_q.n_delayed <= info_rd.summary.n_delayed;
+        flag_q.n_early <= info_rd.summary.n_early;
+      end else begin
+        flag_ctx_q <= '0;
+        flag_ctx_q.xing <= send_launch_q.xing;
+        flag_ctx_q.seq <= send_launch_q.seq;
+        flag_ctx_q.seq_mod3 <= send_launch_q.seq_mod3;
+        flag_ctx_q.bank <= send_launch_q.bank;
+        flag_ctx_q.first <= send_launch_q.first;
+        flag_ctx_q.snap <= send_launch_q.snap;
+        flag_q <= '0;
+        flag_q.err_flag <= 1'b1;
+      end
+    end
+  end
+
+  assign flag_valid_o = flag_valid_q;
+  assign flag_o = flag_q;
+  assign flag_ctx_o = flag_ctx_q;
+
+  // Stream shape, queue and frame timing. Verilator takes the disable condition of an
+  // assertion for a synchronous use of the reset, so that warning is off for the checks.
+  // verilator lint_off SYNCASYNCNET
+  logic [2:0] pair_last_q;
+  logic pairs_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_last_q  <= 3'(LastPair);
+      pairs_done_q <= 1'b0;
+    end else begin
+      if (fjet_valid_i) pair_last_q <= fjet_pair_i;
+      if (fjet_valid_i && fjet_pair_i == 3'(LastPair) && !summary_valid_i) pairs_done_q <= 1'b1;
+      else if (summary_valid_i) pairs_done_q <= 1'b0;
+    end
+  end
+
+  `TSK_ASSERT(
+      a_pair_order,
+      fjet_valid_i |-> fjet_pair_i == ((pair_last_q == 3'(LastPair)) ? '0 : pair_last_q + 3'd1))
+  `TSK_ASSERT(a_summary_once,
+              summary_valid_i |-> pairs_done_q || (fjet_valid_i && fjet_pair_i == 3'(LastPair)))
+  `TSK_ASSERT(a_summary_before_next, fjet_valid_i && fjet_pair_i == '0 |-> !pairs_done_q)
+  `TSK_ASSERT(a_rows_written, fjet_valid_i && fjet_pair_i == '0 |-> row_pending_q == '0)
+  `TSK_ASSERT(a_slot_free, summary_valid_i |-> !ready_q[info_slot])
+  `TSK_ASSERT(a_queue_room, launch_i |-> (queue_wr_q - queue_rd_q) < (SlotW + 1)'(Slots))
+  `TSK_ASSERT(a_head_in_time, head_load_q |-> (queue_rdata.due - now_q) < time_t'(OutOffset))
+  `TSK_ASSERT(a_one_frame_at_a_time, send_pre |-> !sending_q || word_q == 4'(LastWord))
+  `TSK_ASSERT_NEVER(a_frame_in_time, frame_missing)
+  `TSK_ASSERT(a_frame_crossing, start_q && frame_ok |-> info_rd.ctx.xing == send_launch_q.xing)
+  `TSK_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
