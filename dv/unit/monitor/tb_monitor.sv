@@ -1,0 +1,704 @@
+// Monitor counters, snapshots, histograms and spy against references from the specification
+module tb_monitor;
+  import tsk_pkg::*;
+
+  localparam int unsigned Seed = 3;
+  localparam int unsigned SpyDepth = 32;
+  localparam int unsigned SpyWords = 11 * SpyDepth + 8;
+  localparam int unsigned OrbitLen = 40;
+  localparam int unsigned ErrDelay = 20;
+  localparam int unsigned CorrDelay = 30;
+  localparam int unsigned FlagDelay = 230;
+  localparam int unsigned VtxDelay = 11;
+  localparam int unsigned SaveDelay = 12;
+  localparam int unsigned MaxOrbits = 256;
+  localparam int unsigned CellBits = $bits(corr_cell_t);
+  localparam int unsigned Snapshots = 6;
+  localparam int unsigned WatchdogCycles = 200_000;
+  localparam int unsigned LutTimeout = 32;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic [NumLanes-1:0] lane_valid = '0;
+  logic [NumLanes-1:0] lane_sof = '0;
+  logic [NumLanes-1:0][31:0] lane_data = '0;
+  logic vtx_valid = 1'b0;
+  logic [XingW-1:0] vtx_crossing = '0;
+  logic [ZW-1:0] vtx_z = '0;
+  logic [NumLanes-1:0] rx_valid;
+  logic [NumLanes-1:0] rx_sof;
+  logic [NumLanes-1:0][31:0] rx_data;
+  logic rx_lane_reset;
+  logic rx_vtx_valid;
+  logic [XingW-1:0] rx_vtx_crossing;
+  logic [ZW-1:0] rx_vtx_z;
+  logic launch = 1'b0;
+  ctx_t launch_ctx = '0;
+  logic vtx_done = 1'b0;
+  logic vtx_taken = 1'b0;
+  logic [ZW-1:0] vtx_taken_z = '0;
+  health_t health = '0;
+  logic health_save = 1'b0;
+  logic health_load;
+  health_t health_restore;
+  corr_cell_t [NumSlices-1:0] corr = '0;
+  logic corr_start = 1'b0;
+  ctx_t corr_ctx = '0;
+  cfg_t [1:0] cfg = '0;
+  logic err_valid = 1'b0;
+  ctx_t err_ctx = '0;
+  lane_err_t [NumLanes-1:0] err = '0;
+  logic flag_valid = 1'b0;
+  flag_event_t flag = '0;
+  ctx_t flag_ctx = '0;
+  logic snap_release = 1'b0;
+  logic spy_arm = 1'b0;
+  logic spy_play = 1'b0;
+  logic spy_capturing;
+  logic spy_playing;
+  logic spy_done;
+  lut_req_t lut_req = '0;
+  lut_rsp_t lut_rsp;
+
+  tsk_monitor #(
+      .SpyDepth  (SpyDepth),
+      .OutLatency(240)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .lane_valid_i   (lane_valid),
+      .lane_sof_i     (lane_sof),
+      .lane_data_i    (lane_data),
+      .vtx_valid_i    (vtx_valid),
+      .vtx_crossing_i (vtx_crossing),
+      .vtx_z_i        (vtx_z),
+      .lane_valid_o   (rx_valid),
+      .lane_sof_o     (rx_sof),
+      .lane_data_o    (rx_data),
+      .lane_reset_o   (rx_lane_reset),
+      .vtx_valid_o    (rx_vtx_valid),
+      .vtx_crossing_o (rx_vtx_crossing),
+      .vtx_z_o        (rx_vtx_z),
+      .launch_i       (launch),
+      .launch_ctx_i   (launch_ctx),
+      .vtx_done_i     (vtx_done),
+      .vtx_taken_i    (vtx_taken),
+      .vtx_taken_z_i  (vtx_taken_z),
+      .health_i       (health),
+      .health_save_i  (health_save),
+      .health_load_o  (health_load),
+      .health_o       (health_restore),
+      .corr_i         (corr),
+      .corr_start_i   (corr_start),
+      .corr_ctx_i     (corr_ctx),
+      .cfg_i          (cfg),
+      .err_valid_i    (err_valid),
+      .err_ctx_i      (err_ctx),
+      .err_i          (err),
+      .flag_valid_i   (flag_valid),
+      .flag_i         (flag),
+      .flag_ctx_i     (flag_ctx),
+      .snap_release_i (snap_release),
+      .spy_arm_i      (spy_arm),
+      .spy_play_i     (spy_play),
+      .spy_capturing_o(spy_capturing),
+      .spy_playing_o  (spy_playing),
+      .spy_done_o     (spy_done),
+      .lut_req_i      (lut_req),
+      .lut_rsp_o      (lut_rsp)
+  );
+
+  int unsigned passed;
+  int unsigned failed;
+  longint unsigned cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  initial begin
+    #(10 * WatchdogCycles);
+    $display("tb_monitor: watchdog expired at cycle %0d", cycle);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_monitor: watchdog");
+  end
+
+  // Histogram memories hold old contents after reset
+  for (genvar s = 0; s < NumSlices; s++) begin : g_fill_slice
+    for (genvar b = 0; b < 3; b++) begin : g_fill_bank
+      for (genvar d = 0; d < 2; d++) begin : g_fill_tile
+        initial begin
+          for (int i = 0; i < 128; i++) begin
+            u_dut.u_hist.g_slice[s].u_slice.g_bank[b].u_bank.g_macro.g_depth[d].g_width[0]
+                .u_macro.mem[i] = {
+              $urandom(), $urandom()
+            };
+          end
+        end
+      end
+    end
+  end
+
+  // Per-orbit reference counts
+  typedef struct {
+    int unsigned crossings;
+    int unsigned prompt;
+    int unsigned delayed;
+    int unsigned early;
+    int unsigned err_xing;
+    int unsigned lane_err[NumLanes][NumErrKinds];
+    int unsigned hist[NumRows][HistBins];
+  } orbit_t;
+
+  orbit_t orbits[MaxOrbits];
+
+  // Crossing streams, each item due at its cycle
+  typedef struct {
+    longint unsigned due;
+    ctx_t ctx;
+    flag_event_t flag;
+  } flag_item_t;
+
+  typedef struct {
+    longint unsigned due;
+    ctx_t ctx;
+    lane_err_t [NumLanes-1:0] err;
+  } err_item_t;
+
+  typedef struct {
+    longint unsigned due;
+    bit start;
+    ctx_t ctx;
+    corr_cell_t [NumSlices-1:0] cells;
+  } corr_item_t;
+
+  flag_item_t flag_items[$];
+  err_item_t  err_items [$];
+  corr_item_t corr_items[$];
+
+  function automatic int hist_bin(input tcorr_t t, input logic [HistShiftW-1:0] shift);
+    int v;
+    v = (int'(t) >>> shift) + 32;
+    if (v < 0) v = 0;
+    if (v > 63) v = 63;
+    return v;
+  endfunction
+
+  // Crossing generator, which also acts as the control unit for launches and snapshots
+  int orbit;
+  int unsigned seq;
+  int unsigned xing;
+  bit snap_request;
+  bit release_request;
+  bit snap_pending;
+  bit snap_held;
+  int snap_orbit;
+  longint unsigned snap_ready_cycle;
+  longint unsigned last_launch;
+  bit stop_launches;
+  int unsigned hot_crossings;
+  longint unsigned launch_cycle_of[$];
+  longint unsigned zero_launches[$];
+
+  task automatic make_crossing();
+    ctx_t ctx;
+    flag_item_t f;
+    err_item_t e;
+    bit hot;
+    int hot_ring;
+    logic [12:0] hot_time;
+
+    if (xing == 0) begin
+      orbit++;
+      orbits[orbit] = '{default: 0};
+    end
+    ctx = '0;
+    ctx.xing = XingW'(xing);
+    ctx.seq = SeqW'(seq);
+    ctx.seq_mod3 = 2'(seq % 3);
+    ctx.bank = 1'((orbit / 3) % 2);
+    ctx.first = xing == 0;
+    if (ctx.first && snap_request && !snap_held && !snap_pending) begin
+      ctx.snap = 1'b1;
+      snap_request = 1'b0;
+      snap_pending = 1'b1;
+      snap_orbit = orbit - 1;
+      snap_ready_cycle = cycle + longint'(FlagDelay) + 2;
+    end
+    launch = 1'b1;
+    launch_ctx = ctx;
+    last_launch = cycle;
+    launch_cycle_of.push_back(cycle);
+    if (xing == 0) zero_launches.push_back(cycle);
+
+    // The receiver completes the context
+    ctx.lane_mask = NumLanes'({$urandom(), $urandom()}) & NumLanes'({$urandom(), $urandom()});
+
+    // Flag event
+    f.due = cycle + longint'(FlagDelay);
+    f.ctx = ctx;
+    f.flag.err_flag = 1'($urandom());
+    f.flag.n_prompt = JetCountW'($urandom_range(12));
+    f.flag.n_delayed = JetCountW'($urandom_range(12 - int'(f.flag.n_prompt)));
+    f.flag.n_early =
+        JetCountW'($urandom_range(12 - int'(f.flag.n_prompt) - int'(f.flag.n_delayed)));
+    flag_items.push_back(f);
+    orbits[orbit].crossings++;
+    orbits[orbit].prompt += 32'(f.flag.n_prompt);
+    orbits[orbit].delayed += 32'(f.flag.n_delayed);
+    orbits[orbit].early += 32'(f.flag.n_early);
+    orbits[orbit].err_xing += 32'(f.flag.err_flag);
+
+    // Error event
+    e.due = cycle + longint'(ErrDelay);
+    e.ctx = ctx;
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      e.err[l] = ($urandom_range(3) == 0) ? lane_err_t'($urandom()) : '0;
+      for (int k = 0; k < int'(NumErrKinds); k++) orbits[orbit].lane_err[l][k] += e.err[l][k];
+    end
+    err_items.push_back(e);
+
+    // Cell slots; some crossings put every cell of a slice in one bin on consecutive cycles
+    hot = seq % 5 == 2;
+    if (hot) hot_crossings++;
+    hot_ring = $urandom_range(3);
+    hot_time = 13'($urandom_range(200) - 100);
+    for (int k = 0; k < int'(CellSlots) + 1; k++) begin
+      corr_item_t c;
+      c.due   = cycle + longint'(CorrDelay) + longint'(k);
+      c.start = k == 0;
+      c.ctx   = ctx;
+      for (int s = 0; s < int'(NumSlices); s++) begin
+        corr_cell_t entry;
+        entry = corr_cell_t'(CellBits'({$urandom(), $urandom()}));
+        entry.valid = (k < int'(CellSlots)) && (hot || $urandom_range(9) < 7);
+        entry.lane_odd = k >= int'(CellsPerFrame);
+        entry.bank = ctx.bank;
+        case ($urandom_range(
+            3
+        ))
+          0: entry.tcorr = tcorr_t'($urandom_range(100) - 50);
+          1: entry.tcorr = ($urandom_range(1) == 1) ? tcorr_t'(-4096) : tcorr_t'(4095);
+          default: entry.tcorr = tcorr_t'($urandom());
+        endcase
+        if (hot) begin
+          entry.sat   = 1'b0;
+          entry.tower = {2'(hot_ring), 2'($urandom())};
+          entry.tcorr = hot_time;
+        end else begin
+          entry.sat = $urandom_range(9) == 0;
+        end
+        if (entry.valid && !entry.sat) begin
+          int lane;
+          int ring;
+          lane = 2 * s + int'(entry.lane_odd);
+          ring = 4 * (lane / 6) + int'(entry.tower) / 4;
+          orbits[orbit].hist[ring][hist_bin(entry.tcorr, cfg[ctx.bank].hist_shift)]++;
+        end
+        c.cells[s] = entry;
+      end
+      corr_items.push_back(c);
+    end
+
+    xing = (xing + 1) % OrbitLen;
+    seq++;
+  endtask
+
+  // Spy traffic and receiver marks
+  bit vtx_marks;
+  logic [ZW:0] vtx_seen[$];
+  health_t health_seen[$];
+  longint unsigned save_cycles[$];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      // nothing to drive before reset ends
+    end else begin
+      launch = 1'b0;
+      launch_ctx = 'x;
+      flag_valid = 1'b0;
+      err_valid = 1'b0;
+      corr_start = 1'b0;
+      corr = '0;
+      vtx_done = 1'b0;
+      health_save = 1'b0;
+      snap_release = release_request;
+      release_request = 1'b0;
+
+      if (!stop_launches && cycle >= last_launch + 11) make_crossing();
+
+      if (flag_items.size() != 0 && flag_items[0].due == cycle) begin
+        flag_item_t f;
+        f = flag_items.pop_front();
+        flag_valid = 1'b1;
+        flag = f.flag;
+        flag_ctx = f.ctx;
+      end
+      if (err_items.size() != 0 && err_items[0].due == cycle) begin
+        err_item_t e;
+        e = err_items.pop_front();
+        err_valid = 1'b1;
+        err = e.err;
+        err_ctx = e.ctx;
+      end
+      if (corr_items.size() != 0 && corr_items[0].due == cycle) begin
+        corr_item_t c;
+        c = corr_items.pop_front();
+        corr_start = c.start;
+        corr_ctx = c.ctx;
+        corr = c.cells;
+      end
+
+      // Vertex decisions come 11 cycles after each launch, the health mark before readout
+      foreach (launch_cycle_of[i]) begin
+        if (launch_cycle_of[i] + longint'(VtxDelay) == cycle) begin
+          vtx_done = 1'b1;
+          vtx_taken = 1'($urandom());
+          vtx_taken_z = ZW'($urandom());
+        end
+      end
+      foreach (zero_launches[i])
+      if (zero_launches[i] + longint'(SaveDelay) == cycle) health_save = 1'b1;
+      while (launch_cycle_of.size() != 0 && launch_cycle_of[0] + 20 < cycle) begin
+        void'(launch_cycle_of.pop_front());
+      end
+      while (zero_launches.size() != 0 && zero_launches[0] + 20 < cycle) begin
+        void'(zero_launches.pop_front());
+      end
+      health = health_t'({15{$urandom()}});
+
+      // Random live lane words, headers now and then
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        lane_valid[l] = $urandom_range(9) != 0;
+        lane_sof[l]   = $urandom_range(10) == 0;
+        lane_data[l]  = $urandom();
+      end
+      vtx_valid = 1'($urandom());
+      vtx_crossing = XingW'($urandom());
+      vtx_z = ZW'($urandom());
+    end
+  end
+
+  // LUT bus
+  task automatic lut_access(input logic write, input lut_id_e id, input int unsigned index,
+                            input logic [31:0] wdata, output logic [31:0] rdata, output logic err);
+    int unsigned waited;
+    @(negedge clk);
+    #1;
+    lut_req.valid = 1'b1;
+    lut_req.write = write;
+    lut_req.id = id;
+    lut_req.bank = BankSel0;
+    lut_req.index = LutIndexW'(index);
+    lut_req.wdata = wdata;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      #1;
+      waited++;
+    end while (!lut_rsp.ack && waited < 200);
+    check(lut_rsp.ack && waited <= LutTimeout, $sformatf(
+          "%s access %0d acked after %0d cycles", id.name(), index, waited));
+    rdata = lut_rsp.rdata;
+    err   = lut_rsp.err;
+    @(posedge clk);
+    #1;
+    lut_req = '0;
+    @(posedge clk);
+    #1;
+    check(!lut_rsp.ack, "second ack for one LUT access");
+  endtask
+
+  task automatic read_expect(input lut_id_e id, input int unsigned index,
+                             input logic [31:0] expected, input string what);
+    logic [31:0] rdata;
+    logic err;
+    lut_access(1'b0, id, index, '0, rdata, err);
+    check(!err && rdata == expected, $sformatf(
+          "%s: read %0d (err %b), expected %0d", what, rdata, err, expected));
+  endtask
+
+  // Every snapshot register and histogram word of one orbit
+  // Quick checks the counters and a few bins, so that the snapshot is released within its orbit
+  typedef enum int {
+    Quick,
+    Sampled,
+    Full
+  } depth_e;
+
+  task automatic check_counters(input int o, input orbit_t ref_orbit);
+    read_expect(LutMon, 3, ref_orbit.crossings, $sformatf("orbit %0d crossings", o));
+    read_expect(LutMon, 4, ref_orbit.prompt, $sformatf("orbit %0d prompt", o));
+    read_expect(LutMon, 5, ref_orbit.delayed, $sformatf("orbit %0d delayed", o));
+    read_expect(LutMon, 6, ref_orbit.early, $sformatf("orbit %0d early", o));
+    read_expect(LutMon, 7, ref_orbit.err_xing, $sformatf("orbit %0d error crossings", o));
+  endtask
+
+  task automatic check_snapshot(input int o, input orbit_t ref_orbit, input depth_e depth);
+    logic [31:0] rdata;
+    logic err;
+
+    if (depth == Quick) begin
+      check_counters(o, ref_orbit);
+      for (int k = 0; k < 8; k++) begin
+        int r;
+        int b;
+        r = $urandom_range(NumRows - 1);
+        b = $urandom_range(HistBins - 1);
+        read_expect(LutHist, 64 * r + b, ref_orbit.hist[r][b], $sformatf(
+                    "orbit %0d ring %0d bin %0d", o, r, b));
+      end
+      return;
+    end
+
+    check_counters(o, ref_orbit);
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      for (int k = 0; k < int'(NumErrKinds); k++) begin
+        read_expect(LutMon, 64 + 8 * l + k, ref_orbit.lane_err[l][k], $sformatf(
+                    "orbit %0d lane %0d kind %0d", o, l, k));
+      end
+    end
+    for (int r = 0; r < int'(NumRows); r++) begin
+      for (int b = 0; b < int'(HistBins); b++) begin
+        if (depth == Full || $urandom_range(9) == 0 || ref_orbit.hist[r][b] > 20) begin
+          read_expect(LutHist, 64 * r + b, ref_orbit.hist[r][b], $sformatf(
+                      "orbit %0d ring %0d bin %0d", o, r, b));
+        end
+      end
+    end
+
+    // Orbits have ended meanwhile, and the snapshot must not have moved
+    check_counters(o, ref_orbit);
+    read_expect(LutMon, 64 + 8 * 35 + 5, ref_orbit.lane_err[35][5], $sformatf(
+                "orbit %0d lane 35 kind 5 at the end", o));
+
+    // Unmapped entries and writes are refused
+    lut_access(1'b0, LutMon, 8, '0, rdata, err);
+    check(err, "read of an unmapped monitor entry not refused");
+    lut_access(1'b0, LutMon, 64 + 8 * 3 + 6, '0, rdata, err);
+    check(err, "read of error kind 6 not refused");
+    lut_access(1'b1, LutMon, 3, '0, rdata, err);
+    check(err, "write of a snapshot counter not refused");
+  endtask
+
+  // Spy reference
+  logic [33:0] spy_words[NumLanes][SpyWords];
+  logic [ZW:0] spy_vtx[SpyDepth];
+  health_t spy_health;
+  longint unsigned capture_start;
+  int unsigned play_checked;
+  int unsigned lane_resets;
+
+  always @(posedge clk) if (rst_n && rx_lane_reset) lane_resets++;
+  int unsigned vtx_replayed;
+
+  task automatic spy_test();
+    logic [31:0] rdata;
+    logic err;
+    int n_vtx;
+    bit health_taken;
+    bit [NumLanes-1:0] resumed;
+
+    // Capture from the next crossing 0. Every cycle is sampled at the clock edge that ends it.
+    while (xing == 0) @(negedge clk);
+    spy_arm = 1'b1;
+    do @(posedge clk); while (!(launch && launch_ctx.xing == '0));
+    n_vtx = -1;
+    health_taken = 1'b0;
+    fork
+      begin
+        logic [31:0] rdata2;
+        logic err2;
+        repeat (30) @(negedge clk);
+        lut_access(1'b0, LutSpyVtx, 1, '0, rdata2, err2);
+        check(err2, "spy access during a capture not refused");
+      end
+    join_none
+    for (int i = 0; i < int'(SpyWords) + 20; i++) begin
+      if (i < int'(SpyWords)) begin
+        for (int l = 0; l < int'(NumLanes); l++) begin
+          spy_words[l][i] = {lane_sof[l], lane_valid[l], lane_data[l]};
+          check(rx_valid[l] == lane_valid[l] && rx_data[l] == lane_data[l],
+                "lanes do not pass through during a capture");
+        end
+      end
+      if (vtx_done && i >= 10 && n_vtx < int'(SpyDepth) - 1) begin
+        n_vtx++;
+        spy_vtx[n_vtx] = {vtx_taken, vtx_taken_z};
+      end
+      if (health_save && !health_taken) begin
+        spy_health   = health;
+        health_taken = 1'b1;
+      end
+      if (i == 2) check(spy_capturing, "capture not reported");
+      @(posedge clk);
+    end
+    check(n_vtx == int'(SpyDepth) - 1 && health_taken, "capture saw too few vertices");
+    spy_arm = 1'b0;
+
+    // Spy memory over the LUT bus
+    for (int k = 0; k < 300; k++) begin
+      int l;
+      int i;
+      bit flags;
+      l = $urandom_range(NumLanes - 1);
+      i = $urandom_range(SpyWords - 1);
+      flags = 1'($urandom());
+      if (k % 3 == 2) begin
+        logic [31:0] value;
+        value = $urandom();
+        lut_access(1'b1, LutSpy, 2 * (512 * l + i) + int'(flags), value, rdata, err);
+        check(!err, "spy write refused");
+        if (flags) spy_words[l][i][33:32] = value[1:0];
+        else spy_words[l][i][31:0] = value;
+      end else begin
+        read_expect(LutSpy, 2 * (512 * l + i) + int'(flags),
+                    flags ? {30'b0, spy_words[l][i][33:32]} : spy_words[l][i][31:0], $sformatf(
+                    "spy lane %0d word %0d %s", l, i, flags ? "flags" : "data"));
+      end
+    end
+    for (int n = 0; n < int'(SpyDepth); n++) begin
+      if (n % 4 == 3) begin
+        logic [31:0] value;
+        value = $urandom();
+        lut_access(1'b1, LutSpyVtx, n, value, rdata, err);
+        check(!err, "spy vertex write refused");
+        spy_vtx[n] = value[ZW:0];
+      end
+      read_expect(LutSpyVtx, n, 32'(spy_vtx[n]), $sformatf("spy vertex %0d", n));
+    end
+    lut_access(1'b0, LutSpy, 2 * (512 * 36), '0, rdata, err);
+    check(err, "spy read of lane 36 not refused");
+    lut_access(1'b0, LutSpy, 2 * int'(SpyWords), '0, rdata, err);
+    check(err, "spy read past the last word not refused");
+
+    // Playback from the next crossing 0
+    while (xing == 0) @(negedge clk);
+    spy_play = 1'b1;
+    do @(posedge clk); while (!(launch && launch_ctx.xing == '0));
+    health_taken = 1'b0;
+    fork
+      begin
+        logic [31:0] rdata2;
+        logic err2;
+        repeat (40) @(negedge clk);
+        lut_access(1'b0, LutSpy, 10, '0, rdata2, err2);
+        check(err2, "spy access during playback not refused");
+      end
+    join_none
+    for (int i = 0; i < int'(SpyWords); i++) begin
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        bit same;
+        same = rx_valid[l] == spy_words[l][i][32] && rx_sof[l] == spy_words[l][i][33] &&
+            rx_data[l] == spy_words[l][i][31:0];
+        check(same, $sformatf("playback lane %0d word %0d", l, i));
+        play_checked++;
+      end
+      check(rx_lane_reset == (i == 0), $sformatf("lane reset at playback word %0d", i));
+      if (i % 11 == 0 && i / 11 < int'(SpyDepth)) begin
+        check(
+            rx_vtx_valid == spy_vtx[i/11][ZW] && rx_vtx_crossing == XingW'(i / 11) &&
+                  (!rx_vtx_valid || rx_vtx_z == spy_vtx[i/11][ZW-1:0]),
+            $sformatf("playback vertex of crossing %0d", i / 11));
+        vtx_replayed++;
+      end else begin
+        check(!rx_vtx_valid, "vertex outside a playback launch");
+      end
+      if (health_save && !health_taken) begin
+        check(health_load && health_restore == spy_health, "saved health not loaded");
+        health_taken = 1'b1;
+      end else begin
+        check(!health_load, "health loaded twice or without the save mark");
+      end
+      if (i == 3) check(spy_playing, "playback not reported");
+      @(posedge clk);
+    end
+    check(health_taken, "no health load during playback");
+
+    // Idle lanes until PLAY drops, then live from each lane's next start of frame
+    for (int i = 0; i < 30; i++) begin
+      check(rx_valid == '0 && rx_sof == '0 && rx_data == '0 && !rx_vtx_valid,
+            "lanes not idle after playback");
+      check(rx_lane_reset == (i == 0), "lane reset at the end of playback");
+      @(posedge clk);
+    end
+    @(negedge clk);
+    spy_play = 1'b0;
+    resumed  = '0;
+    repeat (200) begin
+      @(posedge clk);
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        if (lane_valid[l] && lane_sof[l]) resumed[l] = 1'b1;
+        if (resumed[l]) begin
+          check(rx_valid[l] == lane_valid[l] && rx_data[l] == lane_data[l], $sformatf(
+                "lane %0d not live after its header", l));
+        end else begin
+          check(!rx_valid[l], $sformatf("lane %0d live before its header", l));
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    cfg[0].hist_shift = 3'd0;
+    cfg[1].hist_shift = 3'd3;
+    orbit = -1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // The first launch already takes a snapshot, of an orbit with nothing in it, and the next
+    // one holds the first orbit, counted in a bank that had old contents
+    snap_request = 1'b1;
+    orbits[0] = '{default: 0};
+    for (int k = 0; k < int'(Snapshots); k++) begin
+      @(negedge clk);
+      while (!snap_pending) @(negedge clk);
+      while (cycle < snap_ready_cycle) @(negedge clk);
+      snap_pending = 1'b0;
+      snap_held = 1'b1;
+      if (snap_orbit < 0) begin
+        orbit_t empty;
+        empty = '{default: 0};
+        check_snapshot(snap_orbit, empty, Quick);
+      end else begin
+        check_snapshot(snap_orbit, orbits[snap_orbit], k < 3 ? Full : Sampled);
+      end
+      $display("tb_monitor: snapshot of orbit %0d checked at cycle %0d", snap_orbit, cycle);
+
+      // Release, and once a resync pause the launches for longer than an orbit
+      release_request = 1'b1;
+      @(negedge clk);
+      snap_held = 1'b0;
+      if (k == 2) begin
+        stop_launches = 1'b1;
+        repeat (700) @(negedge clk);
+        xing = 0;
+        stop_launches = 1'b0;
+      end
+      if (k != 0) repeat ($urandom_range(50, 900)) @(negedge clk);
+      snap_request = 1'b1;
+    end
+    snap_request = 1'b0;
+    check(hot_crossings != 0, "no crossing with every cell in one bin");
+
+    spy_test();
+    $display("tb_monitor: %0d playback words and %0d vertices replayed", play_checked,
+             vtx_replayed);
+    check(lane_resets == 2, $sformatf("%0d lane resets, expected one at each switch", lane_resets));
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_monitor: %0d checks failed", failed);
+    $finish;
+  end
+
+endmodule

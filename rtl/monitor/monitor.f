@@ -1,0 +1,4 @@
+rtl/monitor/tsk_mon_hist_slice.sv
+rtl/monitor/tsk_mon_hist.sv
+rtl/monitor/tsk_mon_spy.sv
+rtl/monitor/tsk_monitor.sv

@@ -1,0 +1,188 @@
+// Time histograms of all slices, their bank roles and clear passes
+//
+// Every slice has a live, a snapshot and a clearing bank. At the first cell slot of a crossing
+// 0 the live bank goes to clearing, or to the snapshot when the crossing carries the snapshot
+// mark, and the clean bank becomes live. A clear pass writes zeros over a bank in 256 cycles
+// and starts a few cycles after the swap, once the increments of the old orbit have landed.
+// Reads add the snapshot words of the three slices that hold a ring.
+module tsk_mon_hist
+  import tsk_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input corr_cell_t [NumSlices-1:0] corr_i,
+    input logic                       corr_start_i,
+    input logic                       corr_first_i,
+    input logic                       corr_snap_i,
+    input cfg_t       [          1:0] cfg_i,
+
+    input logic snap_release_i,
+
+    input  logic                        read_i,
+    input  logic [            RowW-1:0] read_ring_i,
+    input  logic [$clog2(HistBins)-1:0] read_bin_i,
+    output logic                        read_done_o,
+    output logic [      HistCountW-1:0] read_data_o
+);
+
+  `include "tsk_assert.svh"
+
+  localparam int unsigned NumBanks = 3;
+  localparam int unsigned BankW = 2;
+  localparam int unsigned HistWords = 4 * HistBins;
+  localparam int unsigned AddrW = $clog2(HistWords);
+  localparam int unsigned BinW = $clog2(HistBins);
+  localparam int unsigned SlicesPerRow = LaneBlockCols / 2;
+  localparam int unsigned BlockRowW = $clog2(LaneBlockRows);
+  localparam int unsigned ClearDelay = 4;
+  localparam int unsigned SumW = HistCountW + 2;
+
+  typedef logic [BankW-1:0] bank_t;
+  typedef logic [AddrW-1:0] addr_t;
+
+  // Bank roles
+  bank_t live_q;
+  bank_t clear_q;
+  bank_t snap_q;
+  logic  rotate;
+  logic  rotate_snap;
+  bank_t cell_bank;
+
+  assign rotate = corr_start_i && corr_first_i;
+  assign rotate_snap = rotate && corr_snap_i;
+  assign cell_bank = rotate ? clear_q : live_q;
+
+  // Clear passes, one per bank. Banks 0 and 2 are cleared after reset, and bank 1, live first,
+  // counts its unwritten words as zero instead.
+  logic [NumBanks-1:0] clear_active_q;
+  addr_t [NumBanks-1:0] clear_ptr_q;
+  logic [$clog2(ClearDelay+1)-1:0] clear_wait_q;
+  bank_t clear_next_q;
+  logic snap_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= bank_t'(0);
+      clear_q <= bank_t'(1);
+      snap_q <= bank_t'(2);
+      clear_active_q <= 3'b101;
+      clear_ptr_q <= '0;
+      clear_wait_q <= '0;
+      clear_next_q <= '0;
+      snap_held_q <= 1'b0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (clear_active_q[b]) begin
+          clear_ptr_q[b] <= clear_ptr_q[b] + addr_t'(1);
+          if (clear_ptr_q[b] == '1) clear_active_q[b] <= 1'b0;
+        end
+      end
+      if (clear_wait_q != '0) clear_wait_q <= clear_wait_q - 1'b1;
+      if (clear_wait_q == 1) begin
+        clear_active_q[clear_next_q] <= 1'b1;
+        clear_ptr_q[clear_next_q] <= '0;
+      end
+
+      if (rotate) begin
+        live_q <= clear_q;
+        clear_wait_q <= ($clog2(ClearDelay + 1))'(ClearDelay);
+        if (rotate_snap) begin
+          snap_q <= live_q;
+          clear_q <= snap_q;
+          clear_next_q <= snap_q;
+        end else begin
+          clear_q <= live_q;
+          clear_next_q <= live_q;
+        end
+      end
+
+      if (rotate_snap) snap_held_q <= 1'b1;
+      else if (snap_release_i) snap_held_q <= 1'b0;
+    end
+  end
+
+  // Reads of the snapshot bank wait for the increments that may still use its read port
+  logic read_pend_q;
+  logic read_issue;
+  logic read_sum_q;
+  logic [BlockRowW-1:0] read_row_q;
+  logic [1:0] read_ring_q;
+  logic [BinW-1:0] read_bin_q;
+  logic [NumSlices-1:0] slice_busy;
+  logic [NumSlices-1:0][HistCountW-1:0] slice_data;
+  logic read_done_q;
+  logic [HistCountW-1:0] read_data_q;
+  logic [SumW-1:0] read_sum;
+
+  assign read_issue = read_pend_q && (slice_busy == '0);
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    tsk_mon_hist_slice u_slice (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .cell_i          (corr_i[s]),
+        .cell_bank_i     (cell_bank),
+        .cfg_i           (cfg_i),
+        .clear_active_i  (clear_active_q),
+        .clear_ptr_i     (clear_ptr_q),
+        .read_i          (read_issue && 32'(read_row_q) == s / SlicesPerRow),
+        .read_bank_i     (snap_q),
+        .read_addr_i     ({read_ring_q, read_bin_q}),
+        .read_data_o     (slice_data[s]),
+        .read_port_busy_o(slice_busy[s])
+    );
+  end
+
+  always_comb begin
+    read_sum = '0;
+    for (int r = 0; r < LaneBlockRows; r++) begin
+      if (read_row_q == BlockRowW'(r)) begin
+        for (int k = 0; k < SlicesPerRow; k++) begin
+          read_sum += SumW'(slice_data[SlicesPerRow*r+k]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pend_q <= 1'b0;
+      read_sum_q  <= 1'b0;
+      read_done_q <= 1'b0;
+      read_data_q <= '0;
+      read_row_q  <= '0;
+      read_ring_q <= '0;
+      read_bin_q  <= '0;
+    end else begin
+      if (read_i) begin
+        read_pend_q <= 1'b1;
+        read_ring_q <= read_ring_i[1:0];
+        read_row_q  <= BlockRowW'(read_ring_i >> 2);
+        read_bin_q  <= read_bin_i;
+      end else if (read_issue) begin
+        read_pend_q <= 1'b0;
+      end
+      read_sum_q  <= read_issue;
+      read_done_q <= read_sum_q;
+      read_data_q <= '0;
+      if (read_sum_q) begin
+        read_data_q <= (read_sum > SumW'({HistCountW{1'b1}})) ? '1 : read_sum[HistCountW-1:0];
+      end
+    end
+  end
+
+  assign read_done_o = read_done_q;
+  assign read_data_o = read_data_q;
+
+  // Bank roles. Verilator takes the disable condition of an assertion for a synchronous use
+  // of the reset, so that warning is off for the checks.
+  // verilator lint_off SYNCASYNCNET
+  `TSK_ASSERT(a_live_clean, rotate |-> !clear_active_q[clear_q] && clear_wait_q == '0)
+  `TSK_ASSERT(a_snap_released, rotate_snap |-> !snap_held_q)
+  `TSK_ASSERT(a_roles_distinct, live_q != clear_q && live_q != snap_q && clear_q != snap_q)
+  `TSK_ASSERT(a_read_single, read_i |-> !read_pend_q && !read_sum_q && !read_done_q)
+  `TSK_ASSERT(a_read_ring, read_i |-> read_ring_i < RowW'(NumRows))
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

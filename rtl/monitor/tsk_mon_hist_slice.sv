@@ -1,0 +1,223 @@
+// Time histograms of one slice
+//
+// Each unsaturated cell adds one to bin {local ring, time bin} of the bank named with it. The
+// increment is a read, a registered read word and a write, so the two writes still in flight
+// when a word is read are forwarded into it. The caller owns the bank roles and the clear
+// passes. The bank that is live first after reset may still hold old contents when its first
+// cells arrive, so until a clear pass reaches it we treat every word of it not yet written
+// as zero.
+module tsk_mon_hist_slice
+  import tsk_pkg::*;
+#(
+    localparam int unsigned NumBanks = 3,
+    localparam int unsigned BankW = 2,
+    localparam int unsigned HistWords = 4 * HistBins,
+    localparam int unsigned AddrW = $clog2(HistWords)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input corr_cell_t             cell_i,
+    input logic       [BankW-1:0] cell_bank_i,
+    input cfg_t       [      1:0] cfg_i,
+
+    input logic [NumBanks-1:0]            clear_active_i,
+    input logic [NumBanks-1:0][AddrW-1:0] clear_ptr_i,
+
+    input  logic                  read_i,
+    input  logic [     BankW-1:0] read_bank_i,
+    input  logic [     AddrW-1:0] read_addr_i,
+    output logic [HistCountW-1:0] read_data_o,
+    output logic                  read_port_busy_o
+);
+
+  `include "tsk_assert.svh"
+
+  localparam int unsigned FreshBank = 1;
+  localparam int unsigned BinW = $clog2(HistBins);
+  localparam int unsigned BiasW = TCorrW + 1;
+
+  typedef logic [AddrW-1:0] addr_t;
+  typedef logic [HistCountW-1:0] count_t;
+
+  // Bank selects, written out because three banks do not fill the index
+  function automatic count_t bank_word(input logic [NumBanks-1:0][HistCountW-1:0] words,
+                                       input logic [BankW-1:0] bank);
+    count_t word;
+    word = '0;
+    for (int b = 0; b < NumBanks; b++) if (bank == BankW'(b)) word = words[b];
+    return word;
+  endfunction
+
+  // Bin of the cell
+  logic cell_counts;
+  logic [HistShiftW-1:0] shift;
+  logic signed [BiasW-1:0] biased;
+  logic [BinW-1:0] bin;
+
+  logic unused_cell;
+  assign unused_cell = ^{cell_i.lane_odd, cell_i.depth, cell_i.energy, cell_i.seq_par};
+
+  assign cell_counts = cell_i.valid && !cell_i.sat;
+  assign shift = cfg_i[cell_i.bank].hist_shift;
+
+  always_comb begin
+    biased = BiasW'(cell_i.tcorr >>> shift) + BiasW'(HistBins / 2);
+    if (biased < 0) bin = '0;
+    else if (biased > BiasW'(HistBins - 1)) bin = BinW'(HistBins - 1);
+    else bin = biased[BinW-1:0];
+  end
+
+  // Increment pipeline: read, read word, write
+  logic r1_valid_q;
+  logic [BankW-1:0] r1_bank_q;
+  addr_t r1_addr_q;
+  logic r2_valid_q;
+  logic [BankW-1:0] r2_bank_q;
+  addr_t r2_addr_q;
+  logic r3_valid_q;
+  logic [BankW-1:0] r3_bank_q;
+  addr_t r3_addr_q;
+  count_t r3_word_q;
+  logic r3_fwd1_q;
+  logic r3_fwd2_q;
+  logic r3_fresh_q;
+  logic w1_valid_q;
+  logic [BankW-1:0] w1_bank_q;
+  addr_t w1_addr_q;
+  count_t w1_data_q;
+  logic w2_valid_q;
+  logic [BankW-1:0] w2_bank_q;
+  addr_t w2_addr_q;
+  count_t w2_data_q;
+  count_t r3_old;
+  count_t r3_new;
+  logic [NumBanks-1:0][HistCountW-1:0] bank_rdata;
+  logic [HistWords-1:0] fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r1_valid_q <= 1'b0;
+      r2_valid_q <= 1'b0;
+      r3_valid_q <= 1'b0;
+      w1_valid_q <= 1'b0;
+      w2_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= cell_counts;
+      r2_valid_q <= r1_valid_q;
+      r3_valid_q <= r2_valid_q;
+      w1_valid_q <= r3_valid_q;
+      w2_valid_q <= w1_valid_q;
+    end
+  end
+
+  // The read at r1 misses the writes of the two cells ahead, which are w1 and w2 by r3
+  always_ff @(posedge clk_i) begin
+    r1_bank_q  <= cell_bank_i;
+    r1_addr_q  <= {cell_i.tower[3:2], bin};
+    r2_bank_q  <= r1_bank_q;
+    r2_addr_q  <= r1_addr_q;
+    r3_bank_q  <= r2_bank_q;
+    r3_addr_q  <= r2_addr_q;
+    r3_word_q  <= bank_word(bank_rdata, r2_bank_q);
+    r3_fwd1_q  <= r3_valid_q && r3_bank_q == r2_bank_q && r3_addr_q == r2_addr_q;
+    r3_fwd2_q  <= w1_valid_q && w1_bank_q == r2_bank_q && w1_addr_q == r2_addr_q;
+    r3_fresh_q <= r2_bank_q == BankW'(FreshBank) && fresh_q[r2_addr_q];
+    w1_bank_q  <= r3_bank_q;
+    w1_addr_q  <= r3_addr_q;
+    w1_data_q  <= r3_new;
+    w2_bank_q  <= w1_bank_q;
+    w2_addr_q  <= w1_addr_q;
+    w2_data_q  <= w1_data_q;
+  end
+
+  always_comb begin
+    if (r3_fwd1_q) r3_old = w1_data_q;
+    else if (r3_fwd2_q) r3_old = w2_data_q;
+    else if (r3_fresh_q) r3_old = '0;
+    else r3_old = r3_word_q;
+    r3_new = r3_old + count_t'(1);
+  end
+
+  // Words of the first live bank become real once written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '1;
+    end else begin
+      if (r3_valid_q && r3_bank_q == BankW'(FreshBank)) fresh_q[r3_addr_q] <= 1'b0;
+      if (clear_active_i[FreshBank]) fresh_q[clear_ptr_i[FreshBank]] <= 1'b0;
+    end
+  end
+
+  // Banks
+  logic [NumBanks-1:0] bank_read;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic inc_write;
+    logic inc_read;
+    logic lut_read;
+
+    assign inc_write = r3_valid_q && r3_bank_q == BankW'(b);
+    assign inc_read = r1_valid_q && r1_bank_q == BankW'(b);
+    assign lut_read = read_i && read_bank_i == BankW'(b);
+    assign bank_read[b] = inc_read;
+
+    tsk_ram_1r1w #(
+        .Words(HistWords),
+        .Width(HistCountW)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .we_i   (inc_write || clear_active_i[b]),
+        .waddr_i(inc_write ? r3_addr_q : clear_ptr_i[b]),
+        .wdata_i(inc_write ? r3_new : '0),
+        .re_i   (inc_read || lut_read),
+        .raddr_i(inc_read ? r1_addr_q : read_addr_i),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  always_comb begin
+    read_port_busy_o = 1'b0;
+    for (int b = 0; b < NumBanks; b++)
+    if (read_bank_i == BankW'(b)) read_port_busy_o = bank_read[b];
+  end
+
+  // Snapshot reads, zero where no clear pass or cell has written yet
+  logic read_q;
+  logic [BankW-1:0] read_bank_q;
+  logic read_zero_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+      read_bank_q <= '0;
+      read_zero_q <= 1'b0;
+    end else begin
+      read_q <= read_i;
+      read_bank_q <= read_bank_i;
+      read_zero_q <= read_bank_i == BankW'(FreshBank) && fresh_q[read_addr_i];
+      for (int b = 0; b < NumBanks; b++) begin
+        if (read_bank_i == BankW'(b) && clear_active_i[b] && read_addr_i >= clear_ptr_i[b]) begin
+          read_zero_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign read_data_o = (read_q && !read_zero_q) ? bank_word(bank_rdata, read_bank_q) : '0;
+
+  // Forwarding and port sharing. Verilator takes the disable condition of an assertion for a
+  // synchronous use of the reset, so that warning is off for the checks.
+  // verilator lint_off SYNCASYNCNET
+  `TSK_ASSERT(
+      a_inc_chain1,
+      r3_valid_q && w1_valid_q && w1_bank_q == r3_bank_q && w1_addr_q == r3_addr_q |-> r3_new == w1_data_q + count_t'(1))
+  `TSK_ASSERT(
+      a_inc_chain2,
+      r3_valid_q && w2_valid_q && w2_bank_q == r3_bank_q && w2_addr_q == r3_addr_q && !(w1_valid_q && w1_bank_q == r3_bank_q && w1_addr_q == r3_addr_q) |-> r3_new == w2_data_q + count_t'(1))
+  `TSK_ASSERT(a_no_clear_live, r3_valid_q |-> !clear_active_i[r3_bank_q])
+  `TSK_ASSERT(a_read_port_free, read_i |-> !bank_read[read_bank_i])
+  `TSK_ASSERT(a_bank_range, cell_counts |-> cell_bank_i < BankW'(NumBanks))
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
