@@ -88,7 +88,8 @@ module tsk_ram_1r1w #(
     assign rdata_o = tile_rdata[rsel_q][Width-1:0];
   end
 
-  `TSK_ASSERT(a_waddr_range, we_i |-> (32'(waddr_i) < Words), clk_i, 1'b1)
-  `TSK_ASSERT(a_raddr_range, re_i |-> (32'(raddr_i) < Words), clk_i, 1'b1)
+  // The wrapper sees no reset, so the checks start one cycle late to skip the random start state
+  `TSK_ASSERT(a_waddr_range, 1'b1 |=> we_i |-> (32'(waddr_i) < Words), clk_i, 1'b1)
+  `TSK_ASSERT(a_raddr_range, 1'b1 |=> re_i |-> (32'(raddr_i) < Words), clk_i, 1'b1)
 
 endmodule

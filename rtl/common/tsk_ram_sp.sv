@@ -100,6 +100,7 @@ module tsk_ram_sp #(
     assign rdata_o = tile_rdata[tile_sel_q][Width-1:0];
   end
 
-  `TSK_ASSERT(a_addr_range, req_i |-> (32'(addr_i) < Words), clk_i, 1'b1)
+  // The wrapper sees no reset, so the check starts one cycle late to skip the random start state
+  `TSK_ASSERT(a_addr_range, 1'b1 |=> req_i |-> (32'(addr_i) < Words), clk_i, 1'b1)
 
 endmodule
