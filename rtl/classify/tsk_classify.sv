@@ -47,14 +47,19 @@ module tsk_classify
     return bank ? thr_addr_t'(index) + thr_addr_t'(ThrEntries) : thr_addr_t'(index);
   endfunction
 
-  // Stage 1: edge compares and the fraction product
+  // The bank offset leaves the bin bits alone, so the row base is formed a stage before the bin
+  // and the bin is ORed in without a carry.
+  `TSK_ASSERT_INIT(a_bank_offset_aligned, ThrEntries % (2 ** EtBinW) == 0)
+
+  // Stage 1: edge compares, fraction and row base
   logic s1_valid_q;
   logic [2:0] s1_pair_q;
   ctx_t s1_ctx_q;
   logic [SeedCountW-1:0] s1_seed_q;
   tjet_t [JetsPerCycle-1:0] s1_jet_q;
   logic [JetsPerCycle-1:0][NumEtEdges-1:0] s1_ge_q;
-  logic [JetsPerCycle-1:0][ProdW-1:0] s1_prod_q;
+  logic [FracW-1:0] s1_frac_q;
+  thr_addr_t [JetsPerCycle-1:0] s1_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s1_valid_q <= 1'b0;
@@ -67,16 +72,17 @@ module tsk_classify
       s1_ctx_q  <= tjet_ctx_i;
       s1_seed_q <= seed_count_i;
       s1_jet_q  <= tjet_i;
+      s1_frac_q <= cfg_i[tjet_ctx_i.bank].frac_min;
       for (int j = 0; j < JetsPerCycle; j++) begin
         for (int i = 0; i < NumEtEdges; i++) begin
           s1_ge_q[j][i] <= tjet_i[j].et >= cfg_i[tjet_ctx_i.bank].et_edge[i];
         end
-        s1_prod_q[j] <= ProdW'(cfg_i[tjet_ctx_i.bank].frac_min) * ProdW'(tjet_i[j].e);
+        s1_base_q[j] <= thr_addr(tjet_ctx_i.bank, {tjet_i[j].eta, EtBinW'(0)});
       end
     end
   end
 
-  // Stage 2: bin, fraction test and table address
+  // Stage 2: bin, fraction product and test, table address
   logic s2_valid_q;
   logic [2:0] s2_pair_q;
   ctx_t s2_ctx_q;
@@ -90,11 +96,13 @@ module tsk_classify
   always_comb begin
     for (int j = 0; j < JetsPerCycle; j++) begin
       logic [EtBinW-1:0] bin;
+      logic [ProdW-1:0] prod;
       logic frac_ok;
 
       bin = '0;
       for (int i = 0; i < NumEtEdges; i++) bin += EtBinW'(s1_ge_q[j][i]);
-      frac_ok = ProdW'({s1_jet_q[j].e_timed, 8'b0}) >= s1_prod_q[j];
+      prod = ProdW'(s1_frac_q) * ProdW'(s1_jet_q[j].e);
+      frac_ok = ProdW'({s1_jet_q[j].e_timed, 8'b0}) >= prod;
 
       s1_fjet[j] = '0;
       if (s1_jet_q[j].valid) begin
@@ -107,7 +115,7 @@ module tsk_classify
         s1_fjet[j].time_q = s1_jet_q[j].time_q;
         s1_fjet[j].spread = s1_jet_q[j].spread;
       end
-      s1_addr[j] = thr_addr(s1_ctx_q.bank, {s1_jet_q[j].eta, bin});
+      s1_addr[j] = s1_base_q[j] | thr_addr_t'(bin);
     end
   end
 

@@ -4,7 +4,8 @@
 // 0 the live bank goes to clearing, or to the snapshot when the crossing carries the snapshot
 // mark, and the clean bank becomes live. A clear pass writes zeros over a bank in 256 cycles
 // and starts a few cycles after the swap, once the increments of the old orbit have landed.
-// Reads add the snapshot words of the three slices that hold a ring.
+// Reads take the snapshot words of the three slices that hold a ring into registers and add
+// them a cycle later.
 module tsk_mon_hist
   import tsk_pkg::*;
 (
@@ -106,11 +107,14 @@ module tsk_mon_hist
   logic read_pend_q;
   logic read_issue;
   logic read_sum_q;
+  logic read_add_q;
   logic [BlockRowW-1:0] read_row_q;
   logic [1:0] read_ring_q;
   logic [BinW-1:0] read_bin_q;
   logic [NumSlices-1:0] slice_busy;
   logic [NumSlices-1:0][HistCountW-1:0] slice_data;
+  logic [SlicesPerRow-1:0][HistCountW-1:0] row_data;
+  logic [SlicesPerRow-1:0][HistCountW-1:0] row_data_q;
   logic read_done_q;
   logic [HistCountW-1:0] read_data_q;
   logic [SumW-1:0] read_sum;
@@ -135,20 +139,28 @@ module tsk_mon_hist
   end
 
   always_comb begin
-    read_sum = '0;
+    row_data = '0;
     for (int r = 0; r < LaneBlockRows; r++) begin
       if (read_row_q == BlockRowW'(r)) begin
-        for (int k = 0; k < SlicesPerRow; k++) begin
-          read_sum += SumW'(slice_data[SlicesPerRow*r+k]);
-        end
+        for (int k = 0; k < SlicesPerRow; k++) row_data[k] = slice_data[SlicesPerRow*r+k];
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_sum_q) row_data_q <= row_data;
+  end
+
+  always_comb begin
+    read_sum = '0;
+    for (int k = 0; k < SlicesPerRow; k++) read_sum += SumW'(row_data_q[k]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_pend_q <= 1'b0;
       read_sum_q  <= 1'b0;
+      read_add_q  <= 1'b0;
       read_done_q <= 1'b0;
       read_data_q <= '0;
       read_row_q  <= '0;
@@ -164,9 +176,10 @@ module tsk_mon_hist
         read_pend_q <= 1'b0;
       end
       read_sum_q  <= read_issue;
-      read_done_q <= read_sum_q;
+      read_add_q  <= read_sum_q;
+      read_done_q <= read_add_q;
       read_data_q <= '0;
-      if (read_sum_q) begin
+      if (read_add_q) begin
         read_data_q <= (read_sum > SumW'({HistCountW{1'b1}})) ? '1 : read_sum[HistCountW-1:0];
       end
     end
@@ -181,7 +194,7 @@ module tsk_mon_hist
   `TSK_ASSERT(a_live_clean, rotate |-> !clear_active_q[clear_q] && clear_wait_q == '0)
   `TSK_ASSERT(a_snap_released, rotate_snap |-> !snap_held_q)
   `TSK_ASSERT(a_roles_distinct, live_q != clear_q && live_q != snap_q && clear_q != snap_q)
-  `TSK_ASSERT(a_read_single, read_i |-> !read_pend_q && !read_sum_q && !read_done_q)
+  `TSK_ASSERT(a_read_single, read_i |-> !read_pend_q && !read_sum_q && !read_add_q && !read_done_q)
   `TSK_ASSERT(a_read_ring, read_i |-> read_ring_i < RowW'(NumRows))
   // verilator lint_on SYNCASYNCNET
 

@@ -192,8 +192,9 @@ module tsk_monitor
   );
 
   // LUT reads of the snapshot counters and histograms
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     MonIdle,
+    MonLane,
     MonCount,
     MonHist,
     MonHold
@@ -213,6 +214,10 @@ module tsk_monitor
   logic [LaneW-1:0] lut_lane_q;
   logic [2:0] lut_kind_q;
   lut_rsp_t lut_rsp_q;
+  count_t [NumErrKinds-1:0] lut_lane_counts;
+  count_t [NumErrKinds-1:0] lut_lane_counts_q;
+  count_t lut_flag_count;
+  count_t lut_flag_count_q;
   count_t lut_count;
 
   assign lut_mine = lut_req_i.valid && (lut_req_i.id == LutMon || lut_req_i.id == LutHist);
@@ -229,18 +234,32 @@ module tsk_monitor
       (lut_hist ? 32'(lut_req_i.index) < HistEntries : (lut_flag_index || lut_lane_index));
   assign hist_read = lut_state_q == MonIdle && lut_mine && lut_mapped && lut_hist;
 
-  // Index ranges are not powers of two, so the selects are written out
+  // Index ranges are not powers of two, so the selects are written out. The 216 lane counters
+  // are selected over two cycles, first the lane and then the kind, to keep the mux short.
   always_comb begin
-    lut_count = '0;
-    if (lut_flag_q) begin
-      for (int c = 0; c < FlagCounts; c++) begin
-        if (lut_flag_sel_q == 3'(c)) lut_count = flag_snap_q[c];
-      end
-    end else begin
-      for (int l = 0; l < NumLanes; l++) begin
-        for (int k = 0; k < NumErrKinds; k++) begin
-          if (lut_lane_q == LaneW'(l) && lut_kind_q == 3'(k)) lut_count = err_snap_q[l][k];
-        end
+    lut_flag_count = '0;
+    for (int c = 0; c < FlagCounts; c++) begin
+      if (lut_flag_sel_q == 3'(c)) lut_flag_count = flag_snap_q[c];
+    end
+    lut_lane_counts = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (lut_lane_q == LaneW'(l)) lut_lane_counts = err_snap_q[l];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lut_state_q == MonLane) begin
+      lut_flag_count_q  <= lut_flag_count;
+      lut_lane_counts_q <= lut_lane_counts;
+    end
+  end
+
+  always_comb begin
+    lut_count = lut_flag_count_q;
+    if (!lut_flag_q) begin
+      lut_count = '0;
+      for (int k = 0; k < NumErrKinds; k++) begin
+        if (lut_kind_q == 3'(k)) lut_count = lut_lane_counts_q[k];
       end
     end
   end
@@ -264,12 +283,15 @@ module tsk_monitor
           end else if (lut_mine && lut_hist) begin
             lut_state_q <= MonHist;
           end else if (lut_mine) begin
-            lut_state_q <= MonCount;
+            lut_state_q <= MonLane;
             lut_flag_q <= lut_flag_index;
             lut_flag_sel_q <= lut_flag_sel;
             lut_lane_q <= lut_lane;
             lut_kind_q <= lut_kind;
           end
+        end
+        MonLane: begin
+          lut_state_q <= MonCount;
         end
         MonCount: begin
           lut_state_q <= MonHold;

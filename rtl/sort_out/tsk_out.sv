@@ -1,11 +1,11 @@
 // Output framer and latency-matching buffer
 //
-// The jets of a crossing are collected as they arrive, and when its summary comes we compute
-// the four lane CRCs in one cycle and store the frame in a slot of the frame RAM picked by the
-// low bits of the sequence number. Every launch is queued with its due cycle, and at that
-// cycle the slot is read out over the four lanes, so the frame of a crossing leaves exactly
-// OutOffset cycles after its launch. A frame that has not arrived by then is replaced by an
-// empty frame with the error flag set, and an assertion reports it.
+// The jets of a crossing are collected as they arrive, and in the cycle after its summary we
+// compute the four lane CRCs from registers and store the frame in a slot of the frame RAM
+// picked by the low bits of the sequence number. Every launch is queued with its due cycle,
+// and at that cycle the slot is read out over the four lanes, so the frame of a crossing
+// leaves exactly OutOffset cycles after its launch. A frame that has not arrived by then is
+// replaced by an empty frame with the error flag set, and an assertion reports it.
 module tsk_out
   import tsk_pkg::*;
 #(
@@ -152,9 +152,7 @@ module tsk_out
   fjet_t [NumJets-1:0] jets_q;
   ctx_t ctx_q;
   logic [SeedCountW-1:0] seed_q;
-  fjet_t [NumJets-1:0] jets_now;
-  ctx_t ctx_now;
-  logic [SeedCountW-1:0] seed_now;
+  slot_t summary_slot;
 
   always_ff @(posedge clk_i) begin
     if (fjet_valid_i) begin
@@ -170,16 +168,25 @@ module tsk_out
   end
 
   // The summary may come with the beat of pair 5
-  always_comb begin
-    jets_now = jets_q;
-    ctx_now  = ctx_q;
-    seed_now = seed_q;
-    if (fjet_valid_i && fjet_pair_i == 3'(LastPair)) begin
-      jets_now[NumJets-2] = fjet_i[0];
-      jets_now[NumJets-1] = fjet_i[1];
-      ctx_now = fjet_ctx_i;
-      seed_now = seed_count_i;
-    end
+  assign summary_slot = (fjet_valid_i && fjet_pair_i == 3'(LastPair)) ?
+      fjet_ctx_i.seq[SlotW-1:0] : ctx_q.seq[SlotW-1:0];
+
+  // The CRC trees span the whole frame, so the info row is built the cycle after the summary
+  // from registers. By then pair 5 is in the jet registers, and the next crossing's pair 0 can
+  // at the earliest arrive in that same cycle.
+  logic info_pend_q;
+  summary_t summary_q;
+  slot_t info_slot;
+
+  assign info_slot = ctx_q.seq[SlotW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) info_pend_q <= 1'b0;
+    else info_pend_q <= summary_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (summary_valid_i) summary_q <= summary_i;
   end
 
   // Frame info and CRCs
@@ -190,22 +197,22 @@ module tsk_out
     logic [MsgBits-1:0] msg;
 
     info_new = '0;
-    info_new.ctx = ctx_now;
-    info_new.summary = summary_i;
-    info_new.seed_count = seed_now;
-    for (int r = 0; r < NumJets; r++) info_new.jet_count += JetCountW'(jets_now[r].valid);
-    err = ctx_now.lane_mask != '0;
+    info_new.ctx = ctx_q;
+    info_new.summary = summary_q;
+    info_new.seed_count = seed_q;
+    for (int r = 0; r < NumJets; r++) info_new.jet_count += JetCountW'(jets_q[r].valid);
+    err = ctx_q.lane_mask != '0;
 
     for (int k = 0; k < OutLanes; k++) begin
       msg = '0;
       msg[MsgBits-1-:HeaderBits] =
-          header_low(err, 2'(k), info_new.jet_count, ctx_now.bank, ctx_now.first, ctx_now.xing);
+          header_low(err, 2'(k), info_new.jet_count, ctx_q.bank, ctx_q.first, ctx_q.xing);
       for (int w = 1; w < WordsPerFrame - 1; w++) begin
         msg[MsgBits-HeaderBits-32*(w-1)-1-:32] =
-            jet_word(jets_now[JetsPerOutLane*k+(w-1)/3], 2'((w - 1) % 3));
+            jet_word(jets_q[JetsPerOutLane*k+(w-1)/3], 2'((w - 1) % 3));
       end
-      msg[31:0] = last_word(2'(k), ctx_now.lane_mask, ctx_now.err, ctx_now.vtx_valid, ctx_now.zbin,
-                            summary_i, seed_now);
+      msg[31:0] = last_word(2'(k), ctx_q.lane_mask, ctx_q.err, ctx_q.vtx_valid, ctx_q.zbin,
+                            summary_q, seed_q);
       info_new.crc[k] = frame_crc(msg);
     end
   end
@@ -217,16 +224,13 @@ module tsk_out
   row_addr_t ram_waddr;
   row_t ram_wdata;
   logic [JetsPerOutLane-1:0] row_take;
-  slot_t info_slot;
-
-  assign info_slot = ctx_now.seq[SlotW-1:0];
 
   always_comb begin
     ram_we = 1'b0;
     ram_waddr = '0;
     ram_wdata = '0;
     row_take = '0;
-    if (summary_valid_i) begin
+    if (info_pend_q) begin
       ram_we = 1'b1;
       ram_waddr = {info_slot, PosW'(InfoPos)};
       ram_wdata = row_t'(info_new);
@@ -336,7 +340,7 @@ module tsk_out
     if (!rst_ni) begin
       ready_q <= '0;
     end else begin
-      if (summary_valid_i) ready_q[info_slot] <= 1'b1;
+      if (summary_valid_i) ready_q[summary_slot] <= 1'b1;
       if (send_pre) ready_q[send_slot] <= 1'b0;
     end
   end
@@ -358,7 +362,24 @@ module tsk_out
   logic frame_ok;
   logic frame_missing;
 
-  assign info_rd = info_t'(ram_rdata[$bits(info_t)-1:0]);
+  // A summary at the last cycle that still makes its frame has its info row written while the
+  // row is read for the start, and the RAM then returns the old row. We forward the new one.
+  logic info_fwd;
+  logic info_fwd_q;
+  info_t info_fwd_row_q;
+
+  assign info_fwd = send_pre && info_pend_q && info_slot == send_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) info_fwd_q <= 1'b0;
+    else info_fwd_q <= info_fwd;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (info_fwd) info_fwd_row_q <= info_new;
+  end
+
+  assign info_rd = info_fwd_q ? info_fwd_row_q : info_t'(ram_rdata[$bits(info_t)-1:0]);
   assign frame_ok = send_ready_q && (info_rd.ctx.seq == send_launch_q.seq);
   assign frame_missing = start_q && !frame_ok;
 
@@ -547,7 +568,7 @@ module tsk_out
               summary_valid_i |-> pairs_done_q || (fjet_valid_i && fjet_pair_i == 3'(LastPair)))
   `TSK_ASSERT(a_summary_before_next, fjet_valid_i && fjet_pair_i == '0 |-> !pairs_done_q)
   `TSK_ASSERT(a_rows_written, fjet_valid_i && fjet_pair_i == '0 |-> row_pending_q == '0)
-  `TSK_ASSERT(a_slot_free, summary_valid_i |-> !ready_q[info_slot])
+  `TSK_ASSERT(a_slot_free, summary_valid_i |-> !ready_q[summary_slot])
   `TSK_ASSERT(a_queue_room, launch_i |-> (queue_wr_q - queue_rd_q) < (SlotW + 1)'(Slots))
   `TSK_ASSERT(a_head_in_time, head_load_q |-> (queue_rdata.due - now_q) < time_t'(OutOffset))
   `TSK_ASSERT(a_one_frame_at_a_time, send_pre |-> !sending_q || word_q == 4'(LastWord))

@@ -152,8 +152,16 @@ module tsk_sort
   logic [SeedCountW-1:0] final_count;
   rank_list_t final_a;
   logic [SeedCountW-1:0] final_a_count;
+  logic final_last_q;
 
   assign pair_out = pair_q[MergeStages];
+
+  // The merge input select is decoded a cycle early from the stage before, so that a register
+  // drives the wide mux in front of the comparators.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) final_last_q <= 1'b0;
+    else final_last_q <= pair_q[MergeStages-1].pair == PairIndexW'(CandGroups / 2 - 1);
+  end
 
   always_ff @(posedge clk_i) begin
     if (pair_out.valid && pair_out.pair == '0) begin
@@ -164,10 +172,10 @@ module tsk_sort
 
   always_comb begin
     final_in.valid = pair_out.valid && pair_out.pair != '0;
-    final_in.last = pair_out.pair == PairIndexW'(CandGroups / 2 - 1);
+    final_in.last = final_last_q;
     final_in.entry = pair_out.entry;
-    final_a = final_in.last ? final_list : first_pair_q;
-    final_a_count = final_in.last ? final_count : first_pair_count_q;
+    final_a = final_last_q ? final_list : first_pair_q;
+    final_a_count = final_last_q ? final_count : first_pair_count_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -223,6 +231,8 @@ module tsk_sort
   `TSK_ASSERT(a_cand_spacing, start |-> since_start_q >= SinceW'(CyclesPerCrossing))
 
   `TSK_ASSERT_KNOWN(a_rank_valid_known, rank_valid_o)
+  `TSK_ASSERT(a_final_last_early,
+              final_last_q == (pair_out.pair == PairIndexW'(CandGroups / 2 - 1)))
 
 `ifndef SYNTHESIS
   // Slots are packed and in raster order, and lie in the rows of their group, which is
