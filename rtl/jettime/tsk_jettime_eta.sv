@@ -1,0 +1,147 @@
+// Eta sums of the strips and their capture at the seeds
+//
+// Each beat brings strip rows 3t to 3t+2. Accumulator u holds row 3t + u - 4, takes the
+// beat rows within h of it and moves down three places per beat, so a row is finished when
+// the beat reaches row r + h. The three rows finished in a beat are picked at the seeds of
+// the crossing's map, at most one per 2 x 2 block, and registered for the capture banks.
+module tsk_jettime_eta
+  import tsk_pkg::*;
+  import tsk_jettime_pkg::*;
+(
+    input logic clk_i,
+    // Assertions disable on the asynchronous reset
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic                        valid_i,
+    input beat_t                       beat_i,
+    input mom_row_t [RowsPerGroup-1:0] strip_i,
+
+    output row_index_t [RowsPerGroup-1:0]               done_row_o,
+    input  logic       [RowsPerGroup-1:0][CoreSize-1:0] done_seeds_i,
+
+    output logic                                             capture_valid_o,
+    output logic                                             capture_last_o,
+    output seq_t                                             capture_seq_o,
+    output row_index_t     [RowsPerGroup-1:0]                capture_row_o,
+    output logic           [RowsPerGroup-1:0][BlockCols-1:0] capture_we_o,
+    output capture_entry_t [RowsPerGroup-1:0][BlockCols-1:0] capture_entry_o
+);
+
+  `include "tsk_assert.svh"
+
+  localparam int unsigned LastPos = NumPositions - 1;
+
+  logic [2:0] half;
+  mom_row_t [LastPos:0] sums;
+  mom_row_t [LastPos:FirstHeld] held_q;
+
+  assign half = 3'(win_half(beat_i.window));
+
+  // Accumulators
+  for (genvar u = 0; u < NumPositions; u++) begin : g_pos
+    mom_row_t prev;
+    mom_row_t [RowsPerGroup-1:0] term;
+
+    // The row in place u + 3 was started last beat when its window reached that beat
+    if (u <= RowsPerGroup + 1) begin : g_prev
+      assign prev = held_q[u+RowsPerGroup];
+    end else if (u + RowsPerGroup <= LastPos) begin : g_prev_near
+      assign prev = (half >= 3'(u - RowsPerGroup)) ? held_q[u+RowsPerGroup] : '0;
+    end else begin : g_fresh
+      assign prev = '0;
+    end
+
+    for (genvar i = 0; i < RowsPerGroup; i++) begin : g_term
+      localparam int unsigned Dist = (i + MaxHalf >= u) ? i + MaxHalf - u : u - i - MaxHalf;
+
+      if (Dist <= 1) begin : g_next
+        assign term[i] = strip_i[i];
+      end else if (Dist <= MaxHalf) begin : g_near
+        assign term[i] = (half >= 3'(Dist)) ? strip_i[i] : '0;
+      end else begin : g_far
+        assign term[i] = '0;
+      end
+    end
+
+    for (genvar c = 0; c < CoreSize; c++) begin : g_col
+      assign sums[u][c] = mom_add4(prev[c], term[0][c], term[1][c], term[2][c]);
+    end
+
+    if (u >= FirstHeld) begin : g_held
+      always_ff @(posedge clk_i) begin
+        if (valid_i) held_q[u] <= sums[u];
+      end
+    end
+  end
+
+  // Rows finished this beat
+  mom_row_t [RowsPerGroup-1:0] done;
+
+  for (genvar s = 0; s < RowsPerGroup; s++) begin : g_done
+    always_comb begin
+      case (beat_i.window)
+        Win3: done[s] = sums[s+3];
+        Win5: done[s] = sums[s+2];
+        Win7: done[s] = sums[s+1];
+        default: done[s] = sums[s];
+      endcase
+    end
+
+    assign done_row_o[s] = row_index_t'(3 * beat_i.group) + row_index_t'(s) - row_index_t'(half);
+  end
+
+  // Seed pick
+  logic capture_valid_q;
+  logic capture_last_q;
+  seq_t capture_seq_q;
+  row_index_t [RowsPerGroup-1:0] capture_row_q;
+  logic [RowsPerGroup-1:0][BlockCols-1:0] capture_we_q;
+  capture_entry_t [RowsPerGroup-1:0][BlockCols-1:0] capture_entry_q;
+
+  for (genvar s = 0; s < RowsPerGroup; s++) begin : g_pick_row
+    for (genvar j = 0; j < BlockCols; j++) begin : g_pick
+      logic [1:0] seeds;
+
+      assign seeds = done_seeds_i[s][2*j+:2];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) capture_we_q[s][j] <= 1'b0;
+        else capture_we_q[s][j] <= valid_i && (seeds != '0);
+      end
+
+      always_ff @(posedge clk_i) begin
+        capture_entry_q[s][j].tag <= beat_i.seq[$clog2(CaptureDepth)];
+        capture_entry_q[s][j].pos <= {done_row_o[s][0], seeds[1]};
+        capture_entry_q[s][j].mom <= seeds[1] ? done[s][2*j+1] : done[s][2*j];
+      end
+
+      `TSK_ASSERT_NEVER(a_two_seeds, valid_i && (seeds == 2'b11))
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) capture_valid_q <= 1'b0;
+    else capture_valid_q <= valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    capture_last_q <= beat_i.group == 3'(NumRowGroups - 1);
+    capture_seq_q  <= beat_i.seq;
+    capture_row_q  <= done_row_o;
+  end
+
+  assign capture_valid_o = capture_valid_q;
+  assign capture_last_o  = capture_last_q;
+  assign capture_seq_o   = capture_seq_q;
+  assign capture_row_o   = capture_row_q;
+  assign capture_we_o    = capture_we_q;
+  assign capture_entry_o = capture_entry_q;
+
+  `TSK_ASSERT(
+      a_beat_order,
+      valid_i && (beat_i.group != 3'(NumRowGroups - 1)) |=> valid_i && (beat_i.group == $past
+      (beat_i.group) + 3'd1))
+
+endmodule

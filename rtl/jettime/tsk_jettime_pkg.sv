@@ -1,0 +1,135 @@
+// Jet timing widths, stage counts, buffer geometry and carry-save adds
+package tsk_jettime_pkg;
+
+  import tsk_pkg::*;
+
+  // Lanes and buffers, all indexed by low sequence bits. Ranks may arrive up to
+  // 11 * CaptureDepth - 8 cycles after the first moment beat, so a depth of 4 (a power of
+  // two) takes ranks up to 36 cycles late at the cost of a second set of capture banks.
+  localparam int unsigned TimeLanes = 2;
+  localparam int unsigned CaptureDepth = 2;
+  localparam int unsigned MapDepth = 4;
+  localparam int unsigned MapIndexW = $clog2(MapDepth);
+  localparam int unsigned RingDepth = 8;
+  localparam int unsigned RingIndexW = $clog2(RingDepth);
+
+  // Strip and eta sums
+  localparam int unsigned MaxHalf = 4;
+  localparam int unsigned NumBlockSums = NumCols - MaxHalf + 1;
+  localparam int unsigned NumPositions = RowsPerGroup + 2 * MaxHalf;
+  localparam int unsigned FirstHeld = RowsPerGroup;
+  localparam int unsigned RowIndexW = RowW + 1;
+
+  // Capture banks hold one entry per 2 x 2 block of core towers. They are split by block
+  // column and block-row parity, so the three rows finished in a cycle never share a bank.
+  localparam int unsigned BlockCols = CoreSize / 2;
+  localparam int unsigned BlockRows = CoreSize / 2;
+  localparam int unsigned NumBanks = 2 * BlockCols;
+  localparam int unsigned BankIndexW = $clog2(NumBanks);
+  localparam int unsigned BankWords = (CaptureDepth / TimeLanes) * (BlockRows / 2);
+  localparam int unsigned BankAddrW = $clog2(BankWords);
+
+  // Jet arithmetic
+  localparam int unsigned TimeNumW = JetS1W + 5;
+  localparam int unsigned TimeDenW = JetS0W + 1;
+  localparam int unsigned TimeQuoW = JetTimeW - 1;
+  localparam int unsigned VarW = JetS0W + JetS2W;
+  localparam int unsigned SpreadNumW = VarW + 8;
+  localparam int unsigned SpreadDenW = 2 * JetS0W;
+  localparam int unsigned SpreadQuoW = 2 * SpreadW + 1;
+  localparam int unsigned RootInW = 2 * SpreadW;
+
+  // Stages from the capture read data to the result
+  localparam int unsigned FrontStages = 5;
+  localparam int unsigned CalcLatency = FrontStages + SpreadQuoW + SpreadW;
+  localparam int unsigned TimeDelay = CalcLatency - 1 - TimeQuoW;
+
+  // Rank slot whose result starts the output beats, so that every pair is ready in time
+  localparam int unsigned OutStartJet = NumJets / 2;
+  localparam int unsigned JetIndexW = $clog2(NumJets);
+  localparam int unsigned PairW = 3;
+
+  typedef jet_mom_t [CoreSize-1:0] mom_row_t;
+  typedef logic signed [RowIndexW-1:0] row_index_t;
+
+  // Moment beat as it moves down the sums
+  typedef struct packed {
+    logic [2:0] group;
+    win_e window;
+    seq_t seq;
+  } beat_t;
+
+  // Captured window sums of one seed, with its place in the block and a crossing tag
+  typedef struct packed {
+    logic tag;
+    logic [1:0] pos;
+    jet_mom_t mom;
+  } capture_entry_t;
+
+  // Rank fields and sums that ride along with a jet through the dividers
+  typedef struct packed {
+    logic valid;
+    logic [JetEtW-1:0] et;
+    row_t eta;
+    col_t phi;
+    logic [JetEW-1:0] e;
+    logic [JetEW-1:0] e_timed;
+    logic [JetIndexW-1:0] index;
+    logic [RingIndexW-1:0] ring;
+  } jet_info_t;
+
+  // Sums of three or four operands are carry-save rows and one carry-propagate add, which
+  // keeps a four-operand stage well below the delay of a 16 x 16 multiply.
+  typedef logic [JetS2W-1:0] sum_t;
+
+  function automatic sum_t add3(input sum_t a, input sum_t b, input sum_t c);
+    sum_t s;
+    sum_t k;
+    s = a ^ b ^ c;
+    k = ((a & b) | (a & c) | (b & c)) << 1;
+    return s + k;
+  endfunction
+
+  function automatic sum_t add4(input sum_t a, input sum_t b, input sum_t c, input sum_t d);
+    sum_t s;
+    sum_t k;
+    s = a ^ b ^ c;
+    k = ((a & b) | (a & c) | (b & c)) << 1;
+    return add3(s, k, d);
+  endfunction
+
+  // Window sums wrap at the jet widths. The true sums fit them, so the wrapped partial
+  // sums give exact results and need no wider carry.
+  function automatic jet_mom_t widen(input tower_mom_t m);
+    jet_mom_t w;
+    w.s0 = JetS0W'(m.s0);
+    w.s1 = JetS1W'(m.s1);
+    w.s2 = JetS2W'(m.s2);
+    w.e = JetEW'(m.e);
+    w.e_timed = JetEW'(m.e_timed);
+    return w;
+  endfunction
+
+  function automatic jet_mom_t mom_add3(input jet_mom_t a, input jet_mom_t b, input jet_mom_t c);
+    jet_mom_t r;
+    r.s0 = JetS0W'(add3(sum_t'(a.s0), sum_t'(b.s0), sum_t'(c.s0)));
+    r.s1 = JetS1W'(add3(sum_t'(a.s1), sum_t'(b.s1), sum_t'(c.s1)));
+    r.s2 = add3(a.s2, b.s2, c.s2);
+    r.e = JetEW'(add3(sum_t'(a.e), sum_t'(b.e), sum_t'(c.e)));
+    r.e_timed = JetEW'(add3(sum_t'(a.e_timed), sum_t'(b.e_timed), sum_t'(c.e_timed)));
+    return r;
+  endfunction
+
+  function automatic jet_mom_t mom_add4(input jet_mom_t a, input jet_mom_t b, input jet_mom_t c,
+                                        input jet_mom_t d);
+    jet_mom_t r;
+    r.s0 = JetS0W'(add4(sum_t'(a.s0), sum_t'(b.s0), sum_t'(c.s0), sum_t'(d.s0)));
+    r.s1 = JetS1W'(add4(sum_t'(a.s1), sum_t'(b.s1), sum_t'(c.s1), sum_t'(d.s1)));
+    r.s2 = add4(a.s2, b.s2, c.s2, d.s2);
+    r.e = JetEW'(add4(sum_t'(a.e), sum_t'(b.e), sum_t'(c.e), sum_t'(d.e)));
+    r.e_timed =
+        JetEW'(add4(sum_t'(a.e_timed), sum_t'(b.e_timed), sum_t'(c.e_timed), sum_t'(d.e_timed)));
+    return r;
+  endfunction
+
+endpackage
