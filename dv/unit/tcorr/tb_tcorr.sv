@@ -1,0 +1,469 @@
+// Time correction and its LUT bus against a reference model of the three tables
+module tb_tcorr;
+  import tsk_pkg::*;
+
+  localparam int unsigned Seed = 1;
+  localparam int unsigned MaxCycles = 200000;
+  localparam int unsigned MaxWait = 32;
+  localparam int unsigned IdleWait = 4;
+  localparam int unsigned MaxCrossings = 256;
+  localparam int unsigned RecordsPerLane = CellsPerFrame;
+  localparam int unsigned SlicesPerRow = LaneBlockCols / 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  slice_cell_t [NumSlices-1:0] cells;
+  logic cell_start;
+  ctx_t cell_ctx;
+  cfg_t [1:0] cfg;
+  lut_req_t lut_req;
+  lut_rsp_t lut_rsp;
+  corr_cell_t [NumSlices-1:0] corr;
+  logic corr_start;
+  ctx_t corr_ctx;
+
+  tsk_tcorr u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cell_i      (cells),
+      .cell_start_i(cell_start),
+      .cell_ctx_i  (cell_ctx),
+      .cfg_i       (cfg),
+      .lut_req_i   (lut_req),
+      .lut_rsp_o   (lut_rsp),
+      .corr_o      (corr),
+      .corr_start_o(corr_start),
+      .corr_ctx_o  (corr_ctx)
+  );
+
+  // Reference tables, fields as the specification gives them
+  logic signed [OffsetW-1:0] offset_table[2][OffsetEntries];
+  logic signed [WalkW-1:0] walk_table[2][WalkEntries];
+  logic [FlightW-1:0] path_table[2][PathEntries];
+
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned cycle;
+  int unsigned count_high;
+  int unsigned count_low;
+  int unsigned count_inside;
+  int unsigned count_busy_wait;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("ERROR: cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic int unsigned table_size(input lut_id_e id);
+    case (id)
+      LutOffset: return OffsetEntries;
+      LutWalk:   return WalkEntries;
+      default:   return PathEntries;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] table_read(input lut_id_e id, input bit bank,
+                                             input int unsigned index);
+    if (index >= table_size(id)) return '0;
+    case (id)
+      LutOffset: return 32'(unsigned'(offset_table[bank][index]));
+      LutWalk:   return 32'(unsigned'(walk_table[bank][index]));
+      default:   return 32'(path_table[bank][index]);
+    endcase
+  endfunction
+
+  function automatic void table_write(input lut_id_e id, input bit bank, input int unsigned index,
+                                      input logic [31:0] data);
+    if (index >= table_size(id)) return;
+    case (id)
+      LutOffset: offset_table[bank][index] = data[OffsetW-1:0];
+      LutWalk:   walk_table[bank][index] = data[WalkW-1:0];
+      default:   path_table[bank][index] = data[FlightW-1:0];
+    endcase
+  endfunction
+
+  // Mostly realistic values, a few at the ends of each field
+  function automatic logic [31:0] random_field(input lut_id_e id);
+    logic [31:0] data = $urandom();
+    case (id)
+      LutOffset: begin
+        if ($urandom_range(9) != 0) data = 32'($signed($urandom_range(1000)) - 500);
+        else if ($urandom_range(1) == 0) data = 32'h0000_7FFF;
+        else data = 32'h0000_8000;
+      end
+      LutWalk: if ($urandom_range(9) != 0) data = 32'($signed($urandom_range(400)) - 200);
+      default: if ($urandom_range(9) != 0) data = 32'($urandom_range(800));
+    endcase
+    return data;
+  endfunction
+
+  // One LUT access as the control unit makes it, ack within the allowed wait
+  task automatic lut_access(input bit write, input lut_id_e id, input bank_sel_e bank,
+                            input int unsigned index, input logic [31:0] wdata,
+                            input int unsigned limit, output logic [31:0] rdata);
+    int unsigned waited = 0;
+
+    lut_req = '{
+        valid: 1'b1,
+        write: write,
+        id: id,
+        bank: bank,
+        index: LutIndexW'(index),
+        wdata: wdata
+    };
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!lut_rsp.ack && (waited <= MaxWait + 8));
+    check(lut_rsp.ack && (waited <= limit), $sformatf(
+          "%s of LUT %0d index %0d acked after %0d cycles",
+          write ? "write" : "read",
+          id,
+          index,
+          waited
+          ));
+    check(!lut_rsp.err, "LUT access with err");
+    if (waited > IdleWait) count_busy_wait++;
+    rdata = lut_rsp.rdata;
+
+    // The request drops in the cycle after the ack
+    @(negedge clk);
+    lut_req = '0;
+    @(negedge clk);
+  endtask
+
+  task automatic lut_write(input lut_id_e id, input bank_sel_e bank, input int unsigned index,
+                           input logic [31:0] data, input int unsigned limit);
+    logic [31:0] unused;
+    lut_access(1'b1, id, bank, index, data, limit, unused);
+    if (bank != BankSel1) table_write(id, 1'b0, index, data);
+    if (bank != BankSel0) table_write(id, 1'b1, index, data);
+  endtask
+
+  task automatic lut_check_read(input lut_id_e id, input bit bank, input int unsigned index,
+                                input int unsigned limit);
+    logic [31:0] rdata;
+    lut_access(1'b0, id, bank ? BankSel1 : BankSel0, index, $urandom(), limit, rdata);
+    check(rdata == table_read(id, bank, index), $sformatf(
+          "read of LUT %0d bank %0d index %0d gave %h, expected %h",
+          id,
+          bank,
+          index,
+          rdata,
+          table_read(
+              id, bank, index
+          )
+          ));
+  endtask
+
+  // Crossings and their cells
+  ctx_t crossing_ctx[MaxCrossings];
+  int unsigned crossing_start[MaxCrossings];
+  logic signed [T0W-1:0] crossing_t0[MaxCrossings];
+  int unsigned record_count[MaxCrossings][NumLanes];
+  cell_rec_t record[MaxCrossings][NumLanes][RecordsPerLane];
+  int unsigned launched;
+  int unsigned checked;
+  bit traffic_done;
+  bit traffic_bank;
+  bit traffic_random_bank;
+
+  function automatic tcorr_t reference(input int unsigned index, input int unsigned lane,
+                                       input cell_rec_t rec);
+    int unsigned bank;
+    int unsigned ring;
+    longint x;
+
+    bank = 32'(crossing_ctx[index].bank);
+    ring = 4 * (lane / 6) + 32'(rec.tower) / 4;
+    x = longint'(rec.time_raw);
+    x -= longint'(offset_table[bank][128*lane+8*32'(rec.tower)+32'(rec.depth)]);
+    x -= longint'(walk_table[bank][32'(rec.energy)/4]);
+    x -= longint'(crossing_t0[index]);
+    x -= longint'(path_table[bank][128*ring+16*32'(rec.depth)+32'(crossing_ctx[index].zbin)]);
+    if (x > 4095) begin
+      count_high++;
+      return 13'sd4095;
+    end
+    if (x < -4096) begin
+      count_low++;
+      return -13'sd4096;
+    end
+    count_inside++;
+    return TCorrW'(x);
+  endfunction
+
+  function automatic void make_crossing(input int unsigned index);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      record_count[index][l] = ($urandom_range(7) == 0) ? 0 : $urandom_range(RecordsPerLane);
+      for (int unsigned r = 0; r < RecordsPerLane; r++) begin
+        record[index][l][r] = cell_rec_t'($urandom());
+        record[index][l][r].sat = $urandom_range(7) == 0;
+      end
+    end
+  endfunction
+
+  function automatic void drive_slot(input int unsigned index, input int unsigned slot,
+                                     input bit active);
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      slice_cell_t entry;
+      logic [63:0] noise;
+      int unsigned lane;
+      int unsigned rec;
+
+      noise = {$urandom(), $urandom()};
+      entry = noise[$bits(slice_cell_t)-1:0];
+      entry.valid = 1'b0;
+      lane = 2 * s + ((slot >= CellsPerFrame) ? 1 : 0);
+      rec = (slot >= CellsPerFrame) ? slot - CellsPerFrame : slot;
+      if (active && (slot < CellSlots) && (rec < record_count[index][lane])) begin
+        entry.valid = 1'b1;
+        entry.lane_odd = lane[0];
+        entry.rec = record[index][lane][rec];
+        entry.bank = crossing_ctx[index].bank;
+        entry.zbin = crossing_ctx[index].zbin;
+        entry.seq_par = crossing_ctx[index].seq[0];
+      end
+      cells[s] = entry;
+    end
+  endfunction
+
+  // Cell stream: crossings every 11 cycles with a few gaps, T0 per phase
+  task automatic run_traffic(input int unsigned crossings, input logic signed [T0W-1:0] t0_bank0,
+                             input logic signed [T0W-1:0] t0_bank1);
+    seq_t seq = seq_t'($urandom());
+    cfg[0].t0 = t0_bank0;
+    cfg[1].t0 = t0_bank1;
+    for (int unsigned n = 0; n < crossings; n++) begin
+      int unsigned index;
+      logic [127:0] noise;
+
+      index = launched;
+      noise = {$urandom(), $urandom(), $urandom(), $urandom()};
+      crossing_ctx[index] = noise[$bits(ctx_t)-1:0];
+      crossing_ctx[index].seq = seq++;
+      crossing_ctx[index].bank = traffic_random_bank ? 1'($urandom()) : traffic_bank;
+      crossing_t0[index] = crossing_ctx[index].bank ? t0_bank1 : t0_bank0;
+      make_crossing(index);
+      crossing_start[index] = cycle;
+      launched++;
+      for (int unsigned slot = 0; slot < CyclesPerCrossing; slot++) begin
+        cell_start = slot == 0;
+        cell_ctx   = crossing_ctx[index];
+        drive_slot(index, slot, 1'b1);
+        @(negedge clk);
+      end
+      cell_start = 1'b0;
+      drive_slot(0, 0, 1'b0);
+      if ($urandom_range(7) == 0) repeat ($urandom_range(20)) @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Output checker: a constant latency, then every slot against the reference
+  int unsigned latency;
+  bit latency_known;
+
+  initial begin
+    int unsigned index;
+    int unsigned slot;
+    bit in_crossing;
+
+    in_crossing = 1'b0;
+    index = 0;
+    slot = 0;
+    forever begin
+      @(negedge clk);
+      if (!rst_n) continue;
+      check(lut_rsp.ack || (lut_rsp == '0), "response not zero without ack");
+      if (corr_start) begin
+        check(checked < launched, "start without a crossing");
+        index = checked;
+        checked++;
+        if (!latency_known) begin
+          latency = cycle - crossing_start[index];
+          latency_known = 1'b1;
+          $display("tb_tcorr: latency %0d cycles", latency);
+        end
+        check(cycle - crossing_start[index] == latency, $sformatf(
+              "crossing %0d out after %0d cycles", index, cycle - crossing_start[index]));
+        check(corr_ctx == crossing_ctx[index], $sformatf("crossing %0d context differs", index));
+        in_crossing = 1'b1;
+        slot = 0;
+      end
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        int unsigned lane;
+        int unsigned rec;
+        bit want_valid;
+
+        lane = 2 * s + ((slot >= CellsPerFrame) ? 1 : 0);
+        rec = (slot >= CellsPerFrame) ? slot - CellsPerFrame : slot;
+        want_valid = in_crossing && (slot < CellSlots) && (rec < record_count[index][lane]);
+        check(corr[s].valid == want_valid, $sformatf(
+              "crossing %0d slot %0d slice %0d valid %0d", index, slot, s, corr[s].valid));
+        if (want_valid && corr[s].valid) begin
+          cell_rec_t r;
+          tcorr_t want;
+
+          r = record[index][lane][rec];
+          want = reference(index, lane, r);
+          check(
+              (corr[s].lane_odd == lane[0]) && (corr[s].tower == r.tower)
+                && (corr[s].depth == r.depth) && (corr[s].energy == r.energy) && (corr[s].sat == r.sat)
+                && (corr[s].bank == crossing_ctx[index].bank)
+                && (corr[s].seq_par == crossing_ctx[index].seq[0]),
+              $sformatf("crossing %0d slot %0d slice %0d fields differ", index, slot, s));
+          check(corr[s].tcorr == want, $sformatf(
+                "crossing %0d lane %0d record %0d: t %0d, expected %0d",
+                index,
+                lane,
+                rec,
+                corr[s].tcorr,
+                want
+                ));
+        end
+      end
+      if (in_crossing) begin
+        slot++;
+        if (slot == CyclesPerCrossing) in_crossing = 1'b0;
+      end
+    end
+  end
+
+  // LUT traffic alongside the cell stream, on the bank the cells do not use
+  task automatic lut_background(input bit bank);
+    while (!traffic_done) begin
+      lut_id_e id;
+      int unsigned index;
+
+      case ($urandom_range(
+          2
+      ))
+        0: id = LutOffset;
+        1: id = LutWalk;
+        default: id = LutPath;
+      endcase
+      index = $urandom_range(table_size(id) - 1);
+      if ($urandom_range(1) == 0) begin
+        lut_write(id, bank ? BankSel1 : BankSel0, index, random_field(id), MaxWait);
+      end else begin
+        lut_check_read(id, 1'($urandom()), index, MaxWait);
+      end
+      repeat ($urandom_range(3)) @(negedge clk);
+    end
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    cells = '0;
+    cell_start = 1'b0;
+    cell_ctx = '0;
+    cfg = '0;
+    lut_req = '0;
+    launched = 0;
+    checked = 0;
+    traffic_done = 1'b0;
+    traffic_random_bank = 1'b1;
+    traffic_bank = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    // Load every entry of both banks with nothing in flight, so each ack comes at once
+    for (int unsigned id = 32'(LutOffset); id <= 32'(LutPath); id++) begin
+      for (int unsigned index = 0; index < table_size(lut_id_e'(id)); index++) begin
+        if ($urandom_range(3) == 0) begin
+          lut_write(lut_id_e'(id), BankSel0, index, random_field(lut_id_e'(id)), IdleWait);
+          lut_write(lut_id_e'(id), BankSel1, index, random_field(lut_id_e'(id)), IdleWait);
+        end else begin
+          lut_write(lut_id_e'(id), BankSelBoth, index, random_field(lut_id_e'(id)), IdleWait);
+        end
+      end
+    end
+
+    // Reads of both banks, the ends of each table and past them
+    for (int unsigned n = 0; n < 600; n++) begin
+      lut_id_e id;
+      id = lut_id_e'($urandom_range(32'(LutPath)));
+      lut_check_read(id, 1'($urandom()), $urandom_range(table_size(id) - 1), IdleWait);
+    end
+    for (int unsigned id = 32'(LutOffset); id <= 32'(LutPath); id++) begin
+      int unsigned size;
+      size = table_size(lut_id_e'(id));
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        lut_check_read(lut_id_e'(id), 1'(bank), 0, IdleWait);
+        lut_check_read(lut_id_e'(id), 1'(bank), size - 1, IdleWait);
+        lut_check_read(lut_id_e'(id), 1'(bank), size, IdleWait);
+      end
+
+      // A write past the end acks and changes nothing
+      lut_write(lut_id_e'(id), BankSelBoth, size + 3, 32'hFFFF_FFFF, IdleWait);
+      lut_write(lut_id_e'(id), BankSelBoth, (1 << 13) + 3, 32'hFFFF_FFFF, IdleWait);
+      for (int unsigned bank = 0; bank < 2; bank++)
+      lut_check_read(lut_id_e'(id), 1'(bank), 3, IdleWait);
+    end
+
+    // Requests of other units are never acked
+    for (int unsigned id = 32'(LutWeight); id <= 32'(LutSpyVtx); id++) begin
+      lut_req = '{
+          valid: 1'b1,
+          write: 1'b0,
+          id: lut_id_e'(id),
+          bank: BankSel0,
+          index: '0,
+          wdata: '0
+      };
+      repeat (MaxWait + 4) begin
+        @(negedge clk);
+        check(!lut_rsp.ack, $sformatf("ack for LUT %0d", id));
+      end
+      lut_req = '0;
+      @(negedge clk);
+    end
+
+    // Cell traffic at small T0, then T0 at both ends of its range
+    run_traffic(60, 16'sd120, -16'sd75);
+    run_traffic(20, -16'sh8000, 16'sh7FFF);
+    run_traffic(20, 16'sd0, 16'sd0);
+
+    // Writes to bank 1 while bank 0 runs, then bank 1 runs on what was written
+    traffic_random_bank = 1'b0;
+    traffic_bank = 1'b0;
+    fork
+      run_traffic(80, 16'sd33, 16'sd0);
+      lut_background(1'b1);
+    join_any
+    traffic_done = 1'b1;
+    wait fork;
+    traffic_bank = 1'b1;
+    run_traffic(40, 16'sd0, -16'sd20);
+
+    repeat (40) @(negedge clk);
+    check(checked == launched, $sformatf("%0d crossings in, %0d out", launched, checked));
+    check(count_high != 0, "no cell saturated high");
+    check(count_low != 0, "no cell saturated low");
+    check(count_inside != 0, "no cell inside the range");
+    check(count_busy_wait != 0, "no LUT access had to wait for a free cycle");
+    $display("tb_tcorr: %0d crossings, %0d high, %0d low, %0d inside, %0d waited accesses",
+             launched, count_high, count_low, count_inside, count_busy_wait);
+    $display("tb_tcorr: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_tcorr: %0d checks failed", failed);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $fatal(1, "tb_tcorr: watchdog expired");
+  end
+
+endmodule

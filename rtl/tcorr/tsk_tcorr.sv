@@ -1,0 +1,147 @@
+// Time correction of every cell, 18 slices in lockstep
+//
+// Each slice corrects one cell per cycle with its own copies of the offset, walk and path
+// tables, so the slot schedule of the cell stream is kept and the start and context are only
+// delayed. The LUT bus agent uses the slice RAMs in cycles where their cell is invalid.
+module tsk_tcorr
+  import tsk_pkg::*;
+(
+    input logic clk_i,
+    // Lint takes the assertions' disable iff for a synchronous use of the reset
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input slice_cell_t [NumSlices-1:0] cell_i,
+    input logic                        cell_start_i,
+    input ctx_t                        cell_ctx_i,
+
+    input cfg_t [1:0] cfg_i,
+
+    input  lut_req_t lut_req_i,
+    output lut_rsp_t lut_rsp_o,
+
+    output corr_cell_t [NumSlices-1:0] corr_o,
+    output logic                       corr_start_o,
+    output ctx_t                       corr_ctx_o
+);
+
+  `include "tsk_assert.svh"
+
+  localparam int unsigned Latency = 4;
+
+  // Start and context
+  logic [Latency-1:0] start_q;
+  ctx_t ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) start_q <= '0;
+    else start_q <= {start_q[Latency-2:0], cell_start_i};
+  end
+
+  // A crossing is at least 11 cycles long, so one context register outlives the latency
+  always_ff @(posedge clk_i) begin
+    if (cell_start_i) ctx_q <= cell_ctx_i;
+  end
+
+  assign corr_start_o = start_q[Latency-1];
+  assign corr_ctx_o   = ctx_q;
+
+  // LUT bus
+  logic [NumSlices-1:0] busy;
+  logic [NumSlices-1:0] lut_offset_en;
+  logic [NumSlices-1:0] lut_walk_en;
+  logic [NumSlices-1:0] lut_path_en;
+  logic lut_we;
+  logic lut_bank;
+  logic [$clog2(WalkEntries)-1:0] lut_index;
+  logic [OffsetW-1:0] lut_wdata;
+  logic [NumSlices-1:0][OffsetW-1:0] offset_rdata;
+  logic [NumSlices-1:0][WalkW-1:0] walk_rdata;
+  logic [NumSlices-1:0][FlightW-1:0] path_rdata;
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_busy
+    assign busy[s] = cell_i[s].valid;
+  end
+
+  tsk_tcorr_lut u_lut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_i         (lut_req_i),
+      .rsp_o         (lut_rsp_o),
+      .busy_i        (busy),
+      .offset_en_o   (lut_offset_en),
+      .walk_en_o     (lut_walk_en),
+      .path_en_o     (lut_path_en),
+      .we_o          (lut_we),
+      .bank_o        (lut_bank),
+      .index_o       (lut_index),
+      .wdata_o       (lut_wdata),
+      .offset_rdata_i(offset_rdata),
+      .walk_rdata_i  (walk_rdata),
+      .path_rdata_i  (path_rdata)
+  );
+
+  // Slices
+  logic [1:0][T0W-1:0] t0;
+
+  assign t0 = {cfg_i[1].t0, cfg_i[0].t0};
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    tsk_tcorr_slice u_slice (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .cell_i         (cell_i[s]),
+        .t0_i           (t0),
+        .lut_offset_en_i(lut_offset_en[s]),
+        .lut_walk_en_i  (lut_walk_en[s]),
+        .lut_path_en_i  (lut_path_en[s]),
+        .lut_we_i       (lut_we),
+        .lut_bank_i     (lut_bank),
+        .lut_index_i    (lut_index),
+        .lut_wdata_i    (lut_wdata),
+        .offset_rdata_o (offset_rdata[s]),
+        .walk_rdata_o   (walk_rdata[s]),
+        .path_rdata_o   (path_rdata[s]),
+        .corr_o         (corr_o[s])
+    );
+  end
+
+`ifndef SYNTHESIS
+  // Slot schedule of the input stream
+  logic [3:0] slot_q;
+  logic run_q;
+  logic [3:0] slot;
+  logic in_crossing;
+  logic crossing_bank;
+  logic crossing_parity;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+      run_q  <= 1'b0;
+    end else if (cell_start_i) begin
+      slot_q <= 4'd1;
+      run_q  <= 1'b1;
+    end else if (run_q) begin
+      slot_q <= slot_q + 4'd1;
+      run_q  <= slot_q != 4'(CyclesPerCrossing - 1);
+    end
+  end
+
+  assign slot = cell_start_i ? '0 : slot_q;
+  assign in_crossing = cell_start_i || run_q;
+  assign crossing_bank = cell_start_i ? cell_ctx_i.bank : ctx_q.bank;
+  assign crossing_parity = cell_start_i ? cell_ctx_i.seq[0] : ctx_q.seq[0];
+
+  `TSK_ASSERT_NEVER(a_start_spacing, cell_start_i && run_q)
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_check
+    `TSK_ASSERT(a_slot, cell_i[s].valid |-> in_crossing && (slot < 4'(CellSlots)))
+    `TSK_ASSERT(a_lane, cell_i[s].valid |-> cell_i[s].lane_odd == (slot >= 4'(CellsPerFrame)))
+    `TSK_ASSERT(a_bank, cell_i[s].valid |-> cell_i[s].bank == crossing_bank)
+    `TSK_ASSERT(a_parity, cell_i[s].valid |-> cell_i[s].seq_par == crossing_parity)
+  end
+`endif
+
+endmodule

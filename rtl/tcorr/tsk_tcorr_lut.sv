@@ -1,0 +1,167 @@
+// LUT bus agent for the offset, walk and path tables of the slices
+//
+// A request is served in a cycle where none of the slices it touches has a datapath read,
+// which busy_i announces one cycle ahead. Writes go to every slice holding the entry, twice
+// for both banks, and reads come from one copy. The ack follows the last access by two
+// cycles and read data are registered with it.
+module tsk_tcorr_lut
+  import tsk_pkg::*;
+#(
+    localparam int unsigned LocalIndexW = $clog2(WalkEntries)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  lut_req_t                 req_i,
+    output lut_rsp_t                 rsp_o,
+    input  logic     [NumSlices-1:0] busy_i,
+
+    output logic [  NumSlices-1:0] offset_en_o,
+    output logic [  NumSlices-1:0] walk_en_o,
+    output logic [  NumSlices-1:0] path_en_o,
+    output logic                   we_o,
+    output logic                   bank_o,
+    output logic [LocalIndexW-1:0] index_o,
+    output logic [    OffsetW-1:0] wdata_o,
+
+    input logic [NumSlices-1:0][OffsetW-1:0] offset_rdata_i,
+    input logic [NumSlices-1:0][  WalkW-1:0] walk_rdata_i,
+    input logic [NumSlices-1:0][FlightW-1:0] path_rdata_i
+);
+
+  `include "tsk_assert.svh"
+
+  localparam int unsigned SlicesPerRow = LaneBlockCols / 2;
+  localparam int unsigned OffsetSliceLsb = $clog2(OffsetSliceEntries);
+  localparam int unsigned PathSliceLsb = $clog2(PathSliceEntries);
+  localparam int unsigned MaxWait = 32;
+
+  // Slices holding the entry
+  logic own_id;
+  logic [NumSlices-1:0] write_mask;
+  logic [NumSlices-1:0] read_mask;
+  logic offset_hit;
+  logic walk_hit;
+  logic path_hit;
+
+  assign own_id = req_i.id inside {LutOffset, LutWalk, LutPath};
+  assign offset_hit = (req_i.id == LutOffset) && (32'(req_i.index) < OffsetEntries);
+  assign walk_hit = (req_i.id == LutWalk) && (32'(req_i.index) < WalkEntries);
+  assign path_hit = (req_i.id == LutPath) && (32'(req_i.index) < PathEntries);
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_mask
+    localparam int unsigned BlockRow = s / SlicesPerRow;
+    localparam bit FirstOfRow = (s % SlicesPerRow) == 0;
+
+    logic offset_slice;
+    logic path_slice;
+
+    assign offset_slice = 32'(req_i.index >> OffsetSliceLsb) == s;
+    assign path_slice = 32'(req_i.index >> PathSliceLsb) == BlockRow;
+
+    assign write_mask[s] = (offset_hit && offset_slice) || walk_hit || (path_hit && path_slice);
+    assign read_mask[s] = (offset_hit && offset_slice) || (walk_hit && (s == 0))
+        || (path_hit && path_slice && FirstOfRow);
+  end
+
+  // Access decision, one cycle ahead of the RAM cycle
+  logic served_q;
+  logic second_q;
+  logic pending;
+  logic both;
+  logic last;
+  logic go;
+  logic [NumSlices-1:0] target;
+
+  assign pending = req_i.valid && own_id && !served_q;
+  assign both = req_i.write && (req_i.bank == BankSelBoth);
+  assign last = !both || second_q;
+  assign target = req_i.write ? write_mask : read_mask;
+  assign go = pending && !(|(target & busy_i));
+
+  logic go_q;
+  logic last_q;
+  logic done_q;
+  lut_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      served_q <= 1'b0;
+      second_q <= 1'b0;
+      go_q <= 1'b0;
+      last_q <= 1'b0;
+      done_q <= 1'b0;
+    end else begin
+      go_q   <= go;
+      last_q <= last;
+      done_q <= go_q && last_q;
+      if (go) second_q <= !last;
+      if (go && last) served_q <= 1'b1;
+      else if (rsp_q.ack) served_q <= 1'b0;
+    end
+  end
+
+  lut_id_e id_q;
+  logic [NumSlices-1:0] mask_q;
+  logic we_q;
+  logic bank_q;
+  logic [LocalIndexW-1:0] index_q;
+  logic [OffsetW-1:0] wdata_q;
+
+  always_ff @(posedge clk_i) begin
+    if (go) begin
+      id_q <= req_i.id;
+      mask_q <= target;
+      we_q <= req_i.write;
+      bank_q <= second_q || (req_i.bank == BankSel1);
+      index_q <= req_i.index[LocalIndexW-1:0];
+      wdata_q <= req_i.wdata[OffsetW-1:0];
+    end
+  end
+
+  assign offset_en_o = (go_q && (id_q == LutOffset)) ? mask_q : '0;
+  assign walk_en_o = (go_q && (id_q == LutWalk)) ? mask_q : '0;
+  assign path_en_o = (go_q && (id_q == LutPath)) ? mask_q : '0;
+  assign we_o = we_q;
+  assign bank_o = bank_q;
+  assign index_o = index_q;
+  assign wdata_o = wdata_q;
+
+  // Read data of the one slice read, zero-extended
+  logic [31:0] rdata;
+
+  always_comb begin
+    rdata = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (mask_q[s]) begin
+        case (id_q)
+          LutOffset: rdata |= 32'(offset_rdata_i[s]);
+          LutWalk:   rdata |= 32'(walk_rdata_i[s]);
+          default:   rdata |= 32'(path_rdata_i[s]);
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q.ack   <= done_q;
+      rsp_q.err   <= 1'b0;
+      rsp_q.rdata <= (done_q && !we_q) ? rdata : '0;
+    end
+  end
+
+  assign rsp_o = rsp_q;
+
+  `TSK_ASSERT(a_req_held, req_i.valid && own_id && !rsp_q.ack |=> req_i.valid && $stable(req_i))
+  `TSK_ASSERT(a_req_drop, rsp_q.ack |=> !req_i.valid)
+  `TSK_ASSERT(a_ack_own, rsp_q.ack |-> req_i.valid && own_id)
+  `TSK_ASSERT(a_ack_pulse, rsp_q.ack |=> !rsp_q.ack)
+  `TSK_ASSERT(a_ack_time, req_i.valid && own_id |-> ##[0:MaxWait] rsp_q.ack)
+  `TSK_ASSERT(a_read_one, go_q && !we_q |-> $onehot0(mask_q))
+  `TSK_ASSERT(a_bank_legal,
+              req_i.valid && own_id |-> req_i.bank inside {BankSel0, BankSel1, BankSelBoth})
+
+endmodule
