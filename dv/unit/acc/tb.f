@@ -1,0 +1,5 @@
++incdir+rtl/common
+-f rtl/common/common.f
+-f rtl/macros_sim.f
+-f rtl/acc/acc.f
+dv/unit/acc/tb_acc.sv

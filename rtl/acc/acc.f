@@ -1,0 +1,2 @@
+rtl/acc/tsk_acc_lane.sv
+rtl/acc/tsk_acc.sv
