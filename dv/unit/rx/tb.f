@@ -1,0 +1,4 @@
++incdir+rtl/common
+-f rtl/common/common.f
+-f rtl/rx/rx.f
+dv/unit/rx/tb_rx.sv
