@@ -1,0 +1,50 @@
+# Synthesis of one top at the slow corner, settings from the environment
+
+proc read_list {path} {
+  set files {}
+  set incdirs {}
+  set handle [open $path]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} continue
+    if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      lassign [read_list $nested] nested_files nested_incdirs
+      lappend files {*}$nested_files
+      lappend incdirs {*}$nested_incdirs
+    } elseif {[regexp {^\+incdir\+(.+?)\+?$} $line -> dir]} {
+      lappend incdirs $dir
+    } else {
+      lappend files $line
+    }
+  }
+  close $handle
+  return [list $files $incdirs]
+}
+
+set top $::env(SYNTH_TOP)
+set out $::env(SYNTH_OUT)
+
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+set_dont_use $::env(SYNTH_DONT_USE)
+set_thread_count $::env(SYNTH_THREADS)
+set_design_rules -same_polarity
+set_reset_inputs $::env(SYNTH_RESET)
+
+lassign [read_list $::env(SYNTH_LIST)] files incdirs
+set include_args {}
+foreach dir $incdirs {
+  lappend include_args -include $dir
+}
+read_rtl -top $top {*}$include_args $files
+read_sdc $::env(SYNTH_SDC)
+
+synthesize
+write_netlist $out/$top.v
+report_cell_usage > $out/cells.rpt
+report_design_area > $out/area.rpt
+report_worst_slack -max > $out/slack.rpt
+report_worst_slack -min >> $out/slack.rpt
+report_tns -max >> $out/slack.rpt
+report_checks -path_delay min_max > $out/paths.rpt

@@ -1,0 +1,30 @@
+# Command lines of the team's simulator, synthesis and layout tools
+
+# The team simulator runs the tests unless SIM names another
+SIM ?= poppy
+
+SIM_TOOL_poppy := poppy
+ELAB_TOOL := gatesyn
+SYNTH_TOOL := gatesyn
+PNR_TOOL := laypnr
+
+# Unit testbench: $(1) is the folder name under dv/unit
+sim_unit_poppy = timeout $(TEST_TIMEOUT) poppy sim -f dv/unit/$(1)/tb.f $(wildcard dv/unit/$(1)/*.c) \
+  --top tb_$(1) --seed $(SEED)
+
+# Latches, loops, undriven and multiply driven nets are refused. $(1) is the top, $(2) its
+# sources and $(3) the macro models, which stay black boxes.
+elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches \
+  $(foreach model,$(3),--ours $(model) --blackbox $(notdir $(basename $(model)))) $(2)
+
+synth_cmd = SYNTH_TOP=tsk_top SYNTH_RESET=rst_ni SYNTH_LIST=rtl/tsk_top.f SYNTH_SDC=syn/constraints.sdc \
+  SYNTH_OUT=$(BUILD)/synth SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
+  SYNTH_THREADS=$(NPROC) gatesyn tools/synth.tcl
+
+# The flow takes the synthesized netlist as it is and runs every layout step in the router
+pnr_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(BUILD)/pnr OPENROAD_EXE=$$(command -v laypnr) \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/tsk_top.v NUM_CORES=$(NPROC)
+
+# The top harness is built by the simulator's Verilator-compatible front end
+VERILATE_poppy := poppy verilate
