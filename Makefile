@@ -1,0 +1,145 @@
+# Torsk-L1T lint, tests, elaboration, synthesis and layout
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD := build
+SEED ?= 1
+TEST_TIMEOUT ?= 900
+NPROC := $(shell nproc)
+FLOW_HOME ?= /opt/orfs/flow
+
+include tools/tools.mk
+-include dv/top/harness.mk
+
+# Slow corner libraries and the cells the platform keeps out
+ASAP7_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS := $(addprefix $(ASAP7_LIBS)/asap7sc7p5t_, AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# RAM macros, modelled for simulation and lint
+MACRO_MODELS := $(shell cat rtl/macros_sim.f)
+MACROS := $(notdir $(basename $(MACRO_MODELS)))
+MACRO_LIBS := $(addprefix $(ASAP7_LIBS)/,$(addsuffix .lib,$(MACROS)))
+
+# A unit is a folder of rtl/ with file lists of its own
+UNITS := $(filter-out common lint top,$(sort $(notdir $(patsubst %/,%,$(dir $(wildcard rtl/*/*.f))))))
+unit_lists = $(wildcard rtl/$(1)/*.f)
+
+# Its tops are the modules of the folder that the top instantiates, or tsk_<unit> and tsk_<list>
+TOP_SOURCE := rtl/top/tsk_top.sv
+INSTANCE_LINE := s/^ *(tsk_[a-z0-9_]+) +(\#|[a-z_][a-z0-9_]* *\().*/\1/p
+TOP_INSTANCES := $(if $(wildcard $(TOP_SOURCE)),$(shell sed -En '$(INSTANCE_LINE)' $(TOP_SOURCE)))
+unit_tops = $(foreach module,$(sort $(TOP_INSTANCES) tsk_$(1) \
+  $(addprefix tsk_,$(notdir $(basename $(call unit_lists,$(1)))))), \
+  $(if $(wildcard rtl/$(1)/$(module).sv),$(module)))
+
+# The whole design is built once the top and every unit list it names are there
+TOP_LISTS := $(shell sed -n 's/^-f *//p' rtl/tsk_top.f)
+TOP_MISSING := $(filter-out $(wildcard $(TOP_LISTS) $(TOP_SOURCE)),$(TOP_LISTS) $(TOP_SOURCE))
+
+COMMON_FILES := +incdir+rtl/common -f rtl/common/common.f
+WRAP_FILES := $(COMMON_FILES) rtl/lint/tsk_common_wrap.sv
+LINT_FILES_tsk_common_wrap := $(WRAP_FILES) -f rtl/macros_sim.f
+LINT_FILES_tsk_top := -f rtl/tsk_top.f -f rtl/macros_sim.f
+$(foreach unit,$(UNITS),$(foreach module,$(call unit_tops,$(unit)), \
+  $(eval LINT_FILES_$(module) := $(COMMON_FILES) -f rtl/macros_sim.f \
+    $(addprefix -f ,$(call unit_lists,$(unit))))))
+LINT_TOPS := $(strip tsk_common_wrap $(foreach unit,$(UNITS),$(call unit_tops,$(unit))) \
+  $(if $(TOP_MISSING),,tsk_top))
+
+ELAB_TOP := $(if $(TOP_MISSING),tsk_common_wrap,tsk_top)
+ELAB_FILES := $(if $(TOP_MISSING),$(WRAP_FILES),-f rtl/tsk_top.f)
+
+# Tests
+UNIT_TESTS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+TOP_TEST_LIST := dv/top/tests.txt
+TOP_TESTS := $(if $(wildcard $(TOP_TEST_LIST)), \
+  $(shell awk '$$1 !~ /^(#|$$)/ {print $$1}' $(TOP_TEST_LIST)))
+TEST_IDS := $(strip $(addprefix unit/,$(UNIT_TESTS)) $(addprefix top/,$(TOP_TESTS)))
+RESULTS := $(BUILD)/test/$(SIM)
+PASS_LINE := ^[A-Za-z_]*:? *[0-9]+ passed, 0 failed
+top_seed = $(shell awk '$$1 == "$(1)" {print $$2; exit}' $(TOP_TEST_LIST))
+
+SIM_TOOL_verilator := verilator
+VERILATOR_DIR = $(BUILD)/sim/verilator/unit/$(1)
+sim_unit_verilator = mkdir -p $(VERILATOR_DIR) && verilator --binary --timing --assert -Wno-fatal \
+  -f dv/unit/$(1)/tb.f $(wildcard dv/unit/$(1)/*.c) --top-module tb_$(1) -Mdir $(VERILATOR_DIR) -o Vtb \
+  && timeout $(TEST_TIMEOUT) $(VERILATOR_DIR)/Vtb +verilator+seed+$(SEED)
+
+ifeq ($(SIM_TOOL_$(SIM)),)
+  $(error SIM must be one of $(patsubst SIM_TOOL_%,%,$(filter SIM_TOOL_%,$(.VARIABLES))))
+endif
+
+need = @for tool in $(1); do command -v $$tool >/dev/null \
+  || { echo "$$tool not found on PATH" >&2; exit 1; }; done
+
+.PHONY: all check-tools lint lint-format test elab synth pnr clean
+
+all: lint test elab
+
+check-tools:
+	$(call need,verilator slang verible-verilog-format timeout $(SIM_TOOL_$(SIM)) $(ELAB_TOOL))
+	@echo "tools: all found"
+
+lint:
+	@$(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target lint-format \
+	  $(addprefix lint-,$(LINT_TOPS))
+	$(if $(TOP_MISSING),@echo "lint: tsk_top is left out until these exist: $(TOP_MISSING)")
+
+lint-format:
+	$(call need,verible-verilog-format)
+	@unformatted=; for file in $$(find rtl dv -name '*.sv' | sort); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || unformatted="$$unformatted $$file"; \
+	done; \
+	if [ -n "$$unformatted" ]; then echo "not formatted:$$unformatted" >&2; exit 1; fi
+
+lint-%:
+	$(call need,verilator slang)
+	verilator --lint-only -Wall rtl/lint/verilator.vlt $(LINT_FILES_$*) --top-module $*
+	slang -q -Wextra -Werror --top $* $(LINT_FILES_$*)
+
+test:
+	$(call need,$(SIM_TOOL_$(SIM)) timeout)
+	@rm -rf $(RESULTS)
+	$(if $(TEST_IDS),@$(MAKE) --no-print-directory -k -j$(NPROC) \
+	  $(addprefix $(RESULTS)/,$(addsuffix .result,$(TEST_IDS))) 2>&1 \
+	  | grep -v 'not remade because of errors' || true)
+	@dv/summary.sh $(RESULTS) $(TEST_IDS)
+
+$(RESULTS)/unit/%.result:
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	if ( $(call sim_unit_$(SIM),$*) ) >$(@:.result=.log) 2>&1 \
+	  && grep -Eq '$(PASS_LINE)' $(@:.result=.log); then verdict=passed; else verdict=failed; fi; \
+	echo "$$verdict $$(( $$(date +%s) - start ))" >$@
+
+$(RESULTS)/top/%.result: $(TOP_HARNESS_BIN)
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	if [ -n "$(TOP_HARNESS_BIN)" ] && timeout $(TEST_TIMEOUT) $(TOP_HARNESS_BIN) --test $* \
+	  --seed $(call top_seed,$*) >$(@:.result=.log) 2>&1; then verdict=passed; else verdict=failed; fi; \
+	echo "$$verdict $$(( $$(date +%s) - start ))" >$@
+
+elab:
+	$(call need,$(ELAB_TOOL))
+	@mkdir -p $(BUILD)/elab
+	$(call elab_cmd,$(ELAB_TOP),$(ELAB_FILES),$(MACRO_MODELS)) >$(BUILD)/elab/$(ELAB_TOP).log 2>&1 \
+	  || { cat $(BUILD)/elab/$(ELAB_TOP).log; exit 1; }
+	@echo "elab: $(ELAB_TOP) has no latch, loop, undriven or multiply driven net"
+
+synth:
+	$(call need,$(SYNTH_TOOL))
+	@mkdir -p $(BUILD)/synth
+	$(synth_cmd) 2>&1 | tee $(BUILD)/synth/synth.log
+	@cat $(BUILD)/synth/area.rpt $(BUILD)/synth/slack.rpt
+
+pnr: synth
+	$(call need,$(PNR_TOOL))
+	$(pnr_cmd)
+
+clean:
+	rm -rf $(BUILD)

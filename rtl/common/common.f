@@ -1,0 +1,4 @@
+rtl/common/tsk_pkg.sv
+rtl/common/tsk_rst_sync.sv
+rtl/common/tsk_ram_sp.sv
+rtl/common/tsk_ram_1r1w.sv

@@ -1,0 +1,17 @@
++incdir+rtl/common
+rtl/common/tsk_pkg.sv
+rtl/common/tsk_rst_sync.sv
+rtl/common/tsk_ram_sp.sv
+rtl/common/tsk_ram_1r1w.sv
+-f rtl/ctrl/ctrl.f
+-f rtl/rx/rx.f
+-f rtl/tcorr/tcorr.f
+-f rtl/weight/weight.f
+-f rtl/acc/acc.f
+-f rtl/jetfind/jetfind.f
+-f rtl/sort_out/sort.f
+-f rtl/sort_out/out.f
+-f rtl/jettime/jettime.f
+-f rtl/classify/classify.f
+-f rtl/monitor/monitor.f
+rtl/top/tsk_top.sv

@@ -1,0 +1,31 @@
+# tsk_top on ASAP7, for OpenROAD-flow-scripts
+
+export PLATFORM = asap7
+export DESIGN_NAME = tsk_top
+export DESIGN_NICKNAME = tsk_top
+
+export VERILOG_FILES = $(filter-out $(DESIGN_DIR)/../rtl/lint/%,$(sort $(wildcard $(DESIGN_DIR)/../rtl/*/*.sv)))
+export VERILOG_INCLUDE_DIRS = $(DESIGN_DIR)/../rtl/common
+export SDC_FILE = $(DESIGN_DIR)/constraints.sdc
+
+# Setup at the slow corner, hold at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x34.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x34.lib \
+                         $(LIB_DIR)/fakeram7_2048x39.lib \
+                         $(LIB_DIR)/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60

@@ -1,0 +1,23 @@
+# tsk_top timing, ASAP7 units (ps, fF)
+
+set clock_period 2270
+set input_delay_max 1000
+set input_delay_min 100
+set output_delay_max 1000
+set output_delay_min 100
+
+# Core clock, 440 MHz
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 40 [get_clocks clk_i]
+
+# Port budgets
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $input_delay_max -clock clk_i $data_inputs
+set_input_delay -min $input_delay_min -clock clk_i $data_inputs
+set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2 [all_outputs]
+
+# rst_ni only clears the reset synchronizer, whose stages take care of the release
+set_false_path -from [get_ports rst_ni]
