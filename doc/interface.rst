@@ -13,7 +13,10 @@ bank of crossing N" is the configuration bank that crossing N runs on.
 Ports
 -----
 
-All inputs are sampled and all outputs change on the rising edge of ``clk_i``.
+All inputs are sampled and all outputs change on the rising edge of ``clk_i``. Cycle k of a
+signal is its value at rising edge k, so an input is in cycle k when it is set up before
+edge k, and an output is in cycle k when it changed after edge k − 1. Every cycle number in
+this document, including ``T_N`` and the latency, follows this rule.
 
 .. list-table::
    :header-rows: 1

@@ -1,0 +1,170 @@
+Torsk-L1T microarchitecture
+===========================
+
+This note is for a designer joining the block. The ports, registers and every arithmetic
+rule are in the interface specification (doc/interface.rst). Here we explain how the RTL
+is put together and how a crossing moves through it.
+
+Overview
+--------
+
+The block is a set of fixed-schedule pipelines. Nothing stalls and nothing backpressures.
+The control unit launches a crossing every 11 cycles and stamps its context (crossing
+number, sequence number, bank, first-of-orbit and snapshot marks). Every stream between
+units carries that context with its data, so no unit keeps a timer of its own, and each
+unit picks its slots and copies by the sequence number.
+
+::
+
+               +--------+   cells (18 slices x 11 slots)   +-------+   +--------+   +-----+
+   lanes ----->|  rx    |--------------------------------->| tcorr |-->| weight |-->| acc |
+   (spy mux)   |        |                                   +-------+   +--------+   +-----+
+               |        |   ET rows (8 beats)  +---------+   candidates   |  moment rows
+               |        |--------------------->| jetfind |------+---------+--------+
+               +--------+                      +---------+      |                  v
+                   ^                                            v             +---------+
+   bc0 -----> +--------+  launch, context, both banks      +------+  ranks   | jettime |
+   APB <----> |  ctrl  |---------------------------------->| sort |--------->|         |
+              +--------+                                   +------+          +---------+
+                   ^  LUT bus                                                     |
+                   |                      +---------+   flags   +-----+  jets     |
+                   +----------------------| monitor |<----------| out |<---+------+
+                                          +---------+           +-----+    | classify
+                                                                   |
+                                                              4 output lanes
+
+The top registers every input once and every output once. A header that the lane sends at
+port cycle ``T_N + s`` therefore reaches the receiver in the launch cycle plus ``s``, and the
+output unit starts a frame ``OUT_LATENCY − 2`` cycles after the launch.
+
+Crossing schedule
+-----------------
+
+Cycle numbers below count from the launch of crossing N inside the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - 0 to 8
+     - headers arrive (skew 0 to 8), last words by 18
+   * - 19
+     - readout of all 36 deskew slots, lane health update
+   * - 20
+     - cell slot 0, ET row group 0 and the error event leave the receiver
+   * - 35
+     - first candidate beat from the jet finder
+   * - 42
+     - first moment beat from the accumulator
+   * - 47
+     - rank beat from the sorter
+   * - 118
+     - first timed-jet pair from jet timing
+   * - 122, 128
+     - first flagged pair and the summary from the classifier
+   * - ``OUT_LATENCY − 2``
+     - first word of the frame leaves the output unit
+
+The pipeline depth at the ports is therefore 132 cycles, and the output unit needs its data
+two cycles before the frame starts. ``OUT_LATENCY`` is 240 by default, which leaves room for
+more pipelining without a change in the frame timing.
+
+Units
+-----
+
+Lane receiver (rx)
+~~~~~~~~~~~~~~~~~~
+
+Each lane has a three-slot deskew buffer. A header is charged to the crossing whose arrival
+window holds it, and the frame goes into the slot given by that crossing's sequence number
+modulo 3. The CRC, count, length, crossing-number and window checks run while the words
+are written. At cycle 19 every lane's slot for crossing N is read and cleared together, the
+health state is updated, and the masked lanes are zeroed. Cells then leave as 18 slice
+streams of 11 slots and the ET map as 8 beats of three rows. The vertex port is watched for
+the crossing's own number in cycles 0 to 10, and its z bin is found from the 15 edges of
+the crossing's bank.
+
+Time correction, weighting and accumulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Slice ``s`` serves lanes ``2s`` and ``2s + 1``, one cell per cycle, and slot 10 is always free
+for LUT accesses. Each slice holds its own copies of the channel offset, time walk and path
+length tables (only the entries of its lanes and rings) and of the weight table. The time
+correction is done in a width that cannot overflow and saturated once. The weighting forms
+``w``, ``w·t`` and ``w·t²`` with one multiply per stage. The accumulator keeps the five moments
+of every tower in two copies chosen by sequence parity, with a touched bit per tower so a
+crossing starts from zero without a clear pass, and forwards the running sum when
+consecutive cells hit the same tower.
+
+Jet finder and sorter
+~~~~~~~~~~~~~~~~~~~~~
+
+The jet finder works on the ET rows as they stream in. A ring's pile-up mean uses a
+constant reciprocal table, split over two stages of multiplies. Phi strip sums are followed
+by eta sums for the crossing's window, and the seed test compares each core tower with its
+window using ``>`` toward earlier raster positions and ``≥`` toward later ones. Seeds of each
+three-row group are compacted into 16 slots in raster order. The sorter sorts each beat,
+then merges beats pairwise to keep the 12 highest, with ties going to the lower raster
+index.
+
+Jet timing
+~~~~~~~~~~
+
+The moment rows pass through the same kind of strip and eta sums. Because seeds are at
+least two towers apart, every 2 × 2 block of core towers holds at most one seed, so the
+window sums are captured into 64 entries per crossing through a 4-to-1 pick. Two lanes take
+alternate crossings. Each lane has its capture buffers, a time divider (one quotient bit
+per stage), the exact ``V = S0·S2 − S1²`` in multiply stages of 16 × 16 pieces, a spread
+divider of 33 stages and a 16-stage integer square root. The results leave as six pairs.
+
+Classifier and output
+~~~~~~~~~~~~~~~~~~~~~
+
+Each jet lane has its own copy of the delayed and early threshold tables. The classifier
+finds the ET bin, the timed-energy fraction and the flags, and sums the crossing's counts
+and HT. The output unit builds the four lane frames with their CRCs as soon as the summary
+arrives and holds them in a 32-slot buffer by sequence number until their start cycle.
+
+Monitor
+~~~~~~~
+
+Every event stream (cells, lane errors, jet flags) rotates its counters on the
+first-of-orbit mark of its own crossings and freezes on the snapshot mark, so a snapshot
+always holds one whole orbit. Each slice has three histogram banks (live, snapshot,
+clearing) with forwarding across every increment in flight. The input spy sits in front of
+the receiver and records or replays the raw lane words.
+
+Control
+~~~~~~~
+
+The control unit holds the crossing timer, both configuration banks and the APB slave.
+Accesses to the LUT, histogram and spy windows become requests on one LUT bus, which the
+owning unit serves in a cycle without a datapath read. The write hold after a swap and the
+waits after a resync are counted from the launches, using ``OUT_LATENCY``.
+
+Memories
+--------
+
+Every LUT holds both banks in one array. Arrays above 4,096 bits are built from the PDK's
+macros by the RAM wrappers (rtl/common), smaller ones are flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - copies × words × bits
+   * - channel offset
+     - 18 × 512 × 16
+   * - time walk
+     - 18 × 2,048 × 13
+   * - path length
+     - 18 × 1,024 × 13
+   * - weight
+     - 18 × 8,192 × 16
+   * - delayed and early thresholds
+     - 2 × 2 × 768 × 18
+   * - time histograms
+     - 18 × 3 × 256 × 24, one read and one write port
+   * - spy data and flags
+     - 36 × 360 × 32 data, 3 × 360 × 24 flags

@@ -1,0 +1,132 @@
+Design review
+=============
+
+Before any RTL was written, the plan was given with the requirements to reviewers who had
+no part in it. They worked concrete cases through it by hand and reported only faults they
+could show. A second reading of the plan added four more cases (R13 to R16). Every fault
+below was fixed in the plan before the RTL, except where the table says otherwise, and
+the last column names the test that covers it. Tests are described in the test plan
+(doc/test_plan.rst).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - The spread taken as floor(256·S2/S0) less the squared rounded jet time cancels.
+       Three equal-weight cells at 1,000, 1,000 and 1,001 LSB give 103 instead of 7.5
+       (in 1/16 LSB), and 1,000, 1,001, 1,001 clamps to 0.
+     - high
+     - The exact V = S0·S2 − S1² is formed and spread = isqrt(floor(256·V/S0²)).
+     - ``unit/jettime`` near-equal cases, ``top/near_equal``
+   * - R2
+     - Slots chosen by crossing number break at the orbit wrap when ORBIT_LEN is not a
+       multiple of 3 or 6. At 100, crossings 99 and 0 share a deskew slot and crossing 99
+       is masked on every lane. At 33, crossings 32 and 0 share an accumulator copy. A lane
+       whose valid sticks low leaves stale frames that match one orbit later.
+     - high
+     - A free-running sequence count picks every slot and copy. The header's crossing
+       number is only checked, and readout clears the slot.
+     - ``unit/rx`` orbit lengths and stuck lanes, ``top/orbit_len_*``, ``top/stuck_lane``
+   * - R3
+     - The jet-timing candidate buffer is overwritten before its winners are read.
+       Crossing N+1 captures rows 4 and 5 while crossing N's winners there are still
+       waiting for the dividers.
+     - high
+     - Two candidate buffers by sequence parity.
+     - ``unit/jettime`` parity case, ``top/rows45``
+   * - R4
+     - Nothing carried jet ET, position or a valid mark from the sorter to jet timing, or
+       held them across the crossings in flight.
+     - medium
+     - The sorter passes valid, tag, ET and position per rank with the crossing context.
+     - ``unit/sort`` fewer than 12 and no seeds, ``top/traffic``
+   * - R5
+     - Delayed counts and HT cover only the 12 reported jets, so a soft delayed jet ranked
+       13th is not counted.
+     - medium
+     - No change. The block reports 12 jets and the specification states that flags,
+       counts and HT cover the reported jets.
+     - ``top/many_seeds``
+   * - R6
+     - Spy and playback cannot reproduce an orbit. A skew-8 frame is cut by a 352-cycle
+       capture, the first captured cycles finish live frames, vertices come from the live
+       port and the lane health differs at the start.
+     - high
+     - The capture is 11·SPY_DEPTH + 8 cycles raw with the taken vertices and the lane
+       health. Playback restores the health and starts every lane with no frame open.
+     - ``top/spy_playback``
+   * - R7
+     - A resync with a phase jump overlaps two crossings. An ORBIT_LEN written below the
+       current crossing lets the counter run to 4,095.
+     - high
+     - A resync stops launches, drains, and takes the first bc0 at least 11 cycles after
+       the last launch. ORBIT_LEN takes effect only at synchronization.
+     - ``unit/ctrl`` resync, ``top/resync``
+   * - R8
+     - After reset the active bank holds unloaded LUTs, so the first orbit runs on garbage.
+       A LUT access before synchronization could wait forever for a free slot.
+     - high
+     - While not synchronized, writes go to both banks and LUT accesses are served at
+       once. A write's bank is fixed when it is accepted.
+     - ``unit/ctrl`` writes before sync, ``top/reset_load_sync``
+   * - R9
+     - A snapshot lives one orbit, too short to read 1,536 histogram words over APB, and
+       events of the last crossing of an orbit land in the next one.
+     - high
+     - Snapshots are requested, held and released, with the orbit number and skipped
+       orbits. Every event stream rotates on its own crossings' first-of-orbit mark.
+     - ``unit/monitor``, ``unit/ctrl`` snapshot hold, ``top/monitor``
+   * - R10
+     - Histogram read-modify-write loses counts when back-to-back cells hit one bin.
+     - medium
+     - Forwarding across every increment in flight, with an assertion.
+     - ``unit/monitor`` one-bin burst
+   * - R11
+     - The bank bit sampled at readout gives the last crossing of an orbit the new bank.
+     - medium
+     - The timer stamps bank, crossing number and first-of-orbit mark at the launch.
+     - ``top/window_change_lane_error``
+   * - R12
+     - A bc0 in the first cycles after reset may be lost in the reset synchronizer.
+     - medium
+     - The specification states that bc0_i is taken from the third rising edge after
+       rst_ni rises.
+     - ``unit/ctrl`` first-cycle bc0, ``top/bc0_first_cycle``
+   * - R13
+     - Configuration writes after a resync request go to both banks while crossings
+       launched before it are still in flight, so one crossing can see two configurations.
+     - high
+     - After a resync request, banked and LUT writes are held until the last launched
+       crossing's frame has been sent, and only then go to both banks.
+     - ``unit/ctrl`` writes held during the drain
+   * - R14
+     - One snapshot can combine histograms and flag counters from different orbits, because
+       the streams see the request at different times.
+     - high
+     - The timer takes the request once, at the launch of crossing 0, and marks that
+       crossing's context. Every stream freezes on the mark.
+     - ``unit/monitor``, ``top/monitor``
+   * - R15
+     - Lane health saved at the orbit boundary misses the last crossing before it, so a
+       lane made sticky by that crossing is unmasked on playback.
+     - medium
+     - The health is saved after the readout of that crossing and restored just before
+       the readout of crossing 0.
+     - ``top/spy_playback``
+   * - R16
+     - A resync can start a new orbit before a histogram bank has finished clearing.
+     - medium
+     - After a resync the new crossing 0 is at least 352 cycles after the last one.
+     - ``unit/ctrl`` resync wait
+
+The reviewers also worked these cases through the plan and found that they hold: a skew of
+8 accepted and 9 to 11 rejected, S0 = 0, a single timed cell, a saturated cell, times at
+both ends of the range, exactly one seed on a plateau, two commits in consecutive orbits at
+ORBIT_LEN 32 with L = 264, a window-size change at the same boundary as a lane error, and
+the slot budgets of the slices, dividers and accumulator copies.
