@@ -1,0 +1,225 @@
+#!/usr/bin/env python3
+"""Draw mutant lines from the units' RTL and append them to mutants.tsv."""
+import hashlib
+import re
+import subprocess
+import sys
+import tempfile
+import zlib
+from pathlib import Path
+
+UNITS = "rx tcorr weight acc jetfind sort_out jettime classify monitor ctrl".split()
+PER_KIND = 15
+SEED = b"torsk-l1t mutants"
+TABLE = Path("dv/mutants/mutants.tsv")
+COLUMNS = "id unit file line kind old new test".split()
+
+SKIP_WORDS = set("""logic wire reg bit int integer genvar input output inout parameter localparam
+    typedef import export module endmodule package endpackage function endfunction task endtask
+    always always_ff always_comb always_latch initial for generate endgenerate begin end
+    assert assume cover""".split())
+CONTROL_PARTS = set("fsm en we re req ack cnt".split())
+CONTROL_WORDS = "state valid start enable ready done busy count".split()
+CLOCKING = r"\b(clk_i|rst_ni)\b|\$(error|fatal)"
+CONSTANT = r"(\d+'[bdh][\w]+|'[01]|\d+|[A-Z]\w*|\w+'\(\w+\))"
+
+
+def depth_at(code, pos):
+    return sum(1 if c in "([{" else -1 if c in ")]}" else 0 for c in code[:pos])
+
+
+def comparisons(code, op):
+    """Positions of op used as a comparison, which for <= leaves out the assignment."""
+    found = [m.start() for m in re.finditer(f" {re.escape(op)} ", code)]
+    if op != "<=":
+        return found
+    blocking = [m.start() for m in re.finditer(r"(?<![<>=!])=(?!=)", code)
+                if depth_at(code, m.start()) == 0]
+    result, assigned = [], False
+    for pos in found:
+        if depth_at(code, pos) > 0 or assigned or any(b < pos for b in blocking):
+            result.append(pos)
+        else:
+            assigned = True
+    return result
+
+
+def replace_at(code, pos, old, new):
+    return code[:pos] + new + code[pos + len(old):]
+
+
+def first(code, old, new):
+    pos = code.find(old)
+    return None if pos < 0 else replace_at(code, pos, old, new)
+
+
+def compare(op, new):
+    def apply(code):
+        found = comparisons(code, op)
+        return replace_at(code, found[0], f" {op} ", f" {new} ") if found else None
+    return apply
+
+
+def invert_condition(code):
+    m = re.match(r"((?:end )?(?:else )?if \()", code)
+    if not m:
+        return None
+    for end in range(m.end(), len(code)):
+        if code[end] == ")" and depth_at(code, end + 1) == 0:
+            return code[:m.end()] + "!(" + code[m.end():end] + ")" + code[end:]
+    return None
+
+
+def drop_not(code):
+    m = re.search(r"!(?!=)", code)
+    return None if not m else code[:m.start()] + code[m.end():]
+
+
+def flip_bit(code):
+    m = re.search(r"1'b[01]|(?<![\w'])'[01]", code)
+    if not m:
+        return None
+    text = m.group()
+    return code[:m.start()] + text[:-1] + ("1" if text[-1] == "0" else "0") + code[m.end():]
+
+
+def swap_ternary(code):
+    ask = code.find(" ? ")
+    if ask < 0 or not code.endswith(";") or code.count("?") != 1:
+        return None
+    tail = code[ask + 3:-1]
+    colons = [i for i, c in enumerate(tail) if c == ":" and depth_at(tail, i) == 0]
+    if len(colons) != 1 or depth_at(tail, len(tail)) != 0:
+        return None
+    a, b = tail[:colons[0]].strip(), tail[colons[0] + 1:].strip()
+    return code[:ask + 3] + f"{b} : {a};"
+
+
+def drop_or_term(code):
+    m = re.search(r" \|\| !?[\w.]+(\[[^\]]*\])*(?=\)|;| \|\||$)", code)
+    return None if not m else code[:m.start()] + code[m.end():]
+
+
+def off_by_one(code):
+    for m in re.finditer(r"(?<![\w'\[:])(\d+'d)?(\d+)(?![\w'\]:]|\)')", code):
+        if "[" not in code[:m.start()].rsplit("]", 1)[-1]:
+            return code[:m.start(2)] + str(int(m.group(2)) + 1) + code[m.end(2):]
+    return None
+
+
+OPERATORS = {
+    "== to !=": compare("==", "!="),
+    "!= to ==": compare("!=", "=="),
+    "< to <=": compare("<", "<="),
+    "<= to <": compare("<=", "<"),
+    "> to >=": compare(">", ">="),
+    ">= to >": compare(">=", ">"),
+    "+ to -": lambda c: first(c, " + ", " - "),
+    "- to +": lambda c: first(c, " - ", " + "),
+    "&& to ||": lambda c: first(c, " && ", " || "),
+    "|| to &&": lambda c: first(c, " || ", " && "),
+    "& to |": lambda c: first(c, " & ", " | "),
+    "| to &": lambda c: first(c, " | ", " & "),
+    "invert condition": invert_condition,
+    "drop !": drop_not,
+    "flip constant bit": flip_bit,
+    "swap ternary arms": swap_ternary,
+    "drop OR term": drop_or_term,
+    "constant + 1": off_by_one,
+}
+
+
+def candidates(unit_dir):
+    """Code lines of the unit's listed files, outside assertions and declarations."""
+    for listing in sorted(unit_dir.glob("*.f")):
+        unit = listing.stem
+        for name in listing.read_text().split():
+            skipping = False
+            balance = None
+            for number, text in enumerate(Path(name).read_text().splitlines(), 1):
+                code = text.split("//")[0].strip()
+                if code.startswith("`ifndef SYNTHESIS"):
+                    skipping = True
+                elif skipping and code.startswith("`endif"):
+                    skipping = False
+                if skipping or not code:
+                    continue
+
+                # Declarations, headers and macro calls, up to the end of their statement
+                head = re.match(r"[\w`$]+", re.sub(r"^end (?=else)", "", code))
+                word = head.group() if head else ""
+                declaration = re.match(r"\w+_[te](\s+\[.*\])?\s+\w", code)
+                if balance is None and (word in SKIP_WORDS or declaration or word.startswith("`")):
+                    balance = 0
+                if balance is not None:
+                    balance += depth_at(code, len(code))
+                    if balance <= 0 and code.endswith((";", "begin", "end", ")")):
+                        balance = None
+                    continue
+
+                if code.startswith((".", "#")) or re.search(CLOCKING, code):
+                    continue
+                yield unit, name, number, code
+
+
+def kind_of(code):
+    parts = {part for name in re.findall(r"[a-z]\w*", code) for part in name.split("_")}
+    named = parts & CONTROL_PARTS or any(w in part for part in parts for w in CONTROL_WORDS)
+    tests = re.match(r"(end )?(else )?(if|case|unique case|priority case|while)\b", code)
+    compares = any(comparisons(code, op) for op in ("==", "!=", "<", "<=", ">", ">="))
+    loads = re.search(rf"\w_[qd](\[.*\])? +<?= {CONSTANT};$", code)
+    return "control" if named or tests or compares or loads else "datapath"
+
+
+def mutate(file, code):
+    """One fault from the operators that apply, picked by a checksum of the line."""
+    casts = [m.span() for m in re.finditer(r"\([^()]*\)'", code)]
+    faults = []
+    for op, apply in OPERATORS.items():
+        new = apply(code)
+        if not new or new == code:
+            continue
+        at = next((i for i, (a, b) in enumerate(zip(code, new)) if a != b), len(code))
+        if not any(start <= at < end for start, end in casts):
+            faults.append((op, new))
+    if not faults:
+        return None
+    return faults[zlib.crc32(f"{file}:{code}".encode()) % len(faults)]
+
+
+def shuffled(lines, source):
+    out = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(lines) + "\n",
+                         capture_output=True, text=True, check=True).stdout
+    return out.splitlines()
+
+
+def main():
+    rows = []
+    if TABLE.exists():
+        rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
+    taken = {(row[2], row[5]) for row in rows}
+    pool = {"control": [], "datapath": []}
+    for unit_dir in UNITS:
+        for unit, file, number, code in candidates(Path("rtl") / unit_dir):
+            if mutate(file, code) and (file, code) not in taken:
+                pool[kind_of(code)].append(f"{unit}\t{file}\t{number}\t{code}")
+
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(b"".join(hashlib.sha256(SEED + bytes([i % 256, i // 256])).digest()
+                              for i in range(4096)))
+        source.flush()
+        next_id = max((int(row[0]) for row in rows), default=0) + 1
+        for kind in ("control", "datapath"):
+            have = sum(row[4] == kind for row in rows)
+            for entry in shuffled(pool[kind], source.name)[:max(PER_KIND - have, 0)]:
+                unit, file, number, code = entry.split("\t")
+                op, new = mutate(file, code)
+                rows.append([str(next_id), unit, file, number, kind, code, new, f"unit/{unit}"])
+                print(f"{next_id}: {file}:{number} {kind}, {op}", file=sys.stderr)
+                next_id += 1
+
+    TABLE.write_text("\n".join("\t".join(row) for row in [COLUMNS] + rows) + "\n")
+
+
+if __name__ == "__main__":
+    main()
