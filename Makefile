@@ -77,7 +77,7 @@ endif
 need = @for tool in $(1); do command -v $$tool >/dev/null \
   || { echo "$$tool not found on PATH" >&2; exit 1; }; done
 
-.PHONY: all check-tools lint lint-format test elab synth pnr clean
+.PHONY: all check-tools lint lint-format test elab synth pnr clean mutants
 
 all: lint test elab
 
@@ -140,6 +140,11 @@ synth:
 pnr: synth
 	$(call need,$(PNR_TOOL))
 	$(pnr_cmd)
+
+# Mutants of the units in dv/mutants/units.txt, each on its own copy of rtl/
+mutants:
+	$(call need,$(SIM_TOOL_$(SIM)) timeout)
+	@dv/mutants/run.sh $$(grep -Ev '^[[:space:]]*(#|$$)' dv/mutants/units.txt)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,357 @@
+Mutation testing
+================
+
+We measure how well the unit testbenches find real faults by planting faults on purpose and
+checking that the tests notice. Every mutant is a deliberate test bug, a one-line change made to
+a copy of the RTL under ``build/mutants/``. The product RTL is never changed, and no mutant sits
+behind a define or a parameter. Each mutant runs against the unit test named in its row of
+``dv/mutants/mutants.tsv``, and it is killed when that test fails a check, an assertion or its
+cycle watchdog. A mutant that does not build, or a run that hits the wall-clock limit, is not a
+kill.
+
+Running the mutants
+-------------------
+
+``dv/mutants/run.sh --all`` runs every row, and ``dv/mutants/run.sh rx acc`` runs the rows of
+the named units. ``make mutants`` runs the units listed in ``dv/mutants/units.txt``, which holds
+the units whose own tests pass, so a unit's mutants join CI as soon as its tests do. The jobs
+run in parallel, one on each core.
+
+For every row the script copies ``rtl/`` and the test's folder into ``build/mutants/<id>/``,
+changes the line and runs the test through the Makefile's own unit-test rule, so the simulator
+and its options are the ones ``make test`` uses. Each test also runs once on an unchanged copy
+(``build/mutants/base-<test>/``). A mutant of a test that fails unchanged is run and reported
+but not counted. The wall-clock limit is ``MUTANT_TIMEOUT``, 300 s by default. The results go to
+``build/mutants/results.tsv`` and have the following states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - state
+     - meaning
+   * - killed
+     - the test reported a failed check, a failed assertion of ``tsk_assert.svh`` or its
+       watchdog
+   * - survived
+     - the test passed with the mutant in place
+   * - build error
+     - the test failed without any of those reports, which in practice means the copy did not
+       compile
+   * - timeout
+     - the run reached ``MUTANT_TIMEOUT``
+   * - line gone
+     - no line of the file holds the old text any more
+
+Before it changes anything, the script checks that the recorded line still holds the old text.
+RTL moves while the team works, so a line found once elsewhere in the same file is used and
+reported as moved. ``make mutants`` fails when a counted row is not killed and not waived, or
+when a listed unit fails its test unchanged.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py`` collects candidate lines from the files in each unit's file list
+(``rtl/<unit>/*.f``) for rx, tcorr, weight, acc, jetfind, sort_out, jettime, classify, monitor
+and ctrl. The unit of a row is the name of its file list, so ``rtl/sort_out`` gives the units
+sort and out, and the test is that unit's own testbench ``unit/<unit>``. Every unit has one.
+
+Comments, declarations, port and parameter lists, instance connections, macro calls, the
+``ifndef SYNTHESIS`` blocks and lines that name ``clk_i`` or ``rst_ni`` are left out. A line is a
+candidate only if at least one operator below applies to it.
+
+A line is control when one of these holds, and datapath otherwise:
+
+* it begins with ``if``, ``else if`` or ``case``,
+* it holds a comparison (``==``, ``!=``, ``<``, ``<=``, ``>``, ``>=``), where the ``<=`` of a
+  nonblocking assignment does not count,
+* it names a signal with fsm, en, we, re, req, ack or cnt as one of its underscore-separated
+  words, or with state, valid, start, enable, ready, done, busy or count inside a word,
+* it loads a constant into a ``_q`` or ``_d`` register, which covers reset values and flags that
+  are set or cleared.
+
+The script shuffles the control and the datapath candidates of all units with ``shuf``, whose
+random source is a stream of SHA-256 digests of a fixed seed, and takes 15 of each. The draw is
+therefore the same on every machine for the same RTL. For each line it picks one operator among
+those that apply, by the CRC-32 of the file name and line text, and applies it at the first
+place on the line where it fits. Operators inside a cast's width are skipped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - operator
+     - change
+   * - ``==`` to ``!=``, ``!=`` to ``==``
+     - equality test inverted
+   * - ``<`` to ``<=``, ``<=`` to ``<``, ``>`` to ``>=``, ``>=`` to ``>``
+     - comparison boundary moved by one
+   * - ``+`` to ``-``, ``-`` to ``+``
+     - sum and difference exchanged
+   * - ``&&`` to ``||``, ``||`` to ``&&``, ``&`` to ``|``, ``|`` to ``&``
+     - logical or bitwise operator exchanged
+   * - invert condition
+     - ``if (c)`` becomes ``if (!(c))``
+   * - drop ``!``
+     - a negation is removed
+   * - flip constant bit
+     - ``1'b0`` and ``1'b1``, or ``'0`` and ``'1``, exchanged
+   * - swap ternary arms
+     - ``c ? a : b`` becomes ``c ? b : a``
+   * - drop OR term
+     - the term after a ``||`` is removed
+   * - constant + 1
+     - a decimal constant outside an index is raised by one
+
+The table is committed before any run and is never redrawn. A row leaves it only when the
+mutant does not build or its line is gone. Running ``draw.py`` again then appends new rows,
+with new ids, until each kind has 15 again, and it never changes the rows already there.
+
+Equivalent mutants and waivers
+------------------------------
+
+A survivor needs either a test that kills it or a proof that it cannot change the unit's
+outputs. ``dv/mutants/equiv.sh <id> <module> [blackbox...]`` runs eqy on the module from the
+unchanged copy and from the mutated one, with assertions left out and the named macros kept as
+black boxes. Note that eqy matches registers and RAM pins by name, so it cannot prove a mutant
+that changes a reset value or a pin the RAM ignores (on mutant 7 it proves every partition but
+the mutated register itself). Such a mutant is listed in ``dv/mutants/waivers.txt`` with its id
+and reason, and at most two rows can be waived.
+
+Results
+-------
+
+The table below was produced by ``dv/mutants/run.sh --all``, with all eight unit tests involved
+passing on the unchanged RTL. Lines are given as drawn, and some have moved since. Of the 30
+mutants 28 were killed, and the two survivors are equivalent and waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 12 26 25 25 10
+
+   * - id
+     - kind
+     - test
+     - line
+     - old
+     - new
+     - result
+   * - 1
+     - control
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_cfg.sv:52``
+     - ``if (write_i.valid) begin``
+     - ``if (!(write_i.valid)) begin``
+     - killed
+   * - 2
+     - control
+     - unit/jettime
+     - ``jettime/tsk_jettime_lane.sv:114``
+     - ``pending_q <= 1'b0;``
+     - ``pending_q <= 1'b1;``
+     - killed
+   * - 3
+     - control
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_regs.sv:75``
+     - ``if (written(RegErr)) err_d = err_q & ~write_i.data[ErrBits-1:0];``
+     - ``if (written(RegErr)) err_d = err_q | ~write_i.data[ErrBits-1:0];``
+     - killed
+   * - 4
+     - control
+     - unit/monitor
+     - ``monitor/tsk_mon_hist_slice.sv:136``
+     - ``else if (r3_fwd2_q) r3_old = w2_data_q;``
+     - ``else if (!(r3_fwd2_q)) r3_old = w2_data_q;``
+     - killed
+   * - 5
+     - control
+     - unit/jetfind
+     - ``jetfind/tsk_jetfind.sv:200``
+     - ``end else if (start) begin``
+     - ``end else if (!(start)) begin``
+     - killed
+   * - 6
+     - control
+     - unit/out
+     - ``sort_out/tsk_out.sv:314``
+     - ``head_load_q <= 1'b0;``
+     - ``head_load_q <= 1'b1;``
+     - killed
+   * - 7
+     - control
+     - unit/monitor
+     - ``monitor/tsk_mon_hist_slice.sv:103``
+     - ``w1_valid_q <= 1'b0;``
+     - ``w1_valid_q <= 1'b1;``
+     - survived, waived
+   * - 8
+     - control
+     - unit/monitor
+     - ``monitor/tsk_mon_spy.sv:427``
+     - ``assign spy_playing_o = state_q == SpyPlay;``
+     - ``assign spy_playing_o = state_q != SpyPlay;``
+     - killed
+   * - 9
+     - control
+     - unit/rx
+     - ``rx/tsk_rx.sv:211``
+     - ``if (read_step_q == StepW'(LastSlot)) read_q <= 1'b0;``
+     - ``if (read_step_q != StepW'(LastSlot)) read_q <= 1'b0;``
+     - killed
+   * - 10
+     - control
+     - unit/acc
+     - ``acc/tsk_acc.sv:103``
+     - ``select_valid_q <= 1'b0;``
+     - ``select_valid_q <= 1'b1;``
+     - killed
+   * - 11
+     - control
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_snap.sv:76``
+     - ``freezing_d = 1'b1;``
+     - ``freezing_d = 1'b0;``
+     - killed
+   * - 12
+     - control
+     - unit/monitor
+     - ``monitor/tsk_mon_hist.sv:140``
+     - ``if (read_row_q == BlockRowW'(r)) begin``
+     - ``if (!(read_row_q == BlockRowW'(r))) begin``
+     - killed
+   * - 13
+     - control
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_timer.sv:113``
+     - ``phase_d = 4'd2;``
+     - ``phase_d = 4'd3;``
+     - killed
+   * - 14
+     - control
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_pkg.sv:213``
+     - ``end else if (in_window(addr, BaseThrDelayed, ThrEntries)) begin``
+     - ``end else if (!(in_window(addr, BaseThrDelayed, ThrEntries))) begin``
+     - killed
+   * - 15
+     - control
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_apb.sv:122``
+     - ``pready_d = 1'b0;``
+     - ``pready_d = 1'b1;``
+     - killed
+   * - 16
+     - datapath
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_regs.sv:143``
+     - ``RegCrossing: read_data_o = {12'd0, timer_i.phase, 4'd0, timer_i.xing};``
+     - ``RegCrossing: read_data_o = {12'd1, timer_i.phase, 4'd0, timer_i.xing};``
+     - killed
+   * - 17
+     - datapath
+     - unit/rx
+     - ``rx/tsk_rx.sv:432``
+     - ``assign group_rows[group][row][col] = fill_mask[Lane] ? '0 :``
+     - ``assign group_rows[group][row][col] = fill_mask[Lane] ? '1 :``
+     - killed
+   * - 18
+     - datapath
+     - unit/monitor
+     - ``monitor/tsk_mon_spy.sv:244``
+     - ``assign mem_addr = (capture_write || play_read) ? seq_addr : (lut_port ? lut_addr : '0);``
+     - ``assign mem_addr = (capture_write) ? seq_addr : (lut_port ? lut_addr : '0);``
+     - killed
+   * - 19
+     - datapath
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_pkg.sv:163``
+     - ``d = '0;``
+     - ``d = '1;``
+     - killed
+   * - 20
+     - datapath
+     - unit/out
+     - ``sort_out/tsk_out.sv:444``
+     - ``out_sof_o   = '0;``
+     - ``out_sof_o   = '1;``
+     - killed
+   * - 21
+     - datapath
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_timer.sv:80``
+     - ``assign flip_steady = boundary && commit_q;``
+     - ``assign flip_steady = boundary || commit_q;``
+     - killed
+   * - 22
+     - datapath
+     - unit/jetfind
+     - ``jetfind/tsk_jetfind_pkg.sv:61``
+     - ``scale = longint'(1) << (RingSumW + $clog2(n));``
+     - ``scale = longint'(2) << (RingSumW + $clog2(n));``
+     - killed
+   * - 23
+     - datapath
+     - unit/rx
+     - ``rx/tsk_rx_lane.sv:171``
+     - ``assign record_waddr = record_addr(frame_q.slot, 3'(frame_q.words - WordCountW'(FirstRecordWord)));``
+     - ``assign record_waddr = record_addr(frame_q.slot, 3'(frame_q.words + WordCountW'(FirstRecordWord)));``
+     - killed
+   * - 24
+     - datapath
+     - unit/rx
+     - ``rx/tsk_rx_lane.sv:94``
+     - ``commit_flags.length = 1'b1;``
+     - ``commit_flags.length = 1'b0;``
+     - killed
+   * - 25
+     - datapath
+     - unit/jetfind
+     - ``jetfind/tsk_jetfind_compact.sv:64``
+     - ``eta_q[k] <= RowW'(RowsPerGroup * beat_i.group + k);``
+     - ``eta_q[k] <= RowW'(RowsPerGroup * beat_i.group - k);``
+     - killed
+   * - 26
+     - datapath
+     - unit/weight
+     - ``weight/tsk_weight_slice.sv:181``
+     - ``assign squared4 = Wt2W'(low4_q) + (Wt2W'(high4_q) << PieceW);``
+     - ``assign squared4 = Wt2W'(low4_q) - (Wt2W'(high4_q) << PieceW);``
+     - killed
+   * - 27
+     - datapath
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_timer.sv:230``
+     - ``assign view_o.commit = commit_q && !flip_sync;``
+     - ``assign view_o.commit = commit_q || !flip_sync;``
+     - killed
+   * - 28
+     - datapath
+     - unit/out
+     - ``sort_out/tsk_out.sv:226``
+     - ``ram_waddr = '0;``
+     - ``ram_waddr = '1;``
+     - survived, waived
+   * - 29
+     - datapath
+     - unit/out
+     - ``sort_out/tsk_out.sv:369``
+     - ``4'd6: read_pos = PosW'(2);``
+     - ``4'd6: read_pos = PosW'(3);``
+     - killed
+   * - 30
+     - datapath
+     - unit/monitor
+     - ``monitor/tsk_mon_spy.sv:464``
+     - ``lut_rsp_q.err <= 1'b1;``
+     - ``lut_rsp_q.err <= 1'b0;``
+     - killed
+
+Mutant 7 sets ``w1_valid_q`` to one at reset in the histogram slice. For one cycle after reset
+``r3_fwd2_q`` can then pick the forwarded word, and the wrong sum moves on through ``w1_data_q``
+and ``w2_data_q``. Every one of these is used only while ``r3_valid_q`` or ``w1_valid_q`` is
+high, and both are still low from reset, so no count or read-out changes and no stimulus can
+kill the mutant.
+
+Mutant 28 changes the default write address of the output frame RAM from 0 to 127. The default
+only applies while ``ram_we`` is low, and the RAM takes no address then, so no frame changes.
