@@ -1,0 +1,668 @@
+#include "env.h"
+
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <stdexcept>
+
+#include "Vtsk_top.h"
+#include "verilated.h"
+
+namespace tsk {
+
+namespace {
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "%08x", value);
+  return text;
+}
+
+}  // namespace
+
+// APB master
+
+void ApbDriver::drive(PortsIn& in, Rng& rng) {
+  if (phase_ == kIdle) {
+    if (!current_ && !queue.empty()) {
+      current_ = queue.front();
+      queue.pop_front();
+      idle_left_ = current_->idle;
+    }
+    if (current_ && idle_left_-- <= 0) {
+      phase_ = kSetup;
+      current_->prot = rng.bits() & 7;
+      current_->filler = rng.bits();
+    }
+  }
+  if (phase_ == kIdle) {
+    in.psel = in.penable = false;
+    in.pwrite = rng.chance(0.5);
+    in.paddr = rng.bits() & 0xFFFFF;
+    in.pwdata = rng.bits();
+    in.pstrb = rng.bits() & 0xF;
+    in.pprot = rng.bits() & 7;
+    return;
+  }
+  in.psel = true;
+  in.penable = phase_ == kAccess;
+  in.pwrite = current_->write;
+  in.paddr = current_->addr;
+  in.pwdata = current_->write ? current_->data : current_->filler;
+  in.pstrb = current_->write ? current_->strb : 0;
+  in.pprot = current_->prot;
+}
+
+void ApbDriver::observe(int64_t cycle, const ApbOut& out) {
+  if (phase_ == kSetup) {
+    current_->setup = cycle;
+    phase_ = kAccess;
+  } else if (phase_ == kAccess && out.pready) {
+    current_->end = cycle;
+    current_->rdata = out.prdata;
+    current_->slverr = out.pslverr;
+    current_->done = true;
+    current_.reset();
+    phase_ = kIdle;
+  }
+}
+
+// Lanes and vertex
+
+void LaneDriver::put(int lane, int64_t cycle, bool sof, uint32_t data) {
+  words_[lane][cycle] = {sof, data};
+}
+
+void LaneDriver::schedule(const LaneFrame& f, Rng& rng) {
+  int64_t at = f.launch + f.skew;
+  for (int i = 0; i < f.length; ++i) {
+    put(f.lane, at, i == 0, i < kWords ? f.words[i] : rng.bits());
+    ++at;
+    if (i < int(f.pauses.size())) at += f.pauses[i];
+  }
+}
+
+int64_t LaneDriver::last_cycle(int lane) const {
+  return words_[lane].empty() ? -1 : words_[lane].rbegin()->first;
+}
+
+void LaneDriver::clear() {
+  for (auto& w : words_) w.clear();
+}
+
+void LaneDriver::drive(int64_t cycle, PortsIn& in, Rng& rng) {
+  in.lane_valid = in.lane_sof = 0;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    auto& queue = words_[lane];
+    while (!queue.empty() && queue.begin()->first < cycle) queue.erase(queue.begin());
+    bool valid = false, sof = !quiet_idle && rng.chance(0.5);
+    uint32_t data = quiet_idle ? 0 : rng.bits();
+    if (!queue.empty() && queue.begin()->first == cycle) {
+      valid = true;
+      sof = queue.begin()->second.first;
+      data = queue.begin()->second.second;
+      queue.erase(queue.begin());
+    }
+    if (stuck[lane] == Stuck::kGarbage) {
+      valid = true;
+      sof = false;
+      data = rng.bits();
+    } else if (stuck[lane] == Stuck::kLow) {
+      valid = false;
+    }
+    if (valid) in.lane_valid |= uint64_t(1) << lane;
+    if (sof) in.lane_sof |= uint64_t(1) << lane;
+    in.lane_data[lane] = data;
+  }
+}
+
+void VertexDriver::drive(int64_t cycle, PortsIn& in, Rng& rng) {
+  while (!at.empty() && at.begin()->first < cycle) at.erase(at.begin());
+  auto hit = at.find(cycle);
+  in.vtx_valid = hit != at.end();
+  in.vtx_crossing = in.vtx_valid ? hit->second.first & 0xFFF : rng.bits() & 0xFFF;
+  in.vtx_z = in.vtx_valid ? hit->second.second & 0xFFF : rng.bits() & 0xFFF;
+}
+
+// Environment
+
+Env::Env(const std::string& test, uint64_t seed, int64_t max_cycles, bool self_check)
+    : model(OUT_LATENCY, SPY_DEPTH), rng(seed), test_(test), max_cycles_(max_cycles) {
+  if (self_check) mirror_ = std::make_unique<Model>(OUT_LATENCY, SPY_DEPTH);
+  context_ = std::make_unique<VerilatedContext>();
+  context_->randReset(2);
+  context_->randSeed(int(seed % 0x7FFFFFFF) + 1);
+  context_->fatalOnError(false);
+  context_->errorLimit(1 << 30);
+  dut_ = std::make_unique<Vtsk_top>(context_.get(), "tsk_top");
+  model.on_error = [this](const std::string& text) { fail(text); };
+  BankSettings defaults;
+  Rng config_rng(seed ^ 0x5A5A);
+  loaded[0] = loaded[1] = make_bank(config_rng, defaults);
+  for (int lane = 0; lane < kLanes; ++lane) skew[lane] = rng.uniform(0, 8);
+  // A falling rst_ni at time zero gives the simulator the edge that applies the asynchronous
+  // reset, as the pin would in silicon
+  dut_->clk_i = 0;
+  dut_->rst_ni = 1;
+  dut_->eval();
+  dut_->rst_ni = 0;
+  dut_->eval();
+}
+
+Env::~Env() { dut_->final(); }
+
+void Env::fail(const std::string& text) {
+  ++failures_;
+  if (printed_ < 40) {
+    std::printf("ERROR %s\n", text.c_str());
+    ++printed_;
+  } else if (printed_ == 40) {
+    std::printf("ERROR further errors not printed\n");
+    ++printed_;
+  }
+}
+
+void Env::check_assertions() {
+  const int count = context_->errorCount();
+  if (count == assertion_count_ && !context_->gotError()) return;
+  assertion_count_ = count;
+  context_->gotError(false);
+  // Assertions firing while rst_ni is low are reported but not counted against the test
+  if (!rst_n_) {
+    if (reset_assertion_cycles_++ == 0)
+      std::printf("NOTE cycle %lld: RTL assertion failed during reset, message above\n",
+                  static_cast<long long>(cycle));
+    return;
+  }
+  ++assertion_cycles_;
+  if (assertion_cycles_ <= 5)
+    fail("cycle " + std::to_string(cycle) + ": RTL assertion failed, message above");
+}
+
+void Env::check(bool ok, const std::string& what) {
+  if (!ok) fail("cycle " + std::to_string(cycle) + ": check failed: " + what);
+}
+
+void Env::step() {
+  if (cycle >= max_cycles_) throw Watchdog("watchdog expired at cycle " + std::to_string(cycle));
+  ++cycle;
+
+  PortsIn in;
+  in.rst_n = rst_n_;
+  in.bc0 = bc0_cycles_.count(cycle) > 0;
+  int launch = model.peek_launch(in);
+  if (bc0_auto_ && model.synced() && launch == 0) in.bc0 = true;
+
+  // Stimulus for a crossing launched at this edge
+  if (launch >= 0 && traffic_on_) {
+    const uint32_t crossing = uint32_t(launch);
+    const int bank = model.active_bank() ^ ((crossing == 0 && model.commit_armed()) ? 1 : 0);
+    gen_bank = bank;
+    Event ev = generate_event(rng, loaded[bank], events);
+    if (edit_event) edit_event(ev, crossing);
+    for (int lane = 0; lane < kLanes; ++lane) {
+      LaneFrame f;
+      f.lane = lane;
+      f.crossing = crossing;
+      f.launch = cycle;
+      f.words = build_frame(ev, lane, crossing);
+      f.skew = skew[lane];
+      if (edit_frame) edit_frame(f);
+      if (f.send) lanes.schedule(f, rng);
+    }
+    int64_t at = cycle + rng.uniform(0, 10);
+    uint32_t number = crossing, z = uint32_t(ev.z) & 0xFFF;
+    bool send = ev.vertex;
+    if (edit_vertex) send = edit_vertex(cycle, crossing, at, number, z);
+    if (send) vertex.at[at] = {number, z};
+  }
+  if (launch >= 0 && on_launch) on_launch(cycle, uint32_t(launch));
+
+  // Lanes keep sending on the old phase while the block waits after a resync
+  if (phantom_traffic && model.waiting() && (cycle - model.last_launch()) % 11 == 0) {
+    const uint32_t crossing = (model.last_crossing() + uint32_t((cycle - model.last_launch()) / 11)) &
+                              0xFFF;
+    Event ev = generate_event(rng, loaded[model.active_bank()], events);
+    for (int lane = 0; lane < kLanes; ++lane) {
+      LaneFrame f;
+      f.lane = lane;
+      f.crossing = crossing;
+      f.launch = cycle;
+      f.words = build_frame(ev, lane, crossing);
+      f.skew = skew[lane];
+      lanes.schedule(f, rng);
+    }
+  }
+
+  lanes.drive(cycle, in, rng);
+  vertex.drive(cycle, in, rng);
+  apb.drive(in, rng);
+
+  // Inputs settle with the clock low, then the rising edge
+  dut_->rst_ni = in.rst_n;
+  dut_->bc0_i = in.bc0;
+  dut_->lane_valid_i = in.lane_valid;
+  dut_->lane_sof_i = in.lane_sof;
+  for (int lane = 0; lane < kLanes; ++lane) dut_->lane_data_i[lane] = in.lane_data[lane];
+  dut_->vtx_valid_i = in.vtx_valid;
+  dut_->vtx_crossing_i = in.vtx_crossing;
+  dut_->vtx_z_i = in.vtx_z;
+  dut_->psel_i = in.psel;
+  dut_->penable_i = in.penable;
+  dut_->pwrite_i = in.pwrite;
+  dut_->paddr_i = in.paddr;
+  dut_->pwdata_i = in.pwdata;
+  dut_->pstrb_i = in.pstrb;
+  dut_->pprot_i = in.pprot;
+  dut_->clk_i = 0;
+  dut_->eval();
+  context_->timeInc(1);
+
+  ApbOut apb_out;
+  // Before the first clock edge the block still holds its random initial state, because the
+  // simulator sees no reset edge on a register that starts at 0
+  apb_out.pready = dut_->pready_o && cycle > 1;
+  apb_out.prdata = dut_->prdata_o;
+  apb_out.pslverr = dut_->pslverr_o;
+
+  dut_->clk_i = 1;
+  dut_->eval();
+  context_->timeInc(1);
+
+  if (mirror_) {
+    apb_out = mirror_->respond(in);
+    mirror_->step(in, apb_out);
+    while (!mirror_->expected.empty()) {
+      mirror_frames_.push_back(std::move(mirror_->expected.front()));
+      mirror_->expected.pop_front();
+    }
+    if (!in.rst_n) mirror_frames_.clear();
+    dut_->out_valid_o = dut_->out_sof_o = 0;
+    for (int k = 0; k < kOutLanes; ++k) dut_->out_data_o[k] = 0;
+    if (!mirror_frames_.empty()) {
+      const int64_t word = cycle - mirror_frames_.front().launch - OUT_LATENCY;
+      if (word >= 0 && word < kWords) {
+        dut_->out_valid_o = 0xF;
+        dut_->out_sof_o = word == 0 ? 0xF : 0;
+        for (int k = 0; k < kOutLanes; ++k) dut_->out_data_o[k] = mirror_frames_.front().words[k][word];
+      }
+      if (word == kWords - 1) mirror_frames_.pop_front();
+    }
+    dut_->irq_o = mirror_->irq();
+  }
+
+  check_assertions();
+  // Port trace for 40 cycles from the cycle in TSK_TRACE
+  static const char* trace = std::getenv("TSK_TRACE");
+  if (trace && cycle >= std::atoll(trace) && cycle < std::atoll(trace) + 40)
+    std::printf("trace %lld valid %09llx sof %09llx psel %d pen %d addr %05x wr %d ready %d\n",
+                static_cast<long long>(cycle), static_cast<unsigned long long>(in.lane_valid),
+                static_cast<unsigned long long>(in.lane_sof), in.psel, in.penable, in.paddr,
+                in.pwrite, apb_out.pready);
+  model.step(in, apb_out);
+  apb.observe(cycle, apb_out);
+  check_output();
+
+  irq_seen_.push_back({cycle, bool(dut_->irq_o), model.active()});
+  if (irq_seen_.size() > 6) {
+    const auto [at, value, active] = irq_seen_.front();
+    irq_seen_.pop_front();
+    if (active && model.active() && !model.irq_near(at, value))
+      fail("cycle " + std::to_string(at) + ": irq_o " + std::to_string(value) +
+           " disagrees with ERR and IRQ_EN");
+  }
+
+  dut_->clk_i = 0;
+  dut_->eval();
+}
+
+void Env::run(int64_t cycles) {
+  for (int64_t i = 0; i < cycles; ++i) step();
+}
+
+bool Env::run_until(const std::function<bool()>& done, int64_t limit, const std::string& what) {
+  for (int64_t i = 0; i < limit; ++i) {
+    if (done()) return true;
+    step();
+  }
+  if (done()) return true;
+  fail("cycle " + std::to_string(cycle) + ": timed out waiting for " + what);
+  return false;
+}
+
+void Env::reset(int low_cycles) {
+  rst_n_ = false;
+  in_reset = true;
+  apb.abort();
+  lanes.clear();
+  vertex.at.clear();
+  bc0_cycles_.clear();
+  dut_->rst_ni = 0;
+  dut_->eval();
+  word_ = -1;
+  for (Bank& b : loaded) b.reset_registers();
+  run(low_cycles);
+  rst_n_ = true;
+  in_reset = false;
+}
+
+std::shared_ptr<ApbTxn> Env::apb_post(bool write, uint32_t addr, uint32_t data, uint32_t strb,
+                                      int idle) {
+  auto t = std::make_shared<ApbTxn>();
+  t->write = write;
+  t->addr = addr;
+  t->data = data;
+  t->strb = strb;
+  t->idle = idle >= 0 ? idle : 0;
+  if (idle < 0 && apb_random_idle) t->idle = rng.chance(0.5) ? 0 : rng.uniform(1, 4);
+  apb.queue.push_back(t);
+  return t;
+}
+
+void Env::apb_wait() { run_until([this] { return apb.idle(); }, 2000000, "APB queue to drain"); }
+
+uint32_t Env::apb_read(uint32_t addr, int expect_err) {
+  auto t = apb_post(false, addr, 0, 0xF, -1);
+  run_until([&] { return t->done; }, 20000, "APB read of 0x" + hex(addr));
+  if (expect_err >= 0)
+    check(t->slverr == bool(expect_err), "pslverr of read 0x" + hex(addr) + " is " +
+                                             std::to_string(t->slverr));
+  return t->rdata;
+}
+
+void Env::apb_write(uint32_t addr, uint32_t data, int expect_err, uint32_t strb) {
+  auto t = apb_post(true, addr, data, strb, -1);
+  run_until([&] { return t->done; }, 20000, "APB write of 0x" + hex(addr));
+  if (expect_err >= 0)
+    check(t->slverr == bool(expect_err), "pslverr of write 0x" + hex(addr) + " is " +
+                                             std::to_string(t->slverr));
+}
+
+void Env::load_bank(const Bank& b, bool registers, bool luts) {
+  using namespace addr;
+  if (!model.synced()) {
+    loaded[0] = loaded[1] = b;
+  } else {
+    loaded[model.active_bank() ^ 1] = b;
+  }
+  auto w = [this](uint32_t a, uint32_t d) { apb_post(true, a, d, 0xF, -1); };
+  if (registers) {
+    w(kWindow, b.window);
+    w(kSeedThr, b.seed_thr);
+    w(kPuEn, b.pu_en);
+    w(kT0, b.t0);
+    w(kEMin, b.e_min);
+    w(kTMax, b.t_max);
+    w(kFracMin, b.frac_min);
+    w(kHistShift, b.hist_shift);
+    for (int i = 0; i < 15; ++i) {
+      w(kZEdge + 4 * i, b.z_edge[i]);
+      w(kEtEdge + 4 * i, b.et_edge[i]);
+    }
+  }
+  if (luts) {
+    const bool saved = apb_random_idle;
+    apb_random_idle = false;
+    for (int i = 0; i < kOffsetEntries; ++i) w(kOffset + 4 * i, b.offset[i]);
+    for (int i = 0; i < kWalkEntries; ++i) w(kWalk + 4 * i, b.walk[i]);
+    for (int i = 0; i < kPathEntries; ++i) w(kPath + 4 * i, b.path[i]);
+    for (int i = 0; i < kWeightEntries; ++i) w(kWeight + 4 * i, b.weight[i]);
+    for (int i = 0; i < kThrEntries; ++i) w(kThrDelayed + 4 * i, b.thr_delayed[i]);
+    for (int i = 0; i < kThrEntries; ++i) w(kThrEarly + 4 * i, b.thr_early[i]);
+    apb_random_idle = saved;
+  }
+  apb_wait();
+}
+
+void Env::load_bank_sparse(const Bank& b, const std::vector<Event>& sample) {
+  using namespace addr;
+  load_bank(b, true, false);
+  std::set<uint32_t> entries;
+  for (const Event& ev : sample) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      for (const Event::Cell& c : ev.cells[lane]) {
+        const int ring = 4 * (lane / 6) + c.tower / 4;
+        entries.insert(kOffset + 4 * (128 * lane + 8 * c.tower + c.depth));
+        entries.insert(kWalk + 4 * (c.energy >> 2));
+        entries.insert(kWeight + 4 * c.energy);
+        for (int zbin = 0; zbin < 16; ++zbin) entries.insert(kPath + 4 * (128 * ring + 16 * c.depth + zbin));
+      }
+    }
+  }
+  for (int i = 0; i < kThrEntries; ++i) {
+    entries.insert(kThrDelayed + 4 * i);
+    entries.insert(kThrEarly + 4 * i);
+  }
+  for (uint32_t a : entries) {
+    const Bank* src = &b;
+    uint32_t value = 0;
+    if (a >= kThrEarly) value = src->thr_early[(a - kThrEarly) / 4];
+    else if (a >= kThrDelayed) value = src->thr_delayed[(a - kThrDelayed) / 4];
+    else if (a >= kWeight) value = src->weight[(a - kWeight) / 4];
+    else if (a >= kPath) value = src->path[(a - kPath) / 4];
+    else if (a >= kWalk) value = src->walk[(a - kWalk) / 4];
+    else value = src->offset[(a - kOffset) / 4];
+    apb_post(true, a, value, 0xF, 0);
+  }
+  apb_wait();
+}
+
+int64_t Env::wait_launch(uint32_t crossing, int64_t limit) {
+  run_until(
+      [&] { return model.last_launch() == model.cycle() && model.last_crossing() == crossing; },
+      limit, "launch of crossing " + std::to_string(crossing));
+  return model.last_launch();
+}
+
+// Output lanes
+
+void Env::check_output() {
+  const uint32_t valid = dut_->out_valid_o & 0xF;
+  const uint32_t sof = dut_->out_sof_o & 0xF;
+  std::array<uint32_t, kOutLanes> data;
+  for (int k = 0; k < kOutLanes; ++k) data[k] = dut_->out_data_o[k];
+
+  if (!rst_n_) {
+    word_ = -1;
+    if (valid || sof || data[0] || data[1] || data[2] || data[3])
+      fail("cycle " + std::to_string(cycle) + ": output lanes not idle in reset");
+    return;
+  }
+
+  if (word_ < 0) {
+    if (valid == 0) {
+      if (sof || data[0] || data[1] || data[2] || data[3])
+        fail("cycle " + std::to_string(cycle) + ": idle output lanes carry sof or data");
+      while (!model.expected.empty() &&
+             cycle > model.expected.front().launch + OUT_LATENCY + 64) {
+        const OutFrame& lost = model.expected.front();
+        fail("cycle " + std::to_string(cycle) + ": no frame for crossing " +
+             std::to_string(lost.crossing) + " launched at " + std::to_string(lost.launch));
+        model.expected.pop_front();
+      }
+      return;
+    }
+    if (valid != 0xF || sof != 0xF)
+      fail("cycle " + std::to_string(cycle) + ": frame start with valid " + std::to_string(valid) +
+           " sof " + std::to_string(sof));
+    // Outputs that change at edge k are sampled at edge k + 1, so they belong to cycle k + 1
+    word_ = 0;
+    frame_start_ = cycle + 1;
+  } else if (valid != 0xF || sof != 0) {
+    fail("cycle " + std::to_string(cycle) + ": word " + std::to_string(word_) +
+         " of a frame has valid " + std::to_string(valid) + " sof " + std::to_string(sof));
+    if (valid == 0) {
+      word_ = -1;
+      return;
+    }
+  }
+  for (int k = 0; k < kOutLanes; ++k) frame_[k][word_] = data[k];
+  if (++word_ < kWords) return;
+  word_ = -1;
+
+  if (model.expected.empty()) {
+    fail("cycle " + std::to_string(frame_start_) + ": output frame for crossing " +
+         std::to_string(frame_[0][0] & 0xFFF) + " with no launched crossing due");
+    return;
+  }
+  const OutFrame expect = std::move(model.expected.front());
+  model.expected.pop_front();
+  compare_frame(expect, frame_, frame_start_);
+}
+
+static std::string decode_word(int k, int word, uint32_t v) {
+  char text[160];
+  if (word == 0) {
+    std::snprintf(text, sizeof text, "crc %02x err %u lane %u jets %u bank %u first %u crossing %u",
+                  v >> 24, v >> 23 & 1, v >> 21 & 3, v >> 17 & 15, v >> 16 & 1, v >> 15 & 1,
+                  v & 0xFFF);
+  } else if (word == 10) {
+    std::snprintf(text, sizeof text, "word 10 of lane %d", k);
+  } else if ((word - 1) % 3 == 0) {
+    std::snprintf(text, sizeof text, "J0 v%u t%u p%u d%u e%u eta %u phi %u et %u", v >> 31,
+                  v >> 30 & 1, v >> 29 & 1, v >> 28 & 1, v >> 27 & 1, v >> 22 & 31, v >> 17 & 31,
+                  v & 0x1FFFF);
+  } else if ((word - 1) % 3 == 1) {
+    std::snprintf(text, sizeof text, "J1 bin %u time %d", v >> 18 & 15, sign_extend(v, 18));
+  } else {
+    std::snprintf(text, sizeof text, "J2 spread %u", v & 0xFFFF);
+  }
+  return text;
+}
+
+void Env::compare_frame(const OutFrame& expect, const std::array<Frame, kOutLanes>& seen,
+                        int64_t start) {
+  ++frames_checked;
+  const int64_t latency = start - expect.launch;
+  if (latencies.insert(latency).second) {
+    std::printf("measured latency %lld cycles (crossing %u launched at %lld)\n",
+                static_cast<long long>(latency), expect.crossing,
+                static_cast<long long>(expect.launch));
+    if (latency != OUT_LATENCY)
+      fail("latency " + std::to_string(latency) + " differs from OUT_LATENCY " +
+           std::to_string(OUT_LATENCY));
+  }
+  int wrong = 0;
+  std::string detail;
+  for (int k = 0; k < kOutLanes; ++k) {
+    for (int i = 0; i < kWords; ++i) {
+      if (seen[k][i] == expect.words[k][i]) continue;
+      ++wrong;
+      if (wrong <= 8)
+        detail += "\n    lane " + std::to_string(k) + " word " + std::to_string(i) + ": seen " +
+                  hex(seen[k][i]) + " (" + decode_word(k, i, seen[k][i]) + "), expected " +
+                  hex(expect.words[k][i]) + " (" + decode_word(k, i, expect.words[k][i]) + ")";
+    }
+  }
+ if (wrong) {
+    std::string lanes;
+    for (int lane = 0; lane < kLanes; ++lane)
+      if (expect.kinds[lane] || expect.masked[lane])
+        lanes += " " + std::to_string(lane) + (expect.masked[lane] ? "m" : "") + ":" +
+                 std::to_string(expect.kinds[lane]);
+    if (!lanes.empty()) detail += "\n    model lanes masked (m) or with error kinds:" + lanes;
+  }
+  if (wrong)
+    fail("frame of crossing " + std::to_string(expect.crossing) + " launched at " +
+         std::to_string(expect.launch) + ": " + std::to_string(wrong) + " words differ" + detail);
+  if (!expect.physics.jets.empty()) ++frames_with_jets;
+  physics_checks(expect, seen);
+  if (on_frame && expect.launch < traffic_off_at_) on_frame(expect, seen);
+}
+
+void Env::physics_checks(const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+  const Physics& p = expect.physics;
+  const int half = p.half;
+  std::vector<std::pair<int, int>> seeds;
+  for (int k = 0; k < kOutLanes; ++k) {
+    for (int j = 0; j < 3; ++j) {
+      const uint32_t j0 = seen[k][1 + 3 * j];
+      if (!(j0 >> 31)) continue;
+      const int row = j0 >> 22 & 31, col = j0 >> 17 & 31;
+      const int32_t time = sign_extend(seen[k][2 + 3 * j], 18);
+      const uint32_t spread = seen[k][3 + 3 * j] & 0xFFFF;
+      ++jets_checked;
+      if (j0 >> 28 & 1) ++delayed_seen;
+      seeds.push_back({row, col});
+
+      // Double-precision moments from the corrected cells of the window
+      double s0 = 0, s1 = 0;
+      int32_t low = 1 << 30, high = -(1 << 30);
+      for (const CellTrace& c : p.cells) {
+        if (c.w == 0 || std::abs(c.row - row) > half || std::abs(c.col - col) > half) continue;
+        s0 += c.w;
+        s1 += double(c.w) * c.t;
+        low = std::min(low, c.t);
+        high = std::max(high, c.t);
+      }
+      const std::string where = "crossing " + std::to_string(expect.crossing) + " jet at " +
+                                std::to_string(row) + "," + std::to_string(col);
+      if (s0 == 0) {
+        check(time == 0 && spread == 0, where + ": no timed cell but time " +
+                                            std::to_string(time) + " spread " +
+                                            std::to_string(spread));
+        continue;
+      }
+      const double mean = s1 / s0;
+      double s2 = 0;
+      for (const CellTrace& c : p.cells) {
+        if (c.w == 0 || std::abs(c.row - row) > half || std::abs(c.col - col) > half) continue;
+        s2 += double(c.w) * (c.t - mean) * (c.t - mean);
+      }
+      const double time_d = 16 * mean;
+      const double spread_d = 16 * std::sqrt(std::max(0.0, s2 / s0));
+      check(std::abs(time - time_d) <= 1.0,
+            where + ": time " + std::to_string(time) + " vs double " + std::to_string(time_d));
+      check(std::abs(double(spread) - spread_d) <= 1.0,
+            where + ": spread " + std::to_string(spread) + " vs double " + std::to_string(spread_d));
+      check(time >= 16 * low && time <= 16 * high,
+            where + ": time " + std::to_string(time) + " outside the timed cells " +
+                std::to_string(16 * low) + " to " + std::to_string(16 * high));
+    }
+  }
+  for (size_t a = 0; a < seeds.size(); ++a)
+    for (size_t b = a + 1; b < seeds.size(); ++b)
+      check(std::abs(seeds[a].first - seeds[b].first) > half ||
+                std::abs(seeds[a].second - seeds[b].second) > half,
+            "crossing " + std::to_string(expect.crossing) + ": seeds " +
+                std::to_string(seeds[a].first) + "," + std::to_string(seeds[a].second) + " and " +
+                std::to_string(seeds[b].first) + "," + std::to_string(seeds[b].second) +
+                " within one window");
+}
+
+int Env::finish() {
+  // Let every launched crossing's frame out
+  traffic(false);
+  const int64_t drain = model.cycle() + OUT_LATENCY + 80;
+  try {
+    while (cycle < drain) step();
+  } catch (const Watchdog& w) {
+    fail(w.what());
+  }
+  model.flush_checks(true);
+  for (const OutFrame& f : model.expected)
+    if (f.launch + OUT_LATENCY + 64 < cycle)
+      fail("no frame for crossing " + std::to_string(f.crossing) + " launched at " +
+           std::to_string(f.launch));
+
+  std::printf("%s: %llu cycles, %llu crossings launched, %llu frames checked, %llu with jets, "
+              "%llu jets, %llu delayed, %llu APB accesses\n",
+              test_.c_str(), static_cast<unsigned long long>(cycle),
+              static_cast<unsigned long long>(model.launches()),
+              static_cast<unsigned long long>(frames_checked),
+              static_cast<unsigned long long>(frames_with_jets),
+              static_cast<unsigned long long>(jets_checked),
+              static_cast<unsigned long long>(delayed_seen),
+              static_cast<unsigned long long>(model.apb_completed()));
+  for (int64_t l : latencies) std::printf("latency L = %lld\n", static_cast<long long>(l));
+  if (reset_assertion_cycles_)
+    std::printf("%s: RTL assertions failed in %d cycles of reset\n", test_.c_str(),
+                reset_assertion_cycles_);
+  if (assertion_cycles_)
+    std::printf("%s: RTL assertions failed in %d cycles\n", test_.c_str(), assertion_cycles_);
+  if (failures_) std::printf("%s: %d errors\n", test_.c_str(), failures_);
+  std::printf("%s: %d passed, %d failed\n", test_.c_str(), failures_ ? 0 : 1, failures_ ? 1 : 0);
+  return failures_ ? 1 : 0;
+}
+
+}  // namespace tsk

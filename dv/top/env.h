@@ -1,0 +1,191 @@
+// Testbench environment: DUT, drivers, model and checkers
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <stdexcept>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "gen.h"
+#include "model.h"
+
+class VerilatedContext;
+class Vtsk_top;
+
+namespace tsk {
+
+#ifndef OUT_LATENCY
+#define OUT_LATENCY 240
+#endif
+#ifndef SPY_DEPTH
+#define SPY_DEPTH 32
+#endif
+
+struct Watchdog : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+struct ApbTxn {
+  bool write = false;
+  uint32_t addr = 0, data = 0, strb = 0xF;
+  uint32_t prot = 0, filler = 0;
+  int idle = 0;
+  bool done = false;
+  uint32_t rdata = 0;
+  bool slverr = false;
+  int64_t setup = 0, end = 0;
+};
+
+class ApbDriver {
+ public:
+  std::deque<std::shared_ptr<ApbTxn>> queue;
+  void drive(PortsIn& in, Rng& rng);
+  void observe(int64_t cycle, const ApbOut& out);
+  bool idle() const { return !current_ && queue.empty(); }
+  void abort() {
+    queue.clear();
+    current_.reset();
+    phase_ = kIdle;
+  }
+
+ private:
+  enum { kIdle, kSetup, kAccess } phase_ = kIdle;
+  std::shared_ptr<ApbTxn> current_;
+  int idle_left_ = 0;
+};
+
+// One lane frame on its way to the lane driver, open to the test's edits
+struct LaneFrame {
+  int lane = 0;
+  uint32_t crossing = 0;
+  int64_t launch = 0;
+  Frame words{};
+  int skew = 0;
+  bool send = true;
+  int length = 11;           // words sent; more than 11 sends extra words
+  std::vector<int> pauses;   // idle cycles after each word, indexed by word
+};
+
+enum class Stuck { kNone, kGarbage, kLow };
+
+class LaneDriver {
+ public:
+  void schedule(const LaneFrame& frame, Rng& rng);
+  void put(int lane, int64_t cycle, bool sof, uint32_t data);
+  void drive(int64_t cycle, PortsIn& in, Rng& rng);
+  void clear();
+  int64_t last_cycle(int lane) const;
+  std::array<Stuck, kLanes> stuck{};
+  bool quiet_idle = false;
+
+ private:
+  std::array<std::map<int64_t, std::pair<bool, uint32_t>>, kLanes> words_;
+};
+
+struct VertexDriver {
+  std::map<int64_t, std::pair<uint32_t, uint32_t>> at;  // cycle to crossing and z
+  void drive(int64_t cycle, PortsIn& in, Rng& rng);
+};
+
+class Env {
+ public:
+  Env(const std::string& test, uint64_t seed, int64_t max_cycles, bool self_check = false);
+  ~Env();
+
+  // Clocking
+  void step();
+  void run(int64_t cycles);
+  bool run_until(const std::function<bool()>& done, int64_t limit, const std::string& what);
+  void reset(int low_cycles = 5);
+
+  // APB
+  std::shared_ptr<ApbTxn> apb_post(bool write, uint32_t addr, uint32_t data = 0,
+                                   uint32_t strb = 0xF, int idle = 0);
+  uint32_t apb_read(uint32_t addr, int expect_err = 0);
+  void apb_write(uint32_t addr, uint32_t data, int expect_err = 0, uint32_t strb = 0xF);
+  void apb_wait();
+  void load_bank(const Bank& bank, bool registers = true, bool luts = true);
+  void load_bank_sparse(const Bank& bank, const std::vector<Event>& events);
+
+  // Traffic
+  void traffic(bool on) {
+    if (traffic_on_ && !on) traffic_off_at_ = cycle;
+    if (on) traffic_off_at_ = INT64_MAX;
+    traffic_on_ = on;
+  }
+  void bc0_at(int64_t cycle) { bc0_cycles_.insert(cycle); }
+  void bc0_auto(bool on) { bc0_auto_ = on; }
+  int64_t wait_launch(uint32_t crossing, int64_t limit = 200000);
+
+  // Hooks
+  std::function<void(LaneFrame&)> edit_frame;
+  std::function<void(Event&, uint32_t crossing)> edit_event;
+  std::function<void(int64_t launch, uint32_t crossing)> on_launch;
+  std::function<void(const OutFrame&, const std::array<Frame, kOutLanes>&)> on_frame;
+  std::function<bool(int64_t launch, uint32_t crossing, int64_t& cycle, uint32_t& number,
+                     uint32_t& z)>
+      edit_vertex;
+
+  void check(bool ok, const std::string& what);
+  int finish();
+
+  Model model;
+  Rng rng;
+  LaneDriver lanes;
+  VertexDriver vertex;
+  ApbDriver apb;
+  EventSettings events;
+  std::array<int, kLanes> skew{};
+  std::array<Bank, 2> loaded;  // what software put in each bank, for the generator
+  int gen_bank = 0;            // bank the generator builds times for
+  bool apb_random_idle = true;
+  int64_t cycle = 0;
+  uint64_t frames_checked = 0;
+  uint64_t frames_with_jets = 0;
+  uint64_t jets_checked = 0;
+  uint64_t delayed_seen = 0;
+  std::set<int64_t> latencies;
+  bool in_reset = false;
+  bool phantom_traffic = false;
+
+ private:
+  void check_output();
+  void compare_frame(const OutFrame& expect, const std::array<Frame, kOutLanes>& seen,
+                     int64_t start);
+  void physics_checks(const OutFrame& expect, const std::array<Frame, kOutLanes>& seen);
+  void fail(const std::string& text);
+  void check_assertions();
+
+  std::string test_;
+  int assertion_cycles_ = 0;
+  int assertion_count_ = 0;
+  int reset_assertion_cycles_ = 0;
+  int64_t max_cycles_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtsk_top> dut_;
+
+  // Model standing in for the DUT when the harness checks itself
+  std::unique_ptr<Model> mirror_;
+  std::deque<OutFrame> mirror_frames_;
+  bool rst_n_ = false;
+  std::set<int64_t> bc0_cycles_;
+  bool bc0_auto_ = true;
+  bool traffic_on_ = false;
+  int64_t traffic_off_at_ = INT64_MAX;
+  int failures_ = 0;
+  int printed_ = 0;
+
+  // Output frame assembly
+  int word_ = -1;
+  int64_t frame_start_ = 0;
+  std::array<Frame, kOutLanes> frame_{};
+  std::deque<std::tuple<int64_t, bool, bool>> irq_seen_;
+};
+
+}  // namespace tsk

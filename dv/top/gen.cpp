@@ -1,0 +1,173 @@
+#include "gen.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace tsk {
+
+void fill_weight(Bank& bank, WeightCurve curve) {
+  for (uint32_t e = 0; e < kWeightEntries; ++e) {
+    double w = 0;
+    switch (curve) {
+      case WeightCurve::kEnergy:
+        w = e;
+        break;
+      case WeightCurve::kEnergySquared:
+        w = std::min(65535.0, double(e) * e / 256.0);
+        break;
+      case WeightCurve::kInverseVariance:
+        // 1/sigma^2 with a stochastic and a constant term
+        w = 60000.0 * e / (e + 256.0);
+        break;
+      case WeightCurve::kFlat:
+        w = e > 0 ? 100 : 0;
+        break;
+    }
+    bank.weight[e] = static_cast<uint32_t>(w) & 0xFFFF;
+  }
+}
+
+Bank make_bank(Rng& rng, const BankSettings& s) {
+  Bank bank;
+  bank.window = s.window & 3;
+  bank.seed_thr = s.seed_thr & 0x3FF;
+  bank.pu_en = s.pu_en & 1;
+  bank.t0 = uint32_t(s.t0) & 0xFFFF;
+  bank.e_min = s.e_min & 0xFFF;
+  bank.t_max = s.t_max & 0x1FFF;
+  bank.frac_min = s.frac_min & 0x1FF;
+  bank.hist_shift = s.hist_shift & 7;
+  for (int i = 0; i < 15; ++i) {
+    bank.z_edge[i] = uint32_t(-140 + 20 * i) & 0xFFF;
+    bank.et_edge[i] = uint32_t(16 * (i + 1) + 2 * i * i) & 0x1FFFF;
+  }
+  for (auto& v : bank.offset) v = uint32_t(rng.uniform(-150, 150)) & 0xFFFF;
+  for (int i = 0; i < kWalkEntries; ++i) {
+    const double energy = 4.0 * i;
+    bank.walk[i] = uint32_t(std::lround(380.0 / std::sqrt(1.0 + energy / 16.0)) + 5) & 0x1FFF;
+  }
+  for (int ring = 0; ring < kRows; ++ring) {
+    for (int depth = 0; depth < 8; ++depth) {
+      for (int zbin = 0; zbin < 16; ++zbin) {
+        const double eta_side = ring - 11.5;
+        const double flight = 420 + 9 * std::abs(eta_side) + 5 * depth -
+                              1.2 * (zbin - 7.5) * (eta_side > 0 ? 1 : -1);
+        bank.path[128 * ring + 16 * depth + zbin] = uint32_t(std::lround(flight)) & 0x1FFF;
+      }
+    }
+  }
+  fill_weight(bank, s.curve);
+  for (int ring = 0; ring < kRows; ++ring) {
+    for (int bin = 0; bin < 16; ++bin) {
+      bank.thr_delayed[16 * ring + bin] = uint32_t(s.thr_delayed - 10 * bin) & 0x3FFFF;
+      bank.thr_early[16 * ring + bin] = uint32_t(s.thr_early + 10 * bin) & 0x3FFFF;
+    }
+  }
+  return bank;
+}
+
+int32_t raw_time(const Bank& bank, int lane, int tower, int depth, uint32_t energy, uint32_t zbin,
+                 int32_t true_time) {
+  const int ring = 4 * (lane / 6) + tower / 4;
+  const int32_t offset = sign_extend(bank.offset[128 * lane + 8 * tower + depth], 16);
+  const int32_t walk = sign_extend(bank.walk[energy >> 2], 13);
+  const int32_t flight = bank.path[128 * ring + 16 * depth + zbin] & 0x1FFF;
+  const int32_t raw = true_time + offset + walk + sign_extend(bank.t0, 16) + flight;
+  return std::min(std::max(raw, 0), 4095);
+}
+
+Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s) {
+  Event ev;
+  ev.z = std::clamp(int(std::lround(rng.gauss(0, s.z_rms))), -2048, 2047);
+  ev.vertex = !rng.chance(s.vertex_missing);
+  const uint32_t zbin = z_bin(bank, ev.vertex ? ev.z : 0);
+  const double vertex_time = rng.gauss(0, s.t_rms);
+
+  std::array<std::array<double, kCols>, kRows> energy{};
+  std::array<std::array<double, kCols>, kRows> time{};
+  auto deposit = [&](int row, int col, double et, double t) {
+    if (row < 0 || row >= kRows || col < 0 || col >= kCols || et <= 0) return;
+    const double sum = energy[row][col] + et;
+    time[row][col] = (time[row][col] * energy[row][col] + t * et) / sum;
+    energy[row][col] = sum;
+  };
+
+  // Pile-up, soft and spread over the region
+  for (int i = 0; i < s.pileup; ++i) {
+    const double t = rng.gauss(0, 3 * s.t_rms);
+    const int towers = rng.uniform(1, 4);
+    for (int j = 0; j < towers; ++j)
+      deposit(rng.uniform(0, kRows - 1), rng.uniform(0, kCols - 1), rng.exponential(2.0), t);
+  }
+
+  // Prompt and delayed jets
+  const int jets = rng.poisson(s.prompt_jets) + (rng.chance(s.delayed_fraction) ? 1 : 0);
+  for (int i = 0; i < jets; ++i) {
+    const bool delayed = i >= jets - 1 && rng.chance(s.delayed_fraction);
+    const double t = vertex_time + (delayed ? rng.uniform(s.delay_min, s.delay_max) : 0);
+    const int row = rng.uniform(2, kRows - 3);
+    const int col = rng.uniform(2, kCols - 3);
+    const double total = 40 + rng.exponential(150);
+    for (int dr = -2; dr <= 2; ++dr)
+      for (int dc = -2; dc <= 2; ++dc) {
+        const double share = std::exp(-0.9 * (dr * dr + dc * dc));
+        deposit(row + dr, col + dc, total * share * 0.32 * (0.8 + 0.4 * rng.real()), t);
+      }
+  }
+
+  for (int row = 0; row < kRows; ++row)
+    for (int col = 0; col < kCols; ++col)
+      ev.et[row][col] = std::min<uint32_t>(1023, uint32_t(std::lround(energy[row][col])));
+
+  // Cells: the hottest towers of every lane
+  for (int lane = 0; lane < kLanes; ++lane) {
+    std::array<int, 16> order;
+    for (int t = 0; t < 16; ++t) order[t] = t;
+    auto tower_et = [&](int t) {
+      return energy[4 * (lane / 6) + t / 4][4 * (lane % 6) + t % 4];
+    };
+    std::sort(order.begin(), order.end(), [&](int a, int b) { return tower_et(a) > tower_et(b); });
+    const uint32_t count = rng.chance(s.full_lanes) ? 5 : uint32_t(rng.uniform(0, 4));
+    ev.count[lane] = count;
+    for (uint32_t i = 0; i < 5; ++i) {
+      const int tower = order[i % 16];
+      const int row = 4 * (lane / 6) + tower / 4, col = 4 * (lane % 6) + tower % 4;
+      Event::Cell cell{};
+      cell.lane = lane;
+      cell.tower = tower;
+      cell.depth = rng.uniform(0, 7);
+      const double e = energy[row][col] * 4 * (0.5 + rng.real());
+      cell.energy = std::min<uint32_t>(4095, uint32_t(std::lround(e)));
+      cell.saturated = rng.chance(s.saturate) || cell.energy >= 4095;
+      const double sigma = 8 + 150 / std::sqrt(1.0 + cell.energy);
+      const int32_t t = int32_t(std::lround(time[row][col] + rng.gauss(0, sigma)));
+      cell.raw = raw_time(bank, lane, tower, cell.depth, cell.energy, zbin, t);
+      ev.cells[lane].push_back(cell);
+    }
+  }
+  return ev;
+}
+
+uint32_t cell_record(const Event::Cell& cell) {
+  return (uint32_t(cell.saturated) << 31) | ((uint32_t(cell.raw) & 0xFFF) << 19) |
+         ((cell.energy & 0xFFF) << 7) | ((uint32_t(cell.depth) & 7) << 4) |
+         (uint32_t(cell.tower) & 0xF);
+}
+
+Frame build_frame(const Event& event, int lane, uint32_t crossing) {
+  Frame f{};
+  f[0] = ((event.count[lane] & 7) << 12) | (crossing & 0xFFF);
+  for (int t = 0; t < 16; ++t) {
+    const uint64_t et = event.et[4 * (lane / 6) + t / 4][4 * (lane % 6) + t % 4] & 0x3FF;
+    const int bit = 10 * t;
+    f[1 + bit / 32] |= static_cast<uint32_t>(et << (bit % 32));
+    if (bit % 32 > 22) f[2 + bit / 32] |= static_cast<uint32_t>(et >> (32 - bit % 32));
+  }
+  for (size_t i = 0; i < 5; ++i) {
+    if (i < event.cells[lane].size())
+      f[6 + i] = cell_record(event.cells[lane][i]);
+  }
+  return seal_frame(f);
+}
+
+}  // namespace tsk

@@ -1,0 +1,87 @@
+// Toy event generator and configuration contents
+#pragma once
+
+#include <cstdint>
+#include <random>
+#include <vector>
+
+#include "model.h"
+
+namespace tsk {
+
+class Rng {
+ public:
+  explicit Rng(uint64_t seed) : engine_(seed) {}
+  uint32_t bits() { return static_cast<uint32_t>(engine_()); }
+  int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(engine_); }
+  double real() { return std::uniform_real_distribution<double>(0, 1)(engine_); }
+  double gauss(double mean, double sigma) {
+    return std::normal_distribution<double>(mean, sigma)(engine_);
+  }
+  bool chance(double p) { return real() < p; }
+  int poisson(double mean) { return std::poisson_distribution<int>(mean)(engine_); }
+  double exponential(double mean) {
+    return std::exponential_distribution<double>(1.0 / mean)(engine_);
+  }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+enum class WeightCurve { kEnergy, kEnergySquared, kInverseVariance, kFlat };
+
+struct BankSettings {
+  uint32_t window = 1;
+  uint32_t seed_thr = 24;
+  uint32_t pu_en = 1;
+  int32_t t0 = 1000;
+  uint32_t e_min = 4;
+  uint32_t t_max = 2000;
+  uint32_t frac_min = 64;
+  uint32_t hist_shift = 3;
+  WeightCurve curve = WeightCurve::kInverseVariance;
+  int32_t thr_delayed = 1600;
+  int32_t thr_early = -1600;
+};
+
+// Registers and LUTs of one bank with plausible contents
+Bank make_bank(Rng& rng, const BankSettings& settings);
+void fill_weight(Bank& bank, WeightCurve curve);
+
+struct EventSettings {
+  int pileup = 120;          // interactions per crossing
+  double prompt_jets = 2.0;  // mean per crossing
+  double delayed_fraction = 0.3;
+  int delay_min = 100;  // time LSB, 1 ns
+  int delay_max = 400;
+  double z_rms = 50;  // mm
+  double t_rms = 15;  // time LSB
+  double full_lanes = 0.95;
+  double saturate = 0.01;
+  double vertex_missing = 0.05;
+};
+
+// Energies and cells of one crossing, before framing
+struct Event {
+  std::array<std::array<uint32_t, kCols>, kRows> et{};
+  struct Cell {
+    int lane, tower, depth;
+    uint32_t energy;
+    int32_t raw;
+    bool saturated;
+  };
+  std::array<std::vector<Cell>, kLanes> cells;
+  std::array<uint32_t, kLanes> count{};
+  bool vertex = true;
+  int32_t z = 0;
+};
+
+// Raw time that the bank corrects to the given true time
+int32_t raw_time(const Bank& bank, int lane, int tower, int depth, uint32_t energy, uint32_t zbin,
+                 int32_t true_time);
+
+Event generate_event(Rng& rng, const Bank& bank, const EventSettings& settings);
+Frame build_frame(const Event& event, int lane, uint32_t crossing);
+uint32_t cell_record(const Event::Cell& cell);
+
+}  // namespace tsk

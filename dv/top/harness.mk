@@ -1,0 +1,49 @@
+# Top-level harness: C++ testbench around tsk_top, built by Verilator or by the simulator's
+# Verilator-compatible flow (set VERILATE_<sim> in the tool include)
+
+TOP_DIR := dv/top
+TOP_BUILD := $(BUILD)/top/$(SIM)
+VERILATE_verilator := verilator
+VERILATE ?= $(or $(VERILATE_$(SIM)),verilator)
+
+TOP_MODEL_SOURCES := $(addprefix $(TOP_DIR)/,model.cpp physics.cpp gen.cpp)
+TOP_SOURCES := $(addprefix $(TOP_DIR)/,main.cpp env.cpp tests.cpp) $(TOP_MODEL_SOURCES)
+TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h)
+TOP_RTL_FILES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh rtl/common/sim/*.sv)
+
+TOP_HARNESS_BIN := $(TOP_BUILD)/default/Vtsk_top
+TOP_BUILD_JOBS ?= $(NPROC)
+TOP_SELFTEST_BIN := $(BUILD)/top/selftest/model_selftest
+
+# $(1) OUT_LATENCY, $(2) SPY_DEPTH, $(3) build folder
+top_harness_cmd = $(VERILATE) --cc --exe --build -O2 --assert -Wno-fatal --x-assign unique \
+  --x-initial unique +incdir+rtl/common -f rtl/tsk_top.f -f rtl/macros_sim.f --top-module tsk_top \
+  -GOUT_LATENCY=$(1) -GSPY_DEPTH=$(2) --build-jobs $(TOP_BUILD_JOBS) -Mdir $(3) -o Vtsk_top \
+  --output-groups 0 --output-split 4000 --output-split-cfuncs 500 \
+  -CFLAGS "-O2 -std=c++17 -DOUT_LATENCY=$(1) -DSPY_DEPTH=$(2)" $(abspath $(TOP_SOURCES))
+
+$(TOP_HARNESS_BIN): $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL_FILES) $(TOP_DIR)/harness.mk
+	@mkdir -p $(@D)
+	@$(call top_harness_cmd,240,32,$(@D)) >$(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "top harness build failed, log in $(@D)/build.log"; exit 1; }
+
+$(TOP_SELFTEST_BIN): $(TOP_DIR)/selftest.cpp $(TOP_MODEL_SOURCES) $(TOP_HEADERS)
+	@mkdir -p $(@D)
+	$(CXX) -std=c++17 -O2 -Wall -o $@ $(TOP_DIR)/selftest.cpp $(TOP_MODEL_SOURCES)
+
+# The model's own checks run without the RTL
+$(BUILD)/test/$(SIM)/top/model_selftest.result: $(TOP_SELFTEST_BIN)
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	if timeout $(TEST_TIMEOUT) $(TOP_SELFTEST_BIN) >$(@:.result=.log) 2>&1; \
+	  then verdict=passed; else verdict=failed; fi; \
+	echo "$$verdict $$(( $$(date +%s) - start ))" >$@
+
+.PHONY: accept top-harness
+
+top-harness: $(TOP_HARNESS_BIN)
+
+# Long run outside CI: 20,000 back-to-back crossings with every lane full
+accept: $(TOP_HARNESS_BIN)
+	@$(TOP_HARNESS_BIN) --test accept --seed 20000 | tee $(TOP_BUILD)/accept.log | \
+	  grep -E '^(measured latency|latency L|accept:|ERROR)'

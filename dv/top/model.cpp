@@ -1,0 +1,914 @@
+#include "model.h"
+
+#include <cstdio>
+
+namespace tsk {
+
+namespace {
+
+enum AccessKind { kRegister = 0, kWaited = 1 };
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+bool in_range(uint32_t paddr, uint32_t base, uint32_t entries, uint32_t stride = 4) {
+  return paddr >= base && paddr < base + entries * stride;
+}
+
+}  // namespace
+
+Model::Model(int out_latency, int spy_depth)
+    : latency_(out_latency), spy_depth_(spy_depth) {
+  spy_data.assign(kLanes * 512, 0);
+  spy_flags.assign(kLanes * 512, 0);
+  spy_vtx.assign(spy_depth > 0 ? spy_depth : 1, 0);
+  reset_state();
+}
+
+void Model::fail(const std::string& text) {
+  const std::string line = "cycle " + std::to_string(cycle_) + ": " + text;
+  errors.push_back(line);
+  if (on_error) on_error(line);
+}
+
+void Model::reset_state() {
+  state_ = State::kUnsync;
+  next_launch_ = -1;
+  next_crossing_ = 0;
+  last_launch_ = -1000000;
+  last_x0_launch_ = -1000000;
+  last_crossing_ = 0;
+  orbit_ = 0;
+  any_orbit_ = false;
+  orbit_len_ = orbit_len_active_ = 3564;
+  recover_ = 16;
+  irq_en_ = err_ = 0;
+  active_bank_ = 0;
+  commit_armed_ = false;
+  hold_until_ = 0;
+  for (Bank& b : banks_) b.reset_registers();
+  rx_ = {};
+  sticky_ = {};
+  recover_count_ = {};
+  cross_.clear();
+  readouts_.clear();
+  expected.clear();
+  mon_.clear();
+  snap_armed_ = snap_pending_ = snap_held_ = false;
+  snap_orbit_ = snap_skipped_ = 0;
+  spy_ctrl_ = 0;
+  capture_start_ = play_start_ = -1;
+  capture_seq_ = play_seq_ = ~uint64_t(0);
+  live_blocked_ = false;
+  wait_boundary_ = {};
+  access_ = {};
+  read_checks_.clear();
+}
+
+Model::Cross& Model::cross(uint64_t seq) { return cross_[seq]; }
+
+uint32_t Model::sticky_word(int word) const {
+  uint32_t value = 0;
+  for (int lane = 32 * word; lane < kLanes && lane < 32 * word + 32; ++lane)
+    if (sticky_[lane]) value |= 1u << (lane - 32 * word);
+  return value;
+}
+
+int64_t Model::drain_cycle() const { return last_launch_ + latency_ + 11; }
+
+int Model::peek_launch(const PortsIn& in) const {
+  if (!in.rst_n || release_ + 1 < 3) return -1;
+  const int64_t k = cycle_ + 1;
+  switch (state_) {
+    case State::kSync:
+      return k == next_launch_ ? int(next_crossing_) : -1;
+    case State::kUnsync:
+      return in.bc0 ? 0 : -1;
+    case State::kWait:
+      return (in.bc0 && k >= drain_cycle() && k - last_x0_launch_ >= 352) ? 0 : -1;
+  }
+  return -1;
+}
+
+void Model::launch(uint32_t crossing) {
+  const int64_t k = cycle_;
+  if (crossing == 0) {
+    if (any_orbit_) ++orbit_;
+    any_orbit_ = true;
+    if (commit_armed_) {
+      active_bank_ ^= 1;
+      commit_armed_ = false;
+      hold_until_ = std::max(hold_until_, last_launch_ + int64_t(latency_) + 11);
+    }
+    if (snap_held_ && snap_skipped_ != 0xFFFFFFFFu) ++snap_skipped_;
+    if (snap_armed_ && !snap_pending_ && !snap_held_) {
+      snap_armed_ = false;
+      snap_pending_ = true;
+      snap_orbit_ = orbit_ - 1;
+      snap_taken_at_ = k;
+      snap_held_at_ = k + latency_ + 11;
+    }
+    last_x0_launch_ = k;
+  }
+
+  const uint64_t seq = seq_++;
+  if (crossing == 0 && spy_depth_ > 0) {
+    if ((spy_ctrl_ & 1) && capture_start_ < 0) {
+      capture_start_ = k;
+      capture_seq_ = seq;
+    }
+    if ((spy_ctrl_ & 2) && play_start_ < 0) {
+      // Each lane starts the playback with no frame open
+      play_start_ = k;
+      play_seq_ = seq;
+      for (Rx& rx : rx_) {
+        rx.open = false;
+        rx.long_watch = false;
+      }
+    }
+  }
+  Cross& c = cross(seq);
+  c.launched = true;
+  c.launch = k;
+  c.crossing = crossing;
+  c.orbit = orbit_;
+  c.bank = active_bank_;
+  if (playing() && seq - play_seq_ < uint64_t(spy_depth_)) {
+    const uint32_t v = spy_vtx[seq - play_seq_];
+    c.vtx_taken = v >> 12 & 1;
+    c.z = sign_extend(v, 12);
+  }
+  last_launch_ = k;
+  last_crossing_ = crossing;
+  ++launch_count_;
+  readouts_.push_back({k + kReadout, seq});
+  next_launch_ = k + 11;
+  next_crossing_ = (crossing + 1) % orbit_len_active_;
+}
+
+void Model::charge_error(uint64_t seq, int lane, int kind) {
+  if (!readouts_.empty() && seq < readouts_.front().second) return;
+  if (readouts_.empty() && seq < seq_) return;
+  cross(seq).lanes[lane].kinds |= 1u << kind;
+}
+
+void Model::finish_frame(int lane) {
+  Rx& rx = rx_[lane];
+  rx.open = false;
+  if (!rx.charged) return;
+  const bool read_out =
+      (!readouts_.empty() && rx.seq < readouts_.front().second) || (readouts_.empty() && rx.seq < seq_);
+  if (read_out) return;
+  LaneCross& lc = cross(rx.seq).lanes[lane];
+  ++lc.complete;
+  bool bad = false;
+  if (frame_crc(rx.frame) != (rx.frame[0] >> 24)) {
+    lc.kinds |= 1u << 0;
+    bad = true;
+  }
+  if (((rx.frame[0] >> 12) & 7) > 5) bad = true;
+  if (!bad && lc.complete == 1) {
+    lc.have = true;
+    lc.frame = rx.frame;
+  }
+  rx.long_watch = true;
+  rx.long_seq = rx.seq;
+}
+
+void Model::receive(int lane, bool sof, uint32_t data) {
+  Rx& rx = rx_[lane];
+  if (sof) {
+    if (rx.open && rx.charged) charge_error(rx.seq, lane, 2);
+    rx.open = false;
+    rx.long_watch = false;
+    if (state_ != State::kSync) return;
+
+    const int64_t d = cycle_ - last_launch_;
+    const uint64_t current = seq_ - 1;
+    const bool window = d > 8;
+    const uint64_t seq = window ? current + 1 : current;
+    const uint32_t number = window ? next_crossing_ : last_crossing_;
+    rx.open = true;
+    rx.charged = true;
+    rx.seq = seq;
+    rx.words = 1;
+    rx.frame[0] = data;
+    if (((data >> 12) & 7) > 5) charge_error(seq, lane, 1);
+    if ((data & 0xFFF) != number) charge_error(seq, lane, 3);
+    if (window) charge_error(seq, lane, 4);
+    return;
+  }
+  if (rx.open) {
+    rx.frame[rx.words++] = data;
+    if (rx.words == kWords) finish_frame(lane);
+  } else if (rx.long_watch) {
+    charge_error(rx.long_seq, lane, 2);
+  }
+}
+
+void Model::readout(uint64_t seq) {
+  Cross& c = cross(seq);
+  std::array<bool, kLanes> masked{};
+  std::array<Frame, kLanes> frames{};
+  uint32_t kinds_any = 0;
+  bool any_bad = false, any_masked = false;
+
+  if (seq == capture_seq_) {
+    saved_sticky_ = sticky_;
+    saved_count_ = recover_count_;
+    spy_saved_sticky = 0;
+    for (int lane = 0; lane < kLanes; ++lane)
+      if (sticky_[lane]) spy_saved_sticky |= uint64_t(1) << lane;
+  }
+  if (seq == play_seq_) {
+    sticky_ = saved_sticky_;
+    recover_count_ = saved_count_;
+  }
+  if (capture_seq_ != ~uint64_t(0) && seq >= capture_seq_ && seq - capture_seq_ < uint64_t(spy_depth_)) {
+    spy_vtx[seq - capture_seq_] = c.vtx_taken ? (0x1000u | (uint32_t(c.z) & 0xFFF)) : 0;
+    if (seq - capture_seq_ == uint64_t(spy_depth_) - 1) capture_seq_ = ~uint64_t(0);
+  }
+
+  for (int lane = 0; lane < kLanes; ++lane) {
+    Rx& rx = rx_[lane];
+    if (rx.open && rx.charged && rx.seq == seq) rx.open = false;
+    if (rx.long_watch && rx.long_seq == seq) rx.long_watch = false;
+
+    LaneCross& lc = c.lanes[lane];
+    if (lc.complete == 0) lc.kinds |= 1u << 5;
+    const bool good = lc.complete == 1 && (lc.kinds & 0x1F) == 0 && lc.have;
+    kinds_any |= lc.kinds;
+    for (int kind = 0; kind < 6; ++kind)
+      if (lc.kinds >> kind & 1) ++lane_kind_total[lane][kind];
+
+    if (!good) {
+      masked[lane] = true;
+      sticky_[lane] = true;
+      recover_count_[lane] = 0;
+      any_bad = true;
+    } else if (sticky_[lane]) {
+      masked[lane] = true;
+      if (++recover_count_[lane] >= recover_) sticky_[lane] = false;
+    } else {
+      frames[lane] = lc.frame;
+    }
+    if (masked[lane]) {
+      any_masked = true;
+      ++masked_lane_crossings;
+    }
+  }
+  if (any_bad) err_ |= 1u << 1;
+
+  const Bank& bank = banks_[c.bank];
+  const uint32_t zbin = z_bin(bank, c.vtx_taken ? c.z : 0);
+  OutFrame out;
+  out.seq = seq;
+  out.launch = c.launch;
+  out.crossing = c.crossing;
+  out.masked = masked;
+  for (int lane = 0; lane < kLanes; ++lane) out.kinds[lane] = c.lanes[lane].kinds;
+  out.physics = run_physics(bank, masked, frames, zbin);
+  const Physics& p = out.physics;
+
+  uint64_t mask = 0;
+  for (int lane = 0; lane < kLanes; ++lane)
+    if (masked[lane]) mask |= uint64_t(1) << lane;
+
+  for (int k = 0; k < kOutLanes; ++k) {
+    Frame& f = out.words[k];
+    f.fill(0);
+    f[0] = (uint32_t(any_masked) << 23) | (uint32_t(k) << 21) | (uint32_t(p.jets.size()) << 17) |
+           (uint32_t(c.bank) << 16) | (uint32_t(c.crossing == 0) << 15) | (c.crossing & 0xFFF);
+    for (int j = 0; j < 3; ++j) {
+      const size_t rank = 3 * k + j;
+      if (rank >= p.jets.size()) continue;
+      const Jet& jet = p.jets[rank];
+      f[1 + 3 * j] = (1u << 31) | (uint32_t(jet.timed) << 30) | (uint32_t(jet.prompt) << 29) |
+                     (uint32_t(jet.delayed) << 28) | (uint32_t(jet.early) << 27) |
+                     (uint32_t(jet.row) << 22) | (uint32_t(jet.col) << 17) | (jet.et & 0x1FFFF);
+      f[2 + 3 * j] = (jet.et_bin << 18) | (uint32_t(jet.time) & 0x3FFFF);
+      f[3 + 3 * j] = jet.spread & 0xFFFF;
+    }
+    switch (k) {
+      case 0:
+        f[10] = ((p.delayed & 0xF) << 28) | ((p.early & 0xF) << 24) | (p.ht & 0x1FFFFF);
+        break;
+      case 1:
+        f[10] = static_cast<uint32_t>(mask);
+        break;
+      case 2:
+        f[10] = static_cast<uint32_t>(mask >> 32 & 0xF) | ((kinds_any & 0x3F) << 4) |
+                (uint32_t(c.vtx_taken) << 10) | (zbin << 11);
+        break;
+      default:
+        f[10] = (uint32_t(p.seeds.size()) & 0x7F) | ((p.prompt & 0xF) << 7);
+        break;
+    }
+    f = seal_frame(f);
+  }
+
+  // Monitor
+  MonCounts& mon = mon_[c.orbit];
+  ++mon.crossings;
+  mon.prompt += p.prompt;
+  mon.delayed += p.delayed;
+  mon.early += p.early;
+  if (any_masked) ++mon.errxing;
+  for (int lane = 0; lane < kLanes; ++lane)
+    for (int kind = 0; kind < 6; ++kind)
+      if ((c.lanes[lane].kinds >> kind & 1) && mon.lane_err[lane][kind] < 0xFFFF)
+        ++mon.lane_err[lane][kind];
+  for (int row = 0; row < kRows; ++row)
+    for (int bin = 0; bin < 64; ++bin)
+      mon.hist[row][bin] = (mon.hist[row][bin] + p.hist[row][bin]) & 0xFFFFFF;
+  while (mon_.size() > 4 && mon_.begin()->first != snap_orbit_ &&
+         mon_.begin()->first + 3 < c.orbit)
+    mon_.erase(mon_.begin());
+
+  expected.push_back(std::move(out));
+  cross_.erase(seq);
+}
+
+bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, int& kind,
+                   bool& error, bool& volatile_reg) const {
+  using namespace addr;
+  kind = kRegister;
+  volatile_reg = false;
+  error = false;
+  if (paddr & 3) return error = true;
+  if (write && pstrb != 0xF) error = true;
+
+  bool known = true, read_only = false;
+  if (paddr <= kOrbitLenActive) {
+    read_only = paddr == kId || paddr == kVersion || paddr == kStatus || paddr == kCrossing ||
+                paddr == kOrbit || paddr == kSticky0 || paddr == kSticky1 ||
+                paddr == kOrbitLenActive;
+    volatile_reg = paddr != kId && paddr != kVersion && paddr != kIrqEn && paddr != kOrbitLen &&
+                   paddr != kRecover;
+    if (write && paddr == kOrbitLen && (pwdata & 0xFFF) < 32) error = true;
+    if (write && paddr == kRecover && (pwdata & 0xFFF) == 0) error = true;
+  } else if ((paddr >= kWindow && paddr <= kHistShift) || in_range(paddr, kZEdge, 15) ||
+             in_range(paddr, kEtEdge, 15)) {
+    if (write && paddr == kFracMin && (pwdata & 0x1FF) > 256) error = true;
+  } else if (in_range(paddr, kOffset, kOffsetEntries) || in_range(paddr, kWalk, kWalkEntries) ||
+             in_range(paddr, kPath, kPathEntries) || in_range(paddr, kWeight, kWeightEntries) ||
+             in_range(paddr, kThrDelayed, kThrEntries) || in_range(paddr, kThrEarly, kThrEntries)) {
+    kind = kWaited;
+  } else if (paddr == kMonCtrl) {
+    volatile_reg = true;
+  } else if ((paddr >= kSnapOrbit && paddr <= kSnapErrXing) ||
+             (in_range(paddr, kSnapLaneErr, 8 * kLanes) && ((paddr - kSnapLaneErr) / 4) % 8 < 6) ||
+             in_range(paddr, kHist, 64 * kRows)) {
+    kind = kWaited;
+    read_only = true;
+    if (!snap_held_) error = true;
+  } else if (paddr == kSpyCtrl) {
+    volatile_reg = true;
+    if (write && (pwdata & 3) == 3) error = true;
+  } else if (paddr == kSpySticky0 || paddr == kSpySticky1) {
+    read_only = true;
+  } else if (spy_depth_ > 0 && paddr >= kSpyData && paddr < kSpyVtx &&
+             ((paddr - kSpyData) / 8) % 512 < uint32_t(11 * spy_depth_ + 8) &&
+             (paddr - kSpyData) / 8 / 512 < uint32_t(kLanes)) {
+    kind = kWaited;
+    if (capturing() || playing()) error = true;
+  } else if (spy_depth_ > 0 && in_range(paddr, kSpyVtx, spy_depth_)) {
+    kind = kWaited;
+    if (capturing() || playing()) error = true;
+  } else {
+    known = false;
+  }
+  if (!known || (write && read_only)) error = true;
+  return error;
+}
+
+static bool is_banked(uint32_t paddr) {
+  return (paddr >= addr::kWindow && paddr <= 0x1BC) || (paddr >= addr::kOffset && paddr < 0x30000);
+}
+
+uint32_t Model::read_register(uint32_t paddr) const {
+  using namespace addr;
+  const Bank& shadow = banks_[active_bank_ ^ 1];
+  const MonCounts* snap = nullptr;
+  auto found = mon_.find(snap_orbit_);
+  static const MonCounts empty{};
+  snap = found == mon_.end() ? &empty : &found->second;
+  switch (paddr) {
+    case kId:
+      return 0x54534B31;
+    case kVersion:
+      return 0x00010000;
+    case kCtrl:
+      return uint32_t(commit_armed_) | (uint32_t(state_ == State::kWait) << 1);
+    case kStatus:
+      return uint32_t(state_ == State::kSync) | (uint32_t(commit_armed_) << 1) |
+             (uint32_t(active_bank_) << 2) | (uint32_t(state_ == State::kWait) << 3) |
+             (uint32_t(hold() || (state_ == State::kWait && cycle_ < drain_cycle())) << 4) |
+             (uint32_t(snap_armed_ || snap_pending_) << 5) | (uint32_t(snap_held_) << 6) |
+             (uint32_t(capturing()) << 7) | (uint32_t(playing()) << 8);
+    case kErr:
+      return err_;
+    case kIrqEn:
+      return irq_en_;
+    case kOrbitLen:
+      return orbit_len_;
+    case kRecover:
+      return recover_;
+    case kCrossing: {
+      const uint32_t phase = state_ == State::kSync ? uint32_t(cycle_ - last_launch_) : 15;
+      return (last_crossing_ & 0xFFF) | (phase << 16);
+    }
+    case kOrbit:
+      return orbit_;
+    case kSticky0:
+      return sticky_word(0);
+    case kSticky1:
+      return sticky_word(1);
+    case kOrbitLenActive:
+      return orbit_len_active_;
+    case kWindow:
+      return shadow.window;
+    case kSeedThr:
+      return shadow.seed_thr;
+    case kPuEn:
+      return shadow.pu_en;
+    case kT0:
+      return shadow.t0;
+    case kEMin:
+      return shadow.e_min;
+    case kTMax:
+      return shadow.t_max;
+    case kFracMin:
+      return shadow.frac_min;
+    case kHistShift:
+      return shadow.hist_shift;
+    case kMonCtrl:
+      return uint32_t(snap_armed_ || snap_pending_);
+    case kSnapOrbit:
+      return snap_orbit_;
+    case kSnapSkipped:
+      return snap_skipped_;
+    case kSnapCrossings:
+      return snap->crossings;
+    case kSnapPrompt:
+      return snap->prompt;
+    case kSnapDelayed:
+      return snap->delayed;
+    case kSnapEarly:
+      return snap->early;
+    case kSnapErrXing:
+      return snap->errxing;
+    case kSpyCtrl:
+      return spy_ctrl_;
+    case kSpySticky0:
+      return static_cast<uint32_t>(spy_saved_sticky);
+    case kSpySticky1:
+      return static_cast<uint32_t>(spy_saved_sticky >> 32);
+    default:
+      break;
+  }
+  if (in_range(paddr, kZEdge, 15)) return shadow.z_edge[(paddr - kZEdge) / 4];
+  if (in_range(paddr, kEtEdge, 15)) return shadow.et_edge[(paddr - kEtEdge) / 4];
+  if (in_range(paddr, kOffset, kOffsetEntries)) return shadow.offset[(paddr - kOffset) / 4];
+  if (in_range(paddr, kWalk, kWalkEntries)) return shadow.walk[(paddr - kWalk) / 4];
+  if (in_range(paddr, kPath, kPathEntries)) return shadow.path[(paddr - kPath) / 4];
+  if (in_range(paddr, kWeight, kWeightEntries)) return shadow.weight[(paddr - kWeight) / 4];
+  if (in_range(paddr, kThrDelayed, kThrEntries)) return shadow.thr_delayed[(paddr - kThrDelayed) / 4];
+  if (in_range(paddr, kThrEarly, kThrEntries)) return shadow.thr_early[(paddr - kThrEarly) / 4];
+  if (in_range(paddr, kSnapLaneErr, 8 * kLanes)) {
+    const uint32_t index = (paddr - kSnapLaneErr) / 4;
+    return snap->lane_err[index / 8][index % 8];
+  }
+  if (in_range(paddr, kHist, 64 * kRows)) {
+    const uint32_t index = (paddr - kHist) / 4;
+    return snap->hist[index / 64][index % 64];
+  }
+  if (paddr >= kSpyData && paddr < kSpyVtx) {
+    const uint32_t index = (paddr - kSpyData) / 8;
+    return (paddr & 4) ? spy_flags[index] : spy_data[index];
+  }
+  if (paddr >= kSpyVtx) return spy_vtx[(paddr - kSpyVtx) / 4];
+  return 0;
+}
+
+void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
+  using namespace addr;
+  switch (paddr) {
+    case kCtrl:
+      if (data & 1) commit_armed_ = true;
+      if ((data & 2) && state_ == State::kSync) {
+        state_ = State::kWait;
+        next_launch_ = -1;
+      }
+      return;
+    case kErr:
+      err_ &= ~data;
+      return;
+    case kIrqEn:
+      irq_en_ = data & 0x3F;
+      return;
+    case kOrbitLen:
+      orbit_len_ = data & 0xFFF;
+      return;
+    case kRecover:
+      recover_ = data & 0xFFF;
+      return;
+    case kMonCtrl:
+      if ((data & 1) && !snap_pending_ && !snap_held_) snap_armed_ = true;
+      return;
+    case kSpyCtrl:
+      spy_ctrl_ = data & 3;
+      if (live_blocked_ && !(data & 2)) {
+        live_blocked_ = false;
+        wait_boundary_.fill(true);
+      }
+      return;
+    default:
+      break;
+  }
+  if (paddr >= kSpyData && paddr < kSpyVtx) {
+    const uint32_t index = (paddr - kSpyData) / 8;
+    if (paddr & 4)
+      spy_flags[index] = data & 3;
+    else
+      spy_data[index] = data;
+    return;
+  }
+  if (paddr >= kSpyVtx) {
+    spy_vtx[(paddr - kSpyVtx) / 4] = data & 0x1FFF;
+    return;
+  }
+  for (int b = 0; b < 2; ++b) {
+    if (!(banks >> b & 1)) continue;
+    Bank& bank = banks_[b];
+    switch (paddr) {
+      case kWindow:
+        bank.window = data & 3;
+        continue;
+      case kSeedThr:
+        bank.seed_thr = data & 0x3FF;
+        continue;
+      case kPuEn:
+        bank.pu_en = data & 1;
+        continue;
+      case kT0:
+        bank.t0 = data & 0xFFFF;
+        continue;
+      case kEMin:
+        bank.e_min = data & 0xFFF;
+        continue;
+      case kTMax:
+        bank.t_max = data & 0x1FFF;
+        continue;
+      case kFracMin:
+        bank.frac_min = data & 0x1FF;
+        continue;
+      case kHistShift:
+        bank.hist_shift = data & 7;
+        continue;
+      default:
+        break;
+    }
+    if (in_range(paddr, kZEdge, 15)) bank.z_edge[(paddr - kZEdge) / 4] = data & 0xFFF;
+    if (in_range(paddr, kEtEdge, 15)) bank.et_edge[(paddr - kEtEdge) / 4] = data & 0x1FFFF;
+    if (in_range(paddr, kOffset, kOffsetEntries)) bank.offset[(paddr - kOffset) / 4] = data & 0xFFFF;
+    if (in_range(paddr, kWalk, kWalkEntries)) bank.walk[(paddr - kWalk) / 4] = data & 0x1FFF;
+    if (in_range(paddr, kPath, kPathEntries)) bank.path[(paddr - kPath) / 4] = data & 0x1FFF;
+    if (in_range(paddr, kWeight, kWeightEntries)) bank.weight[(paddr - kWeight) / 4] = data & 0xFFFF;
+    if (in_range(paddr, kThrDelayed, kThrEntries))
+      bank.thr_delayed[(paddr - kThrDelayed) / 4] = data & 0x3FFFF;
+    if (in_range(paddr, kThrEarly, kThrEntries))
+      bank.thr_early[(paddr - kThrEarly) / 4] = data & 0x3FFFF;
+  }
+}
+
+void Model::apb_setup(const PortsIn& in) {
+  access_ = {};
+  access_.active = true;
+  access_.setup = cycle_;
+  access_.write = in.pwrite;
+  access_.paddr = in.paddr;
+  access_.pwdata = in.pwdata;
+  access_.pstrb = in.pstrb;
+  if (!in.pwrite || !is_banked(in.paddr)) return;
+  switch (state_) {
+    case State::kUnsync:
+      access_.banks = 3;
+      break;
+    case State::kWait:
+      access_.banks = 3;
+      if (cycle_ < drain_cycle()) {
+        access_.held = true;
+        access_.held_until = drain_cycle();
+      }
+      break;
+    case State::kSync:
+      access_.banks = 1 << (active_bank_ ^ 1);
+      if (cycle_ < hold_until_) {
+        access_.held = true;
+        access_.held_until = hold_until_;
+      }
+      break;
+  }
+}
+
+void Model::apb_complete(const ApbOut& apb) {
+  const Access a = access_;
+  access_ = {};
+  ++apb_completed_;
+  int kind = 0;
+  bool error = false, volatile_reg = false;
+  decode(a.paddr, a.write, a.pwdata, a.pstrb, kind, error, volatile_reg);
+  const std::string what = std::string(a.write ? "write " : "read ") + hex(a.paddr);
+
+  if (apb.pslverr != error)
+    fail(what + ": pslverr " + std::to_string(apb.pslverr) + ", expected " + std::to_string(error));
+
+  const int64_t waits = cycle_ - a.setup - 1;
+  if (a.held && !error) {
+    if (cycle_ < a.held_until - 2)
+      fail(what + ": held write completed at " + std::to_string(cycle_) + ", before the hold ends at " +
+           std::to_string(a.held_until));
+    if (cycle_ > a.held_until + 40)
+      fail(what + ": held write completed " + std::to_string(cycle_ - a.held_until) +
+           " cycles after the hold ended");
+  } else if (kind == kRegister && !error && waits != 0) {
+    fail(what + ": register access took " + std::to_string(waits) + " wait states");
+  } else if (waits > 32) {
+    fail(what + ": access took " + std::to_string(waits) + " wait states");
+  }
+
+  if (error) {
+    err_ |= 1u << 4;
+    if (!a.write && apb.prdata != 0) fail(what + ": errored read returned " + hex(apb.prdata));
+    return;
+  }
+  if (!a.write) {
+    if (volatile_reg) {
+      read_checks_.push_back({a.setup, cycle_, a.paddr, apb.prdata});
+    } else {
+      const uint32_t expect = read_register(a.paddr);
+      if (apb.prdata != expect)
+        fail(what + ": read " + hex(apb.prdata) + ", expected " + hex(expect));
+    }
+    return;
+  }
+  if (a.paddr == addr::kMonCtrl) {
+    // The release was applied ahead of the launch in this cycle
+    write_register(a.paddr, a.pwdata & 1, 0);
+    return;
+  }
+  write_register(a.paddr, a.pwdata, a.banks);
+}
+
+ApbOut Model::respond(const PortsIn& in) const {
+  ApbOut out;
+  if (!in.rst_n || !active_) return out;
+  if (!(in.psel && in.penable && access_.active)) return out;
+  if (access_.held && cycle_ + 1 < access_.held_until) return out;
+  int kind = 0;
+  bool error = false, volatile_reg = false;
+  decode(access_.paddr, access_.write, access_.pwdata, access_.pstrb, kind, error, volatile_reg);
+  out.pready = true;
+  out.pslverr = error;
+  if (!access_.write && !error) out.prdata = read_register(access_.paddr);
+  return out;
+}
+
+void Model::sample_volatile() {
+  Volatile v;
+  v.cycle = cycle_;
+  v.ctrl = read_register(addr::kCtrl);
+  v.status = read_register(addr::kStatus);
+  v.err = err_;
+  v.crossing = read_register(addr::kCrossing);
+  v.orbit = orbit_;
+  v.sticky0 = sticky_word(0);
+  v.sticky1 = sticky_word(1);
+  v.mon_ctrl = read_register(addr::kMonCtrl);
+  v.spy_ctrl = spy_ctrl_;
+  if ((spy_ctrl_ & 1) && !capturing()) v.status_dontcare |= 1u << 7;
+  if ((spy_ctrl_ & 2) && !playing()) v.status_dontcare |= 1u << 8;
+  if (snap_pending_ || (snap_held_ && cycle_ < snap_held_at_ + 3)) {
+    v.err_dontcare = 1u << 2;
+    v.status_dontcare = 3u << 5;
+    v.mon_dontcare = 1;
+  }
+  if (state_ == State::kWait && cycle_ < drain_cycle() + 3) v.status_dontcare |= 1u << 4;
+  v.irq = (err_ & irq_en_) != 0;
+  v.irq_dontcare = (v.err_dontcare & irq_en_) != 0;
+  history_.push_back(v);
+  while (history_.size() > 64) history_.pop_front();
+}
+
+bool Model::irq_near(int64_t at, bool value) const {
+  for (const Volatile& v : history_)
+    if (v.cycle >= at - 24 && v.cycle <= at + 3 && (v.irq == value || v.irq_dontcare)) return true;
+  return false;
+}
+
+void Model::flush_checks(bool final_pass) {
+  constexpr int64_t kBefore = 24, kAfter = 3;
+  for (size_t i = 0; i < read_checks_.size();) {
+    const ReadCheck& rc = read_checks_[i];
+    if (!final_pass && cycle_ < rc.done + kAfter) {
+      ++i;
+      continue;
+    }
+    bool match = false;
+    uint32_t nearest = 0;
+    for (const Volatile& v : history_) {
+      if (v.cycle < rc.setup - kBefore || v.cycle > rc.done + kAfter) continue;
+      uint32_t value = 0, dontcare = 0;
+      switch (rc.paddr) {
+        case addr::kCtrl:
+          value = v.ctrl;
+          break;
+        case addr::kStatus:
+          value = v.status;
+          dontcare = v.status_dontcare;
+          break;
+        case addr::kErr:
+          value = v.err;
+          dontcare = v.err_dontcare;
+          break;
+        case addr::kCrossing:
+          value = v.crossing;
+          break;
+        case addr::kOrbit:
+          value = v.orbit;
+          break;
+        case addr::kSticky0:
+          value = v.sticky0;
+          break;
+        case addr::kSticky1:
+          value = v.sticky1;
+          break;
+        case addr::kMonCtrl:
+          value = v.mon_ctrl;
+          dontcare = v.mon_dontcare;
+          break;
+        case addr::kSpyCtrl:
+          value = v.spy_ctrl;
+          break;
+        case addr::kOrbitLenActive:
+          value = orbit_len_active_;
+          break;
+      }
+      if (v.cycle == rc.done) nearest = value;
+      if (((value ^ rc.value) & ~dontcare) == 0) match = true;
+    }
+    if (!match)
+      fail("read " + hex(rc.paddr) + " at " + std::to_string(rc.done) + ": read " + hex(rc.value) +
+           ", expected " + hex(nearest) + " or a value it held within a few cycles");
+    read_checks_.erase(read_checks_.begin() + i);
+  }
+}
+
+void Model::spy_lanes(PortsIn& in) {
+  if (capturing()) {
+    const int64_t i = cycle_ - capture_start_;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      spy_data[512 * lane + i] = in.lane_data[lane];
+      spy_flags[512 * lane + i] = uint32_t(in.lane_valid >> lane & 1) |
+                                  (uint32_t(in.lane_sof >> lane & 1) << 1);
+    }
+  }
+  if (playing()) {
+    const int64_t i = cycle_ - play_start_;
+    in.lane_valid = in.lane_sof = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const uint32_t flags = spy_flags[512 * lane + i];
+      if (flags & 1) in.lane_valid |= uint64_t(1) << lane;
+      if (flags & 2) in.lane_sof |= uint64_t(1) << lane;
+      in.lane_data[lane] = spy_data[512 * lane + i];
+    }
+    in.vtx_valid = false;
+    return;
+  }
+  if (play_start_ >= 0) {
+    if (live_blocked_ || (spy_ctrl_ & 2)) {
+      in.lane_valid = 0;
+      return;
+    }
+    play_start_ = -1;
+    play_seq_ = ~uint64_t(0);
+  }
+  for (int lane = 0; lane < kLanes; ++lane) {
+    if (!wait_boundary_[lane]) continue;
+    if ((in.lane_valid >> lane & 1) && (in.lane_sof >> lane & 1))
+      wait_boundary_[lane] = false;
+    else
+      in.lane_valid &= ~(uint64_t(1) << lane);
+  }
+}
+
+void Model::step(const PortsIn& in, const ApbOut& apb) {
+  ++cycle_;
+  if (!in.rst_n) {
+    if (apb.pready) fail("pready high in reset");
+    reset_state();
+    release_ = 0;
+    active_ = false;
+    return;
+  }
+  if (++release_ < 3) {
+    if (apb.pready) fail("pready high before reset is released inside the block");
+    active_ = false;
+    return;
+  }
+  active_ = true;
+
+  const bool completing = access_.active && in.psel && in.penable && apb.pready;
+  const bool setup = in.psel && !in.penable;
+
+  // Setup phase sees the bank state ahead of this cycle's launch
+  if (setup) apb_setup(in);
+
+  // Snapshot release acts ahead of a launch
+  if (completing && access_.write && access_.paddr == addr::kMonCtrl && access_.pstrb == 0xF &&
+      (access_.paddr & 3) == 0 && (access_.pwdata & 2)) {
+    snap_held_ = false;
+  }
+
+  // Timer
+  int launched = -1;
+  switch (state_) {
+    case State::kSync:
+      if (cycle_ == next_launch_) {
+        launched = int(next_crossing_);
+        launch(next_crossing_);
+      }
+      if (in.bc0 && launched != 0) err_ |= 1u << 0;
+      break;
+    case State::kUnsync:
+    case State::kWait:
+      if (in.bc0 && (state_ == State::kUnsync ||
+                     (cycle_ >= drain_cycle() && cycle_ - last_x0_launch_ >= 352))) {
+        // Frames charged ahead to a crossing that never launched are dropped
+        cross_.erase(cross_.lower_bound(seq_), cross_.end());
+        for (Rx& rx : rx_)
+          if (rx.charged && rx.seq >= seq_) rx.charged = false;
+        state_ = State::kSync;
+        orbit_len_active_ = orbit_len_;
+        err_ |= 1u << 3;
+        launch(0);
+      }
+      break;
+  }
+
+  // Lanes, live or from the spy memory
+  PortsIn lanes = in;
+  if (spy_depth_ > 0) spy_lanes(lanes);
+  for (int lane = 0; lane < kLanes; ++lane)
+    if (lanes.lane_valid >> lane & 1)
+      receive(lane, lanes.lane_sof >> lane & 1, lanes.lane_data[lane]);
+
+  // Vertex
+  if (lanes.vtx_valid && state_ != State::kUnsync && cycle_ - last_launch_ <= 10 && seq_ > 0) {
+    Cross& c = cross(seq_ - 1);
+    if (c.launched && !c.vtx_taken && (in.vtx_crossing & 0xFFF) == c.crossing) {
+      c.vtx_taken = true;
+      c.z = sign_extend(in.vtx_z, 12);
+    }
+  }
+
+  // Readouts
+  while (!readouts_.empty() && readouts_.front().first == cycle_) {
+    const uint64_t seq = readouts_.front().second;
+    readouts_.pop_front();
+    readout(seq);
+  }
+
+  // Spy capture and playback end
+  if (capture_start_ >= 0 && cycle_ >= capture_start_ + spy_cycles() - 1) {
+    capture_start_ = -1;
+    spy_ctrl_ &= ~1u;
+    err_ |= 1u << 5;
+  }
+  if (play_start_ >= 0 && cycle_ >= play_start_ + spy_cycles() - 1 && (spy_ctrl_ & 2)) {
+    spy_ctrl_ &= ~2u;
+    err_ |= 1u << 5;
+    live_blocked_ = true;
+  }
+
+  // Snapshot held once its last count is in
+  if (snap_pending_ && cycle_ >= snap_held_at_) {
+    snap_pending_ = false;
+    snap_held_ = true;
+    snap_skipped_ = 0;
+    err_ |= 1u << 2;
+  }
+
+  if (completing) apb_complete(apb);
+  else if (in.psel && in.penable && !access_.active)
+    fail("access phase without a setup phase");
+
+  sample_volatile();
+  flush_checks(false);
+}
+
+}  // namespace tsk

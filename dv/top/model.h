@@ -1,0 +1,332 @@
+// Transaction model of tsk_top, cycle-stepped at the ports
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace tsk {
+
+constexpr int kLanes = 36;
+constexpr int kOutLanes = 4;
+constexpr int kRows = 24;
+constexpr int kCols = 24;
+constexpr int kWords = 11;
+constexpr int kMaxJets = 12;
+
+constexpr int kOffsetEntries = 4608;
+constexpr int kWalkEntries = 1024;
+constexpr int kPathEntries = 3072;
+constexpr int kWeightEntries = 4096;
+constexpr int kThrEntries = 384;
+
+using Frame = std::array<uint32_t, kWords>;
+
+// Address map
+namespace addr {
+constexpr uint32_t kId = 0x00000, kVersion = 0x00004, kCtrl = 0x00008, kStatus = 0x0000C;
+constexpr uint32_t kErr = 0x00010, kIrqEn = 0x00014, kOrbitLen = 0x00018, kRecover = 0x0001C;
+constexpr uint32_t kCrossing = 0x00020, kOrbit = 0x00024, kSticky0 = 0x00028, kSticky1 = 0x0002C;
+constexpr uint32_t kOrbitLenActive = 0x00030;
+constexpr uint32_t kWindow = 0x00100, kSeedThr = 0x00104, kPuEn = 0x00108, kT0 = 0x0010C;
+constexpr uint32_t kEMin = 0x00110, kTMax = 0x00114, kFracMin = 0x00118, kHistShift = 0x0011C;
+constexpr uint32_t kZEdge = 0x00140, kEtEdge = 0x00180;
+constexpr uint32_t kOffset = 0x10000, kWalk = 0x18000, kPath = 0x1C000, kWeight = 0x20000;
+constexpr uint32_t kThrDelayed = 0x24000, kThrEarly = 0x24800;
+constexpr uint32_t kMonCtrl = 0x30000, kSnapOrbit = 0x30004, kSnapSkipped = 0x30008;
+constexpr uint32_t kSnapCrossings = 0x3000C, kSnapPrompt = 0x30010, kSnapDelayed = 0x30014;
+constexpr uint32_t kSnapEarly = 0x30018, kSnapErrXing = 0x3001C, kSnapLaneErr = 0x30100;
+constexpr uint32_t kHist = 0x40000;
+constexpr uint32_t kSpyCtrl = 0x50000, kSpySticky0 = 0x50004, kSpySticky1 = 0x50008;
+constexpr uint32_t kSpyData = 0x80000, kSpyVtx = 0xB0000;
+}  // namespace addr
+
+uint8_t crc8_bits(uint8_t crc, uint32_t value, int bits);
+uint8_t frame_crc(const Frame& frame);
+Frame seal_frame(Frame frame);  // writes the CRC into bits 31:24 of word 0
+
+int64_t floor_div(__int128 num, __int128 den);
+uint64_t isqrt_u128(unsigned __int128 value);
+int32_t sign_extend(uint32_t value, int bits);
+
+// Window sums of one jet and the values derived from them
+struct Moments {
+  int64_t s0 = 0;
+  int64_t s1 = 0;
+  __int128 s2 = 0;
+  int64_t e = 0;
+  int64_t et = 0;
+};
+int32_t jet_time(const Moments& m);
+uint32_t jet_spread(const Moments& m);
+
+// One configuration bank, fields kept as written (raw bits)
+struct Bank {
+  uint32_t window = 0, seed_thr = 0, pu_en = 0, t0 = 0, e_min = 0, t_max = 4096, frac_min = 0,
+           hist_shift = 0;
+  std::array<uint32_t, 15> z_edge{};
+  std::array<uint32_t, 15> et_edge{};
+  std::vector<uint32_t> offset = std::vector<uint32_t>(kOffsetEntries, 0);
+  std::vector<uint32_t> walk = std::vector<uint32_t>(kWalkEntries, 0);
+  std::vector<uint32_t> path = std::vector<uint32_t>(kPathEntries, 0);
+  std::vector<uint32_t> weight = std::vector<uint32_t>(kWeightEntries, 0);
+  std::vector<uint32_t> thr_delayed = std::vector<uint32_t>(kThrEntries, 0);
+  std::vector<uint32_t> thr_early = std::vector<uint32_t>(kThrEntries, 0);
+  void reset_registers();
+};
+
+// A cell after correction, kept for the double-precision check
+struct CellTrace {
+  int row, col;
+  int32_t t;
+  uint32_t w;
+  uint32_t e;
+};
+
+struct Jet {
+  int row, col;
+  uint32_t et;
+  Moments m;
+  int32_t time;
+  uint32_t spread;
+  uint32_t et_bin;
+  bool timed, delayed, early, prompt;
+};
+
+// Everything one crossing's physics gives
+struct Physics {
+  std::array<std::array<uint32_t, kCols>, kRows> et{};
+  std::array<std::array<uint32_t, kCols>, kRows> et_sub{};
+  std::array<std::array<Moments, kCols>, kRows> tower{};
+  std::vector<CellTrace> cells;
+  std::vector<int> seeds;  // raster index
+  std::vector<Jet> jets;   // reported, rank order
+  uint32_t delayed = 0, early = 0, prompt = 0, ht = 0;
+  std::array<std::array<uint32_t, 64>, kRows> hist{};
+  int half = 1;
+};
+
+Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
+                    const std::array<Frame, kLanes>& frames, uint32_t zbin);
+uint32_t z_bin(const Bank& bank, int32_t z);
+
+// Inputs sampled at one rising edge
+struct PortsIn {
+  bool rst_n = false;
+  bool bc0 = false;
+  uint64_t lane_valid = 0, lane_sof = 0;
+  std::array<uint32_t, kLanes> lane_data{};
+  bool vtx_valid = false;
+  uint32_t vtx_crossing = 0, vtx_z = 0;
+  bool psel = false, penable = false, pwrite = false;
+  uint32_t paddr = 0, pwdata = 0, pstrb = 0, pprot = 0;
+};
+
+// APB outputs as the master samples them at that edge
+struct ApbOut {
+  uint32_t prdata = 0;
+  bool pready = false, pslverr = false;
+};
+
+struct OutFrame {
+  uint64_t seq;
+  int64_t launch;
+  uint32_t crossing;
+  std::array<Frame, kOutLanes> words;
+  Physics physics;
+  std::array<bool, kLanes> masked{};
+  std::array<uint32_t, kLanes> kinds{};
+};
+
+struct MonCounts {
+  uint32_t crossings = 0, prompt = 0, delayed = 0, early = 0, errxing = 0;
+  std::array<std::array<uint32_t, 6>, kLanes> lane_err{};
+  std::array<std::array<uint32_t, 64>, kRows> hist{};
+};
+
+// Registers whose value moves on its own, sampled once per cycle
+struct Volatile {
+  int64_t cycle = 0;
+  uint32_t ctrl = 0, status = 0, err = 0, crossing = 0, orbit = 0, sticky0 = 0, sticky1 = 0,
+           mon_ctrl = 0, spy_ctrl = 0;
+  uint32_t err_dontcare = 0, status_dontcare = 0, mon_dontcare = 0;
+  bool irq = false;
+  bool irq_dontcare = false;
+};
+
+class Model {
+ public:
+  Model(int out_latency, int spy_depth);
+
+  // Readout cycle of crossing N relative to T_N
+  static constexpr int kReadout = 19;
+
+  // Crossing number launched at the next edge given its bc0 input, or -1
+  int peek_launch(const PortsIn& in) const;
+
+  // One rising edge: inputs and the APB outputs sampled at it
+  void step(const PortsIn& in, const ApbOut& apb);
+
+  // APB outputs the model would give at the next edge, for running the harness on the model alone
+  ApbOut respond(const PortsIn& in) const;
+  bool irq() const { return (err_ & irq_en_) != 0; }
+
+  // Called after step() for read checks that wait for later history
+  void flush_checks(bool final_pass);
+
+  // irq_o seen at a cycle agrees with the model near that cycle
+  bool irq_near(int64_t at, bool value) const;
+
+  std::deque<OutFrame> expected;  // frames in launch order, popped by the checker
+  std::vector<std::string> errors;
+  std::function<void(const std::string&)> on_error;
+
+  int64_t cycle() const { return cycle_; }
+  bool active() const { return active_; }
+  bool synced() const { return state_ == State::kSync; }
+  bool waiting() const { return state_ == State::kWait; }
+  int64_t last_launch() const { return last_launch_; }
+  uint32_t last_crossing() const { return last_crossing_; }
+  uint32_t orbit_len_active() const { return orbit_len_active_; }
+  int active_bank() const { return active_bank_; }
+  bool commit_armed() const { return commit_armed_; }
+  bool hold() const { return cycle_ < hold_until_; }
+  int64_t hold_until() const { return hold_until_; }
+  bool snapshot_held() const { return snap_held_; }
+  uint64_t launches() const { return launch_count_; }
+  const Bank& bank(int index) const { return banks_[index]; }
+  uint32_t err() const { return err_; }
+  uint32_t sticky_word(int word) const;
+  int64_t drain_cycle() const;  // when the last launched crossing's frame has been sent
+  int64_t last_x0_launch() const { return last_x0_launch_; }
+  uint32_t out_latency() const { return latency_; }
+  const std::map<uint32_t, MonCounts>& monitor() const { return mon_; }
+  uint64_t apb_completed() const { return apb_completed_; }
+  bool spy_running() const { return capturing() || playing(); }
+
+  // Errors seen by lane and kind, summed over all crossings
+  std::array<std::array<uint64_t, 6>, kLanes> lane_kind_total{};
+  uint64_t masked_lane_crossings = 0;
+
+  // Spy memory as the model sees it
+  std::vector<uint32_t> spy_data, spy_flags, spy_vtx;
+  uint64_t spy_saved_sticky = 0;
+
+ private:
+  enum class State { kUnsync, kSync, kWait };
+
+  struct LaneCross {
+    int complete = 0;
+    uint32_t kinds = 0;
+    bool have = false;
+    Frame frame{};
+  };
+  struct Cross {
+    bool launched = false;
+    int64_t launch = 0;
+    uint32_t crossing = 0, orbit = 0;
+    int bank = 0;
+    bool vtx_taken = false;
+    int32_t z = 0;
+    std::array<LaneCross, kLanes> lanes{};
+  };
+  struct Rx {
+    bool open = false;
+    uint64_t seq = 0;
+    bool charged = false;
+    int words = 0;
+    Frame frame{};
+    bool long_watch = false;
+    uint64_t long_seq = 0;
+  };
+  struct Access {
+    bool active = false;
+    int64_t setup = 0;
+    bool write = false;
+    uint32_t paddr = 0, pwdata = 0, pstrb = 0;
+    int banks = 0;  // bit 0 bank 0, bit 1 bank 1
+    bool held = false;
+    int64_t held_until = 0;
+    int kind = 0;
+  };
+  struct ReadCheck {
+    int64_t setup, done;
+    uint32_t paddr, value;
+  };
+
+  void reset_state();
+  void launch(uint32_t crossing);
+  void receive(int lane, bool sof, uint32_t data);
+  void charge_error(uint64_t seq, int lane, int kind);
+  void finish_frame(int lane);
+  void readout(uint64_t seq);
+  void apb_setup(const PortsIn& in);
+  void apb_complete(const ApbOut& apb);
+  bool decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, int& kind, bool& error,
+              bool& volatile_reg) const;
+  uint32_t read_register(uint32_t paddr) const;
+  void write_register(uint32_t paddr, uint32_t data, int banks);
+  void sample_volatile();
+  void fail(const std::string& text);
+  Cross& cross(uint64_t seq);
+
+  const uint32_t latency_;
+  const int spy_depth_;
+  int64_t cycle_ = 0;
+  int release_ = 0;
+  bool active_ = false;
+
+  State state_ = State::kUnsync;
+  int64_t next_launch_ = -1;
+  uint32_t next_crossing_ = 0;
+  int64_t last_launch_ = -1000000;
+  int64_t last_x0_launch_ = -1000000;
+  uint32_t last_crossing_ = 0;
+  uint32_t orbit_ = 0;
+  bool any_orbit_ = false;
+  uint64_t seq_ = 0;
+  uint64_t launch_count_ = 0;
+
+  uint32_t orbit_len_ = 3564, orbit_len_active_ = 3564, recover_ = 16;
+  uint32_t irq_en_ = 0, err_ = 0;
+  int active_bank_ = 0;
+  bool commit_armed_ = false;
+  int64_t hold_until_ = 0;
+  std::array<Bank, 2> banks_;
+
+  std::array<Rx, kLanes> rx_{};
+  std::array<bool, kLanes> sticky_{};
+  std::array<uint32_t, kLanes> recover_count_{};
+  std::map<uint64_t, Cross> cross_;
+  std::deque<std::pair<int64_t, uint64_t>> readouts_;
+
+  // Monitor
+  std::map<uint32_t, MonCounts> mon_;
+  bool snap_armed_ = false, snap_pending_ = false, snap_held_ = false;
+  int64_t snap_held_at_ = 0, snap_taken_at_ = 0;
+  uint32_t snap_orbit_ = 0, snap_skipped_ = 0;
+
+  // Spy control
+  uint32_t spy_ctrl_ = 0;
+  int64_t capture_start_ = -1, play_start_ = -1;
+  uint64_t capture_seq_ = ~uint64_t(0), play_seq_ = ~uint64_t(0);
+  bool live_blocked_ = false;
+  std::array<bool, kLanes> wait_boundary_{};
+  std::array<bool, kLanes> saved_sticky_{};
+  std::array<uint32_t, kLanes> saved_count_{};
+  int spy_cycles() const { return 11 * spy_depth_ + 8; }
+  bool capturing() const { return capture_start_ >= 0 && cycle_ < capture_start_ + spy_cycles(); }
+  bool playing() const { return play_start_ >= 0 && cycle_ < play_start_ + spy_cycles(); }
+  void spy_lanes(PortsIn& in);
+
+  Access access_;
+  std::deque<Volatile> history_;
+  std::vector<ReadCheck> read_checks_;
+  uint64_t apb_completed_ = 0;
+};
+
+}  // namespace tsk

@@ -1,0 +1,221 @@
+#include <algorithm>
+
+#include "model.h"
+
+namespace tsk {
+
+uint8_t crc8_bits(uint8_t crc, uint32_t value, int bits) {
+  for (int i = bits - 1; i >= 0; --i) {
+    const bool feedback = ((crc >> 7) & 1) ^ ((value >> i) & 1);
+    crc = static_cast<uint8_t>(crc << 1);
+    if (feedback) crc ^= 0x07;
+  }
+  return crc;
+}
+
+uint8_t frame_crc(const Frame& frame) {
+  uint8_t crc = crc8_bits(0xFF, frame[0] & 0xFFFFFF, 24);
+  for (int i = 1; i < kWords; ++i) crc = crc8_bits(crc, frame[i], 32);
+  return crc;
+}
+
+Frame seal_frame(Frame frame) {
+  frame[0] = (frame[0] & 0xFFFFFF) | (uint32_t(frame_crc(frame)) << 24);
+  return frame;
+}
+
+int64_t floor_div(__int128 num, __int128 den) {
+  __int128 quotient = num / den;
+  if ((num % den != 0) && ((num < 0) != (den < 0))) --quotient;
+  return static_cast<int64_t>(quotient);
+}
+
+uint64_t isqrt_u128(unsigned __int128 value) {
+  uint64_t root = 0;
+  for (int bit = 63; bit >= 0; --bit) {
+    const unsigned __int128 trial = root | (uint64_t(1) << bit);
+    if (trial * trial <= value) root = static_cast<uint64_t>(trial);
+  }
+  return root;
+}
+
+int32_t sign_extend(uint32_t value, int bits) {
+  const uint32_t mask = (bits == 32) ? 0xFFFFFFFFu : ((1u << bits) - 1);
+  value &= mask;
+  if (bits < 32 && (value >> (bits - 1)) & 1) value |= ~mask;
+  return static_cast<int32_t>(value);
+}
+
+int32_t jet_time(const Moments& m) {
+  if (m.s0 <= 0) return 0;
+  return static_cast<int32_t>(floor_div(__int128(32) * m.s1 + m.s0, __int128(2) * m.s0));
+}
+
+uint32_t jet_spread(const Moments& m) {
+  if (m.s0 <= 0) return 0;
+  const __int128 variance = __int128(m.s0) * m.s2 - __int128(m.s1) * m.s1;
+  const __int128 scaled = floor_div(256 * variance, __int128(m.s0) * m.s0);
+  return static_cast<uint32_t>(isqrt_u128(static_cast<unsigned __int128>(scaled)));
+}
+
+void Bank::reset_registers() {
+  window = seed_thr = pu_en = t0 = e_min = frac_min = hist_shift = 0;
+  t_max = 4096;
+  z_edge.fill(0);
+  et_edge.fill(0);
+}
+
+uint32_t z_bin(const Bank& bank, int32_t z) {
+  uint32_t bin = 0;
+  for (uint32_t edge : bank.z_edge)
+    if (sign_extend(edge, 12) <= z) ++bin;
+  return bin;
+}
+
+static int64_t floor_shift(int64_t value, int shift) {
+  return floor_div(value, int64_t(1) << shift);
+}
+
+Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
+                    const std::array<Frame, kLanes>& frames, uint32_t zbin) {
+  Physics p;
+  const int32_t t0 = sign_extend(bank.t0, 16);
+
+  // Towers and cells
+  for (int lane = 0; lane < kLanes; ++lane) {
+    if (masked[lane]) continue;
+    const Frame& f = frames[lane];
+    for (int tower = 0; tower < 16; ++tower) {
+      const int bit = 10 * tower;
+      uint64_t chunk = f[1 + bit / 32] >> (bit % 32);
+      if (bit % 32 > 22) chunk |= uint64_t(f[2 + bit / 32]) << (32 - bit % 32);
+      const int row = 4 * (lane / 6) + tower / 4;
+      const int col = 4 * (lane % 6) + tower % 4;
+      p.et[row][col] = static_cast<uint32_t>(chunk & 0x3FF);
+    }
+
+    const uint32_t count = (f[0] >> 12) & 7;
+    for (uint32_t i = 0; i < count && i < 5; ++i) {
+      const uint32_t rec = f[6 + i];
+      const bool saturated = rec >> 31;
+      const int32_t traw = (rec >> 19) & 0xFFF;
+      const uint32_t energy = (rec >> 7) & 0xFFF;
+      const int depth = (rec >> 4) & 7;
+      const int tower = rec & 0xF;
+      const int row = 4 * (lane / 6) + tower / 4;
+      const int col = 4 * (lane % 6) + tower % 4;
+
+      const int32_t offset = sign_extend(bank.offset[128 * lane + 8 * tower + depth], 16);
+      const int32_t walk = sign_extend(bank.walk[energy >> 2], 13);
+      const int32_t flight = bank.path[128 * row + 16 * depth + zbin] & 0x1FFF;
+      const int32_t x = traw - offset - walk - t0 - flight;
+      const int32_t t = std::min(std::max(x, -4096), 4095);
+
+      if (!saturated) {
+        const int64_t bin = floor_shift(t, bank.hist_shift & 7) + 32;
+        p.hist[row][std::min<int64_t>(std::max<int64_t>(bin, 0), 63)]++;
+      }
+
+      if (energy < (bank.e_min & 0xFFF)) continue;
+      const bool in_time = std::abs(t) <= int32_t(bank.t_max & 0x1FFF);
+      const uint32_t w = (!saturated && in_time) ? (bank.weight[energy] & 0xFFFF) : 0;
+      Moments& m = p.tower[row][col];
+      m.s0 += w;
+      m.s1 += int64_t(w) * t;
+      m.s2 += __int128(w) * t * t;
+      m.e += energy;
+      if (w > 0) m.et += energy;
+      p.cells.push_back({row, col, t, w, energy});
+    }
+  }
+
+  // Pile-up
+  const uint32_t seed_thr = bank.seed_thr & 0x3FF;
+  for (int row = 0; row < kRows; ++row) {
+    uint64_t sum = 0, n = 0;
+    for (int col = 0; col < kCols; ++col) {
+      const int lane = 6 * (row / 4) + col / 4;
+      if (masked[lane] || p.et[row][col] >= seed_thr) continue;
+      sum += p.et[row][col];
+      ++n;
+    }
+    const uint32_t rho = ((bank.pu_en & 1) && n > 0) ? static_cast<uint32_t>(sum / n) : 0;
+    for (int col = 0; col < kCols; ++col) {
+      const uint32_t et = p.et[row][col];
+      p.et_sub[row][col] = (et >= seed_thr) ? et : (et > rho ? et - rho : 0);
+    }
+  }
+
+  // Seeds
+  const int half = 1 + int(bank.window & 3);
+  p.half = half;
+  struct Candidate {
+    int row, col;
+    uint32_t et;
+  };
+  std::vector<Candidate> candidates;
+  for (int row = 4; row < 20; ++row) {
+    for (int col = 4; col < 20; ++col) {
+      const uint32_t v = p.et_sub[row][col];
+      if (v < seed_thr) continue;
+      bool seed = true;
+      uint32_t sum = 0;
+      for (int dr = -half; dr <= half; ++dr) {
+        for (int dc = -half; dc <= half; ++dc) {
+          const uint32_t u = p.et_sub[row + dr][col + dc];
+          sum += u;
+          if (dr == 0 && dc == 0) continue;
+          const bool earlier = dr < 0 || (dr == 0 && dc < 0);
+          if (earlier ? !(v > u) : !(v >= u)) seed = false;
+        }
+      }
+      if (!seed) continue;
+      p.seeds.push_back(24 * row + col);
+      candidates.push_back({row, col, sum});
+    }
+  }
+
+  // Selection
+  std::stable_sort(candidates.begin(), candidates.end(),
+                   [](const Candidate& a, const Candidate& b) { return a.et > b.et; });
+  if (candidates.size() > kMaxJets) candidates.resize(kMaxJets);
+
+  // Jet timing and classification
+  for (const Candidate& c : candidates) {
+    Jet jet{};
+    jet.row = c.row;
+    jet.col = c.col;
+    jet.et = c.et;
+    for (int dr = -half; dr <= half; ++dr) {
+      for (int dc = -half; dc <= half; ++dc) {
+        const Moments& m = p.tower[c.row + dr][c.col + dc];
+        jet.m.s0 += m.s0;
+        jet.m.s1 += m.s1;
+        jet.m.s2 += m.s2;
+        jet.m.e += m.e;
+        jet.m.et += m.et;
+      }
+    }
+    jet.time = jet_time(jet.m);
+    jet.spread = jet_spread(jet.m);
+    for (uint32_t edge : bank.et_edge)
+      if ((edge & 0x1FFFF) <= jet.et) ++jet.et_bin;
+    const int32_t thr_delayed = sign_extend(bank.thr_delayed[16 * c.row + jet.et_bin], 18);
+    const int32_t thr_early = sign_extend(bank.thr_early[16 * c.row + jet.et_bin], 18);
+    jet.timed = jet.m.s0 > 0 && jet.m.e > 0 &&
+                int64_t(256) * jet.m.et >= int64_t(bank.frac_min & 0x1FF) * jet.m.e;
+    jet.delayed = jet.timed && jet.time > thr_delayed;
+    jet.early = jet.timed && !jet.delayed && jet.time < thr_early;
+    jet.prompt = jet.timed && !jet.delayed && !jet.early;
+    if (jet.delayed) {
+      ++p.delayed;
+      p.ht += jet.et;
+    }
+    if (jet.early) ++p.early;
+    if (jet.prompt) ++p.prompt;
+    p.jets.push_back(jet);
+  }
+  return p;
+}
+
+}  // namespace tsk

@@ -1,0 +1,273 @@
+// Model pieces checked on their own, without the RTL
+#include <cmath>
+#include <map>
+#include <cstdio>
+#include <string>
+
+#include "gen.h"
+#include "model.h"
+
+using namespace tsk;
+
+static int failures = 0;
+static int checks = 0;
+
+static void expect(bool ok, const std::string& what) {
+  ++checks;
+  if (!ok) {
+    ++failures;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+// Byte-wise table CRC, written apart from the bit-serial one in the model
+static uint8_t table_crc(const Frame& f) {
+  uint8_t table[256];
+  for (int i = 0; i < 256; ++i) {
+    uint8_t c = uint8_t(i);
+    for (int b = 0; b < 8; ++b) c = uint8_t((c & 0x80) ? (c << 1) ^ 0x07 : (c << 1));
+    table[i] = c;
+  }
+  uint8_t crc = 0xFF;
+  auto byte = [&](uint8_t v) { crc = table[crc ^ v]; };
+  byte(uint8_t(f[0] >> 16));
+  byte(uint8_t(f[0] >> 8));
+  byte(uint8_t(f[0]));
+  for (int i = 1; i < kWords; ++i)
+    for (int s = 24; s >= 0; s -= 8) byte(uint8_t(f[i] >> s));
+  return crc;
+}
+
+static Moments cells(std::initializer_list<std::pair<uint32_t, int32_t>> list) {
+  Moments m;
+  for (auto [w, t] : list) {
+    m.s0 += w;
+    m.s1 += int64_t(w) * t;
+    m.s2 += __int128(w) * t * t;
+  }
+  return m;
+}
+
+static void check_crc() {
+  Rng rng(7);
+  for (int n = 0; n < 2000; ++n) {
+    Frame f;
+    for (auto& w : f) w = rng.bits();
+    const uint8_t crc = frame_crc(f);
+    expect(crc == table_crc(f), "bit and byte CRC agree");
+    // Appending the CRC leaves a zero remainder
+    expect(crc8_bits(crc8_bits(0xFF, 0, 0), 0, 0) == 0xFF, "empty CRC is the initial value");
+    uint8_t residue = crc8_bits(crc, crc, 8);
+    expect(residue == 0, "CRC residue is zero");
+    const Frame sealed = seal_frame(f);
+    expect((sealed[0] >> 24) == crc && (sealed[0] & 0xFFFFFF) == (f[0] & 0xFFFFFF),
+           "sealed header keeps bits 23:0");
+  }
+  Frame zero{};
+  expect(frame_crc(zero) == table_crc(zero), "all-zero frame");
+  // The CRC bits of the header are not covered
+  Frame a{}, b{};
+  b[0] = 0xAB000000;
+  expect(frame_crc(a) == frame_crc(b), "header bits 31:24 not covered");
+  // One flipped bit anywhere in the covered 344 bits changes the CRC
+  for (int bit = 0; bit < 344; ++bit) {
+    Frame c{};
+    if (bit < 24)
+      c[0] = 1u << (23 - bit);
+    else
+      c[1 + (bit - 24) / 32] = 1u << (31 - (bit - 24) % 32);
+    expect(frame_crc(c) != frame_crc(a), "single-bit error detected at bit " + std::to_string(bit));
+  }
+}
+
+static void check_timing() {
+  Moments m = cells({{5, 1000}, {5, 1000}, {5, 1001}});
+  expect(jet_time(m) == 16005, "three cells give time 16005, got " + std::to_string(jet_time(m)));
+  expect(jet_spread(m) == 7, "three cells give spread 7, got " + std::to_string(jet_spread(m)));
+
+  expect(jet_time(Moments{}) == 0 && jet_spread(Moments{}) == 0, "S0 = 0 gives 0");
+  m = cells({{1, 1234}});
+  expect(jet_time(m) == 16 * 1234 && jet_spread(m) == 0, "single cell");
+
+  // Ties round up for either sign
+  m = Moments{};
+  m.s0 = 32;
+  m.s1 = -1;
+  expect(jet_time(m) == 0, "-0.5 rounds to 0");
+  m.s1 = 1;
+  expect(jet_time(m) == 1, "+0.5 rounds to 1");
+  m.s1 = -3;
+  expect(jet_time(m) == -1, "-1.5 rounds to -1");
+  m.s1 = -5;
+  expect(jet_time(m) == -2, "-2.5 rounds to -2");
+
+  m = cells({{65535, -4096}, {65535, -4096}});
+  expect(jet_time(m) == -65536 && jet_spread(m) == 0, "time at the low end");
+  m = cells({{65535, 4095}, {1, 4095}});
+  expect(jet_time(m) == 65520, "time at the high end");
+  m = cells({{65535, -4096}, {65535, 4095}});
+  expect(jet_time(m) == -8, "symmetric extremes");
+  expect(jet_spread(m) == 65528, "widest spread " + std::to_string(jet_spread(m)));
+
+  // Largest window sums: 81 towers of 5 cells at full weight
+  Moments big;
+  for (int i = 0; i < 405; ++i) {
+    const int32_t t = (i % 2) ? 4095 : -4096;
+    big.s0 += 65535;
+    big.s1 += int64_t(65535) * t;
+    big.s2 += __int128(65535) * t * t;
+  }
+  const double mean = double(big.s1) / big.s0;
+  expect(std::abs(jet_time(big) - 16 * mean) <= 0.5, "full-scale window time");
+
+  Rng rng(11);
+  for (int n = 0; n < 20000; ++n) {
+    Moments r;
+    const int count = rng.uniform(1, 20);
+    double s0 = 0, s1 = 0;
+    std::vector<std::pair<uint32_t, int32_t>> list;
+    for (int i = 0; i < count; ++i) {
+      const uint32_t w = rng.uniform(0, 65535);
+      const int32_t t = rng.uniform(-4096, 4095);
+      r.s0 += w;
+      r.s1 += int64_t(w) * t;
+      r.s2 += __int128(w) * t * t;
+      s0 += w;
+      s1 += double(w) * t;
+      list.push_back({w, t});
+    }
+    if (s0 == 0) continue;
+    const double mean_d = s1 / s0;
+    double var = 0;
+    for (auto [w, t] : list) var += w * (t - mean_d) * (t - mean_d);
+    var /= s0;
+    expect(std::abs(jet_time(r) - 16 * mean_d) <= 0.5 + 1e-9, "random time within half an LSB");
+    expect(std::abs(double(jet_spread(r)) - 16 * std::sqrt(var)) <= 1.0, "random spread within 1");
+  }
+}
+
+static void check_physics() {
+  Bank bank;
+  std::array<bool, kLanes> masked{};
+  std::array<Frame, kLanes> frames{};
+  auto set_et = [&](int row, int col, uint32_t et) {
+    const int lane = 6 * (row / 4) + col / 4, tower = 4 * (row % 4) + col % 4;
+    const int bit = 10 * tower;
+    Frame& f = frames[lane];
+    f[1 + bit / 32] &= ~uint32_t(0x3FFull << (bit % 32));
+    f[1 + bit / 32] |= uint32_t(uint64_t(et) << (bit % 32));
+    if (bit % 32 > 22) {
+      f[2 + bit / 32] &= ~uint32_t(0x3FF >> (32 - bit % 32));
+      f[2 + bit / 32] |= et >> (32 - bit % 32);
+    }
+  };
+
+  // Tower field example: lane 7 tower 6 is row 5, column 6
+  set_et(5, 6, 321);
+  Physics p = run_physics(bank, masked, frames, 0);
+  expect(p.et[5][6] == 321, "lane 7 tower 6 is row 5 column 6");
+  expect((frames[7][1] >> 0) == 0 && ((frames[7][2] >> 28) & 0xF) == (321 & 0xF),
+         "tower 6 sits at bits 69:60");
+
+  // Plateau of equal towers: one seed, by the comparison rule its first tower
+  frames = {};
+  bank.seed_thr = 10;
+  for (int r = 8; r < 10; ++r)
+    for (int c = 8; c < 11; ++c) set_et(r, c, 50);
+  p = run_physics(bank, masked, frames, 0);
+  expect(p.seeds.size() == 1 && p.seeds[0] == 24 * 8 + 8, "plateau seed at its first tower");
+  expect(p.jets.size() == 1 && p.jets[0].et == 200, "plateau jet ET");
+
+  // Pile-up mean over the unmasked towers below threshold, floored
+  frames = {};
+  bank.pu_en = 1;
+  bank.seed_thr = 100;
+  set_et(6, 0, 7);
+  set_et(6, 1, 8);
+  set_et(6, 23, 200);
+  p = run_physics(bank, masked, frames, 0);
+  expect(p.et_sub[6][1] == 8 - 15 / 23 && p.et_sub[6][23] == 200, "rho floors");
+  masked[7] = masked[8] = masked[9] = masked[10] = true;
+  p = run_physics(bank, masked, frames, 0);
+  expect(p.et_sub[6][1] == 8 - 2 && p.et_sub[6][0] == 7 - 2, "masked lanes leave the mean");
+
+  // z bin counts edges at or below z, unsorted edges allowed
+  Bank zb;
+  zb.z_edge.fill(0x7FF);
+  zb.z_edge[3] = uint32_t(-10) & 0xFFF;
+  zb.z_edge[9] = 5;
+  expect(z_bin(zb, -11) == 0 && z_bin(zb, -10) == 1 && z_bin(zb, 5) == 2 && z_bin(zb, 2047) == 15,
+         "z bins");
+  expect(sign_extend(0x800, 12) == -2048 && sign_extend(0xFFFF, 16) == -1, "sign extension");
+}
+
+// Receiver rules on a few lanes, fed straight into the model
+static void check_receiver() {
+  Model m(240, 32);
+  std::map<int64_t, std::array<std::pair<int, uint32_t>, kLanes>> words;  // sof+1, data
+  auto put = [&](int lane, int64_t cycle, bool sof, uint32_t data) {
+    words[cycle][lane] = {sof ? 2 : 1, data};
+  };
+  const int64_t t0 = 3;
+  for (uint32_t n = 0; n < 8; ++n) {
+    Frame f{};
+    f[0] = n;
+    f[1] = 0x155 * (n + 1);
+    f = seal_frame(f);
+    for (int lane = 0; lane < 6; ++lane) {
+      int skew = 0, length = 11;
+      Frame g = f;
+      if (lane == 1 && n == 2) skew = 9;
+      if (lane == 2 && n == 2) g[0] ^= 1u << 24;
+      if (lane == 3 && n == 2) length = 12;
+      if (lane == 3 && n > 2) skew = 1;
+      if (lane == 4 && n == 2) length = 5;
+      if (lane == 5 && n == 2) g = seal_frame([&] { Frame h = g; h[0] |= 6u << 12; return h; }());
+      for (int i = 0; i < length; ++i)
+        put(lane, t0 + 11 * n + skew + i, i == 0, i < kWords ? g[i] : 0x12345678);
+    }
+  }
+  std::vector<OutFrame> out;
+  for (int64_t k = 1; k < 400; ++k) {
+    PortsIn in;
+    in.rst_n = true;
+    in.bc0 = k == t0;
+    auto hit = words.find(k);
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const int flag = hit == words.end() ? 0 : hit->second[lane].first;
+      if (flag) in.lane_valid |= uint64_t(1) << lane;
+      if (flag == 2) in.lane_sof |= uint64_t(1) << lane;
+      if (flag) in.lane_data[lane] = hit->second[lane].second;
+    }
+    m.step(in, ApbOut{});
+    while (!m.expected.empty()) {
+      out.push_back(m.expected.front());
+      m.expected.pop_front();
+    }
+  }
+  expect(m.errors.empty(), "no model complaint");
+  expect(out.size() >= 8, "frames for the crossings");
+  if (out.size() < 8) return;
+  auto kinds = [&](int n) { return out[n].words[2][10] >> 4 & 0x3F; };
+  auto mask = [&](int n) { return out[n].words[1][10]; };
+  // Lanes 6 to 35 never send, so they are masked throughout
+  const uint32_t quiet = ~0x3Fu;
+  expect(kinds(1) == (1u << 5) && (mask(1) & 0x3F) == 0, "crossing 1 clean on lanes 0 to 5");
+  expect(kinds(2) == ((1u << 0) | (1u << 1) | (1u << 2) | (1u << 5)),
+         "crossing 2 kinds CRC, count, length, missing: " + std::to_string(kinds(2)));
+  expect((mask(2) & 0x3F) == 0x3E, "crossing 2 masks lanes 1 to 5");
+  expect(kinds(3) == ((1u << 2) | (1u << 3) | (1u << 4) | (1u << 5)),
+         "crossing 3 kinds length, crossing, window: " + std::to_string(kinds(3)));
+  expect((mask(3) & quiet) == quiet, "silent lanes masked");
+  expect((out[2].words[0][0] >> 23 & 1) == 1, "error flag");
+}
+
+int main() {
+  check_receiver();
+  check_crc();
+  check_timing();
+  check_physics();
+  std::printf("model_selftest: %d checks, %d failed\n", checks, failures);
+  std::printf("model_selftest: %d passed, %d failed\n", failures ? 0 : 1, failures ? 1 : 0);
+  return failures ? 1 : 0;
+}

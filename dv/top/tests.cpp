@@ -1,0 +1,803 @@
+#include "tests.h"
+
+#include <cstdio>
+
+namespace tsk {
+
+namespace {
+
+using namespace addr;
+
+BankSettings standard_settings() { return BankSettings{}; }
+
+// Reset, set the orbit length, load both banks and start the orbit
+void bring_up(Env& env, uint32_t orbit_len, const Bank& bank, bool traffic = true) {
+  env.reset();
+  env.run(2);
+  env.apb_write(kOrbitLen, orbit_len);
+  env.load_bank(bank);
+  env.traffic(traffic);
+  env.bc0_at(env.cycle + 7);
+  env.run_until([&] { return env.model.synced(); }, 100, "synchronization");
+}
+
+// Directed tests load only the LUT entries that their cells use
+void bring_up_directed(Env& env, uint32_t orbit_len, const Bank& bank) {
+  env.reset();
+  env.run(2);
+  env.apb_write(kOrbitLen, orbit_len);
+  env.loaded[0] = env.loaded[1] = bank;
+  std::vector<Event> sample;
+  for (uint32_t crossing = 0; crossing < 8; ++crossing) {
+    Event ev{};
+    env.edit_event(ev, crossing);
+    sample.push_back(ev);
+  }
+  env.load_bank_sparse(bank, sample);
+  env.traffic(true);
+  env.bc0_at(env.cycle + 7);
+  env.run_until([&] { return env.model.synced(); }, 100, "synchronization");
+}
+
+Bank standard_bank(Env& env, const BankSettings& settings = standard_settings()) {
+  Rng config(env.rng.bits());
+  return make_bank(config, settings);
+}
+
+int lane_of(int row, int col) { return 6 * (row / 4) + col / 4; }
+int tower_of(int row, int col) { return 4 * (row % 4) + col % 4; }
+
+void clear_event(Event& ev) {
+  for (auto& row : ev.et) row.fill(0);
+  for (auto& cells : ev.cells) cells.clear();
+  ev.count.fill(0);
+  ev.vertex = false;
+  ev.z = 0;
+}
+
+void add_cell(Event& ev, const Bank& bank, int row, int col, uint32_t energy, int32_t t_true,
+              bool saturated = false, int depth = 0) {
+  const int lane = lane_of(row, col), tower = tower_of(row, col);
+  Event::Cell cell{lane, tower, depth, energy, 0, saturated};
+  cell.raw = raw_time(bank, lane, tower, depth, energy, z_bin(bank, ev.vertex ? ev.z : 0), t_true);
+  ev.cells[lane].push_back(cell);
+  ev.count[lane] = uint32_t(ev.cells[lane].size());
+}
+
+struct SeenJet {
+  bool valid, timed, prompt, delayed, early;
+  int row, col;
+  uint32_t et, bin, spread;
+  int32_t time;
+};
+
+SeenJet seen_jet(const std::array<Frame, kOutLanes>& seen, int rank) {
+  const Frame& f = seen[rank / 3];
+  const int j = rank % 3;
+  const uint32_t j0 = f[1 + 3 * j], j1 = f[2 + 3 * j], j2 = f[3 + 3 * j];
+  return {bool(j0 >> 31), bool(j0 >> 30 & 1), bool(j0 >> 29 & 1), bool(j0 >> 28 & 1),
+          bool(j0 >> 27 & 1), int(j0 >> 22 & 31), int(j0 >> 17 & 31), j0 & 0x1FFFF,
+          j1 >> 18 & 15, j2 & 0xFFFF, sign_extend(j1, 18)};
+}
+
+std::string at(int row, int col) { return std::to_string(row) + "," + std::to_string(col); }
+
+// Tests
+
+void test_traffic(Env& env, int crossings) {
+  bring_up(env, 700, standard_bank(env));
+  const uint64_t start = env.model.launches();
+  env.run_until([&] { return env.model.launches() - start >= uint64_t(crossings); },
+                int64_t(crossings) * 11 + 100, "crossings");
+  env.traffic(false);
+  env.run(OUT_LATENCY + 40);
+  env.check(env.frames_checked >= uint64_t(crossings), "every crossing gave a frame");
+  env.check(env.delayed_seen > 0, "the generator gave delayed jets");
+}
+
+void test_plateau(Env& env) {
+  BankSettings s;
+  s.window = 0;
+  s.pu_en = 0;
+  s.seed_thr = 10;
+  Bank bank = standard_bank(env, s);
+  env.edit_event = [&](Event& ev, uint32_t crossing) {
+    clear_event(ev);
+    const int base = 6 + int(crossing % 3);
+    for (int r = base; r < base + 2; ++r)
+      for (int c = 8; c < 11; ++c) ev.et[r][c] = 100;
+    ev.et[15][15] = ev.et[15][16] = 200;
+    add_cell(ev, env.loaded[env.gen_bank], base, 9, 400, 30);
+  };
+  int checked = 0;
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    const int base = 6 + int(expect.crossing % 3);
+    const SeenJet a = seen_jet(seen, 0), b = seen_jet(seen, 1), c = seen_jet(seen, 2);
+    // The comparison rule puts the seed on the plateau's first tower
+    env.check(a.valid && a.row == base && a.col == 8 && a.et == 400,
+              "plateau seed at " + at(base, 8) + ", seen " + at(a.row, a.col));
+    env.check(b.valid && b.row == 15 && b.col == 15 && b.et == 400,
+              "pair seed at 15,15, seen " + at(b.row, b.col));
+    env.check(!c.valid, "two seeds only");
+    ++checked;
+  };
+  bring_up_directed(env, 200, bank);
+  env.run(11 * 30);
+  env.traffic(false);
+  env.run(OUT_LATENCY + 40);
+  env.check(checked >= 25, "plateau frames seen");
+}
+
+void test_s0_zero(Env& env) {
+  BankSettings s;
+  s.pu_en = 0;
+  Bank bank = standard_bank(env, s);
+  env.edit_event = [&](Event& ev, uint32_t) {
+    clear_event(ev);
+    ev.et[8][8] = 300;
+    add_cell(ev, env.loaded[env.gen_bank], 8, 8, 900, 40, true);
+    add_cell(ev, env.loaded[env.gen_bank], 8, 9, 2, 40);  // under E_MIN
+    ev.et[14][14] = 200;
+  };
+  env.on_frame = [&](const OutFrame&, const std::array<Frame, kOutLanes>& seen) {
+    const SeenJet a = seen_jet(seen, 0), b = seen_jet(seen, 1);
+    env.check(a.valid && !a.timed && a.time == 0 && a.spread == 0 && !a.prompt,
+              "saturated-only jet untimed with time 0");
+    env.check(b.valid && !b.timed && b.time == 0 && b.spread == 0, "cell-less jet untimed");
+  };
+  bring_up_directed(env, 200, bank);
+  env.run(11 * 20);
+}
+
+void test_single_cell(Env& env) {
+  BankSettings s;
+  s.pu_en = 0;
+  s.curve = WeightCurve::kFlat;
+  Bank bank = standard_bank(env, s);
+  env.edit_event = [&](Event& ev, uint32_t crossing) {
+    clear_event(ev);
+    const Bank& b = env.loaded[env.gen_bank];
+    ev.et[6][6] = 300;
+    add_cell(ev, b, 6, 6, 800, 1234 + int(crossing % 5));
+    ev.et[14][14] = 200;
+    add_cell(ev, b, 14, 14, 500, 1000, false, 1);
+    add_cell(ev, b, 14, 14, 600, 1000, false, 2);
+    add_cell(ev, b, 14, 15, 700, 1001, false, 3);
+  };
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    const SeenJet a = seen_jet(seen, 0), b = seen_jet(seen, 1);
+    const int32_t t = 16 * (1234 + int(expect.crossing % 5));
+    env.check(a.valid && a.timed && a.time == t && a.spread == 0,
+              "single cell jet time " + std::to_string(a.time) + " expected " + std::to_string(t));
+    env.check(b.valid && b.time == 16005 && b.spread == 7,
+              "three cells at 1000, 1000, 1001 give " + std::to_string(b.time) + " spread " +
+                  std::to_string(b.spread));
+  };
+  bring_up_directed(env, 200, bank);
+  env.run(11 * 20);
+}
+
+void test_saturated_cell(Env& env) {
+  BankSettings s;
+  s.pu_en = 0;
+  s.frac_min = 64;
+  Bank bank = standard_bank(env, s);
+  env.edit_event = [&](Event& ev, uint32_t) {
+    clear_event(ev);
+    const Bank& b = env.loaded[env.gen_bank];
+    ev.et[6][6] = 300;
+    add_cell(ev, b, 6, 6, 100, 50);
+    add_cell(ev, b, 6, 7, 1000, 50, true);
+    ev.et[14][14] = 200;
+    add_cell(ev, b, 14, 14, 1000, 50);
+    add_cell(ev, b, 14, 15, 100, 50, true);
+    add_cell(ev, b, 14, 13, 4095, 50, true);
+  };
+  env.on_frame = [&](const OutFrame&, const std::array<Frame, kOutLanes>& seen) {
+    const SeenJet a = seen_jet(seen, 0), b = seen_jet(seen, 1);
+    env.check(a.valid && !a.timed, "saturated energy keeps the jet below FRAC_MIN");
+    env.check(b.valid && !b.timed && b.time == 16 * 50, "second jet time from its one timed cell");
+  };
+  bring_up_directed(env, 200, bank);
+  env.run(11 * 20);
+}
+
+void test_time_range(Env& env) {
+  BankSettings s;
+  s.pu_en = 0;
+  s.t_max = 8191;
+  s.thr_delayed = 131071;
+  s.thr_early = -131072;
+  Bank bank = standard_bank(env, s);
+  bank.offset[128 * lane_of(6, 6) + 8 * tower_of(6, 6)] = 0x7FFF;
+  bank.offset[128 * lane_of(14, 14) + 8 * tower_of(14, 14)] = 0x8000;
+  env.edit_event = [&](Event& ev, uint32_t crossing) {
+    clear_event(ev);
+    const Bank& b = env.loaded[env.gen_bank];
+    ev.et[6][6] = 300;
+    add_cell(ev, b, 6, 6, 800, 0);
+    ev.cells[lane_of(6, 6)].back().raw = int32_t(crossing % 4);
+    ev.et[14][14] = 200;
+    add_cell(ev, b, 14, 14, 800, 0);
+    ev.cells[lane_of(14, 14)].back().raw = 4095 - int32_t(crossing % 4);
+  };
+  env.on_frame = [&](const OutFrame&, const std::array<Frame, kOutLanes>& seen) {
+    const SeenJet a = seen_jet(seen, 0), b = seen_jet(seen, 1);
+    env.check(a.valid && a.time == -65536, "time at -4096 LSB gives -65536, seen " +
+                                               std::to_string(a.time));
+    env.check(b.valid && b.time == 65520, "time at 4095 LSB gives 65520, seen " +
+                                              std::to_string(b.time));
+    env.check(a.prompt && b.prompt, "extreme thresholds leave both jets prompt");
+  };
+  bring_up_directed(env, 200, bank);
+  env.run(11 * 20);
+}
+
+void test_thirteen_seeds(Env& env) {
+  BankSettings s;
+  s.window = 0;
+  s.pu_en = 0;
+  s.seed_thr = 10;
+  Bank bank = standard_bank(env, s);
+  env.edit_event = [&](Event& ev, uint32_t) {
+    clear_event(ev);
+    const Bank& b = env.loaded[env.gen_bank];
+    for (int i = 0; i < 16; ++i) {
+      const int row = 4 + 3 * (i / 6), col = 4 + 3 * (i % 6);
+      uint32_t et = 600 - 20 * i;
+      if (i == 6) et = 600 - 20 * 5;  // tie with seed 5, later in raster order
+      ev.et[row][col] = et;
+      add_cell(ev, b, row, col, 800, i == 12 ? 300 : 0);
+    }
+  };
+  env.on_frame = [&](const OutFrame&, const std::array<Frame, kOutLanes>& seen) {
+    env.check((seen[0][0] >> 17 & 15) == 12, "twelve jets reported");
+    env.check((seen[3][10] & 0x7F) == 16, "sixteen seeds found");
+    env.check((seen[0][10] >> 28) == 0 && (seen[0][10] & 0x1FFFFF) == 0,
+              "the delayed jet ranked 13th is not counted");
+    const SeenJet r5 = seen_jet(seen, 5), r6 = seen_jet(seen, 6);
+    env.check(r5.row == 4 + 3 * (5 / 6) && r5.col == 4 + 3 * 5 && r6.row == 7 && r6.col == 4,
+              "equal jet ET ranks by raster index");
+  };
+  bring_up_directed(env, 200, bank);
+  env.run(11 * 20);
+}
+
+void test_window_lane_error(Env& env) {
+  BankSettings s;
+  s.window = 1;
+  Bank bank = standard_bank(env, s);
+  bring_up(env, 40, bank);
+  env.wait_launch(5);
+  env.apb_write(kWindow, 3);
+  Bank next = env.loaded[env.model.active_bank()];
+  next.window = 3;
+  env.loaded[env.model.active_bank() ^ 1] = next;
+  env.apb_write(kCtrl, 1);
+  const int old_bank = env.model.active_bank();
+  env.edit_frame = [&](LaneFrame& f) {
+    if ((f.crossing == 39 || f.crossing == 0) && f.lane == 4) f.words[0] ^= 1u << 24;
+  };
+  int seen_last = 0, seen_first = 0;
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    const uint32_t bank_bit = seen[0][0] >> 16 & 1;
+    if (expect.crossing == 39 && !seen_last) {
+      ++seen_last;
+      env.check(bank_bit == uint32_t(old_bank), "last crossing of the old orbit on the old bank");
+      env.check(expect.physics.half == 2, "old window for the last crossing");
+      env.check(seen[0][0] >> 23 & 1, "lane error flagged on the last crossing");
+    }
+    if (expect.crossing == 0 && seen_last && !seen_first) {
+      ++seen_first;
+      env.check(bank_bit != uint32_t(old_bank), "first crossing of the new orbit on the new bank");
+      env.check(seen[0][0] >> 23 & 1, "lane error flagged on the first crossing");
+    }
+  };
+  env.run(11 * 90);
+  env.check(seen_last && seen_first, "both boundary crossings seen");
+}
+
+void test_orbit_len(Env& env, uint32_t len) {
+  bring_up(env, len, standard_bank(env));
+  env.check(env.apb_read(kOrbitLenActive) == len, "ORBIT_LEN_ACTIVE");
+  uint32_t firsts = 0;
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    if (expect.crossing == 0 && (seen[0][0] >> 15 & 1)) ++firsts;
+  };
+  const uint64_t start = env.model.launches();
+  env.run_until([&] { return env.model.launches() - start >= 4 * len + 5; }, 11 * (4 * len + 8),
+                "four orbits");
+  for (int i = 0; i < 6; ++i) {
+    env.apb_read(kCrossing);
+    env.apb_read(kOrbit);
+  }
+  env.traffic(false);
+  env.run(OUT_LATENCY + 40);
+  env.check(firsts >= 4, "first-crossing flag on every orbit");
+}
+
+void test_core_rows(Env& env) {
+  BankSettings s;
+  s.window = 0;
+  s.pu_en = 0;
+  s.seed_thr = 20;
+  Bank bank = standard_bank(env, s);
+  env.edit_event = [&](Event& ev, uint32_t crossing) {
+    clear_event(ev);
+    const Bank& b = env.loaded[env.gen_bank];
+    for (int r = 0; r < 4; ++r)
+      for (int c = 0; c < kCols; ++c) ev.et[r][c] = 5 + (r * 7 + c) % 9;
+    const uint32_t step = crossing % 4;
+    ev.et[4][6] = 300 + 10 * step;
+    ev.et[5][12] = 310 - 10 * step;
+    ev.et[4][18] = 250;
+    ev.et[5][9] = 200;
+    add_cell(ev, b, 4, 6, 900, 20);
+    add_cell(ev, b, 5, 12, 900, -20);
+    add_cell(ev, b, 4, 18, 900, 200);
+  };
+  env.on_frame = [&](const OutFrame&, const std::array<Frame, kOutLanes>& seen) {
+    std::set<std::pair<int, int>> got;
+    for (int rank = 0; rank < 4; ++rank) {
+      const SeenJet j = seen_jet(seen, rank);
+      if (j.valid) got.insert({j.row, j.col});
+    }
+    const std::set<std::pair<int, int>> want{{4, 6}, {5, 12}, {4, 18}, {5, 9}};
+    env.check(got == want, "seeds in rows 4 and 5 at 4,6 5,12 4,18 5,9");
+  };
+  bring_up_directed(env, 200, bank);
+  env.run(11 * 40);
+}
+
+void test_load_then_traffic(Env& env) {
+  env.reset();
+  env.run(2);
+  Bank bank = standard_bank(env);
+  env.apb_write(kOrbitLen, 300);
+  env.load_bank(bank);
+  env.check(env.apb_read(kWeight + 4 * 1000) == bank.weight[1000], "weight read back");
+  env.check(env.apb_read(kStatus) == 0, "not synchronized before bc0");
+  env.traffic(true);
+  bool first = false;
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    if (!first) {
+      first = true;
+      env.check(expect.crossing == 0 && (seen[0][0] & 0xFFF) == 0 && (seen[0][0] >> 15 & 1),
+                "first frame is crossing 0");
+    }
+  };
+  env.bc0_at(env.cycle + 3);
+  env.run(11 * 200);
+  env.check(first, "first crossing's frame seen");
+}
+
+void test_bc0_first_cycle(Env& env) {
+  // A pulse at edge 1 or 2 is lost
+  env.reset();
+  env.bc0_at(env.cycle + 1);
+  env.run(1);
+  env.bc0_at(env.cycle + 1);
+  env.run(20);
+  env.check(!env.model.synced(), "bc0 at edges 1 and 2 lost");
+  env.check(env.apb_read(kStatus) == 0, "STATUS.SYNC low after a lost bc0");
+  Bank bank = standard_bank(env);
+  env.load_bank(bank);
+
+  env.reset();
+  env.traffic(true);
+  env.bc0_at(env.cycle + 3);
+  env.run(3);
+  env.check(env.model.synced() && env.model.last_launch() == env.cycle, "synchronized at edge 3");
+  env.run(11 * 100);
+  env.check(env.frames_checked > 50, "frames after the earliest bc0");
+}
+
+void test_apb_first_cycle(Env& env) {
+  env.reset();
+  auto id = env.apb_post(false, kId, 0, 0xF, 2);
+  env.run(3);
+  env.check(id->setup == env.cycle, "setup phase at edge 3");
+  env.run(1);
+  env.check(id->done && id->end == env.cycle && id->rdata == 0x54534B31 && !id->slverr,
+            "first access served with no wait state");
+  env.reset();
+  auto w = env.apb_post(true, kIrqEn, 0x3F, 0xF, 2);
+  env.run(4);
+  env.check(w->done && !w->slverr, "first write served");
+  env.check(env.apb_read(kIrqEn) == 0x3F, "first write landed");
+}
+
+void test_lane_errors(Env& env) {
+  for (int lane = 0; lane < kLanes; ++lane) env.skew[lane] = env.rng.uniform(0, 6);
+  env.skew[3] = 2;
+  env.skew[5] = 0;
+  bring_up(env, 300, standard_bank(env));
+  auto header = [](Frame f, uint32_t word0) {
+    f[0] = word0;
+    return seal_frame(f);
+  };
+  env.edit_frame = [&](LaneFrame& f) {
+    const uint32_t n = f.crossing;
+    if (f.lane == 0 && (n == 10 || n == 70)) f.words[0] ^= 0x01000000;
+    if (f.lane == 1 && n == 12) f.words = header(f.words, (f.words[0] & ~0x7000u) | 0x6000);
+    if (f.lane == 2 && n == 14) f.length = 7;
+    if (f.lane == 3 && n == 16) f.length = 12;
+    if (f.lane == 3 && n > 16) f.skew = 3;
+    if (f.lane == 4 && n == 18) f.words = header(f.words, (f.words[0] & ~0xFFFu) | (n + 5));
+    if (f.lane == 5 && n == 20) f.skew = 9;
+    if (f.lane == 6 && n >= 22 && n <= 24) f.send = false;
+    if (f.lane == 9 && n == 26) f.words[7] ^= 0x40;
+    if (f.lane == 12 && n == 28) f.words[0] ^= 0x00008000;  // reserved bit without a new CRC
+    if (f.lane == 13 && n == 30) f.words = header(f.words, f.words[0] | 0x00FF8000);
+  };
+  env.on_launch = [&](int64_t, uint32_t crossing) {
+    if (crossing == 32) env.lanes.stuck[7] = Stuck::kGarbage;
+    if (crossing == 32) env.lanes.stuck[8] = Stuck::kLow;
+    if (crossing == 45) env.lanes.stuck[7] = Stuck::kNone;
+    if (crossing == 45) env.lanes.stuck[8] = Stuck::kNone;
+  };
+  env.skew[7] = 3;
+  env.wait_launch(40);
+  env.apb_read(kSticky0);
+  env.apb_read(kErr);
+  env.wait_launch(68);
+  env.apb_read(kSticky0);
+  env.apb_write(kErr, 0xFF);
+  env.apb_write(kRecover, 5);
+  env.wait_launch(100);
+  env.run(30);
+  env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0, "every lane recovered");
+  for (int kind = 0; kind < 6; ++kind) {
+    uint64_t total = 0;
+    for (int lane = 0; lane < kLanes; ++lane) total += env.model.lane_kind_total[lane][kind];
+    env.check(total > 0, "error kind " + std::to_string(kind) + " exercised");
+  }
+  env.run(11 * 20);
+}
+
+void test_skew(Env& env) {
+  for (int lane = 0; lane < kLanes; ++lane) env.skew[lane] = lane % 9;
+  env.skew[33] = 9;
+  env.skew[34] = 10;
+  env.skew[35] = 11;
+  bring_up(env, 500, standard_bank(env));
+  std::array<int, kLanes> current{}, pause{};
+  for (int lane = 0; lane < kLanes; ++lane) current[lane] = env.skew[lane];
+  env.edit_frame = [&](LaneFrame& f) {
+    if (f.lane >= 33) return;
+    int& s = current[f.lane];
+    s += pause[f.lane];
+    pause[f.lane] = 0;
+    f.skew = s;
+    if (s < 8 && env.rng.chance(0.15)) {
+      pause[f.lane] = env.rng.uniform(1, 8 - s);
+      f.pauses.assign(kWords, 0);
+      f.pauses[env.rng.uniform(0, 9)] = pause[f.lane];
+    }
+  };
+  uint64_t frames = 0;
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    ++frames;
+    env.check((seen[2][10] & 0xE) == 0xE, "lanes 33 to 35 masked");
+    if (expect.seq > 2)
+      env.check(seen[1][10] == 0 && (seen[2][10] & 1) == 0, "lanes with skew 0 to 8 used");
+  };
+  env.run(11 * 300);
+  env.check(frames > 250, "frames seen");
+}
+
+void test_stuck_orbit(Env& env) {
+  for (int lane = 0; lane < kLanes; ++lane) env.skew[lane] = env.rng.uniform(0, 7);
+  bring_up(env, 40, standard_bank(env));
+  env.on_launch = [&](int64_t, uint32_t) {
+    const uint64_t n = env.model.launches();
+    if (n == 20) env.lanes.stuck[10] = Stuck::kGarbage;
+    if (n == 25) env.lanes.stuck[11] = Stuck::kLow;
+    if (n == 85) env.lanes.stuck[10] = Stuck::kNone;
+    if (n == 90) env.lanes.stuck[11] = Stuck::kNone;
+  };
+  env.run(11 * 60);
+  env.check(env.apb_read(kSticky0) == 0xC00, "stuck lanes sticky");
+  env.run(11 * 80);
+  env.check(env.apb_read(kSticky0) == 0, "stuck lanes recovered");
+}
+
+void test_commit_sweep(Env& env) {
+  bring_up(env, 48, standard_bank(env));
+  env.edit_vertex = [&](int64_t, uint32_t crossing, int64_t&, uint32_t&, uint32_t& z) {
+    z = uint32_t(-150 + 20 * int(crossing % 16)) & 0xFFF;
+    return true;
+  };
+  struct Step {
+    uint32_t window;
+    WeightCurve curve;
+    bool extremes;
+  };
+  const Step steps[] = {
+      {0, WeightCurve::kEnergy, false},        {1, WeightCurve::kEnergySquared, false},
+      {2, WeightCurve::kInverseVariance, true}, {3, WeightCurve::kFlat, false},
+      {0, WeightCurve::kInverseVariance, true}, {2, WeightCurve::kEnergy, false},
+  };
+  int swaps = 0;
+  for (const Step& st : steps) {
+    const int shadow = env.model.active_bank() ^ 1;
+    Bank b = env.loaded[env.model.active_bank()];
+    b.window = st.window;
+    fill_weight(b, st.curve);
+    if (st.extremes) {
+      const bool high = swaps % 2;
+      b.seed_thr = high ? 1023 : 0;
+      b.t_max = high ? 0 : 8191;
+      b.e_min = high ? 4095 : 0;
+      b.frac_min = high ? 256 : 0;
+      for (int i = 0; i < 15; ++i) {
+        b.et_edge[i] = high ? 0x1FFFF : 0;
+        b.z_edge[i] = high ? 0x800 : 0x7FF;
+      }
+      for (int i = 0; i < kThrEntries; ++i) {
+        b.thr_delayed[i] = high ? 0x1FFFF : 0x20000;
+        b.thr_early[i] = high ? 0x20000 : 0x1FFFF;
+      }
+      b.hist_shift = 7;
+    } else {
+      Bank fresh = standard_bank(env);
+      b.seed_thr = fresh.seed_thr;
+      b.t_max = fresh.t_max;
+      b.e_min = fresh.e_min;
+      b.frac_min = fresh.frac_min;
+      b.et_edge = fresh.et_edge;
+      b.z_edge = fresh.z_edge;
+      b.thr_delayed = fresh.thr_delayed;
+      b.thr_early = fresh.thr_early;
+      b.hist_shift = swaps % 8;
+    }
+    env.load_bank(b, true, false);
+    const bool saved = env.apb_random_idle;
+    for (int i = 0; i < kWeightEntries; ++i) env.apb_post(true, kWeight + 4 * i, b.weight[i]);
+    for (int i = 0; i < kThrEntries; ++i) env.apb_post(true, kThrDelayed + 4 * i, b.thr_delayed[i]);
+    for (int i = 0; i < kThrEntries; ++i) env.apb_post(true, kThrEarly + 4 * i, b.thr_early[i]);
+    env.apb_wait();
+    env.apb_random_idle = saved;
+    env.loaded[shadow] = b;
+    env.check(env.apb_read(kWindow) == st.window, "shadow WINDOW read back");
+    env.apb_write(kCtrl, 1);
+    env.check((env.apb_read(kStatus) & 2) != 0, "STATUS.COMMIT while armed");
+    const int before = env.model.active_bank();
+    env.run_until([&] { return env.model.active_bank() != before; }, 11 * 60, "swap");
+    ++swaps;
+    env.check(env.model.last_crossing() == 0, "swap on an orbit boundary");
+    // A banked write now waits for the old bank's crossings
+    auto held = env.apb_post(true, kSeedThr, b.seed_thr, 0xF, 0);
+    env.apb_read(kStatus);
+    env.run_until([&] { return held->done; }, OUT_LATENCY + 200, "held write");
+    env.check(held->end >= env.model.hold_until() - 2, "banked write held until the old bank drains");
+    env.run(11 * 50);
+  }
+}
+
+void test_reset_mid_traffic(Env& env) {
+  Bank bank = standard_bank(env);
+  bring_up(env, 300, bank);
+  env.run(11 * 100 + env.rng.uniform(0, 10));
+  env.reset(4);
+  env.run(OUT_LATENCY + 40);
+  env.check(env.apb_read(kStatus) == 0, "not synchronized after reset");
+  env.check(env.apb_read(kWindow) == 0 && env.apb_read(kTMax) == 4096, "registers back to reset");
+  env.check(env.apb_read(kOffset + 4 * 77) == bank.offset[77], "LUT contents kept");
+  env.apb_write(kOrbitLen, 300);
+  env.load_bank(bank, true, false);
+  env.traffic(true);
+  env.bc0_at(env.cycle + 5);
+  env.run(11 * 100);
+  env.check(env.frames_checked > 150, "frames before and after the reset");
+}
+
+void test_monitor(Env& env) {
+  bring_up(env, 64, standard_bank(env));
+  env.edit_frame = [&](LaneFrame& f) {
+    if (f.lane == 2 && f.crossing % 7 == 3) f.words[0] ^= 0x01000000;
+    if (f.lane == 20 && f.crossing % 13 == 5) f.send = false;
+  };
+  env.apb_read(kSnapCrossings, 1);
+  env.apb_read(kHist + 4 * 10, 1);
+  env.apb_write(kIrqEn, 0x3F);
+  env.run(11 * 70);
+
+  for (int round = 0; round < 2; ++round) {
+    if (round == 0)
+      env.apb_write(kMonCtrl, 1);
+    else
+      env.apb_write(kMonCtrl, 3);  // release and a new request in one write
+    env.run_until([&] { return (env.apb_read(kStatus) >> 6 & 1) != 0; }, 11 * 200, "snapshot held");
+    env.check(env.apb_read(kErr) & 4, "ERR.2 with the snapshot");
+    for (uint32_t a = kSnapOrbit; a <= kSnapErrXing; a += 4) env.apb_read(a, 0);
+    for (int lane = 0; lane < kLanes; ++lane)
+      for (int kind = 0; kind < 6; ++kind) env.apb_read(kSnapLaneErr + 4 * (8 * lane + kind), 0);
+    for (int i = 0; i < 64 * kRows; ++i) env.apb_read(kHist + 4 * i, 0);
+    env.apb_read(kSnapLaneErr + 4 * 6, 1);
+    env.apb_write(kErr, 4);
+    env.run(11 * 64 * 2);
+    env.apb_read(kSnapSkipped, 0);
+    env.apb_read(kMonCtrl);
+  }
+  env.apb_write(kMonCtrl, 2);
+  env.apb_read(kSnapOrbit, 1);
+}
+
+void test_resync(Env& env) {
+  bring_up(env, 50, standard_bank(env));
+  env.phantom_traffic = true;
+  env.wait_launch(10);
+  env.bc0_at(env.cycle + 5);
+  env.run(20);
+  env.check(env.apb_read(kErr) & 1, "misplaced bc0 sets ERR.BC0");
+  env.apb_write(kErr, 1);
+  for (int round = 0; round < 2; ++round) {
+    env.wait_launch(20);
+    env.run(7);
+    auto resync = env.apb_post(true, kCtrl, 2, 0xF, 0);
+    env.run(2);
+    env.check(resync->done && env.model.waiting(), "resync taken");
+    env.check(env.apb_read(kCtrl) == 2, "CTRL.RESYNC reads 1 while waiting");
+    env.bc0_at(env.cycle + 100);  // ignored while waiting
+    const int64_t ready = std::max(env.model.drain_cycle(), env.model.last_x0_launch() + 352);
+    env.run(ready - env.cycle - 30);
+    env.phantom_traffic = false;
+    env.run(20);
+    env.bc0_at(ready + 3 + round * 7);
+    env.run_until([&] { return env.model.synced(); }, 200, "resynchronization");
+    env.phantom_traffic = true;
+    env.apb_read(kOrbit);
+    env.apb_read(kCrossing);
+    env.run(11 * 60);
+  }
+  env.check((env.apb_read(kErr) & 1) == 0, "no BC0 error from bc0 while waiting");
+}
+
+void test_apb_access(Env& env) {
+  env.reset();
+  env.run(2);
+  env.check(env.apb_read(kId) == 0x54534B31, "ID");
+  env.check(env.apb_read(kVersion) == 0x00010000, "VERSION");
+  env.check(env.apb_read(kOrbitLen) == 3564 && env.apb_read(kRecover) == 16, "reset values");
+  env.check(env.apb_read(kTMax) == 4096, "T_MAX reset value");
+  env.apb_write(kIrqEn, 0x10);
+  env.apb_write(kId, 1, 1);
+  env.apb_write(kStatus, 1, 1);
+  env.apb_write(kOrbitLen, 31, 1);
+  env.apb_write(kOrbitLen, 0x1020, 0);
+  env.check(env.apb_read(kOrbitLen) == 32, "ORBIT_LEN field only");
+  env.apb_write(kRecover, 0, 1);
+  env.apb_write(kRecover, 0x1000, 1);
+  env.apb_write(kFracMin, 257, 1);
+  env.apb_write(kFracMin, 256, 0);
+  env.apb_write(kSeedThr, 5, 1, 0x7);
+  env.apb_read(0x34, 1);
+  env.apb_read(0x2, 1);
+  env.apb_read(0x17C, 1);
+  env.apb_read(0x1BC, 1);
+  env.apb_read(kOffset + 4 * kOffsetEntries, 1);
+  env.apb_read(kThrEarly + 4 * kThrEntries, 1);
+  env.apb_read(kSnapOrbit, 1);
+  env.apb_read(kHist, 1);
+  env.apb_read(0xFFFFC, 1);
+  env.apb_write(kSpyCtrl, 3, 1);
+  env.check(env.apb_read(kErr) & 0x10, "ERR.4 after PSLVERR");
+  env.run(30);
+  env.apb_write(kErr, 0x10);
+  env.apb_write(kIrqEn, 0);
+
+  // Back-to-back and spaced LUT and register traffic
+  Rng local(env.rng.bits());
+  std::vector<std::pair<uint32_t, uint32_t>> written;
+  for (int i = 0; i < 400; ++i) {
+    uint32_t a = 0, d = local.bits();
+    switch (local.uniform(0, 6)) {
+      case 0: a = kOffset + 4 * local.uniform(0, kOffsetEntries - 1); break;
+      case 1: a = kWalk + 4 * local.uniform(0, kWalkEntries - 1); break;
+      case 2: a = kPath + 4 * local.uniform(0, kPathEntries - 1); break;
+      case 3: a = kWeight + 4 * local.uniform(0, kWeightEntries - 1); break;
+      case 4: a = kThrDelayed + 4 * local.uniform(0, kThrEntries - 1); break;
+      case 5: a = kThrEarly + 4 * local.uniform(0, kThrEntries - 1); break;
+      default: a = kZEdge + 4 * local.uniform(0, 14); break;
+    }
+    env.apb_post(true, a, d, 0xF, local.chance(0.5) ? 0 : local.uniform(1, 5));
+    written.push_back({a, d});
+    if (local.chance(0.3)) env.apb_post(false, a, 0, 0xF, local.chance(0.5) ? 0 : 3);
+  }
+  env.apb_wait();
+  for (auto& [a, d] : written) env.apb_post(false, a, 0, 0xF, 0);
+  env.apb_wait();
+}
+
+void test_spy(Env& env) {
+  env.skew.fill(0);
+  env.lanes.quiet_idle = true;
+  env.edit_vertex = [&](int64_t launch, uint32_t, int64_t& cycle, uint32_t&, uint32_t&) {
+    cycle = launch + env.rng.uniform(0, 7);
+    return env.rng.chance(0.8);
+  };
+  bring_up(env, 40, standard_bank(env));
+  env.edit_frame = [&](LaneFrame& f) {
+    if (f.lane == 9 && f.crossing == 38) f.words[0] ^= 0x01000000;
+  };
+  env.run(11 * 30);
+  env.apb_read(kSpyCtrl, 0);
+  env.apb_write(kSpyCtrl, 1);
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 11 * 200, "capture done");
+  env.run(40);
+  env.check(env.apb_read(kErr) >> 5 & 1, "ERR.5 after the capture");
+  env.apb_read(kSpySticky0, 0);
+  env.apb_read(kSpySticky1, 0);
+  const int words = 11 * SPY_DEPTH + 8;
+  for (int n = 0; n < SPY_DEPTH; ++n) env.apb_read(kSpyVtx + 4 * n, 0);
+  for (int lane : {0, 9, 35})
+    for (int i = 0; i < words; ++i) {
+      env.apb_post(false, kSpyData + 8 * (512 * lane + i), 0, 0xF, 0);
+      env.apb_post(false, kSpyData + 8 * (512 * lane + i) + 4, 0, 0xF, 0);
+    }
+  for (int n = 0; n < 300; ++n) {
+    const int lane = env.rng.uniform(0, kLanes - 1), i = env.rng.uniform(0, words - 1);
+    env.apb_post(false, kSpyData + 8 * (512 * lane + i) + 4 * env.rng.uniform(0, 1));
+  }
+  env.apb_wait();
+
+  // Edit one recorded frame so that the playback differs from the capture
+  Frame f;
+  const int lane = 14, start = 11 * 3;
+  for (int i = 0; i < kWords; ++i) f[i] = env.model.spy_data[512 * lane + start + i];
+  f[1] ^= 0x3FF;
+  f = seal_frame(f);
+  env.apb_write(kSpyData + 8 * (512 * lane + start), f[0]);
+  env.apb_write(kSpyData + 8 * (512 * lane + start + 1), f[1]);
+  env.apb_write(kSpyVtx + 4 * 5, 0x1000 | 0x7D0);
+
+  env.apb_write(kSpyCtrl, 2);
+  std::printf("PLAY written at cycle %lld\n", static_cast<long long>(env.cycle));
+  env.run_until([&] { return env.model.spy_running(); }, 11 * 100, "playback start");
+  std::printf("playback from cycle %lld\n", static_cast<long long>(env.cycle));
+  env.run(50);
+  env.apb_read(kSpyData, 1);
+  env.check(env.apb_read(kStatus) >> 8 & 1, "STATUS.8 while playing");
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 11 * 200, "playback done");
+  env.run(11 * 10);
+  env.apb_write(kSpyCtrl, 0);
+  env.run(11 * 60);
+  env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0, "live lanes recovered");
+}
+
+}  // namespace
+
+const std::vector<TestCase>& test_cases() {
+  static const std::vector<TestCase> cases = {
+      {"traffic", 200000, [](Env& e) { test_traffic(e, 2000); }},
+      {"accept", 900000, [](Env& e) { test_traffic(e, 20000); }},
+      {"plateau", 120000, test_plateau},
+      {"s0_zero", 120000, test_s0_zero},
+      {"single_cell", 120000, test_single_cell},
+      {"saturated_cell", 120000, test_saturated_cell},
+      {"time_range", 120000, test_time_range},
+      {"thirteen_seeds", 120000, test_thirteen_seeds},
+      {"window_lane_error", 150000, test_window_lane_error},
+      {"orbit_len_32", 150000, [](Env& e) { test_orbit_len(e, 32); }},
+      {"orbit_len_33", 150000, [](Env& e) { test_orbit_len(e, 33); }},
+      {"orbit_len_34", 150000, [](Env& e) { test_orbit_len(e, 34); }},
+      {"orbit_len_100", 160000, [](Env& e) { test_orbit_len(e, 100); }},
+      {"core_rows_4_5", 120000, test_core_rows},
+      {"load_then_traffic", 150000, test_load_then_traffic},
+      {"bc0_first_cycle", 200000, test_bc0_first_cycle},
+      {"apb_first_cycle", 5000, test_apb_first_cycle},
+      {"lane_errors", 200000, test_lane_errors},
+      {"skew", 200000, test_skew},
+      {"stuck_orbit", 200000, test_stuck_orbit},
+      {"commit_sweep", 600000, test_commit_sweep},
+      {"reset_mid_traffic", 200000, test_reset_mid_traffic},
+      {"monitor", 300000, test_monitor},
+      {"resync_bc0", 200000, test_resync},
+      {"apb_access", 50000, test_apb_access},
+      {"spy_capture", 200000, test_spy},
+  };
+  return cases;
+}
+
+}  // namespace tsk
