@@ -181,7 +181,8 @@ package tsk_pkg;
     LutMon = 4'd6,
     LutHist = 4'd7,
     LutSpy = 4'd8,
-    LutSpyVtx = 4'd9
+    LutSpyVtx = 4'd9,
+    LutSpyHealth = 4'd10
   } lut_id_e;
 
   typedef enum logic [1:0] {

@@ -1,13 +1,15 @@
 // Input spy and playback
 //
 // A capture writes every lane's data word into its own RAM and its start of frame and valid
-// bits into a flag RAM shared by 12 lanes, one word per cycle from the launch of crossing 0, and keeps the vertex taken for each of the first
-// SpyDepth crossings and the lane health saved before the readout of crossing 0. A playback
-// sends the same words to the receiver from the launch of a crossing 0, with the vertices at
-// the launches and the saved health loaded before the first readout. Each switch closes the
-// receiver's open frames. Word 0 is read ahead
-// into flops while a playback waits, because the launch that starts it is seen only in its
-// own cycle. ARM and PLAY come in as levels.
+// bits into a flag RAM shared by 12 lanes, one word per cycle from the launch of crossing 0,
+// and keeps the vertex taken for each of the first SpyDepth crossings and the lane health
+// saved before the readout of crossing 0. A playback sends the same words to the receiver from
+// the launch of a crossing 0, with the vertices at the launches and the saved health loaded
+// before the first readout. Only the switch into a playback closes the receiver's open frames.
+// Afterwards the lanes stay idle while PLAY is high, so the receiver charges the idle crossings
+// as missing. Word 0 is read ahead into flops while a playback waits, because the launch that
+// starts it is seen only in its own cycle. ARM and PLAY come in as levels, and PLAY must stay
+// high after the playback until software writes it with 0.
 module tsk_mon_spy
   import tsk_pkg::*;
 #(
@@ -210,10 +212,14 @@ module tsk_mon_spy
   end
 
   // Saved health, taken at the first save mark of the capture
-  always_ff @(posedge clk_i) begin
-    if ((capture_start || (state_q == SpyCapture && !health_saved_q)) && health_save_i) begin
-      health_q <= health_i;
-    end
+  logic health_take;
+
+  assign health_take = (capture_start || (state_q == SpyCapture && !health_saved_q)) &&
+      health_save_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) health_q <= '0;
+    else if (health_take) health_q <= health_i;
   end
 
   assign health_o = health_q;
@@ -391,11 +397,10 @@ module tsk_mon_spy
     lane_valid_o = lane_valid_i;
     lane_sof_o = lane_sof_i;
     lane_data_o = lane_data_i;
-    lane_reset_o = 1'b0;
+    lane_reset_o = play_start;
     vtx_valid_o = vtx_valid_i;
     vtx_crossing_o = vtx_crossing_i;
     vtx_z_o = vtx_z_i;
-    lane_reset_o = play_start || (state_q == SpyHold && done_q);
     if (play_start || state_q == SpyPlay) begin
       for (int l = 0; l < NumLanes; l++) begin
         lane_sof_o[l]   = play_word[l][WordW-1];
@@ -411,11 +416,8 @@ module tsk_mon_spy
       end
     end else if (hold) begin
       lane_valid_o = '0;
-      lane_sof_o = '0;
-      lane_data_o = '0;
-      vtx_valid_o = 1'b0;
-      vtx_crossing_o = '0;
-      vtx_z_o = '0;
+      lane_sof_o   = '0;
+      lane_data_o  = '0;
     end else if (state_q != SpyCapture) begin
       lane_valid_o = lane_valid_i & live_now;
       lane_sof_o   = lane_sof_i & live_now;
@@ -426,6 +428,16 @@ module tsk_mon_spy
   assign spy_capturing_o = state_q == SpyCapture;
   assign spy_playing_o = state_q == SpyPlay;
   assign spy_done_o = done_q;
+
+  // Saved sticky bits, lanes 31 to 0 at index 0 and 35 to 32 at index 1
+  logic lut_health;
+  logic lut_health_mapped;
+  logic [31:0] lut_health_data;
+
+  assign lut_health = lut_req_i.valid && lut_req_i.id == LutSpyHealth;
+  assign lut_health_mapped = !lut_req_i.write && lut_req_i.index < LutIndexW'(2);
+  assign lut_health_data = lut_req_i.index[0] ? 32'(health_q.sticky[NumLanes-1:32]) :
+      health_q.sticky[31:0];
 
   // LUT bus
   logic unused_lut_bank;
@@ -462,6 +474,11 @@ module tsk_mon_spy
             lut_state_q   <= LutHold;
             lut_rsp_q.ack <= 1'b1;
             lut_rsp_q.err <= 1'b1;
+          end else if (lut_health) begin
+            lut_state_q <= LutHold;
+            lut_rsp_q.ack <= 1'b1;
+            lut_rsp_q.err <= !lut_health_mapped;
+            lut_rsp_q.rdata <= lut_health_mapped ? lut_health_data : '0;
           end
         end
         LutData: begin

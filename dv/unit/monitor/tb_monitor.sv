@@ -489,6 +489,22 @@ module tb_monitor;
     check(err, "write of a snapshot counter not refused");
   endtask
 
+  // Saved sticky bits as SPY_STICKY0 and SPY_STICKY1 show them
+  task automatic check_spy_sticky(input lane_mask_t sticky, input string what);
+    logic [31:0] rdata;
+    logic err;
+
+    read_expect(LutSpyHealth, 0, sticky[31:0], $sformatf("%s, lanes 31 to 0", what));
+    read_expect(LutSpyHealth, 1, 32'(sticky[NumLanes-1:32]), $sformatf("%s, lanes 35 to 32", what));
+    lut_access(1'b1, LutSpyHealth, 0, '1, rdata, err);
+    check(err, "write of the saved sticky bits not refused");
+    lut_access(1'b1, LutSpyHealth, 1, '1, rdata, err);
+    check(err, "write of the saved sticky bits not refused");
+    lut_access(1'b0, LutSpyHealth, 2, '0, rdata, err);
+    check(err && rdata == '0, "read of saved health index 2 not refused");
+    read_expect(LutSpyHealth, 0, sticky[31:0], $sformatf("%s after a refused write", what));
+  endtask
+
   // Spy reference
   logic [33:0] spy_words[NumLanes][SpyWords];
   logic [ZW:0] spy_vtx[SpyDepth];
@@ -543,6 +559,7 @@ module tb_monitor;
     end
     check(n_vtx == int'(SpyDepth) - 1 && health_taken, "capture saw too few vertices");
     spy_arm = 1'b0;
+    check_spy_sticky(spy_health.sticky, "saved sticky bits after the capture");
 
     // Spy memory over the LUT bus
     for (int k = 0; k < 300; k++) begin
@@ -623,11 +640,18 @@ module tb_monitor;
     end
     check(health_taken, "no health load during playback");
 
-    // Idle lanes until PLAY drops, then live from each lane's next start of frame
-    for (int i = 0; i < 30; i++) begin
-      check(rx_valid == '0 && rx_sof == '0 && rx_data == '0 && !rx_vtx_valid,
-            "lanes not idle after playback");
-      check(rx_lane_reset == (i == 0), "lane reset at the end of playback");
+    // Idle lanes until PLAY drops, with no lane reset, so the receiver charges the idle
+    // crossings as missing. The vertex port is live again.
+    for (int i = 0; i < 4 * int'(CyclesPerCrossing); i++) begin
+      check(rx_valid == '0 && rx_sof == '0 && rx_data == '0, "lanes not idle after playback");
+      check(!rx_lane_reset, $sformatf("lane reset %0d cycles after the playback", i));
+      check(rx_vtx_valid == vtx_valid && rx_vtx_crossing == vtx_crossing && rx_vtx_z == vtx_z,
+            "vertex port not live after playback");
+      @(posedge clk);
+    end
+    check_spy_sticky(spy_health.sticky, "saved sticky bits after the playback");
+    for (int i = 0; i < 2 * int'(CyclesPerCrossing); i++) begin
+      check(rx_valid == '0 && rx_sof == '0 && !rx_lane_reset, "lanes not idle after playback");
       @(posedge clk);
     end
     @(negedge clk);
@@ -660,6 +684,7 @@ module tb_monitor;
     // one holds the first orbit, counted in a bank that had old contents
     snap_request = 1'b1;
     orbits[0] = '{default: 0};
+    check_spy_sticky('0, "saved sticky bits after reset");
     for (int k = 0; k < int'(Snapshots); k++) begin
       @(negedge clk);
       while (!snap_pending) @(negedge clk);
@@ -694,7 +719,8 @@ module tb_monitor;
     spy_test();
     $display("tb_monitor: %0d playback words and %0d vertices replayed", play_checked,
              vtx_replayed);
-    check(lane_resets == 2, $sformatf("%0d lane resets, expected one at each switch", lane_resets));
+    check(lane_resets == 1, $sformatf(
+          "%0d lane resets, expected one at the switch into playback", lane_resets));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_monitor: %0d checks failed", failed);
