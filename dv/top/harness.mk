@@ -11,7 +11,10 @@ TOP_SOURCES := $(addprefix $(TOP_DIR)/,main.cpp env.cpp tests.cpp) $(TOP_MODEL_S
 TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h)
 TOP_RTL_FILES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh rtl/common/sim/*.sv)
 
-TOP_HARNESS_BIN := $(TOP_BUILD)/default/Vtsk_top
+# OUT_LATENCY of the harness build; the default build is the block's default
+TOP_OUT_LATENCY ?= 240
+TOP_VARIANT := $(if $(filter 240,$(TOP_OUT_LATENCY)),default,latency$(TOP_OUT_LATENCY))
+TOP_HARNESS_BIN := $(TOP_BUILD)/$(TOP_VARIANT)/Vtsk_top
 TOP_BUILD_JOBS ?= $(NPROC)
 TOP_SELFTEST_BIN := $(BUILD)/top/selftest/model_selftest
 
@@ -24,7 +27,7 @@ top_harness_cmd = $(VERILATE) --cc --exe --build -O2 --assert -Wno-fatal --x-ass
 
 $(TOP_HARNESS_BIN): $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL_FILES) $(TOP_DIR)/harness.mk
 	@mkdir -p $(@D)
-	@$(call top_harness_cmd,240,32,$(@D)) >$(@D)/build.log 2>&1 \
+	@$(call top_harness_cmd,$(TOP_OUT_LATENCY),32,$(@D)) >$(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "top harness build failed, log in $(@D)/build.log"; exit 1; }
 
 $(TOP_SELFTEST_BIN): $(TOP_DIR)/selftest.cpp $(TOP_MODEL_SOURCES) $(TOP_HEADERS)
@@ -39,7 +42,7 @@ $(BUILD)/test/$(SIM)/top/model_selftest.result: $(TOP_SELFTEST_BIN)
 	  then verdict=passed; else verdict=failed; fi; \
 	echo "$$verdict $$(( $$(date +%s) - start ))" >$@
 
-.PHONY: accept top-harness
+.PHONY: accept top-harness depth
 
 top-harness: $(TOP_HARNESS_BIN)
 
@@ -47,3 +50,11 @@ top-harness: $(TOP_HARNESS_BIN)
 accept: $(TOP_HARNESS_BIN)
 	@$(TOP_HARNESS_BIN) --test accept --seed 20000 | tee $(TOP_BUILD)/accept.log | \
 	  grep -E '^(measured latency|latency L|accept:|ERROR)'
+
+# Traffic at the smallest OUT_LATENCY that elaboration accepts, the pipeline depth
+depth:
+	$(MAKE) --no-print-directory TOP_OUT_LATENCY=$(shell sed -n 's/.*PipelineDepth = \([0-9]*\);.*/\1/p' rtl/common/tsk_pkg.sv) depth-run
+
+depth-run: $(TOP_HARNESS_BIN)
+	@$(TOP_HARNESS_BIN) --test traffic --seed 1 | tee $(TOP_BUILD)/depth.log | \
+	  grep -E '^(measured latency|latency L|traffic:|ERROR)'
