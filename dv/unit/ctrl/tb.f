@@ -1,0 +1,7 @@
++incdir+rtl/common
++incdir+dv/unit/ctrl
+-f rtl/common/common.f
+-f rtl/ctrl/ctrl.f
+dv/unit/ctrl/tb_ctrl_ref_pkg.sv
+dv/unit/ctrl/tb_ctrl_bench.sv
+dv/unit/ctrl/tb_ctrl.sv

@@ -1,0 +1,297 @@
+// Register map and field rules of the interface specification, for the control testbench
+package tb_ctrl_ref_pkg;
+
+  import tsk_pkg::*;
+
+  localparam int unsigned IdValue = 32'h5453_4B31;
+  localparam int unsigned VersionValue = 32'h0001_0000;
+  localparam int ResetOrbitLen = 3564;
+  localparam int ResetRecoverCount = 16;
+  localparam int OrbitLenMin = 32;
+  localparam int FracMinMax = 256;
+  localparam int SyncGap = 352;
+  localparam int TestSpyDepth = 32;
+  localparam int LutTimeout = 1024;
+
+  typedef enum int {
+    RegNone,
+    RegId,
+    RegVersion,
+    RegCtrl,
+    RegStatus,
+    RegErr,
+    RegIrqEn,
+    RegOrbitLen,
+    RegRecover,
+    RegCrossing,
+    RegOrbit,
+    RegSticky0,
+    RegSticky1,
+    RegOrbitLenActive,
+    RegBanked,
+    RegMonCtrl,
+    RegSnapOrbit,
+    RegSnapSkipped,
+    RegSpyCtrl
+  } ref_reg_e;
+
+  typedef enum int {
+    KindNone,
+    KindReg,
+    KindLut
+  } kind_e;
+
+  typedef struct {
+    kind_e kind;
+    ref_reg_e name;
+    int param;
+    bit read_only;
+    bit banked;
+    bit snapshot;
+    bit spy;
+    lut_id_e lut_id;
+    int index;
+  } ref_map_t;
+
+  // Banked parameters in address order: eight scalars, then the z and ET edges
+  localparam int NumScalars = 8;
+  localparam int NumParams = NumScalars + 2 * 15;
+  localparam int ParamFracMin = 6;
+  localparam int ParamTMax = 5;
+  localparam int ParamZEdge0 = 8;
+  localparam int ParamEtEdge0 = 23;
+  localparam int ScalarBits[NumScalars] = '{2, 10, 1, 16, 12, 13, 9, 3};
+
+  function automatic int param_bits(int param);
+    if (param < NumScalars) return ScalarBits[param];
+    if (param < ParamEtEdge0) return 12;
+    return 17;
+  endfunction
+
+  function automatic int unsigned param_mask(int param);
+    return (32'h1 << param_bits(param)) - 1;
+  endfunction
+
+  function automatic int unsigned param_reset(int param);
+    return param == ParamTMax ? 4096 : 0;
+  endfunction
+
+  function automatic int unsigned param_addr(int param);
+    if (param < NumScalars) return 32'h100 + 4 * param;
+    if (param < ParamEtEdge0) return 32'h140 + 4 * (param - ParamZEdge0);
+    return 32'h180 + 4 * (param - ParamEtEdge0);
+  endfunction
+
+  // Field of each LUT entry, as a read returns it
+  function automatic int unsigned lut_mask(lut_id_e id, int index);
+    case (id)
+      LutOffset, LutWeight: return 32'h0000_FFFF;
+      LutWalk, LutPath: return 32'h0000_1FFF;
+      LutThrDelayed, LutThrEarly: return 32'h0003_FFFF;
+      LutMon: return index >= 64 ? 32'h0000_FFFF : 32'hFFFF_FFFF;
+      LutHist: return 32'h00FF_FFFF;
+      LutSpy: return index % 2 == 1 ? 32'h0000_0003 : 32'hFFFF_FFFF;
+      LutSpyVtx: return 32'h0000_1FFF;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit is_config_lut(lut_id_e id);
+    return id inside {LutOffset, LutWalk, LutPath, LutWeight, LutThrDelayed, LutThrEarly};
+  endfunction
+
+  function automatic ref_map_t lut_window(lut_id_e id, int unsigned addr, int unsigned base);
+    ref_map_t m;
+    m = '{default: 0, kind: KindLut, name: RegNone, lut_id: id};
+    m.index = int'((addr - base) / 4);
+    m.banked = is_config_lut(id);
+    return m;
+  endfunction
+
+  function automatic ref_map_t map(int unsigned addr);
+    ref_map_t m;
+    int unsigned word;
+    m = '{default: 0, kind: KindReg, name: RegNone, lut_id: LutOffset};
+    word = addr & ~32'h3;
+
+    case (word)
+      32'h00000: m.name = RegId;
+      32'h00004: m.name = RegVersion;
+      32'h00008: m.name = RegCtrl;
+      32'h0000C: m.name = RegStatus;
+      32'h00010: m.name = RegErr;
+      32'h00014: m.name = RegIrqEn;
+      32'h00018: m.name = RegOrbitLen;
+      32'h0001C: m.name = RegRecover;
+      32'h00020: m.name = RegCrossing;
+      32'h00024: m.name = RegOrbit;
+      32'h00028: m.name = RegSticky0;
+      32'h0002C: m.name = RegSticky1;
+      32'h00030: m.name = RegOrbitLenActive;
+      32'h30000: m.name = RegMonCtrl;
+      32'h30004: m.name = RegSnapOrbit;
+      32'h30008: m.name = RegSnapSkipped;
+      32'h50000: m.name = RegSpyCtrl;
+      default:   m.name = RegNone;
+    endcase
+    m.read_only = m.name inside {RegId, RegVersion, RegStatus, RegCrossing, RegOrbit, RegSticky0,
+                                 RegSticky1, RegOrbitLenActive, RegSnapOrbit, RegSnapSkipped};
+    m.snapshot = m.name inside {RegSnapOrbit, RegSnapSkipped};
+    if (m.name != RegNone) return m;
+
+    for (int param = 0; param < NumParams; param++) begin
+      if (word == param_addr(param)) begin
+        m.name   = RegBanked;
+        m.param  = param;
+        m.banked = 1'b1;
+        return m;
+      end
+    end
+
+    if (word >= 32'h10000 && word < 32'h10000 + 4 * 4608)
+      return lut_window(LutOffset, word, 32'h10000);
+    if (word >= 32'h18000 && word < 32'h18000 + 4 * 1024)
+      return lut_window(LutWalk, word, 32'h18000);
+    if (word >= 32'h1C000 && word < 32'h1C000 + 4 * 3072)
+      return lut_window(LutPath, word, 32'h1C000);
+    if (word >= 32'h20000 && word < 32'h20000 + 4 * 4096)
+      return lut_window(LutWeight, word, 32'h20000);
+    if (word >= 32'h24000 && word < 32'h24000 + 4 * 384) begin
+      return lut_window(LutThrDelayed, word, 32'h24000);
+    end
+    if (word >= 32'h24800 && word < 32'h24800 + 4 * 384)
+      return lut_window(LutThrEarly, word, 32'h24800);
+
+    // Snapshot counters: SNAP_CROSSINGS to SNAP_ERRXING, then 36 lanes of 6 error kinds
+    if ((word >= 32'h3000C && word <= 32'h3001C) ||
+        (word >= 32'h30100 && word < 32'h30100 + 4 * 8 * 36 && ((word - 32'h30100) / 4) % 8 < 6)) begin
+      m = lut_window(LutMon, word, 32'h30000);
+      m.read_only = 1'b1;
+      m.snapshot = 1'b1;
+      return m;
+    end
+    if (word >= 32'h40000 && word < 32'h40000 + 4 * 64 * 24) begin
+      m = lut_window(LutHist, word, 32'h40000);
+      m.read_only = 1'b1;
+      m.snapshot = 1'b1;
+      return m;
+    end
+
+    // Spy words of 36 lanes at a stride of 512 words, and the vertex memory
+    if (word >= 32'h80000 && word < 32'h80000 + 8 * 512 * 36) begin
+      m = lut_window(LutSpy, word, 32'h80000);
+      m.spy = 1'b1;
+      return m;
+    end
+    if (word >= 32'hB0000 && word < 32'hB0000 + 4 * 512) begin
+      m = lut_window(LutSpyVtx, word, 32'hB0000);
+      m.spy = 1'b1;
+      return m;
+    end
+
+    // SPY_STICKY0 and SPY_STICKY1 live in the monitor, which offers them on no LUT id, so the
+    // control unit answers them as unmapped
+    m.kind = KindNone;
+    return m;
+  endfunction
+
+  // A spy index that the monitor built with TestSpyDepth refuses
+  function automatic bit spy_refused(lut_id_e id, int index);
+    if (id == LutSpy) return (index / 2) % 512 > 11 * TestSpyDepth + 7;
+    if (id == LutSpyVtx) return index >= TestSpyDepth;
+    return 1'b0;
+  endfunction
+
+  // Register header values, as the specification gives them, in the order of tb_ctrl_regs.c
+  localparam int HeaderItems = 87;
+  localparam int unsigned HeaderExpected[HeaderItems] = '{
+      32'h00000,
+      32'h00004,
+      32'h00008,
+      32'h0000C,
+      32'h00010,
+      32'h00014,
+      32'h00018,
+      32'h0001C,
+      32'h00020,
+      32'h00024,
+      32'h00028,
+      32'h0002C,
+      32'h00030,
+      32'h00100,
+      32'h00104,
+      32'h00108,
+      32'h0010C,
+      32'h00110,
+      32'h00114,
+      32'h00118,
+      32'h0011C,
+      32'h00178,
+      32'h001B8,
+      32'h10000,
+      4608,
+      32'h18000,
+      1024,
+      32'h1C000,
+      3072,
+      32'h20000,
+      4096,
+      32'h24000,
+      384,
+      32'h24800,
+      384,
+      32'h30000,
+      32'h30004,
+      32'h30008,
+      32'h3000C,
+      32'h3001C,
+      32'h30574,
+      32'h417FC,
+      32'h50000,
+      32'h50004,
+      32'h50008,
+      32'hA3B38,
+      32'h81014,
+      32'hB007C,
+      360,
+      947,
+      3071,
+      383,
+      1023,
+      32'h5453_4B31,
+      32'h0001_0000,
+      3564,
+      16,
+      4096,
+      32'h3,
+      32'h155,
+      32'hAA,
+      32'h15,
+      32'h2A,
+      32'h000F_0FFF,
+      16,
+      32'h3,
+      32'h3FF,
+      32'h1,
+      32'hFFFF,
+      32'hFFF,
+      32'h1FFF,
+      32'h1FF,
+      32'h7,
+      32'hFFF,
+      32'h1_FFFF,
+      32'hFFFF,
+      32'h1FFF,
+      32'h1FFF,
+      32'hFFFF,
+      32'h3_FFFF,
+      32'h3_FFFF,
+      32'hFFFF,
+      32'hFF_FFFF,
+      32'h3,
+      32'h1FFF,
+      32'h3,
+      32'h3
+  };
+
+endpackage

@@ -1,0 +1,1124 @@
+// Test sequence of tb_ctrl_bench, included into its module
+
+localparam logic [19:0] AddrId = 20'h00000;
+localparam logic [19:0] AddrVersion = 20'h00004;
+localparam logic [19:0] AddrCtrl = 20'h00008;
+localparam logic [19:0] AddrStatus = 20'h0000C;
+localparam logic [19:0] AddrErr = 20'h00010;
+localparam logic [19:0] AddrIrqEn = 20'h00014;
+localparam logic [19:0] AddrOrbitLen = 20'h00018;
+localparam logic [19:0] AddrRecover = 20'h0001C;
+localparam logic [19:0] AddrCrossing = 20'h00020;
+localparam logic [19:0] AddrOrbit = 20'h00024;
+localparam logic [19:0] AddrSticky0 = 20'h00028;
+localparam logic [19:0] AddrSticky1 = 20'h0002C;
+localparam logic [19:0] AddrOrbitLenActive = 20'h00030;
+localparam logic [19:0] AddrSeedThr = 20'h00104;
+localparam logic [19:0] AddrT0 = 20'h0010C;
+localparam logic [19:0] AddrEMin = 20'h00110;
+localparam logic [19:0] AddrFracMin = 20'h00118;
+localparam logic [19:0] AddrMonCtrl = 20'h30000;
+localparam logic [19:0] AddrSnapOrbit = 20'h30004;
+localparam logic [19:0] AddrSnapSkipped = 20'h30008;
+localparam logic [19:0] AddrSnapCrossings = 20'h3000C;
+localparam logic [19:0] AddrSpyCtrl = 20'h50000;
+localparam logic [19:0] BaseWeight = 20'h20000;
+
+localparam int StatusSync = 0;
+localparam int StatusCommit = 1;
+localparam int StatusBank = 2;
+localparam int StatusResync = 3;
+localparam int StatusHold = 4;
+localparam int StatusSnapPending = 5;
+localparam int StatusSnapHeld = 6;
+
+localparam int TestOrbitLen = 32;
+localparam int ResyncOrbitLen = 40;
+localparam int OrbitCycles = 11 * TestOrbitLen;
+localparam int RandomAccesses = 1500;
+localparam int LongLaunches = 66_000;
+
+typedef struct {
+  lut_id_e id;
+  logic [19:0] base;
+  int entries;
+} window_t;
+
+localparam int NumConfigLuts = 6;
+window_t config_luts[NumConfigLuts] = '{
+    '{LutOffset, 20'h10000, 4608},
+    '{LutWalk, 20'h18000, 1024},
+    '{LutPath, 20'h1C000, 3072},
+    '{LutWeight, 20'h20000, 4096},
+    '{LutThrDelayed, 20'h24000, 384},
+    '{LutThrEarly, 20'h24800, 384}
+};
+
+task automatic section(input string name);
+  $display("OutLatency %0d, cycle %0d: %s", OutLatency, now(), name);
+endtask
+
+// Outputs and the launch log are read at the falling edge after the one the sequence is on
+task automatic settle();
+  @(negedge clk);
+endtask
+
+// Context of the launch of port cycle `port`, which shows on launch_o one cycle later
+function automatic bit launched(input int port, output ctx_t launch_ctx);
+  foreach (launch_log[i]) begin
+    if (launch_log[i].cycle == port + 1) begin
+      launch_ctx = launch_log[i].ctx;
+      return 1'b1;
+    end
+  end
+  launch_ctx = '0;
+  return 1'b0;
+endfunction
+
+function automatic int launches_after(input int port);
+  int count;
+  count = 0;
+  foreach (launch_log[i]) if (launch_log[i].cycle > port + 1) count++;
+  return count;
+endfunction
+
+function automatic bank_sel_e shadow_of(input bit active);
+  return active ? BankSel0 : BankSel1;
+endfunction
+
+task automatic read_status(output logic [31:0] status);
+  read_reg(AddrStatus, status);
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Reset
+// ---------------------------------------------------------------------------------------------
+
+// An access and a bc0 in the first cycle that the block serves after reset
+task automatic test_first_cycle();
+  int first;
+  logic [31:0] data;
+  bit error;
+  bit aborted;
+  ctx_t first_ctx;
+
+  section("access and bc0 in the first cycle after reset");
+  @(negedge clk);
+  drv.rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+  first = now() + 1;
+  bc0_pulses.push_back(first);
+  drv.rst_n = 1'b1;
+  apb(1'b0, AddrId, 32'h0, 4'h0, data, error, aborted);
+  check(last_result.setup == first && last_result.done == first + 1, $sformatf(
+        "first access set up at %0d and done at %0d, reset left at %0d",
+        last_result.setup,
+        last_result.done,
+        first
+        ));
+  check(!error && data == IdValue, "ID read in the first cycle after reset");
+  settle();
+  check(launched(first, first_ctx
+        ) && first_ctx.first && first_ctx.xing == 0 && first_ctx.seq == 0 && !first_ctx.bank,
+        "crossing 0 launched from a bc0 in the first cycle after reset");
+  expect_read(AddrOrbitLenActive, ResetOrbitLen, "orbit length after the first sync");
+  idle(60);
+  check(launches_after(first) >= 5, "launches every 11 cycles after the first bc0");
+  bc0_pulses.delete();
+endtask
+
+// Reset while launches run and a LUT read waits, the master holding its access phase
+task automatic test_reset_in_traffic();
+  int released;
+  int log_size;
+  logic [31:0] data;
+  bit error;
+  bit aborted;
+
+  section("reset in the middle of traffic");
+  write_reg(AddrIrqEn, 32'h3F);
+  write_reg(AddrSeedThr, 32'h123);
+  rsp_silent = 1'b1;
+  apb_through_reset = 1'b1;
+  fork
+    apb(1'b0, 20'h18010, 32'h0, 4'h0, data, error, aborted);
+    begin
+      idle(20);
+      rsp_silent = 1'b0;
+      drv.rst_n  = 1'b0;
+      idle(3);
+      drv.rst_n = 1'b1;
+      released  = now() + 1;
+    end
+  join
+  apb_through_reset = 1'b0;
+  settle();
+  check(!aborted && !error && model_result.setup == released, $sformatf(
+        "access phase held over reset is served after it (taken at %0d, reset left at %0d)",
+        model_result.setup,
+        released
+        ));
+
+  log_size = launch_log.size();
+  idle(40);
+  check(launch_log.size() == log_size, "no launch after reset before a bc0");
+endtask
+
+task automatic test_reset_values();
+  section("reset values");
+  expect_read(AddrId, IdValue, "ID");
+  expect_read(AddrVersion, VersionValue, "VERSION");
+  expect_read(AddrCtrl, 0, "CTRL");
+  expect_read(AddrStatus, 0, "STATUS");
+  expect_read(AddrErr, 0, "ERR");
+  expect_read(AddrIrqEn, 0, "IRQ_EN");
+  expect_read(AddrOrbitLen, ResetOrbitLen, "ORBIT_LEN");
+  expect_read(AddrRecover, ResetRecoverCount, "RECOVER_COUNT");
+  expect_read(AddrCrossing, 32'h000F_0000, "CROSSING");
+  expect_read(AddrOrbit, 0, "ORBIT");
+  expect_read(AddrOrbitLenActive, ResetOrbitLen, "ORBIT_LEN_ACTIVE");
+  expect_read(AddrMonCtrl, 0, "MON_CTRL");
+  expect_read(AddrSpyCtrl, 0, "SPY_CTRL");
+  for (int param = 0; param < NumParams; param++) begin
+    expect_read(20'(param_addr(param)), param_reset(param), $sformatf("banked parameter %0d", param
+                ));
+  end
+  settle();
+  check(recover_count == 16 && !irq && !spy_arm && !spy_play, "control outputs after reset");
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Register kinds and errors
+// ---------------------------------------------------------------------------------------------
+
+task automatic test_register_kinds();
+  section("RO, RW, W1S, W1C and banked registers");
+
+  // Read-write, reserved bits ignored
+  write_reg(AddrIrqEn, 32'hFFFF_FFFF);
+  expect_read(AddrIrqEn, 32'h3F, "IRQ_EN keeps bits 5:0");
+  write_reg(AddrIrqEn, 32'h0000_0012);
+  expect_read(AddrIrqEn, 32'h12, "IRQ_EN");
+  write_reg(AddrOrbitLen, 32'hFFFF_F040);
+  expect_read(AddrOrbitLen, 32'h040, "ORBIT_LEN keeps bits 11:0");
+  write_reg(AddrOrbitLen, 4095);
+  expect_read(AddrOrbitLen, 4095, "ORBIT_LEN at its maximum");
+  write_reg(AddrOrbitLen, TestOrbitLen);
+  expect_read(AddrOrbitLenActive, ResetOrbitLen, "ORBIT_LEN_ACTIVE waits for synchronization");
+  write_reg(AddrRecover, 32'h0001_2345);
+  expect_read(AddrRecover, 32'h345, "RECOVER_COUNT keeps bits 11:0");
+  settle();
+  check(recover_count == 12'h345, "recover_count_o follows RECOVER_COUNT");
+  write_reg(AddrRecover, 1);
+  expect_read(AddrRecover, 1, "RECOVER_COUNT at its minimum");
+
+  // Write-1-to-set with zeros is no command
+  write_reg(AddrCtrl, 32'hFFFF_FFFC);
+  expect_read(AddrCtrl, 0, "CTRL ignores reserved bits");
+  write_reg(AddrMonCtrl, 32'hFFFF_FFFC);
+  expect_read(AddrMonCtrl, 0, "MON_CTRL ignores reserved bits");
+
+  // Write-1-to-clear, with events setting bits
+  drv.lane_bad = 1'b1;
+  @(negedge clk);
+  drv.lane_bad = 1'b0;
+  drv.spy_done = 1'b1;
+  @(negedge clk);
+  drv.spy_done = 1'b0;
+  expect_error(1'b0, 20'h00034, 0, 4'h0, "unmapped read");
+  expect_read(AddrErr, 32'h32, "ERR holds lane error, APB error and spy done");
+  write_reg(AddrErr, 32'h10);
+  expect_read(AddrErr, 32'h22, "ERR bit 4 cleared alone");
+  write_reg(AddrIrqEn, 32'h02);
+  settle();
+  check(irq, "irq_o from the enabled lane error");
+  write_reg(AddrErr, 32'hFFFF_FFFF);
+  expect_read(AddrErr, 0, "ERR cleared");
+  settle();
+  check(!irq, "irq_o low with ERR clear");
+  write_reg(AddrIrqEn, 0);
+
+  // Banked, both banks before synchronization
+  write_reg(AddrT0, 32'hFFFF_8001);
+  expect_read(AddrT0, 32'h8001, "T0 reads 16 bits, not sign-extended");
+  settle();
+  check(cfg[0].t0 == 16'h8001 && cfg[1].t0 == 16'h8001, "T0 written to both banks");
+  write_reg(AddrFracMin, 256);
+  expect_read(AddrFracMin, 256, "FRAC_MIN at its maximum");
+endtask
+
+task automatic test_errors();
+  logic [19:0] unmapped [$];
+  logic [19:0] read_only[$];
+
+  section("every PSLVERR case");
+  clear_err();
+
+  // Misaligned
+  for (int offset = 1; offset < 4; offset++) begin
+    expect_error(1'b0, 20'(offset), 0, 4'h0, "misaligned read");
+    expect_error(1'b1, AddrIrqEn + 20'(offset), 32'h3F, 4'hF, "misaligned write");
+    expect_error(1'b1, 20'h10000 + 20'(offset), 32'h1, 4'hF, "misaligned LUT write");
+  end
+  expect_read(AddrIrqEn, 0, "misaligned write had no effect");
+  expect_read(AddrErr, 32'h10, "ERR.4 after PSLVERR");
+  clear_err();
+
+  // Unmapped, next to every window and register group
+  unmapped = '{
+      20'h00034,
+      20'h000FC,
+      20'h00120,
+      20'h0013C,
+      20'h0017C,
+      20'h001BC,
+      20'h00200,
+      20'h0FFFC,
+      20'h14800,
+      20'h17FFC,
+      20'h19000,
+      20'h1F000,
+      20'h24600,
+      20'h24E00,
+      20'h25000,
+      20'h30020,
+      20'h300FC,
+      20'h30118,
+      20'h3011C,
+      20'h30580,
+      20'h3FFFC,
+      20'h41800,
+      20'h50004,
+      20'h50008,
+      20'h5000C,
+      20'hA4000,
+      20'hAFFFC,
+      20'hB0800,
+      20'hFFFFC
+  };
+  foreach (unmapped[i]) begin
+    expect_error(1'b0, unmapped[i], 0, 4'h0, "unmapped read");
+    expect_error(1'b1, unmapped[i], 32'h1, 4'hF, "unmapped write");
+  end
+
+  // Partial strobes
+  expect_error(1'b1, AddrIrqEn, 32'h3F, 4'h7, "write with strobes 0111");
+  expect_error(1'b1, AddrIrqEn, 32'h3F, 4'h0, "write with no strobe");
+  expect_error(1'b1, AddrSeedThr, 32'h3F, 4'hE, "banked write with strobes 1110");
+  expect_error(1'b1, BaseWeight + 4, 32'h3F, 4'h1, "LUT write with strobes 0001");
+  expect_read(AddrIrqEn, 0, "partial write had no effect");
+
+  // Read-only
+  read_only = '{
+      AddrId,
+      AddrVersion,
+      AddrStatus,
+      AddrCrossing,
+      AddrOrbit,
+      AddrSticky0,
+      AddrSticky1,
+      AddrOrbitLenActive,
+      AddrSnapOrbit,
+      AddrSnapSkipped,
+      AddrSnapCrossings,
+      20'h30100,
+      20'h40000
+  };
+  foreach (read_only[i]) begin
+    expect_error(1'b1, read_only[i], 32'hFFFF_FFFF, 4'hF, "write to a read-only register");
+  end
+
+  // Values out of range
+  expect_error(1'b1, AddrOrbitLen, 31, 4'hF, "ORBIT_LEN of 31");
+  expect_error(1'b1, AddrOrbitLen, 0, 4'hF, "ORBIT_LEN of 0");
+  expect_error(1'b1, AddrOrbitLen, 32'h0001_0010, 4'hF, "ORBIT_LEN of 16 with reserved bits");
+  expect_error(1'b1, AddrRecover, 0, 4'hF, "RECOVER_COUNT of 0");
+  expect_error(1'b1, AddrRecover, 32'h1000, 4'hF, "RECOVER_COUNT of 0 with reserved bits");
+  expect_error(1'b1, AddrFracMin, 257, 4'hF, "FRAC_MIN of 257");
+  expect_error(1'b1, AddrFracMin, 511, 4'hF, "FRAC_MIN of 511");
+  expect_read(AddrOrbitLen, TestOrbitLen, "refused ORBIT_LEN had no effect");
+  expect_read(AddrFracMin, 256, "refused FRAC_MIN had no effect");
+
+  // Snapshot while none is held
+  expect_error(1'b0, AddrSnapOrbit, 0, 4'h0, "SNAP_ORBIT without snapshot");
+  expect_error(1'b0, AddrSnapSkipped, 0, 4'h0, "SNAP_SKIPPED without snapshot");
+  expect_error(1'b0, AddrSnapCrossings, 0, 4'h0, "SNAP_CROSSINGS without snapshot");
+  expect_error(1'b0, 20'h30100 + 4 * (8 * 35 + 5), 0, 4'h0, "SNAP_LANEERR without snapshot");
+  expect_error(1'b0, 20'h40000 + 4 * (64 * 23 + 63), 0, 4'h0, "HIST without snapshot");
+
+  // Spy memory while capturing or playing
+  drv.spy_capturing = 1'b1;
+  expect_error(1'b0, 20'h80000, 0, 4'h0, "SPY_DATA read while capturing");
+  expect_error(1'b1, 20'h80004, 32'h3, 4'hF, "SPY_FLAGS write while capturing");
+  expect_error(1'b0, 20'hB0000, 0, 4'h0, "SPY_VTX read while capturing");
+  expect_read(AddrStatus, 32'h080, "STATUS.7 while capturing");
+  drv.spy_capturing = 1'b0;
+  drv.spy_playing   = 1'b1;
+  expect_error(1'b1, 20'h80000, 32'h1234, 4'hF, "SPY_DATA write while playing");
+  expect_error(1'b0, 20'hB0004, 0, 4'h0, "SPY_VTX read while playing");
+  expect_read(AddrStatus, 32'h100, "STATUS.8 while playing");
+  drv.spy_playing = 1'b0;
+
+  // ARM and PLAY in one write
+  expect_error(1'b1, AddrSpyCtrl, 32'h3, 4'hF, "ARM and PLAY in one write");
+  expect_read(AddrSpyCtrl, 0, "neither ARM nor PLAY acted");
+  settle();
+  check(!spy_arm && !spy_play, "spy outputs stay low");
+
+  expect_read(AddrErr, 32'h10, "ERR.4 after the refused accesses");
+  clear_err();
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// LUT bus
+// ---------------------------------------------------------------------------------------------
+
+// Writes and reads back one entry; the model checks id, index, bank and timing
+task automatic lut_write_read(input logic [19:0] base, input lut_id_e id, input int index,
+                              input logic [31:0] value, input bank_sel_e write_bank);
+  logic [31:0] data;
+  int log_size;
+  log_size = lut_log.size();
+  write_reg(base + 20'(4 * index), value);
+  check(
+      lut_log.size() == log_size + 1 && lut_log[$].req.write && lut_log[$].req.id == id &&
+            int'(lut_log[$].req.index) == index && lut_log[$].req.wdata == value,
+      $sformatf("one LUT write for %s index %0d", id.name(), index));
+  if (is_config_lut(id)) begin
+    check(lut_log[$].req.bank == write_bank, $sformatf(
+          "%s write to bank select %s", id.name(), lut_log[$].req.bank.name()));
+  end
+  read_reg(base + 20'(4 * index), data);
+  check(data == (value & lut_mask(id, index)), $sformatf(
+        "%s[%0d] read %h after writing %h", id.name(), index, data, value));
+endtask
+
+task automatic test_config_luts(input bank_sel_e write_bank);
+  foreach (config_luts[i]) begin
+    lut_write_read(config_luts[i].base, config_luts[i].id, 0, $urandom(), write_bank);
+    lut_write_read(config_luts[i].base, config_luts[i].id, config_luts[i].entries - 1, $urandom(),
+                   write_bank);
+    lut_write_read(config_luts[i].base, config_luts[i].id, $urandom_range(
+                   config_luts[i].entries - 1, 0), $urandom(), write_bank);
+  end
+endtask
+
+task automatic test_spy_memory();
+  lut_write_read(20'h80000, LutSpy, 0, 32'hDEAD_BEEF, BankSel0);
+  lut_write_read(20'h80000, LutSpy, 1, 32'hFFFF_FFFF, BankSel0);
+  lut_write_read(20'h80000, LutSpy, 2 * (512 * 35 + 359), $urandom(), BankSel0);
+  lut_write_read(20'h80000, LutSpy, 2 * (512 * 17 + 100) + 1, $urandom(), BankSel0);
+  lut_write_read(20'hB0000, LutSpyVtx, 0, 32'h0000_1ABC, BankSel0);
+  lut_write_read(20'hB0000, LutSpyVtx, 31, $urandom(), BankSel0);
+
+  // Past the spy depth the monitor refuses
+  expect_error(1'b0, 20'h80000 + 20'(8 * 360), 0, 4'h0, "SPY_DATA past the spy depth");
+  expect_error(1'b1, 20'hB0000 + 4 * 32, 32'h1, 4'hF, "SPY_VTX past the spy depth");
+endtask
+
+task automatic test_unsynced_writes();
+  section("writes before synchronization go to both banks");
+  for (int param = 0; param < NumParams; param++) begin
+    logic [31:0] value;
+    value = $urandom();
+    if (param == ParamFracMin) value = $urandom_range(FracMinMax, 0);
+    write_reg(20'(param_addr(param)), value);
+    expect_read(20'(param_addr(param)), value & param_mask(param), "banked parameter");
+  end
+  settle();
+  check(cfg[0] == cfg[1], "both banks equal after writes before synchronization");
+  test_config_luts(BankSelBoth);
+  test_spy_memory();
+  clear_err();
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Synchronization, commit and swap
+// ---------------------------------------------------------------------------------------------
+
+task automatic test_sync_and_commit();
+  int first;
+  ctx_t first_ctx;
+  logic [31:0] status;
+  cfg_t kept;
+
+  section("commit before synchronization, then sync at ORBIT_LEN 32");
+  write_reg(AddrCtrl, 32'h1);
+  expect_read(AddrCtrl, 32'h1, "COMMIT reads 1 while armed");
+  read_status(status);
+  check(status[StatusCommit] && !status[StatusSync], "STATUS.COMMIT before synchronization");
+
+  first = now() + 30;
+  start_bc0(first, TestOrbitLen);
+
+  // Status in the cycle after the synchronizing bc0
+  setup_at(first + 1);
+  read_status(status);
+  check(status[StatusSync] && status[StatusBank] && !status[StatusCommit],
+        "STATUS in the cycle after the synchronizing bc0");
+  wait_until(first + 3);
+  check(launched(first, first_ctx) && first_ctx.first && first_ctx.bank, $sformatf(
+        "first crossing on the committed bank 1 (ctx %p)", first_ctx));
+  read_status(status);
+  check(status[StatusSync] && !status[StatusCommit] && status[StatusBank],
+        "synchronized on bank 1, commit done");
+  expect_read(AddrOrbitLenActive, TestOrbitLen, "ORBIT_LEN_ACTIVE taken at synchronization");
+  expect_read(AddrErr, 32'h08, "ERR.3 after synchronization");
+  clear_err();
+  wait_until(first + 2 * OrbitCycles + 20);
+  check(launches_after(first) == 2 * TestOrbitLen + 1, "one launch every 11 cycles");
+
+  // Shadow is bank 0 now
+  settle();
+  kept = cfg[1];
+  write_reg(AddrSeedThr, 32'h2A5);
+  settle();
+  check(cfg[0].seed_thr == 10'h2A5 && cfg[1] == kept, "write after synchronization to bank 0 only");
+  expect_read(AddrSeedThr, 32'h2A5, "read returns the shadow bank");
+endtask
+
+task automatic test_swap_timing();
+  int zero;
+  int swap;
+  int next_swap;
+  bit active;
+  ctx_t zero_ctx;
+  logic [31:0] status;
+  logic [31:0] data;
+  bank_sel_e old_shadow;
+
+  section("commit and swap timing");
+  read_status(status);
+  active = status[StatusBank];
+
+  // COMMIT completing with a crossing-0 launch waits for the following one
+  zero   = next_zero(now() + 20);
+  setup_at(zero - 1);
+  write_reg(AddrCtrl, 32'h1);
+  check(last_result.done == zero, "COMMIT done with the crossing-0 launch");
+  swap = zero + OrbitCycles;
+  wait_until(zero + 3);
+  check(launched(zero, zero_ctx) && zero_ctx.first && zero_ctx.bank == active,
+        "no swap at the launch that completes the COMMIT");
+
+  // Banked write accepted in the swap cycle goes to the old shadow bank and is not held
+  setup_at(swap);
+  write_reg(AddrSeedThr, 32'h0AA);
+  check(last_result.done == swap + 1, "banked write accepted with the swap is not held");
+  settle();
+  check(launched(swap, zero_ctx) && zero_ctx.first && zero_ctx.bank == !active,
+        "crossing 0 after COMMIT flips the bank in ctx_o");
+  check(cfg[!active].seed_thr == 10'h0AA,
+        "write accepted with the swap lands in the old shadow bank");
+
+  // Hold for writes to banked registers only
+  read_status(status);
+  check(status[StatusHold] && status[StatusBank] == !active, "STATUS.HOLD after the swap");
+  write_reg(AddrIrqEn, 32'h0);
+  check(last_result.done == last_result.setup + 1, "other register writes are not held");
+  read_reg(AddrSeedThr, data);
+  check(last_result.done == last_result.setup + 1, "reads are not held");
+  write_reg(AddrSeedThr, 32'h155);
+  check(last_result.done == swap + OutLatency, $sformatf(
+        "held write done at %0d, expected OutLatency + 11 after the last old-bank launch at %0d",
+        last_result.done,
+        swap - 11
+        ));
+  settle();
+  check(cfg[active].seed_thr == 10'h155 && cfg[!active].seed_thr == 10'h0AA,
+        "held write lands in the new shadow bank");
+  read_status(status);
+  check(!status[StatusHold], "STATUS.HOLD clear after the hold");
+
+  // LUT write accepted just before the swap keeps its bank while it waits for the bus
+  write_reg(AddrCtrl, 32'h1);
+  next_swap = swap + OrbitCycles;
+  old_shadow = shadow_of(!active);
+  rsp_min_delay = 6;
+  rsp_max_delay = 10;
+  setup_at(next_swap - 1);
+  write_reg(BaseWeight + 4 * 7, 32'h1234);
+  rsp_min_delay = 0;
+  rsp_max_delay = MaxAckDelay;
+  check(lut_log[$].cycle > next_swap && lut_log[$].req.bank == old_shadow,
+        "LUT write accepted before the swap lands in the old shadow bank after it");
+
+  // LUT write accepted during the hold waits for it
+  write_reg(BaseWeight + 4 * 8, 32'h5678);
+  check(lut_log[$].cycle > next_swap + OutLatency && lut_log[$].req.bank == shadow_of(active),
+        "LUT write during the hold is requested after it, to the new shadow bank");
+
+  // Banked write accepted the cycle before a swap completes with it, in the old shadow bank
+  write_reg(AddrCtrl, 32'h1);
+  next_swap += OrbitCycles;
+  setup_at(next_swap - 1);
+  write_reg(AddrSeedThr, 32'h0F0);
+  check(last_result.done == next_swap, "write accepted before the swap is not held");
+  settle();
+  check(cfg[!active].seed_thr == 10'h0F0, "write accepted before the swap in the old shadow bank");
+  wait_until(next_swap + OutLatency + 2);
+endtask
+
+task automatic test_synced_luts();
+  logic [31:0] status;
+  section("LUT access for every window, shadow bank");
+  read_status(status);
+  test_config_luts(shadow_of(status[StatusBank]));
+  test_spy_memory();
+  clear_err();
+endtask
+
+task automatic test_bc0_check();
+  int zero;
+  section("bc0 check while synchronized");
+  clear_err();
+  idle(2 * OrbitCycles);
+  expect_read(AddrErr, 0, "bc0 in step with crossing 0 is no error");
+
+  zero = next_zero(now() + 20);
+  bc0_pulses.push_back(zero + 5);
+  wait_until(zero + 10);
+  expect_read(AddrErr, 32'h01, "bc0 off crossing 0 sets ERR.BC0");
+  clear_err();
+
+  zero = next_zero(now() + 20);
+  bc0_pulses.push_back(zero - 1);
+  wait_until(zero + 10);
+  expect_read(AddrErr, 32'h01, "bc0 one cycle early sets ERR.BC0");
+  clear_err();
+
+  // A missing bc0 is no error
+  zero = next_zero(now() + 20);
+  bc0_periodic = 1'b0;
+  wait_until(zero + 20);
+  start_bc0(zero + OrbitCycles, TestOrbitLen);
+  wait_until(zero + OrbitCycles + 20);
+  expect_read(AddrErr, 0, "crossing 0 without bc0 is no error");
+  bc0_pulses.delete();
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Snapshot
+// ---------------------------------------------------------------------------------------------
+
+task automatic test_snapshot();
+  int zero;
+  int take;
+  int held_at;
+  int unsigned ended;
+  int unsigned pulses;
+  ctx_t zero_ctx;
+  logic [31:0] status;
+  logic [31:0] data;
+
+  section("snapshot request, hold, skip and release");
+  clear_err();
+
+  // Request completing with a crossing-0 launch is taken at the next one
+  zero = next_zero(now() + 20);
+  setup_at(zero - 1);
+  write_reg(AddrMonCtrl, 32'h1);
+  check(last_result.done == zero, "SNAP_REQ done with the crossing-0 launch");
+  expect_read(AddrMonCtrl, 32'h1, "SNAP_REQ reads 1 while pending");
+  read_reg(AddrOrbit, data);
+  ended = data;
+  take = zero + OrbitCycles;
+  held_at = take + OutLatency + 11;
+  wait_until(take + 3);
+  check(launched(zero, zero_ctx) && !zero_ctx.snap,
+        "no snapshot at the launch completing SNAP_REQ");
+  check(launched(take, zero_ctx) && zero_ctx.snap, "snapshot taken at the next crossing-0 launch");
+  read_status(status);
+  check(status[StatusSnapPending] && !status[StatusSnapHeld], "snapshot pending while it freezes");
+  expect_error(1'b0, AddrSnapOrbit, 0, 4'h0, "SNAP_ORBIT while freezing");
+
+  // Held OutLatency + 11 cycles after the launch that took it
+  setup_at(held_at - 1);
+  read_status(status);
+  check(!status[StatusSnapHeld], "not held one cycle before OutLatency + 11");
+  read_status(status);
+  check(status[StatusSnapHeld] && !status[StatusSnapPending], "held after OutLatency + 11");
+  expect_read(AddrErr, 32'h14, "ERR.2 when the snapshot is held, ERR.4 from the early read");
+  clear_err();
+  expect_read(AddrSnapOrbit, ended, "SNAP_ORBIT is the orbit that ended");
+  expect_read(AddrSnapSkipped, 0, "SNAP_SKIPPED starts at 0");
+  read_reg(AddrSnapCrossings, data);
+  read_reg(20'h30100 + 4 * (8 * 35 + 5), data);
+  read_reg(20'h40000 + 4 * (64 * 23 + 63), data);
+  read_reg(20'h40000, data);
+  check(lut_log[$].req.id == LutHist && lut_log[$].req.index == 0, "HIST read forwarded");
+
+  // Holes of the snapshot window stay unmapped while a snapshot is held
+  expect_error(1'b0, 20'h30118, 0, 4'h0, "SNAP_LANEERR error kind 6");
+  expect_error(1'b0, 20'h3011C, 0, 4'h0, "SNAP_LANEERR error kind 7");
+  expect_error(1'b0, 20'h30580, 0, 4'h0, "SNAP_LANEERR lane 36");
+  expect_error(1'b0, 20'h30020, 0, 4'h0, "past SNAP_ERRXING");
+  expect_error(1'b0, 20'h41800, 0, 4'h0, "HIST ring 24");
+  clear_err();
+
+  // Requests while held are ignored; orbits that end are skipped
+  write_reg(AddrMonCtrl, 32'h1);
+  expect_read(AddrMonCtrl, 0, "SNAP_REQ while held is ignored");
+  wait_until(take + 3 * OrbitCycles + 5);
+  expect_read(AddrSnapSkipped, 3, "three orbit boundaries skipped while held");
+  expect_read(AddrSnapOrbit, ended, "SNAP_ORBIT unchanged while held");
+
+  // Release at once
+  pulses = release_pulses;
+  write_reg(AddrMonCtrl, 32'h2);
+  settle();
+  settle();
+  check(release_pulses == pulses + 1, "snap_release_o pulse on SNAP_REL");
+  expect_error(1'b0, AddrSnapSkipped, 0, 4'h0, "SNAP_SKIPPED after release");
+  write_reg(AddrMonCtrl, 32'h2);
+  settle();
+  settle();
+  check(release_pulses == pulses + 1, "no release pulse without a held snapshot");
+
+  // Second snapshot, held from exactly OutLatency + 11 cycles after its launch
+  write_reg(AddrMonCtrl, 32'h1);
+  zero = next_zero(now() + 2);
+  setup_at(zero + FrameDone);
+  read_status(status);
+  check(status[StatusSnapHeld], "second snapshot held at OutLatency + 11");
+
+  // Release and request in one write at a crossing-0 launch
+  zero = next_zero(now() + 20);
+  setup_at(zero - 1);
+  write_reg(AddrMonCtrl, 32'h3);
+  wait_until(zero + OrbitCycles + 3);
+  check(launched(zero, zero_ctx) && !zero_ctx.snap,
+        "release and request at a crossing-0 launch: not taken at that launch");
+  check(launched(zero + OrbitCycles, zero_ctx) && zero_ctx.snap, "taken at the boundary after");
+  wait_until(zero + OrbitCycles + OutLatency + 15);
+  write_reg(AddrMonCtrl, 32'h2);
+  clear_err();
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Spy commands, lanes and interrupts
+// ---------------------------------------------------------------------------------------------
+
+task automatic test_spy_and_lanes();
+  int done_cycle;
+  section("spy commands, lane sticky bits and interrupts");
+  clear_err();
+
+  write_reg(AddrSpyCtrl, 32'h1);
+  expect_read(AddrSpyCtrl, 32'h1, "ARM set");
+  settle();
+  check(spy_arm && !spy_play, "spy_arm_o");
+  drv.spy_capturing = 1'b1;
+  idle(5);
+  drv.spy_capturing = 1'b0;
+  drv.spy_done = 1'b1;
+  @(negedge clk);
+  drv.spy_done = 1'b0;
+  expect_read(AddrSpyCtrl, 0, "ARM cleared when done");
+  expect_read(AddrErr, 32'h20, "ERR.5 when done");
+
+  write_reg(AddrSpyCtrl, 32'h2);
+  settle();
+  check(!spy_arm && spy_play, "spy_play_o");
+  write_reg(AddrSpyCtrl, 32'h0);
+  settle();
+  check(!spy_play, "PLAY written with 0");
+
+  // A SPY_CTRL write completing with spy_done wins
+  done_cycle = now() + 3;
+  setup_at(done_cycle - 1);
+  fork
+    write_reg(AddrSpyCtrl, 32'h2);
+    begin
+      @(negedge clk);
+      drv.spy_done = 1'b1;
+      @(negedge clk);
+      drv.spy_done = 1'b0;
+    end
+  join
+  check(last_result.done == done_cycle, "write completes with spy_done");
+  expect_read(AddrSpyCtrl, 32'h2, "write wins over spy_done in the same cycle");
+  write_reg(AddrSpyCtrl, 32'h0);
+
+  // Lane sticky bits
+  for (int i = 0; i < 4; i++) begin
+    logic [NumLanes-1:0] sticky;
+    sticky = NumLanes'({$urandom(), $urandom()});
+    drv.lane_sticky = sticky;
+    expect_read(AddrSticky0, sticky[31:0], "LANE_STICKY0");
+    expect_read(AddrSticky1, 32'(sticky[35:32]), "LANE_STICKY1");
+  end
+
+  // An event wins over a W1C of its bit in the same cycle
+  clear_err();
+  done_cycle = now() + 3;
+  setup_at(done_cycle - 1);
+  fork
+    write_reg(AddrErr, 32'h3F);
+    begin
+      @(negedge clk);
+      drv.lane_bad = 1'b1;
+      @(negedge clk);
+      drv.lane_bad = 1'b0;
+    end
+  join
+  check(last_result.done == done_cycle, "W1C completes with a lane error");
+  expect_read(AddrErr, 32'h02, "lane error in the cycle of its clear stays set");
+
+  // Every ERR bit through IRQ_EN
+  clear_err();
+  write_reg(AddrIrqEn, 32'h3F);
+  drv.lane_bad = 1'b1;
+  @(negedge clk);
+  drv.lane_bad = 1'b0;
+  settle();
+  settle();
+  check(irq, "irq_o on a lane error");
+  write_reg(AddrIrqEn, 32'h3D);
+  settle();
+  check(!irq, "irq_o masked by IRQ_EN");
+  write_reg(AddrIrqEn, 0);
+  clear_err();
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Resync
+// ---------------------------------------------------------------------------------------------
+
+// Waits for the sync after a resync whose last launch was `last` and last crossing 0 `zero`
+// With `after` clear, a banked write is accepted in the cycle of the synchronizing bc0 and goes
+// to both banks. With it set, an ORBIT_LEN write completes in that cycle and must not take
+// effect, and a banked write accepted one cycle later goes to the new shadow bank only.
+task automatic resync_and_sync(input int last, input int zero, input int orbit_len, input bit after,
+                               input logic [31:0] expected_err);
+  int allowed;
+  ctx_t sync_ctx;
+  logic [31:0] data;
+  logic [31:0] status;
+  logic [CellEW-1:0] e_min;
+
+  allowed = last + FrameDone;
+  if (zero + SyncGap > allowed) allowed = zero + SyncGap;
+
+  // Pulses while waiting are ignored, also one cycle before the block may sync
+  bc0_pulses.push_back(last + 30);
+  bc0_pulses.push_back(allowed - 1);
+  bc0_pulses.push_back(allowed);
+  wait_until(allowed - 6);
+  expect_read(AddrCtrl, {30'd0, 1'b1, m_commit}, "RESYNC reads 1 while waiting");
+  check(launches_after(last) == 0, "no launch while waiting");
+
+  e_min = CellEW'(12'hA50 + 32'(after));
+  if (after) begin
+    setup_at(allowed - 1);
+    write_reg(AddrOrbitLen, orbit_len + 8);
+  end else begin
+    setup_at(allowed);
+  end
+  write_reg(AddrEMin, 32'(e_min));
+  check(last_result.setup == allowed + 32'(after), "banked write accepted around the sync");
+  read_status(status);
+  settle();
+  if (!after) begin
+    check(cfg[0].e_min == e_min && cfg[1].e_min == e_min,
+          "banked write accepted with the synchronizing bc0 goes to both banks");
+  end else begin
+    check(cfg[!status[StatusBank]].e_min == e_min && cfg[status[StatusBank]].e_min != e_min,
+          "banked write accepted after the synchronizing bc0 goes to the shadow bank only");
+  end
+
+  wait_until(allowed + 3);
+  check(launches_after(last) == 1 && launched(allowed, sync_ctx
+        ) && sync_ctx.first && sync_ctx.xing == 0, $sformatf(
+        "new crossing 0 from the first bc0 allowed, at %0d", allowed));
+  expect_read(AddrOrbitLenActive, orbit_len,
+              "ORBIT_LEN as it stood before the sync cycle takes effect");
+  write_reg(AddrOrbitLen, orbit_len);
+  expect_read(AddrErr, expected_err, "bc0 while waiting is no error");
+  clear_err();
+  read_reg(AddrCtrl, data);
+  check(data[1] == 1'b0, "RESYNC clear once synchronized");
+  start_bc0(allowed + 11 * orbit_len, orbit_len);
+  bc0_pulses.delete();
+endtask
+
+task automatic test_resync();
+  int zero;
+  int last;
+  logic [31:0] status;
+  logic [31:0] data;
+  ctx_t last_ctx;
+  int unsigned orbit_before;
+  bit active;
+
+  section("resync: stop, drain, the 352-cycle rule and a new crossing 0");
+  clear_err();
+  write_reg(AddrOrbitLen, ResyncOrbitLen);
+  expect_read(AddrOrbitLenActive, TestOrbitLen, "new ORBIT_LEN waits for a resync");
+
+  // RESYNC completing with a crossing-0 launch, so the 352-cycle rule decides
+  zero = next_zero(now() + 20);
+  setup_at(zero - 1);
+  write_reg(AddrCtrl, 32'h2);
+  check(last_result.done == zero, "RESYNC done with a launch");
+  bc0_periodic = 1'b0;
+  read_reg(AddrOrbit, data);
+  orbit_before = data;
+  read_status(status);
+  check(!status[StatusSync] && status[StatusResync] && status[StatusHold],
+        "STATUS after RESYNC: not synchronized, waiting, holding");
+  active = status[StatusBank];
+
+  // Banked write during the drain waits for the last frame, then goes to both banks
+  write_reg(AddrSeedThr, 32'h1C3);
+  check(last_result.done == zero + FrameDone, $sformatf(
+        "banked write held until the last frame is out (done at %0d)", last_result.done));
+  settle();
+  check(cfg[0].seed_thr == 10'h1C3 && cfg[1].seed_thr == 10'h1C3,
+        "write after the drain goes to both banks");
+  write_reg(AddrCtrl, 32'h1);
+  resync_and_sync(zero, zero, ResyncOrbitLen, 1'b1, 32'h08);
+  check(launched(zero, last_ctx) && last_ctx.first, "the launch completing RESYNC still happens");
+  expect_read(AddrOrbit, orbit_before + 1, "orbit number goes on");
+  read_status(status);
+  check(status[StatusSync] && status[StatusBank] == !active && !status[StatusCommit],
+        "commit armed during the wait flips at the new crossing 0");
+
+  // RESYNC late in an orbit with a commit armed, so the drain decides. A bc0 in the cycle the
+  // RESYNC completes is still checked.
+  active = !active;
+  zero   = next_zero(now() + 20);
+  wait_until(zero + 5);
+  write_reg(AddrCtrl, 32'h1);
+  last = zero + 11 * 30;
+  bc0_pulses.push_back(last);
+  setup_at(last - 1);
+  write_reg(AddrCtrl, 32'h2);
+  bc0_periodic = 1'b0;
+  write_reg(AddrCtrl, 32'h2);
+  resync_and_sync(last, zero, ResyncOrbitLen, 1'b0, 32'h09);
+  check(launched(last, last_ctx) && last_ctx.xing == 30, "crossing 30 launched with the RESYNC");
+  read_status(status);
+  check(status[StatusBank] == !active, "commit survives the resync and flips at crossing 0");
+endtask
+
+// Stops launches with a RESYNC completing at the launch of crossing `xing` after the next
+// crossing 0, and returns that launch, the crossing 0 before it and the first cycle a bc0 syncs
+task automatic stop_at(input int xing, output int last, output int zero, output int allowed);
+  zero = next_zero(now() + 20);
+  last = zero + 11 * xing;
+  setup_at(last - 1);
+  write_reg(AddrCtrl, 32'h2);
+  bc0_periodic = 1'b0;
+  allowed = last + FrameDone;
+  if (zero + SyncGap > allowed) allowed = zero + SyncGap;
+  bc0_pulses.push_back(allowed);
+endtask
+
+task automatic test_sync_corners();
+  int zero;
+  int last;
+  int allowed;
+  int unsigned skipped;
+  int unsigned orbit_before;
+  logic [31:0] status;
+  logic [31:0] data;
+  ctx_t sync_ctx;
+  bit active;
+
+  section("snapshot, COMMIT and status around a synchronizing bc0");
+  clear_err();
+
+  // A held snapshot counts the synchronizing launch as a skipped boundary
+  write_reg(AddrMonCtrl, 32'h1);
+  zero = next_zero(now() + 2);
+  wait_until(zero + FrameDone + 2);
+  read_status(status);
+  active = status[StatusBank];
+  stop_at(5, last, zero, allowed);
+  read_reg(AddrSnapSkipped, data);
+  skipped = data;
+
+  // COMMIT completing in the sync cycle is armed for the next crossing-0 launch
+  setup_at(allowed - 1);
+  write_reg(AddrCtrl, 32'h1);
+  read_reg(AddrSnapSkipped, data);
+  check(last_result.setup == allowed + 1 && data == skipped + 1,
+        "SNAP_SKIPPED counts the synchronizing launch from the cycle after it");
+  wait_until(allowed + 3);
+  check(launched(allowed, sync_ctx) && sync_ctx.first && sync_ctx.bank == active,
+        "COMMIT completing with the synchronizing bc0 does not flip at it");
+  start_bc0(allowed + 11 * ResyncOrbitLen, ResyncOrbitLen);
+  wait_until(allowed + 11 * ResyncOrbitLen + 3);
+  check(launched(allowed + 11 * ResyncOrbitLen, sync_ctx) && sync_ctx.bank == !active,
+        "that COMMIT flips at the crossing-0 launch after");
+  write_reg(AddrMonCtrl, 32'h2);
+
+  // A request during the wait is taken at the synchronizing launch
+  stop_at(3, last, zero, allowed);
+  read_reg(AddrOrbit, data);
+  orbit_before = data;
+  write_reg(AddrMonCtrl, 32'h1);
+  setup_at(allowed + 1);
+  read_reg(AddrCrossing, data);
+  check(data == 32'h0001_0000, $sformatf(
+        "CROSSING %h in the cycle after the synchronizing bc0", data));
+  wait_until(allowed + 3);
+  check(launched(allowed, sync_ctx) && sync_ctx.snap, "snapshot taken at the synchronizing launch");
+  setup_at(allowed + FrameDone - 1);
+  read_status(status);
+  check(!status[StatusSnapHeld], "not held before OutLatency + 11");
+  read_status(status);
+  check(status[StatusSnapHeld], "held OutLatency + 11 after the synchronizing launch");
+  expect_read(AddrSnapOrbit, orbit_before, "SNAP_ORBIT is the orbit cut by the resync");
+  write_reg(AddrMonCtrl, 32'h2);
+  start_bc0(allowed + 11 * ResyncOrbitLen, ResyncOrbitLen);
+
+  // A request completing in the sync cycle waits for the next crossing-0 launch
+  stop_at(7, last, zero, allowed);
+  setup_at(allowed - 1);
+  write_reg(AddrMonCtrl, 32'h1);
+  start_bc0(allowed + 11 * ResyncOrbitLen, ResyncOrbitLen);
+  wait_until(allowed + 11 * ResyncOrbitLen + 3);
+  check(launched(allowed, sync_ctx) && !sync_ctx.snap,
+        "SNAP_REQ completing with the synchronizing bc0 is not taken at it");
+  check(launched(allowed + 11 * ResyncOrbitLen, sync_ctx) && sync_ctx.snap,
+        "that SNAP_REQ is taken at the crossing-0 launch after");
+  wait_until(allowed + 11 * ResyncOrbitLen + FrameDone + 2);
+  write_reg(AddrMonCtrl, 32'h2);
+  bc0_pulses.delete();
+  clear_err();
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// LUT refusals and a bus that does not answer
+// ---------------------------------------------------------------------------------------------
+
+task automatic test_lut_refusals();
+  int setup;
+  section("LUT refusal and timeout");
+  clear_err();
+  rsp_refuse = 1'b1;
+  expect_error(1'b0, 20'h18000, 0, 4'h0, "LUT read refused by its unit");
+  expect_error(1'b1, 20'h24800, 32'h1, 4'hF, "LUT write refused by its unit");
+  rsp_refuse = 1'b0;
+  expect_read(AddrErr, 32'h10, "ERR.4 on a refused LUT access");
+
+  rsp_silent = 1'b1;
+  setup = now() + 1;
+  expect_error(1'b0, BaseWeight, 0, 4'h0, "LUT read that no unit answers");
+  check(last_result.setup == setup && last_result.done == setup + 1 + LutTimeout,
+        "unanswered LUT access ends after the timeout");
+  rsp_silent = 1'b0;
+  clear_err();
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Random traffic against the model
+// ---------------------------------------------------------------------------------------------
+
+task automatic random_access();
+  logic [19:0] addr;
+  logic [31:0] data;
+  logic [3:0] strb;
+  logic [31:0] rdata;
+  bit write;
+  bit error;
+  bit aborted;
+  int pick;
+  int param;
+
+  pick  = $urandom_range(99, 0);
+  write = 1'($urandom_range(1, 0));
+  data  = $urandom();
+  strb  = $urandom_range(19, 0) == 0 ? 4'($urandom()) : 4'hF;
+  param = $urandom_range(NumParams - 1, 0);
+
+  if (pick < 25) begin
+    addr = 20'(4 * $urandom_range(12, 0));
+    if (addr == AddrCtrl) data &= 32'h1;
+    if (addr == AddrOrbitLen) data = $urandom_range(48, 30);
+    if (addr == AddrRecover) data = $urandom_range(2, 0);
+    if (addr == AddrErr) data = $urandom_range(63, 0);
+  end else if (pick < 45) begin
+    addr = 20'(param_addr(param));
+    if (param == ParamFracMin) data = $urandom_range(260, 250);
+  end else if (pick < 60) begin
+    window_t window;
+    window = config_luts[$urandom_range(NumConfigLuts-1, 0)];
+    addr   = window.base + 20'(4 * $urandom_range(window.entries - 1, 0));
+  end else if (pick < 65) begin
+    addr = $urandom_range(1, 0) != 0 ? 20'h30000 + 20'(4 * $urandom_range(7, 1)) :
+        20'h40000 + 20'(4 * $urandom_range(1535, 0));
+  end else if (pick < 70) begin
+    addr = $urandom_range(1, 0) != 0 ? 20'h80000 + 20'(4 * $urandom_range(2000, 0)) :
+        20'hB0000 + 20'(4 * $urandom_range(40, 0));
+  end else if (pick < 75) begin
+    addr = AddrMonCtrl;
+    data = $urandom_range(3, 0);
+  end else if (pick < 80) begin
+    addr = AddrSpyCtrl;
+    data = $urandom_range(3, 0);
+  end else if (pick < 84) begin
+    addr = 20'($urandom());
+  end else if (pick < 86) begin
+    addr  = AddrCtrl;
+    write = 1'b1;
+    data  = $urandom_range(9, 0) == 0 ? 32'h2 : 32'h1;
+  end else if (pick < 92) begin
+    drv.lane_bad = 1'($urandom_range(1, 0));
+    drv.spy_done = $urandom_range(3, 0) == 0;
+    drv.spy_capturing = $urandom_range(3, 0) == 0;
+    drv.spy_playing = $urandom_range(5, 0) == 0;
+    drv.lane_sticky = NumLanes'({$urandom(), $urandom()});
+    @(negedge clk);
+    drv.lane_bad = 1'b0;
+    drv.spy_done = 1'b0;
+    return;
+  end else begin
+    idle($urandom_range(40, 0));
+    return;
+  end
+  apb(write, addr, data, strb, rdata, error, aborted);
+endtask
+
+task automatic test_random();
+  section("random traffic");
+  for (int i = 0; i < RandomAccesses; i++) random_access();
+  drv.spy_capturing = 1'b0;
+  drv.spy_playing   = 1'b0;
+  idle(3 * FrameDone);
+endtask
+
+task automatic test_long();
+  int start;
+  section("sequence number over its wrap");
+  start = now();
+  wait_until(start + 11 * LongLaunches);
+  check(m_seq > 65536, "sequence number wrapped");
+endtask
+
+initial begin
+  void'($urandom(Seed));
+  test_first_cycle();
+  test_reset_in_traffic();
+  test_reset_values();
+  test_register_kinds();
+  test_errors();
+  test_unsynced_writes();
+  test_sync_and_commit();
+  test_swap_timing();
+  test_synced_luts();
+  test_bc0_check();
+  test_snapshot();
+  test_spy_and_lanes();
+  test_resync();
+  test_sync_corners();
+  test_lut_refusals();
+  test_random();
+  if (LongRun) test_long();
+  $display(
+      "OutLatency %0d: %0d launches, %0d syncs, %0d swaps, %0d held writes, %0d snapshots, %0d bc0 errors",
+      OutLatency, n_launch, n_sync, n_swap, n_held_writes, n_snap_take, n_bc0_err);
+  done_o = 1'b1;
+end

@@ -1,0 +1,183 @@
+// Control unit: APB4 slave, crossing timer, configuration banks and LUT access
+//
+// The timer launches one crossing every 11 cycles once a bc0 has synchronized it, stamps each
+// launch with its context and flips the active bank at a committed orbit boundary. Software
+// writes the shadow bank, and writes that would touch a bank still read by crossings in flight
+// are held until their frames are out. LUT, monitor and spy windows are forwarded as single
+// requests on the LUT bus.
+module tsk_ctrl
+  import tsk_pkg::*;
+  import tsk_ctrl_pkg::*;
+#(
+    parameter int unsigned OutLatency = 240
+) (
+    input logic clk_i,
+    // Assertions disable on the asynchronous reset
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [19:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic [31:0] prdata_o,
+    output logic        pready_o,
+    output logic        pslverr_o,
+    output logic        irq_o,
+
+    input logic bc0_i,
+
+    output logic launch_o,
+    output ctx_t ctx_o,
+    output cfg_t [1:0] cfg_o,
+    output logic [RecoverW-1:0] recover_count_o,
+
+    output lut_req_t lut_req_o,
+    input  lut_rsp_t lut_rsp_i,
+
+    input lane_mask_t lane_sticky_i,
+    input logic       lane_bad_i,
+
+    output logic snap_release_o,
+    output logic spy_arm_o,
+    output logic spy_play_o,
+    input  logic spy_capturing_i,
+    input  logic spy_playing_i,
+    input  logic spy_done_i
+);
+
+  timer_view_t timer_view;
+  snap_view_t snap_view;
+  reg_write_t reg_write;
+  reg_e read_reg;
+  logic [EdgeW-1:0] read_edge;
+  logic [31:0] read_data;
+  logic [31:0] cfg_read_data;
+  logic hold_next;
+  logic apb_error;
+  logic commit;
+  logic resync;
+  logic snap_request;
+  logic snap_release;
+  logic snap_take;
+  logic snap_ready;
+  logic boundary;
+  logic sync_launch;
+  logic [31:0] orbit;
+  logic bc0_err;
+  logic [XingW-1:0] orbit_len;
+
+  // APB slave and LUT master
+  tsk_ctrl_apb u_apb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .psel_i     (psel_i),
+      .penable_i  (penable_i),
+      .pwrite_i   (pwrite_i),
+      .paddr_i    (paddr_i),
+      .pwdata_i   (pwdata_i),
+      .pstrb_i    (pstrb_i),
+      .pprot_i    (pprot_i),
+      .prdata_o   (prdata_o),
+      .pready_o   (pready_o),
+      .pslverr_o  (pslverr_o),
+      .synced_i   (timer_view.synced),
+      .bank_i     (timer_view.bank),
+      .hold_i     (timer_view.hold),
+      .hold_next_i(hold_next),
+      .snap_held_i(snap_view.held),
+      .spy_busy_i (spy_capturing_i || spy_playing_i),
+      .read_reg_o (read_reg),
+      .read_edge_o(read_edge),
+      .read_data_i(read_data),
+      .write_o    (reg_write),
+      .error_o    (apb_error),
+      .lut_req_o  (lut_req_o),
+      .lut_rsp_i  (lut_rsp_i)
+  );
+
+  // Crossing timer
+  tsk_ctrl_timer #(
+      .OutLatency(OutLatency)
+  ) u_timer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .bc0_i        (bc0_i),
+      .orbit_len_i  (orbit_len),
+      .commit_i     (commit),
+      .resync_i     (resync),
+      .snap_take_i  (snap_take),
+      .launch_o     (launch_o),
+      .ctx_o        (ctx_o),
+      .boundary_o   (boundary),
+      .sync_launch_o(sync_launch),
+      .orbit_o      (orbit),
+      .bc0_err_o    (bc0_err),
+      .view_o       (timer_view),
+      .hold_next_o  (hold_next)
+  );
+
+  // Snapshot
+  tsk_ctrl_snap #(
+      .OutLatency(OutLatency)
+  ) u_snap (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .boundary_i   (boundary),
+      .sync_launch_i(sync_launch),
+      .orbit_i      (orbit),
+      .request_i    (snap_request),
+      .release_i    (snap_release),
+      .take_o       (snap_take),
+      .ready_o      (snap_ready),
+      .release_o    (snap_release_o),
+      .view_o       (snap_view)
+  );
+
+  // Configuration banks
+  tsk_ctrl_cfg u_cfg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .write_i    (reg_write),
+      .cfg_o      (cfg_o),
+      .read_reg_i (read_reg),
+      .read_edge_i(read_edge),
+      .read_bank_i(!timer_view.bank),
+      .read_data_o(cfg_read_data)
+  );
+
+  // Other registers
+  tsk_ctrl_regs u_regs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (reg_write),
+      .apb_error_i    (apb_error),
+      .commit_o       (commit),
+      .resync_o       (resync),
+      .snap_request_o (snap_request),
+      .snap_release_o (snap_release),
+      .orbit_len_o    (orbit_len),
+      .recover_count_o(recover_count_o),
+      .irq_o          (irq_o),
+      .timer_i        (timer_view),
+      .bc0_err_i      (bc0_err),
+      .sync_launch_i  (sync_launch),
+      .snap_i         (snap_view),
+      .snap_ready_i   (snap_ready),
+      .lane_sticky_i  (lane_sticky_i),
+      .lane_bad_i     (lane_bad_i),
+      .spy_arm_o      (spy_arm_o),
+      .spy_play_o     (spy_play_o),
+      .spy_capturing_i(spy_capturing_i),
+      .spy_playing_i  (spy_playing_i),
+      .spy_done_i     (spy_done_i),
+      .read_reg_i     (read_reg),
+      .cfg_read_data_i(cfg_read_data),
+      .read_data_o    (read_data)
+  );
+
+endmodule

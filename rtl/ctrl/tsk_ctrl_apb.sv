@@ -1,0 +1,243 @@
+// APB4 slave and LUT bus master
+//
+// Every access is decoded and checked in its setup phase, where its bank is also fixed. A local
+// register answers in the next cycle with no wait state, and a LUT window becomes one request on
+// the LUT bus that completes when the owning unit acknowledges. A write to a banked register or
+// LUT during a hold waits with pready low until the hold has ended.
+module tsk_ctrl_apb
+  import tsk_pkg::*;
+  import tsk_ctrl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic             psel_i,
+    input  logic             penable_i,
+    input  logic             pwrite_i,
+    input  logic [AddrW-1:0] paddr_i,
+    input  logic [     31:0] pwdata_i,
+    input  logic [      3:0] pstrb_i,
+    input  logic [      2:0] pprot_i,
+    output logic [     31:0] prdata_o,
+    output logic             pready_o,
+    output logic             pslverr_o,
+
+    input logic synced_i,
+    input logic bank_i,
+    input logic hold_i,
+    input logic hold_next_i,
+    input logic snap_held_i,
+    input logic spy_busy_i,
+
+    output reg_e read_reg_o,
+    output logic [EdgeW-1:0] read_edge_o,
+    input logic [31:0] read_data_i,
+    output reg_write_t write_o,
+    output logic error_o,
+
+    output lut_req_t lut_req_o,
+    input  lut_rsp_t lut_rsp_i
+);
+
+  `include "tsk_assert.svh"
+
+  localparam int unsigned TimeoutW = $clog2(LutTimeout);
+
+  typedef enum logic [1:0] {
+    StIdle,
+    StHold,
+    StLut
+  } state_e;
+
+  typedef struct packed {
+    decode_t target;
+    logic write;
+    logic [31:0] wdata;
+    bank_sel_e bank;
+  } access_t;
+
+  state_e state_q, state_d;
+  access_t access_q, access_d;
+  lut_req_t lut_req_q, lut_req_d;
+  logic [TimeoutW-1:0] wait_q, wait_d;
+  logic pready_q, pready_d;
+  logic pslverr_q, pslverr_d;
+  logic [31:0] prdata_q, prdata_d;
+
+  logic unused_pprot;
+  assign unused_pprot = ^pprot_i;
+
+  // Setup phase. An access phase whose setup fell in reset is served as well, so that a master
+  // that was not reset with the block is not left waiting.
+  logic start;
+  decode_t addr_decode;
+
+  assign start = psel_i && state_q == StIdle && !pready_q;
+  assign addr_decode = decode(paddr_i);
+  assign read_reg_o = addr_decode.regsel;
+  assign read_edge_o = addr_decode.edge_index;
+
+  // Checks
+  logic value_error;
+  logic setup_error;
+  logic held;
+
+  always_comb begin
+    value_error = 1'b0;
+    if (!addr_decode.lut) begin
+      case (addr_decode.regsel)
+        RegOrbitLen: value_error = pwdata_i[XingW-1:0] < XingW'(MinOrbitLen);
+        RegRecoverCount: value_error = pwdata_i[RecoverW-1:0] == '0;
+        RegFracMin: value_error = pwdata_i[FracW-1:0] > FracW'(MaxFracMin);
+        RegSpyCtrl: value_error = &pwdata_i[1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  assign setup_error = paddr_i[1:0] != 2'b00 || !addr_decode.hit ||
+      (pwrite_i && (pstrb_i != 4'hF || addr_decode.read_only || value_error)) ||
+      (addr_decode.snapshot && !snap_held_i) || (addr_decode.spy_memory && spy_busy_i);
+
+  // A write accepted in the swap cycle goes to the old shadow bank and is not held
+  assign held = pwrite_i && addr_decode.banked && hold_i && hold_next_i;
+
+  // Bank fixed at acceptance
+  bank_sel_e shadow;
+  bank_sel_e bank;
+
+  assign shadow = bank_i ? BankSel0 : BankSel1;
+
+  always_comb begin
+    if (!addr_decode.banked) bank = BankSel0;
+    else if (pwrite_i && !synced_i) bank = BankSelBoth;
+    else bank = shadow;
+  end
+
+  // Access sequence
+  always_comb begin
+    state_d = state_q;
+    access_d = access_q;
+    lut_req_d = lut_req_q;
+    wait_d = '0;
+    pready_d = 1'b0;
+    pslverr_d = 1'b0;
+    prdata_d = '0;
+
+    case (state_q)
+      StIdle: begin
+        if (start) begin
+          access_d.target = addr_decode;
+          access_d.write = pwrite_i;
+          access_d.wdata = pwdata_i;
+          access_d.bank = bank;
+          lut_req_d.valid = 1'b0;
+          lut_req_d.write = pwrite_i;
+          lut_req_d.id = addr_decode.lut_id;
+          lut_req_d.bank = bank;
+          lut_req_d.index = addr_decode.index;
+          lut_req_d.wdata = pwdata_i;
+
+          if (setup_error) begin
+            pready_d  = 1'b1;
+            pslverr_d = 1'b1;
+          end else if (held) begin
+            state_d = StHold;
+          end else if (addr_decode.lut) begin
+            state_d = StLut;
+            lut_req_d.valid = 1'b1;
+          end else begin
+            pready_d = 1'b1;
+            prdata_d = pwrite_i ? '0 : read_data_i;
+          end
+        end
+      end
+
+      StHold: begin
+        if (!hold_next_i) begin
+          if (access_q.target.lut) begin
+            state_d = StLut;
+            lut_req_d.valid = 1'b1;
+          end else begin
+            state_d  = StIdle;
+            pready_d = 1'b1;
+          end
+        end
+      end
+
+      StLut: begin
+        wait_d = wait_q + 1'b1;
+        if (lut_rsp_i.ack || wait_q == TimeoutW'(LutTimeout - 1)) begin
+          state_d = StIdle;
+          lut_req_d.valid = 1'b0;
+          pready_d = 1'b1;
+          pslverr_d = !lut_rsp_i.ack || lut_rsp_i.err;
+          if (!access_q.write && lut_rsp_i.ack && !lut_rsp_i.err) prdata_d = lut_rsp_i.rdata;
+        end
+      end
+
+      default: state_d = StIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      access_q <= '0;
+      lut_req_q <= '0;
+      wait_q <= '0;
+      pready_q <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q <= '0;
+    end else begin
+      state_q <= state_d;
+      access_q <= access_d;
+      lut_req_q <= lut_req_d;
+      wait_q <= wait_d;
+      pready_q <= pready_d;
+      pslverr_q <= pslverr_d;
+      prdata_q <= prdata_d;
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign pslverr_o = pready_q && pslverr_q;
+  assign prdata_o  = prdata_q;
+  assign lut_req_o = lut_req_q;
+  assign error_o   = pready_q && pslverr_q;
+
+  // Register write at completion
+  always_comb begin
+    write_o = '0;
+    write_o.valid = pready_q && !pslverr_q && access_q.write && !access_q.target.lut;
+    write_o.regsel = access_q.target.regsel;
+    write_o.edge_index = access_q.target.edge_index;
+    write_o.data = access_q.wdata;
+    write_o.bank = access_q.bank;
+  end
+
+  // APB protocol
+  `TSK_ASSERT(a_ready_in_access, pready_o |-> psel_i && penable_i)
+  `TSK_ASSERT(a_ready_one_cycle, pready_o |=> !pready_o)
+  `TSK_ASSERT(a_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i)
+  `TSK_ASSERT(a_stable_while_waiting,
+              psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(pwrite_i)
+              && $stable(paddr_i) && $stable(pwdata_i) && $stable(pstrb_i))
+  `TSK_ASSERT(a_error_data_zero, pslverr_o |-> prdata_o == '0)
+  `TSK_ASSERT(a_hold_only_banked_writes,
+              state_q == StHold |-> access_q.write && access_q.target.banked)
+  `TSK_ASSERT_KNOWN(a_pready_known, pready_o)
+  `TSK_ASSERT_KNOWN(a_pslverr_known, pslverr_o)
+
+  // LUT bus
+  `TSK_ASSERT(a_lut_held, lut_req_o.valid && !lut_rsp_i.ack && state_d == StLut |=> $stable
+                          (lut_req_o))
+  `TSK_ASSERT(a_lut_drop_after_ack, lut_rsp_i.ack |=> !lut_req_o.valid)
+  `TSK_ASSERT(a_lut_ack_requested, lut_rsp_i.ack |-> lut_req_o.valid)
+  `TSK_ASSERT(a_lut_idle_zero, !lut_rsp_i.ack |-> !lut_rsp_i.err && lut_rsp_i.rdata == '0)
+  `TSK_ASSERT(a_lut_valid_state, lut_req_o.valid == (state_q == StLut))
+  `TSK_ASSERT_KNOWN(a_lut_valid_known, lut_req_o.valid)
+  `TSK_COVER(c_lut_timeout,
+             state_q == StLut && wait_q == TimeoutW'(LutTimeout - 1) && !lut_rsp_i.ack)
+
+endmodule

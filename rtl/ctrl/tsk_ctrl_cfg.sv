@@ -1,0 +1,123 @@
+// Both banks of the physics parameters
+module tsk_ctrl_cfg
+  import tsk_pkg::*;
+  import tsk_ctrl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input reg_write_t write_i,
+    output cfg_t [1:0] cfg_o,
+
+    input reg_e read_reg_i,
+    input logic [EdgeW-1:0] read_edge_i,
+    input logic read_bank_i,
+    output logic [31:0] read_data_o
+);
+
+  `include "tsk_assert.svh"
+
+  localparam int unsigned DefaultTMax = 4096;
+
+  cfg_t [1:0] cfg_q;
+  cfg_t [1:0] cfg_d;
+
+  logic unused_data;
+  assign unused_data = ^write_i.data[31:JetEtW];
+
+  function automatic cfg_t write_field(input cfg_t cfg, input reg_e regsel,
+                                       input logic [EdgeW-1:0] edge_index,
+                                       input logic [JetEtW-1:0] data);
+    cfg_t result;
+    result = cfg;
+    case (regsel)
+      RegWindow: result.window = win_e'(data[1:0]);
+      RegSeedThr: result.seed_thr = data[TowerEtW-1:0];
+      RegPuEn: result.pu_en = data[0];
+      RegT0: result.t0 = data[T0W-1:0];
+      RegEMin: result.e_min = data[CellEW-1:0];
+      RegTMax: result.t_max = data[TCorrW-1:0];
+      RegFracMin: result.frac_min = data[FracW-1:0];
+      RegHistShift: result.hist_shift = data[HistShiftW-1:0];
+      RegZEdge: begin
+        for (int i = 0; i < NumZEdges; i++)
+        if (edge_index == EdgeW'(i)) result.z_edge[i] = data[ZW-1:0];
+      end
+      RegEtEdge: begin
+        for (int i = 0; i < NumEtEdges; i++) begin
+          if (edge_index == EdgeW'(i)) result.et_edge[i] = data[JetEtW-1:0];
+        end
+      end
+      default: ;
+    endcase
+    return result;
+  endfunction
+
+  // Write to one bank or both
+  always_comb begin
+    cfg_d = cfg_q;
+    if (write_i.valid) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (write_i.bank == BankSelBoth || 32'(write_i.bank) == bank) begin
+          cfg_d[bank] = write_field(cfg_q[bank], write_i.regsel, write_i.edge_index,
+                                    write_i.data[JetEtW-1:0]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        cfg_q[bank] <= '0;
+        cfg_q[bank].t_max <= TCorrW'(DefaultTMax);
+      end
+    end else begin
+      cfg_q <= cfg_d;
+    end
+  end
+
+  assign cfg_o = cfg_q;
+
+  // Read of the shadow bank
+  cfg_t shadow;
+
+  assign shadow = cfg_q[read_bank_i];
+
+  // Edge registers by comparison, so no index can pass the 15 edges
+  logic [ZW-1:0] z_edge;
+  logic [JetEtW-1:0] et_edge;
+
+  always_comb begin
+    z_edge  = '0;
+    et_edge = '0;
+    for (int i = 0; i < NumZEdges; i++) if (read_edge_i == EdgeW'(i)) z_edge = shadow.z_edge[i];
+    for (int i = 0; i < NumEtEdges; i++) if (read_edge_i == EdgeW'(i)) et_edge = shadow.et_edge[i];
+  end
+
+  always_comb begin
+    read_data_o = '0;
+    case (read_reg_i)
+      RegWindow: read_data_o = 32'(shadow.window);
+      RegSeedThr: read_data_o = 32'(shadow.seed_thr);
+      RegPuEn: read_data_o = 32'(shadow.pu_en);
+      RegT0: read_data_o = 32'($unsigned(shadow.t0));
+      RegEMin: read_data_o = 32'(shadow.e_min);
+      RegTMax: read_data_o = 32'(shadow.t_max);
+      RegFracMin: read_data_o = 32'(shadow.frac_min);
+      RegHistShift: read_data_o = 32'(shadow.hist_shift);
+      RegZEdge: read_data_o = 32'(z_edge);
+      RegEtEdge: read_data_o = 32'(et_edge);
+      default: ;
+    endcase
+  end
+
+  `TSK_ASSERT(
+      a_edge_range,
+      write_i.valid && (write_i.regsel == RegZEdge || write_i.regsel == RegEtEdge) |-> write_i.edge_index < EdgeW'(NumZEdges))
+  `TSK_ASSERT_NEVER(
+      a_frac_range,
+      cfg_q[0].frac_min > FracW'(MaxFracMin) || cfg_q[1].frac_min > FracW'(MaxFracMin))
+  `TSK_ASSERT_KNOWN(a_cfg_known, cfg_o)
+
+endmodule

@@ -1,0 +1,244 @@
+// Control unit register map and internal types
+package tsk_ctrl_pkg;
+
+  import tsk_pkg::*;
+
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam int unsigned AddrW = 20;
+  localparam int unsigned ErrBits = 6;
+  localparam int unsigned StatusBits = 9;
+
+  // ERR and IRQ_EN bits
+  localparam int unsigned ErrBc0 = 0;
+  localparam int unsigned ErrLane = 1;
+  localparam int unsigned ErrSnapReady = 2;
+  localparam int unsigned ErrSync = 3;
+  localparam int unsigned ErrApb = 4;
+  localparam int unsigned ErrSpyDone = 5;
+
+  // Two crossing-0 launches are at least this far apart
+  localparam int unsigned MinOrbitCycles = MinOrbitLen * CyclesPerCrossing;
+  localparam int unsigned MaxFracMin = 256;
+
+  // A LUT request that no unit answers ends with PSLVERR after this many cycles
+  localparam int unsigned LutTimeout = 1024;
+
+  // Register addresses
+  localparam logic [AddrW-1:0] AddrId = 20'h00000;
+  localparam logic [AddrW-1:0] AddrVersion = 20'h00004;
+  localparam logic [AddrW-1:0] AddrCtrl = 20'h00008;
+  localparam logic [AddrW-1:0] AddrStatus = 20'h0000C;
+  localparam logic [AddrW-1:0] AddrErr = 20'h00010;
+  localparam logic [AddrW-1:0] AddrIrqEn = 20'h00014;
+  localparam logic [AddrW-1:0] AddrOrbitLen = 20'h00018;
+  localparam logic [AddrW-1:0] AddrRecoverCount = 20'h0001C;
+  localparam logic [AddrW-1:0] AddrCrossing = 20'h00020;
+  localparam logic [AddrW-1:0] AddrOrbit = 20'h00024;
+  localparam logic [AddrW-1:0] AddrLaneSticky0 = 20'h00028;
+  localparam logic [AddrW-1:0] AddrLaneSticky1 = 20'h0002C;
+  localparam logic [AddrW-1:0] AddrOrbitLenActive = 20'h00030;
+  localparam logic [AddrW-1:0] AddrWindow = 20'h00100;
+  localparam logic [AddrW-1:0] AddrSeedThr = 20'h00104;
+  localparam logic [AddrW-1:0] AddrPuEn = 20'h00108;
+  localparam logic [AddrW-1:0] AddrT0 = 20'h0010C;
+  localparam logic [AddrW-1:0] AddrEMin = 20'h00110;
+  localparam logic [AddrW-1:0] AddrTMax = 20'h00114;
+  localparam logic [AddrW-1:0] AddrFracMin = 20'h00118;
+  localparam logic [AddrW-1:0] AddrHistShift = 20'h0011C;
+  localparam logic [AddrW-1:0] AddrZEdge = 20'h00140;
+  localparam logic [AddrW-1:0] AddrEtEdge = 20'h00180;
+  localparam logic [AddrW-1:0] AddrMonCtrl = 20'h30000;
+  localparam logic [AddrW-1:0] AddrSnapOrbit = 20'h30004;
+  localparam logic [AddrW-1:0] AddrSnapSkipped = 20'h30008;
+  localparam logic [AddrW-1:0] AddrSnapCounts = 20'h3000C;
+  localparam logic [AddrW-1:0] AddrSnapLaneErr = 20'h30100;
+  localparam logic [AddrW-1:0] AddrSpyCtrl = 20'h50000;
+
+  // Windows forwarded on the LUT bus
+  localparam logic [AddrW-1:0] BaseOffset = 20'h10000;
+  localparam logic [AddrW-1:0] BaseWalk = 20'h18000;
+  localparam logic [AddrW-1:0] BasePath = 20'h1C000;
+  localparam logic [AddrW-1:0] BaseWeight = 20'h20000;
+  localparam logic [AddrW-1:0] BaseThrDelayed = 20'h24000;
+  localparam logic [AddrW-1:0] BaseThrEarly = 20'h24800;
+  localparam logic [AddrW-1:0] BaseHist = 20'h40000;
+  localparam logic [AddrW-1:0] BaseSpy = 20'h80000;
+  localparam logic [AddrW-1:0] BaseSpyVtx = 20'hB0000;
+
+  localparam int unsigned SnapCountRegs = 5;
+  localparam int unsigned LaneErrStride = 8;
+  localparam int unsigned HistEntries = NumRows * HistBins;
+  localparam int unsigned SpyWords = NumLanes * SpyLaneStride * 2;
+  localparam int unsigned SpyVtxWords = SpyLaneStride;
+
+  // Registers served inside the unit
+  typedef enum logic [4:0] {
+    RegId,
+    RegVersion,
+    RegCtrl,
+    RegStatus,
+    RegErr,
+    RegIrqEn,
+    RegOrbitLen,
+    RegRecoverCount,
+    RegCrossing,
+    RegOrbit,
+    RegLaneSticky0,
+    RegLaneSticky1,
+    RegOrbitLenActive,
+    RegWindow,
+    RegSeedThr,
+    RegPuEn,
+    RegT0,
+    RegEMin,
+    RegTMax,
+    RegFracMin,
+    RegHistShift,
+    RegZEdge,
+    RegEtEdge,
+    RegMonCtrl,
+    RegSnapOrbit,
+    RegSnapSkipped,
+    RegSpyCtrl
+  } reg_e;
+
+  localparam int unsigned EdgeW = 4;
+
+  // One decoded APB address
+  typedef struct packed {
+    logic hit;
+    logic lut;
+    reg_e regsel;
+    logic [EdgeW-1:0] edge_index;
+    lut_id_e lut_id;
+    logic [LutIndexW-1:0] index;
+    logic read_only;
+    logic banked;
+    logic snapshot;
+    logic spy_memory;
+  } decode_t;
+
+  // A register write at its completion, with the bank fixed at its setup phase
+  typedef struct packed {
+    logic valid;
+    reg_e regsel;
+    logic [EdgeW-1:0] edge_index;
+    logic [31:0] data;
+    bank_sel_e bank;
+  } reg_write_t;
+
+  // Timer state as software sees it in the current cycle
+  typedef struct packed {
+    logic synced;
+    logic bank;
+    logic commit;
+    logic resync;
+    logic hold;
+    xing_t xing;
+    logic [PhaseW-1:0] phase;
+    logic [31:0] orbit;
+    logic [XingW-1:0] orbit_len_active;
+  } timer_view_t;
+
+  typedef struct packed {
+    logic pending;
+    logic held;
+    logic [31:0] orbit;
+    logic [31:0] skipped;
+  } snap_view_t;
+
+  function automatic logic in_window(input logic [AddrW-1:0] addr, input logic [AddrW-1:0] base,
+                                     input int unsigned words);
+    return addr >= base && 32'(addr) < 32'(base) + 4 * words;
+  endfunction
+
+  function automatic logic [LutIndexW-1:0] window_index(input logic [AddrW-1:0] addr,
+                                                        input logic [AddrW-1:0] base);
+    return LutIndexW'((addr - base) >> 2);
+  endfunction
+
+  function automatic decode_t decode(input logic [AddrW-1:0] addr);
+    decode_t d;
+
+    d = '0;
+    d.hit = 1'b1;
+
+    // Local registers
+    case (addr)
+      AddrId: {d.regsel, d.read_only} = {RegId, 1'b1};
+      AddrVersion: {d.regsel, d.read_only} = {RegVersion, 1'b1};
+      AddrCtrl: d.regsel = RegCtrl;
+      AddrStatus: {d.regsel, d.read_only} = {RegStatus, 1'b1};
+      AddrErr: d.regsel = RegErr;
+      AddrIrqEn: d.regsel = RegIrqEn;
+      AddrOrbitLen: d.regsel = RegOrbitLen;
+      AddrRecoverCount: d.regsel = RegRecoverCount;
+      AddrCrossing: {d.regsel, d.read_only} = {RegCrossing, 1'b1};
+      AddrOrbit: {d.regsel, d.read_only} = {RegOrbit, 1'b1};
+      AddrLaneSticky0: {d.regsel, d.read_only} = {RegLaneSticky0, 1'b1};
+      AddrLaneSticky1: {d.regsel, d.read_only} = {RegLaneSticky1, 1'b1};
+      AddrOrbitLenActive: {d.regsel, d.read_only} = {RegOrbitLenActive, 1'b1};
+      AddrWindow: {d.regsel, d.banked} = {RegWindow, 1'b1};
+      AddrSeedThr: {d.regsel, d.banked} = {RegSeedThr, 1'b1};
+      AddrPuEn: {d.regsel, d.banked} = {RegPuEn, 1'b1};
+      AddrT0: {d.regsel, d.banked} = {RegT0, 1'b1};
+      AddrEMin: {d.regsel, d.banked} = {RegEMin, 1'b1};
+      AddrTMax: {d.regsel, d.banked} = {RegTMax, 1'b1};
+      AddrFracMin: {d.regsel, d.banked} = {RegFracMin, 1'b1};
+      AddrHistShift: {d.regsel, d.banked} = {RegHistShift, 1'b1};
+      AddrMonCtrl: d.regsel = RegMonCtrl;
+      AddrSnapOrbit: {d.regsel, d.read_only, d.snapshot} = {RegSnapOrbit, 2'b11};
+      AddrSnapSkipped: {d.regsel, d.read_only, d.snapshot} = {RegSnapSkipped, 2'b11};
+      AddrSpyCtrl: d.regsel = RegSpyCtrl;
+      default: begin
+        d.lut   = 1'b1;
+        d.index = window_index(addr, BaseOffset);
+        if (in_window(addr, AddrZEdge, NumZEdges)) begin
+          {d.lut, d.regsel, d.banked} = {1'b0, RegZEdge, 1'b1};
+          d.edge_index = EdgeW'(window_index(addr, AddrZEdge));
+        end else if (in_window(addr, AddrEtEdge, NumEtEdges)) begin
+          {d.lut, d.regsel, d.banked} = {1'b0, RegEtEdge, 1'b1};
+          d.edge_index = EdgeW'(window_index(addr, AddrEtEdge));
+        end else if (in_window(addr, BaseOffset, OffsetEntries)) begin
+          {d.lut_id, d.banked} = {LutOffset, 1'b1};
+        end else if (in_window(addr, BaseWalk, WalkEntries)) begin
+          {d.lut_id, d.banked} = {LutWalk, 1'b1};
+          d.index = window_index(addr, BaseWalk);
+        end else if (in_window(addr, BasePath, PathEntries)) begin
+          {d.lut_id, d.banked} = {LutPath, 1'b1};
+          d.index = window_index(addr, BasePath);
+        end else if (in_window(addr, BaseWeight, WeightEntries)) begin
+          {d.lut_id, d.banked} = {LutWeight, 1'b1};
+          d.index = window_index(addr, BaseWeight);
+        end else if (in_window(addr, BaseThrDelayed, ThrEntries)) begin
+          {d.lut_id, d.banked} = {LutThrDelayed, 1'b1};
+          d.index = window_index(addr, BaseThrDelayed);
+        end else if (in_window(addr, BaseThrEarly, ThrEntries)) begin
+          {d.lut_id, d.banked} = {LutThrEarly, 1'b1};
+          d.index = window_index(addr, BaseThrEarly);
+        end else if (in_window(
+                addr, AddrSnapCounts, SnapCountRegs
+            ) || (in_window(
+                addr, AddrSnapLaneErr, NumLanes * LaneErrStride
+            ) && 32'(addr[4:2]) < NumErrKinds)) begin
+          {d.lut_id, d.read_only, d.snapshot} = {LutMon, 2'b11};
+          d.index = window_index(addr, AddrMonCtrl);
+        end else if (in_window(addr, BaseHist, HistEntries)) begin
+          {d.lut_id, d.read_only, d.snapshot} = {LutHist, 2'b11};
+          d.index = window_index(addr, BaseHist);
+        end else if (in_window(addr, BaseSpy, SpyWords)) begin
+          {d.lut_id, d.spy_memory} = {LutSpy, 1'b1};
+          d.index = window_index(addr, BaseSpy);
+        end else if (in_window(addr, BaseSpyVtx, SpyVtxWords)) begin
+          {d.lut_id, d.spy_memory} = {LutSpyVtx, 1'b1};
+          d.index = window_index(addr, BaseSpyVtx);
+        end else begin
+          d = '0;
+        end
+      end
+    endcase
+
+    return d;
+  endfunction
+
+endpackage
