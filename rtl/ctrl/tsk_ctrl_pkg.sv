@@ -53,6 +53,8 @@ package tsk_ctrl_pkg;
   localparam logic [AddrW-1:0] AddrSnapCounts = 20'h3000C;
   localparam logic [AddrW-1:0] AddrSnapLaneErr = 20'h30100;
   localparam logic [AddrW-1:0] AddrSpyCtrl = 20'h50000;
+  localparam logic [AddrW-1:0] AddrSpySticky0 = 20'h50004;
+  localparam logic [AddrW-1:0] AddrSpySticky1 = 20'h50008;
 
   // Windows forwarded on the LUT bus
   localparam logic [AddrW-1:0] BaseOffset = 20'h10000;
@@ -232,6 +234,9 @@ package tsk_ctrl_pkg;
         end else if (in_window(addr, BaseSpyVtx, SpyVtxWords)) begin
           {d.lut_id, d.spy_memory} = {LutSpyVtx, 1'b1};
           d.index = window_index(addr, BaseSpyVtx);
+        end else if (addr == AddrSpySticky0 || addr == AddrSpySticky1) begin
+          {d.lut_id, d.read_only} = {LutSpyHealth, 1'b1};
+          d.index = window_index(addr, AddrSpySticky0);
         end else begin
           d = '0;
         end

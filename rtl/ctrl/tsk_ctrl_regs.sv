@@ -47,6 +47,7 @@ module tsk_ctrl_regs
   logic [RecoverW-1:0] recover_count_q;
   logic spy_arm_q, spy_arm_d;
   logic spy_play_q, spy_play_d;
+  logic play_hold_q;
 
   logic unused_write;
   assign unused_write = ^{write_i.edge_index, write_i.bank};
@@ -111,10 +112,13 @@ module tsk_ctrl_regs
       recover_count_q <= RecoverW'(DefaultRecoverCount);
       spy_arm_q <= 1'b0;
       spy_play_q <= 1'b0;
+      play_hold_q <= 1'b0;
     end else begin
       err_q <= err_d;
       spy_arm_q <= spy_arm_d;
       spy_play_q <= spy_play_d;
+      if (write_spy_ctrl) play_hold_q <= 1'b0;
+      else if (spy_done_i && spy_play_q) play_hold_q <= 1'b1;
       if (write_irq_en) irq_en_q <= write_i.data[ErrBits-1:0];
       if (write_orbit_len) orbit_len_q <= write_i.data[XingW-1:0];
       if (write_recover_count) recover_count_q <= write_i.data[RecoverW-1:0];
@@ -125,7 +129,9 @@ module tsk_ctrl_regs
   assign recover_count_o = recover_count_q;
   assign irq_o = |(err_q & irq_en_q);
   assign spy_arm_o = spy_arm_q;
-  assign spy_play_o = spy_play_q;
+  // The lanes stay idle after a playback until software writes SPY_CTRL, although PLAY
+  // already reads 0, so the monitor sees PLAY held until that write
+  assign spy_play_o = spy_play_q || play_hold_q;
 
   // Read side
   logic [StatusBits-1:0] status;

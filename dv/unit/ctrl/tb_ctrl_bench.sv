@@ -181,6 +181,7 @@ module tb_ctrl_bench
   int m_recover;
   bit m_spy_arm;
   bit m_spy_play;
+  bit m_play_hold;
   snap_e m_snap;
   int m_snap_held_at;
   int unsigned m_snap_orbit;
@@ -222,6 +223,7 @@ module tb_ctrl_bench
     m_recover = ResetRecoverCount;
     m_spy_arm = 1'b0;
     m_spy_play = 1'b0;
+    m_play_hold = 1'b0;
     m_snap = SnapIdle;
     m_snap_held_at = Never;
     m_snap_orbit = 0;
@@ -510,7 +512,10 @@ module tb_ctrl_bench
         end
       end
       RegMonCtrl: if (data[0] && m_snap == SnapIdle) m_snap = SnapArmed;
-      RegSpyCtrl: {m_spy_play, m_spy_arm} = data[1:0];
+      RegSpyCtrl: begin
+        {m_spy_play, m_spy_arm} = data[1:0];
+        m_play_hold = 1'b0;
+      end
       default: ;
     endcase
   endfunction
@@ -537,7 +542,10 @@ module tb_ctrl_bench
       check(cfg[0] == model_cfg(0) && cfg[1] == model_cfg(1), "cfg_o differs from the banks");
       check(irq === |(m_err & m_irq_en), "irq_o");
       check(recover_count == RecoverW'(m_recover), "recover_count_o");
-      check(spy_arm === m_spy_arm && spy_play === m_spy_play, "spy_arm_o or spy_play_o");
+      // PLAY reads 0 once the playback is done, but stays high to the monitor until the
+      // next SPY_CTRL write, so the lanes stay idle
+      check(spy_arm === m_spy_arm && spy_play === (m_spy_play || m_play_hold),
+            "spy_arm_o or spy_play_o");
 
       // Setup phase, or an access phase left over from a reset
       if (psel && !acc.active) accept(cycle);
@@ -585,6 +593,7 @@ module tb_ctrl_bench
         exp_release = 1'b1;
       end
       launch_step(cycle);
+      if (spy_done && m_spy_play) m_play_hold = 1'b1;
       if (spy_done) {m_spy_play, m_spy_arm} = 2'b00;
       if (write_done) write_step();
 

@@ -92,6 +92,7 @@ package tb_ctrl_ref_pkg;
       LutHist: return 32'h00FF_FFFF;
       LutSpy: return index % 2 == 1 ? 32'h0000_0003 : 32'hFFFF_FFFF;
       LutSpyVtx: return 32'h0000_1FFF;
+      LutSpyHealth: return index == 0 ? 32'hFFFF_FFFF : 32'h0000_000F;
       default: return 0;
     endcase
   endfunction
@@ -189,8 +190,13 @@ package tb_ctrl_ref_pkg;
       return m;
     end
 
-    // SPY_STICKY0 and SPY_STICKY1 live in the monitor, which offers them on no LUT id, so the
-    // control unit answers them as unmapped
+    // SPY_STICKY0 and SPY_STICKY1 are read-only registers that the monitor holds
+    if (word == 32'h50004 || word == 32'h50008) begin
+      m = lut_window(LutSpyHealth, word, 32'h50004);
+      m.read_only = 1'b1;
+      return m;
+    end
+
     m.kind = KindNone;
     return m;
   endfunction

@@ -288,8 +288,6 @@ task automatic test_errors();
       20'h30580,
       20'h3FFFC,
       20'h41800,
-      20'h50004,
-      20'h50008,
       20'h5000C,
       20'hA4000,
       20'hAFFFC,
