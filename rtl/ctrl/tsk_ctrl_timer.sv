@@ -64,6 +64,8 @@ module tsk_ctrl_timer
   // State of the previous cycle, for a synchronizing bc0
   logic synced_prev_q;
   logic commit_prev_q;
+  logic commit_cmd_prev_q;
+  logic resync_cmd_prev_q;
   logic [XingW-1:0] orbit_len_prev_q;
 
   // Steady launch
@@ -118,6 +120,12 @@ module tsk_ctrl_timer
       seq_mod3_d = seq_mod3_next;
       bank_d = bank_q ^ commit_prev_q;
       resync_d = 1'b0;
+
+      // A resync written in the port cycle of this bc0 lets crossing 0 go and no later one
+      if (resync_cmd_prev_q) begin
+        synced_d = 1'b0;
+        resync_d = 1'b1;
+      end
       orbit_len_active_d = orbit_len_prev_q;
       flight_d = FlightStart - 1'b1;
       age_d = AgeW'(2);
@@ -148,7 +156,8 @@ module tsk_ctrl_timer
       bank_d = ~bank_q;
       hold_left_d = flight_q - 1'b1;
     end
-    if (flip_steady || flip_sync) commit_d = 1'b0;
+    // A commit written in the port cycle of a synchronizing bc0 is armed for the next crossing 0
+    if (flip_steady || (flip_sync && !commit_cmd_prev_q)) commit_d = 1'b0;
 
     // Software commands act after this cycle's launch
     if (commit_i) commit_d = 1'b1;
@@ -182,6 +191,8 @@ module tsk_ctrl_timer
       ctx_q <= '0;
       synced_prev_q <= 1'b0;
       commit_prev_q <= 1'b0;
+      commit_cmd_prev_q <= 1'b0;
+      resync_cmd_prev_q <= 1'b0;
       orbit_len_prev_q <= XingW'(DefaultOrbitLen);
     end else begin
       synced_q <= synced_d;
@@ -203,6 +214,8 @@ module tsk_ctrl_timer
       ctx_q <= ctx_d;
       synced_prev_q <= synced_q || sync_launch;
       commit_prev_q <= commit_q;
+      commit_cmd_prev_q <= commit_i;
+      resync_cmd_prev_q <= resync_i;
       orbit_len_prev_q <= orbit_len_i;
     end
   end
@@ -227,10 +240,10 @@ module tsk_ctrl_timer
   assign bc0_err_o = bc0_i && synced_prev_q && !(launch_o && ctx_o.first);
 
   // Software view, with the synchronizing launch already applied
-  assign view_o.synced = synced_q || sync_launch;
+  assign view_o.synced = synced_q || (sync_launch && !resync_cmd_prev_q);
   assign view_o.bank = bank_q ^ flip_sync;
   assign view_o.commit = commit_q && !flip_sync;
-  assign view_o.resync = resync_q && !sync_launch;
+  assign view_o.resync = resync_q && !(sync_launch && !resync_cmd_prev_q);
   assign view_o.hold = hold_left_q != '0 || (resync_q && flight_q != '0);
   assign view_o.xing = sync_launch ? '0 : xing_q;
   assign view_o.orbit = sync_launch ? orbit_next : orbit_q;
