@@ -1,0 +1,23 @@
+[tasks]
+main
+at_sync
+
+[options]
+main: mode prove
+at_sync: mode bmc
+depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+main: read_slang -D SYNTHESIS -D NO_COMMAND_AT_SYNC --top tsk_ctrl_timer_formal -I . tsk_pkg.sv tsk_ctrl_pkg.sv tsk_ctrl_timer.sv tsk_ctrl_timer_formal.sv
+at_sync: read_slang -D SYNTHESIS --top tsk_ctrl_timer_formal -I . tsk_pkg.sv tsk_ctrl_pkg.sv tsk_ctrl_timer.sv tsk_ctrl_timer_formal.sv
+prep -top tsk_ctrl_timer_formal
+
+[files]
+../../rtl/common/tsk_assert.svh
+../../rtl/common/tsk_pkg.sv
+../../rtl/ctrl/tsk_ctrl_pkg.sv
+../../rtl/ctrl/tsk_ctrl_timer.sv
+tsk_ctrl_timer_formal.sv
