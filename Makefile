@@ -77,7 +77,7 @@ endif
 need = @for tool in $(1); do command -v $$tool >/dev/null \
   || { echo "$$tool not found on PATH" >&2; exit 1; }; done
 
-.PHONY: all check-tools lint lint-format test elab synth pnr clean mutants
+.PHONY: all check-tools lint lint-format test elab synth pnr clean mutants formal
 
 all: lint test elab
 
@@ -145,6 +145,25 @@ pnr: synth
 mutants:
 	$(call need,$(SIM_TOOL_$(SIM)) timeout)
 	@dv/mutants/run.sh $$(grep -Ev '^[[:space:]]*(#|$$)' dv/mutants/units.txt)
+
+# Proofs, one .sby per property group, every task of each must pass
+FORMAL_JOBS := $(sort $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_DIR := $(abspath $(BUILD))/formal
+FORMAL_TIMEOUT ?= 300
+
+formal:
+	$(call need,sby yosys yosys-smtbmc yices-smt2 timeout)
+	@mkdir -p $(FORMAL_DIR)
+	@failed=; for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  start=$$(date +%s); \
+	  if (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_DIR)/$$name $$job) \
+	    >$(FORMAL_DIR)/$$name.log 2>&1; then verdict=passed; \
+	  else verdict=failed; failed="$$failed $$name"; fi; \
+	  echo "formal: $$name $$verdict in $$(( $$(date +%s) - start )) s"; \
+	  grep -h 'summary: *\(successful\|failed\|counterexample\)' $(FORMAL_DIR)/$$name.log || true; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal: failed:$$failed" >&2; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)
