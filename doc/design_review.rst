@@ -23,7 +23,7 @@ the last column names the test that covers it. Tests are described in the test p
        (in 1/16 LSB), and 1,000, 1,001, 1,001 clamps to 0.
      - high
      - The exact V = S0·S2 − S1² is formed and spread = isqrt(floor(256·V/S0²)).
-     - ``unit/jettime`` near-equal cases, ``top/near_equal``
+     - ``unit/jettime`` near-equal cases, ``top/single_cell``
    * - R2
      - Slots chosen by crossing number break at the orbit wrap when ORBIT_LEN is not a
        multiple of 3 or 6. At 100, crossings 99 and 0 share a deskew slot and crossing 99
@@ -32,14 +32,14 @@ the last column names the test that covers it. Tests are described in the test p
      - high
      - A free-running sequence count picks every slot and copy. The header's crossing
        number is only checked, and readout clears the slot.
-     - ``unit/rx`` orbit lengths and stuck lanes, ``top/orbit_len_*``, ``top/stuck_lane``
+     - ``unit/rx`` orbit lengths and stuck lanes, ``top/orbit_len_32`` to ``_100``, ``top/stuck_orbit``
    * - R3
      - The jet-timing candidate buffer is overwritten before its winners are read.
        Crossing N+1 captures rows 4 and 5 while crossing N's winners there are still
        waiting for the dividers.
      - high
      - Two candidate buffers by sequence parity.
-     - ``unit/jettime`` parity case, ``top/rows45``
+     - ``unit/jettime`` parity case, ``top/core_rows_4_5``
    * - R4
      - Nothing carried jet ET, position or a valid mark from the sorter to jet timing, or
        held them across the crossings in flight.
@@ -52,7 +52,7 @@ the last column names the test that covers it. Tests are described in the test p
      - medium
      - No change. The block reports 12 jets and the specification states that flags,
        counts and HT cover the reported jets.
-     - ``top/many_seeds``
+     - ``top/thirteen_seeds``
    * - R6
      - Spy and playback cannot reproduce an orbit. A skew-8 frame is cut by a 352-cycle
        capture, the first captured cycles finish live frames, vertices come from the live
@@ -60,21 +60,21 @@ the last column names the test that covers it. Tests are described in the test p
      - high
      - The capture is 11·SPY_DEPTH + 8 cycles raw with the taken vertices and the lane
        health. Playback restores the health and starts every lane with no frame open.
-     - ``top/spy_playback``
+     - ``top/spy_capture``
    * - R7
      - A resync with a phase jump overlaps two crossings. An ORBIT_LEN written below the
        current crossing lets the counter run to 4,095.
      - high
      - A resync stops launches, drains, and takes the first bc0 at least 11 cycles after
        the last launch. ORBIT_LEN takes effect only at synchronization.
-     - ``unit/ctrl`` resync, ``top/resync``
+     - ``unit/ctrl`` resync, ``top/resync_bc0``
    * - R8
      - After reset the active bank holds unloaded LUTs, so the first orbit runs on garbage.
        A LUT access before synchronization could wait forever for a free slot.
      - high
      - While not synchronized, writes go to both banks and LUT accesses are served at
        once. A write's bank is fixed when it is accepted.
-     - ``unit/ctrl`` writes before sync, ``top/reset_load_sync``
+     - ``unit/ctrl`` writes before sync, ``top/load_then_traffic``
    * - R9
      - A snapshot lives one orbit, too short to read 1,536 histogram words over APB, and
        events of the last crossing of an orbit land in the next one.
@@ -91,7 +91,7 @@ the last column names the test that covers it. Tests are described in the test p
      - The bank bit sampled at readout gives the last crossing of an orbit the new bank.
      - medium
      - The timer stamps bank, crossing number and first-of-orbit mark at the launch.
-     - ``top/window_change_lane_error``
+     - ``top/window_lane_error``
    * - R12
      - A bc0 in the first cycles after reset may be lost in the reset synchronizer.
      - medium
@@ -111,14 +111,14 @@ the last column names the test that covers it. Tests are described in the test p
      - high
      - The timer takes the request once, at the launch of crossing 0, and marks that
        crossing's context. Every stream freezes on the mark.
-     - ``unit/monitor``, ``top/monitor``
+     - ``unit/monitor`` (streams freeze on the mark), ``unit/ctrl`` (the request is taken at the launch), ``top/monitor``. No test places the request inside the interval between the cell and flag streams' boundaries.
    * - R15
      - Lane health saved at the orbit boundary misses the last crossing before it, so a
        lane made sticky by that crossing is unmasked on playback.
      - medium
      - The health is saved after the readout of that crossing and restored just before
        the readout of crossing 0.
-     - ``top/spy_playback``
+     - ``unit/rx`` health save and load, ``unit/monitor`` health capture, ``top/spy_capture``. The top test makes the lane sticky two crossings before the boundary, not on the last crossing.
    * - R16
      - A resync can start a new orbit before a histogram bank has finished clearing.
      - medium
