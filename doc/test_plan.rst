@@ -1,0 +1,118 @@
+Test plan
+=========
+
+The block is verified at two levels. The hardest units have their own SystemVerilog
+testbenches, each with an integer reference written from the interface specification.
+The whole block is checked by a C++ harness around ``tsk_top`` that drives the lanes, the
+vertex port, ``bc0_i`` and APB, and compares every output word against a bit-exact
+transaction model and every jet time against a double-precision model. Neither the
+references nor the models were written from the RTL. Every test runs on a fixed seed, from a
+random initial state, with the RTL assertions on, and ends with a line "N passed, N failed".
+
+Invariants checked on every top-level test
+------------------------------------------
+
+* Every output word of every lane equals the model's.
+* Each launched crossing gives exactly one frame, at the same latency L on every crossing,
+  with its own crossing number, and the lanes are idle otherwise.
+* Every jet time lies within one output LSB of the double-precision model, and between the
+  smallest and largest corrected time of the timed cells in its window.
+* No two reported seeds lie within one window of each other.
+* Every APB response, wait state and ``irq_o`` matches the model.
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - test
+     - cases
+   * - ``unit/rx``
+     - every skew 0 to 8, skews 9 to 11 rejected, every error kind, long and orphan words,
+       a lane stuck with valid high and one silent for longer than an orbit, recovery,
+       ORBIT_LEN 32, 33, 34 and 100 with all lanes full, a frame in the first cycle after
+       reset, resync gaps, health save and load, lane reset, vertex window and z bins
+   * - ``unit/tcorr``
+     - every LUT entry of both banks written and read back, broadcast writes, saturation
+       at both ends, LUT traffic during crossings
+   * - ``unit/weight``
+     - energy and time cuts, saturated cells, the split w·t² product at its extremes
+   * - ``unit/acc``
+     - five cells of a lane on one tower, alternating towers, a repeat at every forwarding
+       distance, empty and full crossings of both parities, reset in mid-crossing
+   * - ``unit/jetfind``
+     - plateaus of several shapes, every window size, seeds at the core edges, masked lanes,
+       pile-up on and off, the reciprocal table for every sum and count, 64 seeds
+   * - ``unit/sort``
+     - ties within and across beats, fewer than 12 candidates, none, 64 and 96
+   * - ``unit/jettime``
+     - divider and square root on random and corner operands (ties for both signs, S0 = 1,
+       widest operands, near-equal times at large offsets), every window size, parity
+       buffers with winners in core rows 4 and 5 in consecutive crossings
+   * - ``unit/classify``
+     - every ET bin, thresholds of both banks through the LUT bus, the fraction test at its
+       boundary, untimed jets, counts and HT
+   * - ``unit/out``
+     - frames against a reference builder with CRC, 0 to 12 jets, error flags, exact start
+       cycles for several offsets, launch gaps, late frames
+   * - ``unit/monitor``
+     - counters across orbit boundaries with late events, snapshot freeze and release,
+       one-bin bursts, bank rotation and clearing, spy capture and playback
+   * - ``unit/ctrl``
+     - every register kind and PSLVERR case, LUT requests for every table, commit and swap
+       at ORBIT_LEN 32, writes held across a swap and accepted just before it, writes
+       before synchronization, bc0 and APB in the first cycle after reset, reset in
+       mid-traffic, resync with its drain and 352-cycle rules, snapshot hold and release
+   * - ``unit/ram``
+     - RAM wrappers in flop and macro sizes against a reference array
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - cases
+   * - ``model_selftest``
+     - the model's CRC against a table version and its arithmetic at the specification's
+       examples, without the RTL
+   * - ``traffic``
+     - 2,000 back-to-back crossings from the toy generator with every lane full, random
+       skew, vertices, pile-up and delayed jets
+   * - ``plateau``
+     - an equal-energy plateau gives one seed, at its first tower
+   * - ``s0_zero``, ``single_cell``, ``saturated_cell``, ``time_range``
+     - S0 = 0, one timed cell, a saturated cell, corrected times at both ends of the range
+   * - ``thirteen_seeds``
+     - more than 12 seeds, with a delayed jet ranked 13th left out of the counts
+   * - ``window_lane_error``
+     - a window change at the same boundary as a lane error
+   * - ``orbit_len_32``, ``_33``, ``_34``, ``_100``
+     - the orbit wrap at lengths that are not multiples of 3 or 6
+   * - ``core_rows_4_5``
+     - winners in core rows 4 and 5 at the same positions in consecutive crossings
+   * - ``load_then_traffic``
+     - reset, loading before synchronization, then traffic
+   * - ``bc0_first_cycle``, ``apb_first_cycle``
+     - bc0 and an APB access in the first cycle after reset
+   * - ``apb_access``
+     - every PSLVERR case and back-to-back and spaced LUT accesses
+   * - ``lane_errors``, ``skew``, ``stuck_orbit``
+     - every error kind with masks and recovery, skew limits, a lane stuck past an orbit
+   * - ``commit_sweep``
+     - commits under traffic through every window size, every weight curve, every vertex
+       bin and the threshold extremes
+   * - ``reset_mid_traffic``
+     - reset under traffic and restart
+   * - ``monitor``
+     - snapshot counters and histograms over APB against the model
+   * - ``resync_bc0``
+     - a misplaced bc0 and two resyncs under traffic, with no overlapping frames
+   * - ``spy_capture``
+     - capture, memory readback, playback and return to live lanes
+   * - ``accept`` (``make accept``)
+     - 20,000 back-to-back crossings
