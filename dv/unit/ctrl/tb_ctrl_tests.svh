@@ -984,6 +984,40 @@ task automatic test_sync_corners();
         "that SNAP_REQ is taken at the crossing-0 launch after");
   wait_until(allowed + 11 * ResyncOrbitLen + FrameDone + 2);
   write_reg(AddrMonCtrl, 32'h2);
+
+  // A COMMIT completing in the sync cycle re-arms after the armed one flips there
+  read_status(status);
+  active = status[StatusBank];
+  stop_at(4, last, zero, allowed);
+  write_reg(AddrCtrl, 32'h1);
+  setup_at(allowed - 1);
+  write_reg(AddrCtrl, 32'h1);
+  start_bc0(allowed + 11 * ResyncOrbitLen, ResyncOrbitLen);
+  wait_until(allowed + 3);
+  check(launched(allowed, sync_ctx) && sync_ctx.bank == !active,
+        "armed COMMIT flips at the synchronizing launch");
+  read_status(status);
+  check(status[StatusCommit], "COMMIT completing in the sync cycle stays armed");
+  wait_until(allowed + 11 * ResyncOrbitLen + 3);
+  check(launched(allowed + 11 * ResyncOrbitLen, sync_ctx) && sync_ctx.bank == active,
+        "and flips at the crossing-0 launch after");
+
+  // A RESYNC completing in the sync cycle lets that crossing 0 go and no later one
+  stop_at(6, last, zero, allowed);
+  setup_at(allowed - 1);
+  write_reg(AddrCtrl, 32'h2);
+  wait_until(allowed + 40);
+  check(launched(allowed, sync_ctx) && sync_ctx.first && launches_after(allowed) == 0,
+        "RESYNC in the sync cycle: crossing 0 launched, nothing after");
+  read_status(status);
+  check(!status[StatusSync] && status[StatusResync], "waiting again after that RESYNC");
+  last = allowed;
+  allowed = last + SyncGap;
+  if (last + FrameDone > allowed) allowed = last + FrameDone;
+  bc0_pulses.push_back(allowed);
+  wait_until(allowed + 3);
+  check(launched(allowed, sync_ctx) && sync_ctx.first, "synchronized after the second wait");
+  start_bc0(allowed + 11 * ResyncOrbitLen, ResyncOrbitLen);
   bc0_pulses.delete();
   clear_err();
 endtask
