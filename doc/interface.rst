@@ -850,8 +850,9 @@ PSLVERR.
 Wait states and errors
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Register accesses complete with no wait state. LUT, histogram and spy accesses, and held
-writes, insert wait states. ``pready_o`` is low while the block is in reset.
+Register accesses complete with no wait state. LUT, histogram and spy accesses (the spy
+memory and ``SPY_STICKY0`` and ``SPY_STICKY1``, which the monitor holds), and held writes,
+insert wait states. ``pready_o`` is low while the block is in reset.
 
 An access ends with ``pslverr_o`` high, and has no effect, when:
 

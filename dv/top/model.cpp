@@ -369,6 +369,7 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
     volatile_reg = true;
     if (write && (pwdata & 3) == 3) error = true;
   } else if (paddr == kSpySticky0 || paddr == kSpySticky1) {
+    kind = kWaited;
     read_only = true;
   } else if (spy_depth_ > 0 && paddr >= kSpyData && paddr < kSpyVtx &&
              ((paddr - kSpyData) / 8) % 512 < uint32_t(11 * spy_depth_ + 8) &&
