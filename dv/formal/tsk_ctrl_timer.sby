@@ -3,8 +3,7 @@ main
 at_sync
 
 [options]
-main: mode prove
-at_sync: mode bmc
+mode prove
 depth 40
 
 [engines]

@@ -101,8 +101,9 @@ module tsk_ctrl_timer_formal
     end
   end
 
-  // A resync or commit in the port cycle of the synchronizing bc0 is lost, so the main proof
-  // leaves that cycle out and the at_sync task shows the failure
+  // A resync in the port cycle of the synchronizing bc0 keeps the timer resyncing after that
+  // launch, where resync_seen_q has cleared. The main proof leaves that cycle out and keeps the
+  // stronger invariant, and the at_sync task keeps the cycle and the weaker one.
 `ifdef NO_COMMAND_AT_SYNC
   always_comb begin
     if (resync_prev_q || commit_prev_q) assume (!bc0_i);
@@ -153,9 +154,10 @@ module tsk_ctrl_timer_formal
             assert (32'(gap_q) == (32'(u_dut.phase_q) + CyclesPerCrossing - 1) % CyclesPerCrossing);
       end
       if (!launch && !commit_prev_q) assert (u_dut.commit_q == armed_q);
+      assert (u_dut.resync_q == (cut_q || resync_prev_q));
+      if (resync_seen_q) assert (cut_q || resync_prev_q);
 `ifdef NO_COMMAND_AT_SYNC
       assert (resync_seen_q == u_dut.resync_q);
-      if (resync_seen_q) assert (cut_q || resync_prev_q);
 `endif
 
       // Held writes

@@ -1,0 +1,156 @@
+// Tower accumulator copies of one lane bank, against the sequential sums of one tower
+module tsk_acc_formal
+  import tsk_pkg::*;
+#(
+    parameter int unsigned Tower = 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,
+    input logic cell_valid_i,
+    input logic [TowerIdxW-1:0] cell_tower_i,
+    input tower_mom_t cell_delta_i
+);
+
+  localparam int unsigned LastSlot = CyclesPerCrossing - 1;
+  localparam logic [4:0] AgeMax = 5'd31;
+
+  // Crossing schedule: starts at least one crossing apart with any gap, parity alternating as
+  // the sequence number counts launches, cells in slots 0 to 9 only with their crossing's parity
+  logic [4:0] slot_q;
+  logic [4:0] slot;
+  logic parity_q;
+  logic parity;
+
+  assign slot   = start_i ? '0 : slot_q;
+  assign parity = start_i ? !parity_q : parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q   <= AgeMax;
+      parity_q <= 1'b1;
+    end else begin
+      slot_q   <= slot == AgeMax ? AgeMax : slot + 1'b1;
+      parity_q <= parity;
+    end
+  end
+
+  tower_mom_t [1:0][TowersPerLane-1:0] mom;
+  logic [1:0][TowersPerLane-1:0] touched;
+  logic write;
+  logic write_copy;
+
+  tsk_acc_lane u_dut (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cell_valid_i(cell_valid_i),
+      .cell_tower_i(cell_tower_i),
+      .cell_copy_i (parity),
+      .cell_delta_i(cell_delta_i),
+      .clear_i     (start_i),
+      .clear_copy_i(!parity_q),
+      .mom_o       (mom),
+      .touched_o   (touched),
+      .write_o     (write),
+      .write_copy_o(write_copy)
+  );
+
+  // Reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
+  end
+
+  always_comb begin
+    if (!rst_ni) assume (!start_i && !cell_valid_i);
+    if (slot_q < 5'(CyclesPerCrossing)) assume (!start_i);
+    if (cell_valid_i) assume (slot < 5'(CellSlots));
+  end
+
+  // Sequential reference: the watched tower's sums over the cells of each copy's last crossing
+  tower_mom_t [1:0] ref_q;
+  tower_mom_t ref_base;
+
+  assign ref_base = (start_i && parity != parity_q) ? '0 : ref_q[parity];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_q <= '0;
+    end else begin
+      if (start_i) ref_q[!parity_q] <= '0;
+      if (cell_valid_i && cell_tower_i == TowerIdxW'(Tower)) begin
+        ref_q[parity] <= '{
+            s0: ref_base.s0 + cell_delta_i.s0,
+            s1: ref_base.s1 + cell_delta_i.s1,
+            s2: ref_base.s2 + cell_delta_i.s2,
+            e: ref_base.e + cell_delta_i.e,
+            e_timed: ref_base.e_timed + cell_delta_i.e_timed
+        };
+      end
+    end
+  end
+
+  // Readout: what the accumulator's read-out selects see of a copy, which is a tower's sum
+  // when its touched bit is set and zero otherwise
+  function automatic tower_mom_t seen(input logic copy);
+    return touched[copy][Tower] ? mom[copy][Tower] : '0;
+  endfunction
+
+  // The crossing that ended last is read out from the cycle after its slot 10 for nine
+  // cycles: the select and data stages of the eight beats
+  logic [4:0] read_age_q;
+  logic read_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_age_q <= AgeMax;
+      read_parity_q <= 1'b0;
+    end else if (slot == 5'(LastSlot)) begin
+      read_age_q <= 5'd1;
+      read_parity_q <= parity;
+    end else if (read_age_q != AgeMax) begin
+      read_age_q <= read_age_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      if (read_age_q >= 5'd1 && read_age_q <= 5'(NumRowGroups + 1)) begin
+        assert (seen(read_parity_q) == ref_q[read_parity_q]);
+        assert (!(write && write_copy == read_parity_q));
+      end
+    end
+  end
+
+  // The lane against the reference. These make the proof inductive.
+  always_comb begin
+    if (rst_ni) begin
+      if (read_age_q <= 5'(LastSlot)) begin
+        if (slot_q <= 5'(LastSlot))
+          assert (read_parity_q != parity_q);
+          else assert (slot_q == read_age_q + 5'(LastSlot) && read_parity_q == parity_q);
+      end
+      if (u_dut.valid_q)
+        assert (slot_q >= 5'd1 && slot_q <= 5'(LastSlot) && u_dut.copy_q == parity_q);
+      if (u_dut.forward_q) assert (u_dut.valid_q);
+      for (int copy = 0; copy < 2; copy++) begin
+        if (u_dut.valid_q && u_dut.copy_q == copy[0] && u_dut.tower_q == TowerIdxW'(Tower)) begin
+          assert (u_dut.base == seen(copy[0]));
+          assert (ref_q[copy].s0 == seen(copy[0]).s0 + u_dut.delta_q.s0);
+          assert (ref_q[copy].s1 == seen(copy[0]).s1 + u_dut.delta_q.s1);
+          assert (ref_q[copy].s2 == seen(copy[0]).s2 + u_dut.delta_q.s2);
+          assert (ref_q[copy].e == seen(copy[0]).e + u_dut.delta_q.e);
+          assert (ref_q[copy].e_timed == seen(copy[0]).e_timed + u_dut.delta_q.e_timed);
+        end else begin
+          assert (ref_q[copy] == seen(copy[0]));
+        end
+      end
+    end
+  end
+
+endmodule

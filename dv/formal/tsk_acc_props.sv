@@ -1,0 +1,117 @@
+// Tower accumulator copies of every lane bank, the properties of tsk_acc.sby for simulation
+module tsk_acc_props
+  import tsk_pkg::*;
+(
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input wcell_t     [NumSlices-1:0]                    wcell_i,
+    input logic                                          wcell_start_i,
+    input ctx_t                                          wcell_ctx_i,
+    input tower_mom_t [          1:0][TowersPerLane-1:0] lane_mom       [NumLanes],
+    input logic       [          1:0][TowersPerLane-1:0] lane_touched   [NumLanes],
+    input logic       [ NumLanes-1:0]                    lane_write,
+    input logic       [ NumLanes-1:0]                    lane_write_copy
+);
+
+  localparam int unsigned LastSlot = CyclesPerCrossing - 1;
+  localparam logic [4:0] AgeMax = 5'd31;
+
+  // Slot of the crossing at the input
+  logic [4:0] slot_q;
+  logic [4:0] slot;
+  logic parity_q;
+  logic parity;
+
+  assign slot   = wcell_start_i ? '0 : slot_q;
+  assign parity = wcell_start_i ? wcell_ctx_i.seq[0] : parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q   <= AgeMax;
+      parity_q <= 1'b0;
+    end else begin
+      slot_q   <= slot == AgeMax ? AgeMax : slot + 1'b1;
+      parity_q <= parity;
+    end
+  end
+
+  // Sequential reference: every tower's sums over the cells of each copy's last crossing
+  tower_mom_t [1:0][TowersPerLane-1:0] ref_q[NumLanes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int lane = 0; lane < NumLanes; lane++) ref_q[lane] <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        wcell_t in_cell;
+        tower_mom_t sum;
+
+        in_cell = wcell_i[lane/2];
+        sum = ref_q[lane][parity][in_cell.tower];
+        if (wcell_start_i) begin
+          ref_q[lane][parity] <= '0;
+          sum = '0;
+        end
+        if (in_cell.valid && in_cell.lane_odd == lane[0]) begin
+          sum.s0 += TowS0W'(in_cell.w);
+          sum.s1 += TowS1W'(in_cell.wt);
+          sum.s2 += TowS2W'(in_cell.wt2);
+          sum.e += TowEW'(in_cell.energy);
+          sum.e_timed += in_cell.timed ? TowEW'(in_cell.energy) : '0;
+          ref_q[lane][parity][in_cell.tower] <= sum;
+        end
+      end
+    end
+  end
+
+  // The crossing that ended last is read out from the cycle after its slot 10 for nine cycles
+  logic [4:0] read_age_q;
+  logic read_parity_q;
+  logic reading;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_age_q <= AgeMax;
+      read_parity_q <= 1'b0;
+    end else if (slot == 5'(LastSlot)) begin
+      read_age_q <= 5'd1;
+      read_parity_q <= parity;
+    end else if (read_age_q != AgeMax) begin
+      read_age_q <= read_age_q + 1'b1;
+    end
+  end
+
+  assign reading = read_age_q >= 5'd1 && read_age_q <= 5'(NumRowGroups + 1);
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    // The copy under readout is not written
+    a_read_copy_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        reading |-> !(lane_write[lane] && lane_write_copy[lane] == read_parity_q));
+
+    // A tower reads as the sum of its own crossing's cells, and zero when untouched
+    for (genvar tower = 0; tower < TowersPerLane; tower++) begin : g_tower
+      tower_mom_t seen;
+
+      assign seen = lane_touched[lane][read_parity_q][tower] ?
+          lane_mom[lane][read_parity_q][tower] : '0;
+
+      a_read_sum :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          reading |-> seen == ref_q[lane][read_parity_q][tower]);
+    end
+  end
+
+endmodule
+
+bind tsk_acc tsk_acc_props u_formal_props (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .wcell_i        (wcell_i),
+    .wcell_start_i  (wcell_start_i),
+    .wcell_ctx_i    (wcell_ctx_i),
+    .lane_mom       (lane_mom),
+    .lane_touched   (lane_touched),
+    .lane_write     (lane_write),
+    .lane_write_copy(lane_write_copy)
+);

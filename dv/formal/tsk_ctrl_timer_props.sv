@@ -1,0 +1,130 @@
+// Crossing timer launch spacing, bank swap and write hold, as proved, for simulation
+module tsk_ctrl_timer_props
+  import tsk_pkg::*;
+  import tsk_ctrl_pkg::*;
+#(
+    parameter int unsigned OutLatency = 240
+) (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        bc0_i,
+    input logic        commit_i,
+    input logic        resync_i,
+    input logic        launch_o,
+    input ctx_t        ctx_o,
+    input timer_view_t view_o
+);
+
+  localparam int unsigned FrameSent = OutLatency + CyclesPerCrossing;
+  localparam int unsigned GapW = $clog2(FrameSent + 1);
+
+  // Cycles since the last launch, saturating
+  logic launched_q;
+  logic [GapW-1:0] gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launched_q <= 1'b0;
+      gap_q <= '0;
+    end else if (launch_o) begin
+      launched_q <= 1'b1;
+      gap_q <= GapW'(1);
+    end else if (gap_q != GapW'(FrameSent)) begin
+      gap_q <= gap_q + 1'b1;
+    end
+  end
+
+  // Commands old enough to act on a launch, since the last launch and the one before it
+  logic resync_prev_q;
+  logic commit_prev_q;
+  logic cut_q;
+  logic armed_q;
+  logic bank_q;
+  logic flip;
+
+  assign flip = launch_o && launched_q && ctx_o.bank != bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_prev_q <= 1'b0;
+      commit_prev_q <= 1'b0;
+      cut_q <= 1'b0;
+      armed_q <= 1'b0;
+      bank_q <= 1'b0;
+    end else begin
+      resync_prev_q <= resync_i;
+      commit_prev_q <= commit_i;
+      cut_q <= launch_o ? resync_prev_q : cut_q || resync_prev_q;
+      armed_q <= (armed_q && !(launch_o && ctx_o.first)) || commit_prev_q;
+      if (launch_o) bank_q <= ctx_o.bank;
+    end
+  end
+
+  // Hold left from a swap, in cycles including this one, and the frame still in flight
+  logic resync_seen_q;
+  logic [GapW-1:0] swap_left_q;
+  logic [GapW-1:0] swap_left;
+  logic [GapW-1:0] flight_left;
+
+  assign swap_left = flip && !cut_q ? GapW'(FrameSent - 1) - gap_q : swap_left_q;
+  assign flight_left = launch_o ? GapW'(FrameSent - 1) :
+      (gap_q < GapW'(FrameSent - 1) ? GapW'(FrameSent - 1) - gap_q : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_seen_q <= 1'b0;
+      swap_left_q   <= '0;
+    end else begin
+      if (resync_i) resync_seen_q <= 1'b1;
+      else if (launch_o && cut_q) resync_seen_q <= 1'b0;
+      swap_left_q <= swap_left != '0 ? swap_left - 1'b1 : '0;
+    end
+  end
+
+  // Launch spacing, and the restart after a resync
+  a_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch_o && launched_q && !cut_q |-> gap_q == GapW'(CyclesPerCrossing));
+
+  a_restart_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch_o && launched_q && cut_q |-> gap_q == GapW'(FrameSent));
+
+  a_steady_launch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launched_q && !cut_q && gap_q == GapW'(CyclesPerCrossing) |-> launch_o);
+
+  a_restart_bc0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch_o && (cut_q || !launched_q) |-> bc0_i && ctx_o.first);
+
+  // Bank swap only at a crossing 0, and only when armed
+  a_swap_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flip |-> ctx_o.first && armed_q);
+
+  a_swap_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch_o && launched_q && ctx_o.first && armed_q |-> flip);
+
+  // Writes held after a swap and after a resync
+  a_swap_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) swap_left != '0 |-> view_o.hold);
+
+  a_resync_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resync_seen_q && launched_q && !(launch_o && cut_q) && flight_left != '0 |-> view_o.hold);
+
+endmodule
+
+bind tsk_ctrl_timer tsk_ctrl_timer_props #(
+    .OutLatency(OutLatency)
+) u_formal_props (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .bc0_i   (bc0_i),
+    .commit_i(commit_i),
+    .resync_i(resync_i),
+    .launch_o(launch_o),
+    .ctx_o   (ctx_o),
+    .view_o  (view_o)
+);
