@@ -87,7 +87,8 @@ module tsk_acc_props
     // The copy under readout is not written
     a_read_copy_kept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        reading |-> !(lane_write[lane] && lane_write_copy[lane] == read_parity_q));
+        reading |-> !(lane_write[lane] && lane_write_copy[lane] == read_parity_q))
+    else $error("[%m] assertion %s failed", "a_read_copy_kept");
 
     // A tower reads as the sum of its own crossing's cells, and zero when untouched
     for (genvar tower = 0; tower < TowersPerLane; tower++) begin : g_tower
@@ -98,7 +99,8 @@ module tsk_acc_props
 
       a_read_sum :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          reading |-> seen == ref_q[lane][read_parity_q][tower]);
+          reading |-> seen == ref_q[lane][read_parity_q][tower])
+      else $error("[%m] assertion %s failed", "a_read_sum");
     end
   end
 

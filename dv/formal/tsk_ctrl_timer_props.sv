@@ -84,35 +84,43 @@ module tsk_ctrl_timer_props
   // Launch spacing, and the restart after a resync
   a_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      launch_o && launched_q && !cut_q |-> gap_q == GapW'(CyclesPerCrossing));
+      launch_o && launched_q && !cut_q |-> gap_q == GapW'(CyclesPerCrossing))
+  else $error("[%m] assertion %s failed", "a_spacing");
 
   a_restart_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      launch_o && launched_q && cut_q |-> gap_q == GapW'(FrameSent));
+      launch_o && launched_q && cut_q |-> gap_q == GapW'(FrameSent))
+  else $error("[%m] assertion %s failed", "a_restart_gap");
 
   a_steady_launch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      launched_q && !cut_q && gap_q == GapW'(CyclesPerCrossing) |-> launch_o);
+      launched_q && !cut_q && gap_q == GapW'(CyclesPerCrossing) |-> launch_o)
+  else $error("[%m] assertion %s failed", "a_steady_launch");
 
   a_restart_bc0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      launch_o && (cut_q || !launched_q) |-> bc0_i && ctx_o.first);
+      launch_o && (cut_q || !launched_q) |-> bc0_i && ctx_o.first)
+  else $error("[%m] assertion %s failed", "a_restart_bc0");
 
   // Bank swap only at a crossing 0, and only when armed
   a_swap_armed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flip |-> ctx_o.first && armed_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flip |-> ctx_o.first && armed_q)
+  else $error("[%m] assertion %s failed", "a_swap_armed");
 
   a_swap_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      launch_o && launched_q && ctx_o.first && armed_q |-> flip);
+      launch_o && launched_q && ctx_o.first && armed_q |-> flip)
+  else $error("[%m] assertion %s failed", "a_swap_taken");
 
   // Writes held after a swap and after a resync
   a_swap_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) swap_left != '0 |-> view_o.hold);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) swap_left != '0 |-> view_o.hold)
+  else $error("[%m] assertion %s failed", "a_swap_hold");
 
   a_resync_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      resync_seen_q && launched_q && !(launch_o && cut_q) && flight_left != '0 |-> view_o.hold);
+      resync_seen_q && launched_q && !(launch_o && cut_q) && flight_left != '0 |-> view_o.hold)
+  else $error("[%m] assertion %s failed", "a_resync_hold");
 
 endmodule
 

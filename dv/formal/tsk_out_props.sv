@@ -30,25 +30,30 @@ module tsk_out_props
 
   // One frame on all four lanes for every launch, OutOffset cycles later
   a_sof_after_launch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_i |-> ##OutOffset out_sof_o == '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_i |-> ##OutOffset out_sof_o == '1)
+  else $error("[%m] assertion %s failed", "a_sof_after_launch");
 
   a_sof_from_launch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_sof_o != '0 |-> out_sof_o == '1 && launched_q[OutOffset-1]);
+      out_sof_o != '0 |-> out_sof_o == '1 && launched_q[OutOffset-1])
+  else $error("[%m] assertion %s failed", "a_sof_from_launch");
 
   // Valid for exactly the eleven words of each frame
   a_frame_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_sof_o[0] |-> (out_valid_o == '1) [* WordsPerFrame]);
+      out_sof_o[0] |-> (out_valid_o == '1) [* WordsPerFrame])
+  else $error("[%m] assertion %s failed", "a_frame_valid");
 
   a_valid_in_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o != '0 |-> out_valid_o == '1 && (out_sof_o[0] || left_q != '0));
+      out_valid_o != '0 |-> out_valid_o == '1 && (out_sof_o[0] || left_q != '0))
+  else $error("[%m] assertion %s failed", "a_valid_in_frame");
 
   // No frame starts while the previous one has words left
   a_sof_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_sof_o[0] |=> !out_sof_o[0] [* WordsPerFrame - 1]);
+      out_sof_o[0] |=> !out_sof_o[0] [* WordsPerFrame - 1])
+  else $error("[%m] assertion %s failed", "a_sof_spacing");
 
 endmodule
 

@@ -224,18 +224,22 @@ module tsk_rx_props
 
   // Every launched crossing is read out once, 20 cycles after its launch, with its context
   a_readout_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_o == result_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_o == result_q)
+  else $error("[%m] assertion %s failed", "a_readout_once");
 
   a_readout_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cell_start_o == result_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cell_start_o == result_q)
+  else $error("[%m] assertion %s failed", "a_readout_start");
 
   a_readout_ctx :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      err_valid_o |-> err_ctx_o.seq == result_xing_q.seq && err_ctx_o.xing == result_xing_q.xing);
+      err_valid_o |-> err_ctx_o.seq == result_xing_q.seq && err_ctx_o.xing == result_xing_q.xing)
+  else $error("[%m] assertion %s failed", "a_readout_ctx");
 
   a_readout_et_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      err_valid_o |-> et_valid_o && et_group_o == '0 ##1 et_valid_o && et_group_o == 3'd1);
+      err_valid_o |-> et_valid_o && et_group_o == '0 ##1 et_valid_o && et_group_o == 3'd1)
+  else $error("[%m] assertion %s failed", "a_readout_et_beats");
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     localparam int unsigned Slice = lane / 2;
@@ -261,31 +265,38 @@ module tsk_rx_props
     // complete frame
     a_err_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        err_valid_o && checked |-> err_o[lane][ErrCount] == result.bad_count);
+        err_valid_o && checked |-> err_o[lane][ErrCount] == result.bad_count)
+    else $error("[%m] assertion %s failed", "a_err_count");
 
     a_err_length :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        err_valid_o && checked |-> err_o[lane][ErrLength] == result.bad_length);
+        err_valid_o && checked |-> err_o[lane][ErrLength] == result.bad_length)
+    else $error("[%m] assertion %s failed", "a_err_length");
 
     a_err_xing :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        err_valid_o && checked |-> err_o[lane][ErrXing] == result.bad_xing);
+        err_valid_o && checked |-> err_o[lane][ErrXing] == result.bad_xing)
+    else $error("[%m] assertion %s failed", "a_err_xing");
 
     a_err_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        err_valid_o && checked |-> err_o[lane][ErrWindow] == result.bad_window);
+        err_valid_o && checked |-> err_o[lane][ErrWindow] == result.bad_window)
+    else $error("[%m] assertion %s failed", "a_err_window");
 
     a_err_missing :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        err_valid_o && checked |-> err_o[lane][ErrMissing] == !result.complete);
+        err_valid_o && checked |-> err_o[lane][ErrMissing] == !result.complete)
+    else $error("[%m] assertion %s failed", "a_err_missing");
 
     a_err_crc :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        err_valid_o && checked && err_o[lane][ErrCrc] |-> result.complete);
+        err_valid_o && checked && err_o[lane][ErrCrc] |-> result.complete)
+    else $error("[%m] assertion %s failed", "a_err_crc");
 
     a_used_good :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        err_valid_o && !masked |-> err_o[lane] == '0);
+        err_valid_o && !masked |-> err_o[lane] == '0)
+    else $error("[%m] assertion %s failed", "a_used_good");
 
     // The frame's words in the ET rows and cell slots of its own readout only
     for (genvar tower = 0; tower < TowersPerLane; tower++) begin : g_tower
@@ -296,32 +307,37 @@ module tsk_rx_props
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           shown_q && et_valid_o && et_group_o == 3'(Row / RowsPerGroup) &&
           result_age_q == 4'(Row / RowsPerGroup) && (masked || checked) |->
-          et_rows_o[Row%RowsPerGroup][Col] == (masked ? '0 : towers[tower]));
+          et_rows_o[Row%RowsPerGroup][Col] == (masked ? '0 : towers[tower]))
+      else $error("[%m] assertion %s failed", "a_et");
     end
 
     a_cell_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         shown_q && in_steps && (masked || checked) |->
-        cell_o[Slice].valid == (!masked && 32'(step) < 32'(result.count)));
+        cell_o[Slice].valid == (!masked && 32'(step) < 32'(result.count)))
+    else $error("[%m] assertion %s failed", "a_cell_valid");
 
     a_cell_record :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         shown_q && in_steps && checked && cell_o[Slice].valid |->
-        cell_o[Slice].rec == result.words[FirstRecord+step]);
+        cell_o[Slice].rec == result.words[FirstRecord+step])
+    else $error("[%m] assertion %s failed", "a_cell_record");
   end
 
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
     a_cell_in_readout :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         cell_o[slice].valid |-> shown_q && result_age_q < 4'(CellSlots) &&
-        cell_o[slice].lane_odd == (result_age_q >= 4'(CellsPerFrame)));
+        cell_o[slice].lane_odd == (result_age_q >= 4'(CellsPerFrame)))
+    else $error("[%m] assertion %s failed", "a_cell_in_readout");
   end
 
   // The reference never charges two complete frames to one crossing
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_once
     for (genvar role = Cur; role <= Old; role++) begin : g_role
       a_one_frame :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) !charge_q[lane][role].twice);
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !charge_q[lane][role].twice)
+      else $error("[%m] assertion %s failed", "a_one_frame");
     end
   end
 
