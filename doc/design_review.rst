@@ -111,14 +111,16 @@ the last column names the test that covers it. Tests are described in the test p
      - high
      - The timer takes the request once, at the launch of crossing 0, and marks that
        crossing's context. Every stream freezes on the mark.
-     - ``unit/monitor`` (streams freeze on the mark), ``unit/ctrl`` (the request is taken at the launch), ``top/monitor``. No test places the request inside the interval between the cell and flag streams' boundaries.
+     - ``top/snapshot_boundary``, ``unit/monitor`` (streams freeze on the mark), ``unit/ctrl``
+       (the request is taken at the launch)
    * - R15
      - Lane health saved at the orbit boundary misses the last crossing before it, so a
        lane made sticky by that crossing is unmasked on playback.
      - medium
      - The health is saved after the readout of that crossing and restored just before
        the readout of crossing 0.
-     - ``unit/rx`` health save and load, ``unit/monitor`` health capture, ``top/spy_capture``. The top test makes the lane sticky two crossings before the boundary, not on the last crossing.
+     - ``top/health_boundary``, ``unit/rx`` health save and load, ``unit/monitor`` health
+       capture
    * - R16
      - A resync can start a new orbit before a histogram bank has finished clearing.
      - medium

@@ -766,6 +766,233 @@ void test_spy(Env& env) {
   env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0, "live lanes recovered");
 }
 
+// Snapshot requests placed around the first-of-orbit launch, where the cell, lane error and
+// flag streams cross the orbit boundary at different cycles
+void test_snapshot_boundary(Env& env) {
+  constexpr uint32_t kOrbitLen = 32;
+  constexpr int64_t kOrbitCycles = 11 * kOrbitLen;
+  int64_t orbit = -1;
+  int64_t last_x0 = -1;
+  env.on_launch = [&](int64_t launch, uint32_t crossing) {
+    if (crossing != 0) return;
+    ++orbit;
+    last_x0 = launch;
+  };
+
+  // Lane errors whose counts change from orbit to orbit
+  env.edit_frame = [&](LaneFrame& f) {
+    const int64_t frame_orbit = orbit + (f.crossing == 0 ? 1 : 0);
+    if (f.lane == 2 && (f.crossing == 0 || f.crossing == kOrbitLen - 1)) f.words[0] ^= 1u << 24;
+    if (f.lane == 20 && f.crossing >= 1 && f.crossing <= uint32_t(frame_orbit % 4)) f.send = false;
+    if (f.lane == 33 && f.crossing == kOrbitLen - 2 && frame_orbit % 2) f.words[0] ^= 1u << 25;
+  };
+  bring_up(env, kOrbitLen, standard_bank(env));
+  env.run(kOrbitCycles * 2);
+
+  // Completion cycle of the SNAP_REQ write relative to the crossing-0 launch
+  const int offsets[] = {-6,  -1,  1,   2,   20,  60,  118, 124, 126,
+                         128, 129, 130, 131, 132, 134, 140, 240, 250};
+  for (const int offset : offsets) {
+    env.apb_wait();
+    int64_t boundary = last_x0;
+    while (boundary + offset - 2 <= env.cycle) boundary += kOrbitCycles;
+    env.run(boundary + offset - 2 - env.cycle);
+    auto request = env.apb_post(true, kMonCtrl, 1, 0xF, 0);
+    env.run_until([&] { return request->done; }, 50, "snapshot request");
+    const std::string where = "request at launch " + std::string(offset < 0 ? "" : "+") +
+                              std::to_string(offset) + ": ";
+    env.check(request->end == boundary + offset && !request->slverr,
+              where + "SNAP_REQ write ended at " + std::to_string(request->end));
+    // The request is taken at the first crossing-0 launch after the write
+    const uint32_t expect_orbit = uint32_t(orbit);
+    env.apb_read(kMonCtrl, 0);
+
+    env.run_until([&] { return env.model.snapshot_held(); }, 2 * kOrbitCycles + OUT_LATENCY + 40,
+                  "snapshot held");
+    env.check(env.apb_read(kStatus) >> 6 & 1, where + "STATUS.6 with the snapshot held");
+
+    // The orbit must differ from the one before it, or a mixed snapshot would go unseen
+    const auto& mon = env.model.monitor();
+    auto now = mon.find(expect_orbit), before = mon.find(expect_orbit - 1);
+    if (now != mon.end() && before != mon.end()) {
+      const MonCounts &a = now->second, &b = before->second;
+      env.check(a.hist != b.hist, where + "histograms differ from the previous orbit");
+      env.check(a.prompt != b.prompt || a.delayed != b.delayed || a.early != b.early,
+                where + "flag counts differ from the previous orbit");
+      env.check(a.lane_err != b.lane_err, where + "lane errors differ from the previous orbit");
+    } else {
+      env.check(false, where + "model holds the previous orbit's counts");
+    }
+
+    env.check(env.apb_read(kSnapOrbit, 0) == expect_orbit,
+              where + "SNAP_ORBIT is the orbit current at the request");
+    env.check(env.apb_read(kSnapSkipped, 0) == 0, where + "SNAP_SKIPPED 0 when read at once");
+    env.check(env.apb_read(kSnapCrossings, 0) == kOrbitLen, where + "SNAP_CROSSINGS whole orbit");
+
+    // Every snapshot word, compared with the model as each read ends
+    std::vector<std::shared_ptr<ApbTxn>> counters, lane_errors, hist;
+    for (uint32_t a = kSnapPrompt; a <= kSnapErrXing; a += 4)
+      counters.push_back(env.apb_post(false, a, 0, 0xF, 0));
+    for (int lane = 0; lane < kLanes; ++lane)
+      for (int kind = 0; kind < 6; ++kind)
+        lane_errors.push_back(env.apb_post(false, kSnapLaneErr + 4 * (8 * lane + kind), 0, 0xF, 0));
+    for (int i = 0; i < 64 * kRows; ++i)
+      hist.push_back(env.apb_post(false, kHist + 4 * i, 0, 0xF, 0));
+    env.apb_wait();
+    uint64_t flags = 0, errors = 0, cells = 0;
+    bool slverr = false;
+    for (size_t i = 0; i < 3; ++i) flags += counters[i]->rdata;
+    for (auto& t : lane_errors) errors += t->rdata;
+    for (auto& t : hist) cells += t->rdata;
+    for (auto* group : {&counters, &lane_errors, &hist})
+      for (auto& t : *group) slverr |= t->slverr;
+    env.check(!slverr, where + "no PSLVERR while the snapshot is held");
+    env.check(flags > 0 && errors > 0 && cells > 0,
+              where + "flag counts, lane errors and histograms all non-zero");
+
+    env.apb_write(kMonCtrl, 2);
+    env.apb_read(kSnapOrbit, 1);
+  }
+
+  // The hooks hold references to this frame's locals
+  env.on_launch = nullptr;
+  env.edit_frame = nullptr;
+}
+
+// Lane health saved by a capture across the crossing-0 boundary and loaded by playback
+void test_health_boundary(Env& env) {
+  constexpr uint32_t kOrbitLen = 32;
+  constexpr int64_t kOrbitCycles = 11 * kOrbitLen;
+  // Lane roles: late error at the boundary, recovering lanes, cut live frames, spoiled live lane
+  constexpr int kLate = 9, kRecovering = 4, kAlmost = 27, kCutError = 15, kCutClean = 21,
+                kLive = 30;
+  env.skew.fill(0);
+  env.skew[kLate] = env.skew[kCutError] = env.skew[kCutClean] = 8;
+  env.lanes.quiet_idle = true;
+  env.edit_vertex = [&](int64_t launch, uint32_t, int64_t& cycle, uint32_t&, uint32_t&) {
+    cycle = launch + env.rng.uniform(0, 7);
+    return env.rng.chance(0.8);
+  };
+
+  enum class Stage { kLive, kCapture, kPlay, kPlayCut };
+  Stage stage = Stage::kLive;
+  bool spoil_live = false;
+  int64_t capture_launch = -1;
+  std::vector<int64_t> play_launches;
+  std::map<int64_t, std::array<Frame, kOutLanes>> seen_frames;
+
+  auto crc_error = [](LaneFrame& f) { f.words[0] ^= 1u << 24; };
+  env.edit_frame = [&](LaneFrame& f) {
+    const uint32_t n = f.crossing;
+    switch (stage) {
+      case Stage::kCapture:
+        if (f.lane == kRecovering && n == 20) crc_error(f);
+        if (f.lane == kAlmost && n == 16) crc_error(f);
+        if (f.lane == kLate && n == kOrbitLen - 1) crc_error(f);
+        break;
+      case Stage::kPlay:
+        if (n == kOrbitLen - 1 && env.skew[f.lane] == 8) f.send = false;
+        break;
+      case Stage::kPlayCut:
+        if (n == kOrbitLen - 1 && f.lane == kLate) f.send = false;
+        if (n == kOrbitLen - 1 && f.lane == kCutError) crc_error(f);
+        if (n == 0 && f.lane == kLive) crc_error(f);
+        break;
+      default:
+        break;
+    }
+    if (spoil_live && f.lane == kLive) crc_error(f);
+  };
+  env.on_launch = [&](int64_t launch, uint32_t crossing) {
+    if (crossing == 2) spoil_live = false;
+    if (crossing != 0) return;
+    if (stage == Stage::kCapture) capture_launch = launch;
+    if (stage == Stage::kPlay || stage == Stage::kPlayCut) play_launches.push_back(launch);
+    spoil_live = stage == Stage::kPlayCut;
+    stage = Stage::kLive;
+  };
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    seen_frames[expect.launch] = seen;
+  };
+
+  bring_up(env, kOrbitLen, standard_bank(env));
+  env.run(kOrbitCycles * 2);
+
+  // Capture, armed early in the orbit whose last crossing fails late on lane kLate
+  env.wait_launch(1);
+  env.apb_write(kSpyCtrl, 1);
+  stage = Stage::kCapture;
+  env.run_until([&] { return capture_launch >= 0; }, 2 * kOrbitCycles, "capture start");
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 2 * kOrbitCycles, "capture done");
+  env.check(env.apb_read(kErr) >> 5 & 1, "ERR.5 after the capture");
+  const uint32_t saved = (1u << kLate) | (1u << kRecovering) | (1u << kAlmost);
+  env.check(env.apb_read(kSpySticky0, 0) == saved,
+            "SPY_STICKY0 holds the health after the readout of the last crossing");
+  env.check(env.apb_read(kSpySticky1, 0) == 0, "SPY_STICKY1 clear");
+  env.run_until([&] { return env.cycle > capture_launch + kOrbitCycles + OUT_LATENCY + 20; },
+                2 * kOrbitCycles + OUT_LATENCY, "capture orbit frames");
+
+  // Masks of the capture orbit follow from the saved counts and RECOVER_COUNT 16
+  for (uint32_t n = 0; n < kOrbitLen; ++n) {
+    auto found = seen_frames.find(capture_launch + 11 * n);
+    if (found == seen_frames.end()) {
+      env.check(false, "capture frame of crossing " + std::to_string(n) + " seen");
+      continue;
+    }
+    const uint32_t mask = found->second[1][10];
+    const uint32_t expect = (n < 16 ? 1u << kLate : 0) | (n < 5 ? 1u << kRecovering : 0) |
+                            (n < 1 ? 1u << kAlmost : 0);
+    env.check(mask == expect, "capture crossing " + std::to_string(n) + " lane mask " +
+                                  std::to_string(mask) + ", expected " + std::to_string(expect));
+  }
+
+  // Two playbacks: one after a clean boundary, one with live frames cut by the switch
+  for (const Stage play : {Stage::kPlay, Stage::kPlayCut}) {
+    const std::string name = play == Stage::kPlay ? "playback" : "playback with cut frames";
+    const size_t index = play_launches.size();
+    env.wait_launch(1);
+    env.apb_write(kSpyCtrl, 2);
+    stage = play;
+    env.run_until([&] { return play_launches.size() > index; }, 2 * kOrbitCycles, name + " start");
+    const int64_t start = play_launches[index];
+
+    // kCutError must never be sticky, whatever the live lane did at the switch
+    env.run(25);
+    env.check((env.apb_read(kSticky0) >> kCutError & 1) == 0, name + ": cut lane not sticky");
+    env.run(11 * 4);
+    env.check((env.apb_read(kSticky0) >> kCutError & 1) == 0, name + ": cut lane not sticky later");
+
+    env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 2 * kOrbitCycles, name + " done");
+    env.run_until([&] { return env.cycle > start + kOrbitCycles + OUT_LATENCY + 20; },
+                  2 * kOrbitCycles + OUT_LATENCY, name + " frames");
+    for (uint32_t n = 0; n < kOrbitLen; ++n) {
+      auto live = seen_frames.find(capture_launch + 11 * n);
+      auto again = seen_frames.find(start + 11 * n);
+      if (live == seen_frames.end() || again == seen_frames.end()) {
+        env.check(false, name + ": frames of crossing " + std::to_string(n) + " seen");
+        continue;
+      }
+      for (int k = 0; k < kOutLanes; ++k)
+        for (int i = 0; i < kWords; ++i)
+          env.check(live->second[k][i] == again->second[k][i],
+                    name + ": crossing " + std::to_string(n) + " lane " + std::to_string(k) +
+                        " word " + std::to_string(i) + " differs from the capture");
+    }
+
+    // Back to live lanes, which recover after RECOVER_COUNT clean crossings
+    env.apb_write(kSpyCtrl, 0);
+    env.run(11 * 40);
+    env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0,
+              name + ": live lanes recovered");
+  }
+
+  // The hooks hold references to this frame's locals
+  env.on_launch = nullptr;
+  env.on_frame = nullptr;
+  env.edit_frame = nullptr;
+  env.edit_vertex = nullptr;
+}
+
 }  // namespace
 
 const std::vector<TestCase>& test_cases() {
@@ -796,6 +1023,8 @@ const std::vector<TestCase>& test_cases() {
       {"resync_bc0", 200000, test_resync},
       {"apb_access", 50000, test_apb_access},
       {"spy_capture", 200000, test_spy},
+      {"snapshot_boundary", 900000, test_snapshot_boundary},
+      {"health_boundary", 200000, test_health_boundary},
   };
   return cases;
 }
