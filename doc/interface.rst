@@ -842,7 +842,11 @@ A playback replaces the lanes and the vertex port with the recorded values, cycl
 cycle, from the launch of crossing 0 for ``11·SPY_DEPTH + 8`` cycles, and loads the saved
 health just before the readout of crossing 0, so that no earlier live frame can change it.
 At the switch each lane starts with no frame open. Words of a frame cut by the switch are
-dropped with no error. After the playback the lanes are idle until ``PLAY`` is written with
+dropped with no error, and the cut frame leaves nothing in the crossing it was charged to,
+not even the window error of a header that arrived in ``T_{-1} + 9`` or ``T_{-1} + 10``. A
+lane whose frame for the last live crossing is cut therefore has no complete frame for that
+crossing, which is a missing frame (kind 5). The lane is masked for that crossing, and the
+health loaded before crossing 0 then replaces the sticky bit it set. After the playback the lanes are idle until ``PLAY`` is written with
 0, and then take live input from the next frame boundary. The spy memory is accessible over
 APB only while neither capture nor playback is running. Otherwise the access ends with
 PSLVERR.
@@ -876,6 +880,10 @@ contents are kept. Crossings launched before a reset give no frame after it.
 
 Requests that meet
 ------------------
+
+A register write acts in the cycle in which its access completes (``psel_i``, ``penable_i``
+and ``pready_o`` high). Only the bank of a banked write is fixed earlier, when the write is
+accepted, as stated above. "The same cycle" in the table below is the completing cycle.
 
 .. list-table::
    :header-rows: 1
