@@ -167,3 +167,59 @@ formal:
 
 clean:
 	rm -rf $(BUILD)
+
+# Line and branch coverage of the RTL, measured with Verilator over the unit and top tests.
+# The top tests come first so that the long top build starts at once.
+COV := $(BUILD)/cov
+COV_TARGET ?= 90
+COV_POINTS := dv/coverage/tsk_cover_points.sv
+COV_FLAGS := --coverage-line --coverage-user
+
+# The unit tests run for seconds, so their large coverage models are compiled without
+# optimization. The top model is compiled at -O1 to shorten its build.
+COV_UNIT_CFLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+COV_TOP_CFLAGS := -CFLAGS -O1
+COV_TOP_BIN := $(COV)/top/build/Vtsk_top
+COV_TOP_TESTS := $(filter-out model_selftest,$(TOP_TESTS))
+COV_DATA := $(foreach test,$(COV_TOP_TESTS),$(COV)/top/$(test)/coverage.dat) \
+  $(foreach test,$(UNIT_TESTS),$(COV)/unit/$(test)/coverage.dat)
+
+.PHONY: coverage
+
+coverage:
+	$(call need,verilator verilator_coverage timeout)
+	@rm -rf $(COV_DATA) $(COV)/report
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(NPROC) $(COV_DATA) || true; \
+	echo "coverage: tests took $$(( $$(date +%s) - start )) s"
+	@dv/coverage/report.sh $(COV) $(COV_TARGET) $(COV_DATA)
+
+# A failing test still counts, and the report names it
+$(COV)/unit/%/coverage.dat:
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	verilator --binary --timing --assert $(COV_FLAGS) $(COV_UNIT_CFLAGS) -Wno-fatal \
+	  -f dv/unit/$*/tb.f $(COV_POINTS) \
+	  $(wildcard dv/unit/$*/*.c) --top-module tb_$* -Mdir $(@D)/obj -o Vtb >$(@D)/build.log 2>&1 \
+	  || { echo "coverage: unit $* did not build, log in $(@D)/build.log"; exit 1; }; \
+	built=$$(date +%s); \
+	timeout $(TEST_TIMEOUT) $(@D)/obj/Vtb +verilator+seed+$(SEED) +verilator+coverage+file+$@ \
+	  >$(@D)/run.log 2>&1 || true; \
+	echo "unit/$* build $$(( built - start )) s, run $$(( $$(date +%s) - built )) s" >$(@D)/time
+
+$(COV_TOP_BIN): VERILATE := verilator
+$(COV_TOP_BIN): $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL_FILES) dv/coverage/tsk_cov_write.sv \
+  $(COV_POINTS)
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	$(call top_harness_cmd,$(or $(TOP_OUT_LATENCY),240),32,$(@D)) $(COV_FLAGS) $(COV_TOP_CFLAGS) \
+	  dv/coverage/tsk_cov_write.sv $(COV_POINTS) >$(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "coverage: top harness did not build"; exit 1; }; \
+	echo "top build $$(( $$(date +%s) - start )) s" >$(@D)/time
+
+$(COV)/top/%/coverage.dat: $(COV_TOP_BIN)
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	cd $(@D) && { timeout $(TEST_TIMEOUT) $(abspath $(COV_TOP_BIN)) --test $* \
+	  --seed $(call top_seed,$*) >run.log 2>&1 || true; }; \
+	echo "top/$* run $$(( $$(date +%s) - start )) s" >time

@@ -114,5 +114,84 @@ Top-level tests
      - a misplaced bc0 and two resyncs under traffic, with no overlapping frames
    * - ``spy_capture``
      - capture, memory readback, playback and return to live lanes
+   * - ``snapshot_boundary``
+     - snapshot requests placed from just before a crossing-0 launch to the cycles after it
+       in which the cell, lane error and flag streams reach the boundary, each snapshot read
+       in full at ORBIT_LEN 32
+   * - ``health_boundary``
+     - a lane error seen only after the capture's first launch (skew 8) saved with the
+       health, playback output equal to the capture's, and live frames cut by the switch to
+       playback leaving no lane sticky in the playback
    * - ``accept`` (``make accept``)
      - 20,000 back-to-back crossings
+
+Cover points
+------------
+
+The events below are the ones the tests are meant to reach. Each is an SVA ``cover property``
+in ``dv/coverage/tsk_cover_points.sv``, bound into the RTL module named with it, and is
+compiled into the coverage builds only. ``make coverage`` counts every point over all unit and
+top-level tests and fails when one of them is never hit. A point is counted in every instance
+of its module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 17 55
+
+   * - cover point
+     - module
+     - event
+   * - ``c_skew_0``
+     - ``tsk_rx``
+     - a lane header in the launch cycle of its crossing (skew 0)
+   * - ``c_skew_8``
+     - ``tsk_rx``
+     - a lane header 8 cycles after the launch (skew 8)
+   * - ``c_lane_recovered``
+     - ``tsk_rx``
+     - a sticky lane cleared by its recovery count at a readout
+   * - ``c_lane_missing``
+     - ``tsk_rx``
+     - a crossing with the missing-frame error on some lane
+   * - ``c_vertex_taken``
+     - ``tsk_rx``
+     - a vertex taken for its crossing
+   * - ``c_time_sat_high``, ``c_time_sat_low``
+     - ``tsk_tcorr_slice``
+     - a corrected time saturated at the top and at the bottom of its range
+   * - ``c_window_3`` to ``c_window_9``
+     - ``tsk_jetfind``
+     - a crossing found with each of the four window sizes (four points)
+   * - ``c_seeds_none``
+     - ``tsk_sort``
+     - a crossing with no seed
+   * - ``c_seeds_twelve``
+     - ``tsk_sort``
+     - a crossing with exactly 12 seeds
+   * - ``c_seeds_over_twelve``
+     - ``tsk_sort``
+     - a crossing with more than 12 seeds
+   * - ``c_jet_untimed``
+     - ``tsk_classify``
+     - a reported jet that is not timed
+   * - ``c_jet_delayed``, ``c_jet_early``
+     - ``tsk_classify``
+     - a delayed and an early jet
+   * - ``c_swap_at_boundary``
+     - ``tsk_ctrl_timer``
+     - a committed bank swap at the launch of a crossing 0 while synchronized
+   * - ``c_resync``
+     - ``tsk_ctrl_timer``
+     - a resync that ends with a new synchronizing ``bc0_i``
+   * - ``c_apb_write_held``
+     - ``tsk_ctrl_apb``
+     - a banked write held after a swap, released when the hold ends
+   * - ``c_snapshot_held_over_orbit``
+     - ``tsk_ctrl_snap``
+     - an orbit boundary passed while a snapshot is held
+   * - ``c_hist_forward_1``, ``c_hist_forward_2``
+     - ``tsk_mon_hist_slice``
+     - a histogram increment forwarded from the write one and two cells ahead
+   * - ``c_playback``
+     - ``tsk_mon_spy``
+     - the last word of a playback run

@@ -1,0 +1,197 @@
+Code coverage
+=============
+
+We measure line and branch coverage of the RTL with Verilator over every unit testbench and
+every top-level test, and count the cover points of the test plan in the same runs. The tests
+are built a second time with ``--coverage-line`` and ``--coverage-user`` under
+``$(BUILD)/cov/``, so the builds of ``make test`` are left alone, and each test writes its own
+``coverage.dat``. The data of all tests is then merged with ``verilator_coverage``.
+
+Verilator counts two kinds of points in procedural code, and we report both as it reports them.
+A line point is a block of statements that run together, so one point can stand for several
+source lines. A branch point is one arm of an ``if``, a ``case`` or a ``?:``, including the arm
+of an ``if`` that has no ``else``. Continuous assignments without ``?:`` and the action blocks
+of assertions carry no point.
+
+Running it
+----------
+
+``make coverage`` builds and runs the tests, ``NPROC`` at a time, and then runs
+``dv/coverage/report.sh``. It prints a table with the line and branch figures of each folder of
+``rtl/`` and of the whole RTL, the files with the lowest figures, the exclusions and the hit
+count of every cover point. It fails when the total is below ``COV_TARGET`` for lines or for
+branches, or when a cover point is never hit or missing from the data. The target is 90%, the
+customer's figure.
+
+The tests are the testbenches under ``dv/unit/`` with ``SEED`` (1 by default), and the tests of
+``dv/top/tests.txt`` with the seed given there. The model self-test of that list runs without the
+RTL and is skipped. A test that fails still counts, and the report names it, because
+``make test`` is the place that judges the tests. A test that leaves no coverage data, which is
+what a crash or a run past ``TEST_TIMEOUT`` does, fails the run.
+
+The unit models are compiled without optimization, because the unit tests run for seconds and
+the instrumented models are large. The top model is compiled at ``-O1`` to shorten its build,
+which is the longest step of the run.
+
+The report folder ``$(BUILD)/cov/report/`` contains the following files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - file
+     - contents
+   * - ``units.txt``
+     - the printed table
+   * - ``files.txt``
+     - the same figures for every RTL file, lowest first
+   * - ``excluded.txt``
+     - every exclusion with the number of points it removes
+   * - ``cover.txt``
+     - every cover point with its hit count over all tests
+   * - ``annotate/``
+     - the RTL sources with the count of every point, where ``%000000`` marks a point never hit
+   * - ``rtl.dat``
+     - the merged RTL data, which ``verilator_coverage --report summary`` reads
+   * - ``rtl.info``
+     - the same data in lcov format, for ``genhtml``
+
+For the points of one line, ``verilator_coverage --annotate-points --annotate DIR rtl.dat``
+lists each point with its kind and count.
+
+How the data is merged
+----------------------
+
+Verilator keeps a point for each instance, named by its hierarchy, and names the module copy of
+each parameter set (``tsk_out__O106``). The unit testbench and the top also give the same module
+different names (``tb_acc.u_dut`` and ``tsk_top.u_acc``). The script drops the hierarchy and the
+parameter suffix before the final merge, so a point of the source counts once, and it is covered
+when any instance in any test reaches it. Only points in files under ``rtl/`` are kept.
+
+The top harness owns its ``VerilatedContext`` and never writes coverage, and it reads no
+plusargs. For the coverage build we bind ``dv/coverage/tsk_cov_write.sv`` into ``tsk_top``. Its
+final block writes the context's counters to ``coverage.dat`` in the working folder, and every
+top test runs in a folder of its own.
+
+Cover points
+------------
+
+The cover points are listed in the test plan (section Cover points). They are SVA
+``cover property`` statements in ``dv/coverage/tsk_cover_points.sv``, one small module per RTL
+module, bound into it by a ``bind`` with its port connections taken from the module's own
+signals. The file is compiled into the coverage builds only and never into the RTL file lists.
+A bind whose target is missing from a unit testbench is ignored, so the same file serves every
+build. The report takes the list of points from that file, sums the hits of every instance in
+every test, and fails when a point has no hit or does not appear in the data.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions`` lists what is left out of the figures, each entry followed by its
+reason. An entry is a path prefix, or a file with a line range (``file:first-last``) that drops
+the points whose line lies in the range. A line without a reason fails the run, and so does an
+entry that matches no point, so a range that has drifted after an edit is noticed. A range must
+be moved with the code it names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 10 55
+
+   * - entry
+     - points
+     - reason
+   * - ``rtl/common/sim/``
+     - 16
+     - behavioural models of the RAM macros, which stand in for the hard macros and are not
+       synthesized
+   * - ``rtl/sort_out/tsk_out.sv:84-104``
+     - 8
+     - ``crc_step``, ``crc_masks`` and ``crc_init_term`` only compute localparams, so they run
+       at elaboration and never in simulation
+   * - ``rtl/jettime/tsk_jettime_lane.sv:54-54``
+     - 2
+     - ``Held`` is 1 in this design, so ``slot_of`` never takes its arm for a deeper capture
+       buffer
+
+Results
+-------
+
+The figures below were measured by ``make BUILD=build/cov1 NPROC=3 coverage`` over the 12 unit
+testbenches and 27 top-level tests, on the RTL of the working tree of that run. Every test
+passed, and the run passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20
+
+   * - folder
+     - line points
+     - branch points
+   * - ``rtl/acc``
+     - 100% (24/24)
+     - 100% (34/34)
+   * - ``rtl/classify``
+     - 100% (25/25)
+     - 100% (40/40)
+   * - ``rtl/common``
+     - 100% (11/11)
+     - 100% (14/14)
+   * - ``rtl/ctrl``
+     - 100% (65/65)
+     - 99.4% (159/160)
+   * - ``rtl/jetfind``
+     - 100% (71/71)
+     - 100% (48/48)
+   * - ``rtl/jettime``
+     - 100% (89/89)
+     - 100% (106/106)
+   * - ``rtl/monitor``
+     - 100% (93/93)
+     - 99.4% (157/158)
+   * - ``rtl/rx``
+     - 100% (49/49)
+     - 100% (96/96)
+   * - ``rtl/sort_out``
+     - 100% (109/109)
+     - 100% (126/126)
+   * - ``rtl/tcorr``
+     - 100% (26/26)
+     - 100% (48/48)
+   * - ``rtl/top``
+     - 100% (7/7)
+     - 100% (4/4)
+   * - ``rtl/weight``
+     - 100% (21/21)
+     - 100% (46/46)
+   * - total
+     - 100% (590/590)
+     - 99.8% (878/880)
+
+Two branch points were never hit, and both are kept in the figures because they are real
+logic. They are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits (``skipped_inc`` in
+``tsk_ctrl_snap``) and the saturation of a histogram read whose slice counts add up to more than
+24 bits (``read_sum`` in ``tsk_mon_hist``). Neither count can be reached in a simulation of
+practical length.
+
+Every one of the 24 cover points was hit. The fewest hits were 4 for ``c_playback``, 11 for
+``c_seeds_twelve``, 24 for ``c_resync`` and 47 for ``c_apb_write_held``.
+
+The run took 2,007 s of wall time with ``NPROC=3`` on an 8-core machine that other jobs kept
+at a load of 15 to 22. Its longest path was the build of the instrumented top model (1,398 s)
+followed by the longest top-level test, ``commit_sweep`` (297 s). Verilator found four unit
+models up to date from an earlier run with the same flags, in which the unit builds took 82 to
+600 s each. We have not measured the run on an idle machine with ``NPROC=8``, so whether it
+fits 15 minutes there is still open.
+
+What is not measured
+--------------------
+
+* Toggle, expression and FSM coverage. Only line and branch points are counted.
+* Functions declared in the RTL packages, which Verilator gives no points, for example the
+  register decode of ``tsk_ctrl_pkg``.
+* Continuous assignments without ``?:``, which carry no point.
+* The tests as the simulator runs them. Every figure comes from the Verilator builds, with the
+  top at ``OUT_LATENCY`` 240 and ``SPY_DEPTH`` 32 and the unit tests at seed 1.
+* The long runs outside CI (``make accept`` and ``make depth``), the mutants and the formal
+  proofs.
+* The netlists of synthesis and layout.

@@ -1,0 +1,10 @@
+// Coverage dump for the top harness build
+//
+// The harness owns its VerilatedContext and never writes coverage, so this module is bound into
+// tsk_top and writes the context's counters to coverage.dat in the working folder when the model
+// runs its final blocks.
+module tsk_cov_write;
+  final $c("vlSymsp->_vm_contextp__->coveragep()->write();");
+endmodule
+
+bind tsk_top tsk_cov_write u_cov_write ();

@@ -1,0 +1,246 @@
+// Cover points of the test plan, bound into the RTL for the coverage builds
+
+`define TSK_COVER_POINT(name, prop) \
+  name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
+// Receiver
+module tsk_cover_rx
+  import tsk_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    header_i,
+    input logic                    launch_i,
+    input logic                    active_i,
+    input logic       [PhaseW-1:0] phase_i,
+    input lane_mask_t              sticky_i,
+    input logic                    eval_i,
+    input logic                    health_load_i,
+    input logic                    err_valid_i,
+    input ctx_t                    err_ctx_i,
+    input logic                    vtx_taken_i
+);
+
+  `TSK_COVER_POINT(c_skew_0, launch_i && header_i)
+  `TSK_COVER_POINT(c_skew_8, !launch_i && active_i && phase_i == PhaseW'(MaxSkew) && header_i)
+
+  // A sticky lane cleared by its recovery count, not by a health load
+  lane_mask_t before_eval_q;
+
+  always_ff @(posedge clk_i) before_eval_q <= eval_i && !health_load_i ? sticky_i : '0;
+
+  `TSK_COVER_POINT(c_lane_recovered, (before_eval_q & ~sticky_i) != '0)
+
+  `TSK_COVER_POINT(c_lane_missing, err_valid_i && err_ctx_i.err[ErrMissing])
+  `TSK_COVER_POINT(c_vertex_taken, vtx_taken_i)
+
+endmodule
+
+bind tsk_rx tsk_cover_rx u_cover (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .header_i     ((lane_valid_i & lane_sof_i) != '0),
+    .launch_i     (launch_i),
+    .active_i     (active_q),
+    .phase_i      (phase_q),
+    .sticky_i     (sticky_q),
+    .eval_i       (eval),
+    .health_load_i(health_load_i),
+    .err_valid_i  (err_valid_o),
+    .err_ctx_i    (err_ctx_o),
+    .vtx_taken_i  (vtx_taken_o)
+);
+
+// Time correction
+module tsk_cover_tcorr (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic sat_high_i,
+    input logic sat_low_i
+);
+
+  `TSK_COVER_POINT(c_time_sat_high, sat_high_i)
+  `TSK_COVER_POINT(c_time_sat_low, sat_low_i)
+
+endmodule
+
+bind tsk_tcorr_slice tsk_cover_tcorr u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .sat_high_i(valid3_q && time_sum > TMax),
+    .sat_low_i (valid3_q && time_sum < TMin)
+);
+
+// Jet finder
+module tsk_cover_jetfind
+  import tsk_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,
+    input win_e window_i
+);
+
+  `TSK_COVER_POINT(c_window_3, start_i && window_i == Win3)
+  `TSK_COVER_POINT(c_window_5, start_i && window_i == Win5)
+  `TSK_COVER_POINT(c_window_7, start_i && window_i == Win7)
+  `TSK_COVER_POINT(c_window_9, start_i && window_i == Win9)
+
+endmodule
+
+bind tsk_jetfind tsk_cover_jetfind u_cover (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .start_i (et_valid_i && et_group_i == '0),
+    .window_i(cfg_i[et_ctx_i.bank].window)
+);
+
+// Sorter
+module tsk_cover_sort
+  import tsk_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  rank_valid_i,
+    input logic [SeedCountW-1:0] seed_count_i
+);
+
+  `TSK_COVER_POINT(c_seeds_none, rank_valid_i && seed_count_i == '0)
+  `TSK_COVER_POINT(c_seeds_twelve, rank_valid_i && seed_count_i == SeedCountW'(NumJets))
+  `TSK_COVER_POINT(c_seeds_over_twelve, rank_valid_i && seed_count_i > SeedCountW'(NumJets))
+
+endmodule
+
+bind tsk_sort tsk_cover_sort u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rank_valid_i(rank_valid_o),
+    .seed_count_i(seed_count_o)
+);
+
+// Classifier
+module tsk_cover_classify (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic untimed_i,
+    input logic delayed_i,
+    input logic early_i
+);
+
+  `TSK_COVER_POINT(c_jet_untimed, untimed_i)
+  `TSK_COVER_POINT(c_jet_delayed, delayed_i)
+  `TSK_COVER_POINT(c_jet_early, early_i)
+
+endmodule
+
+bind tsk_classify tsk_cover_classify u_cover (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .untimed_i(fjet_valid_o && (fjet_o[0].valid && !fjet_o[0].timed ||
+                                fjet_o[1].valid && !fjet_o[1].timed)),
+    .delayed_i(fjet_valid_o && (fjet_o[0].delayed || fjet_o[1].delayed)),
+    .early_i(fjet_valid_o && (fjet_o[0].early || fjet_o[1].early))
+);
+
+// Crossing timer
+module tsk_cover_timer (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic swap_i,
+    input logic resync_i,
+    input logic sync_launch_i
+);
+
+  `TSK_COVER_POINT(c_swap_at_boundary, swap_i)
+
+  // A resync that ends with a new synchronizing bc0
+  `TSK_COVER_POINT(c_resync, resync_i && sync_launch_i)
+
+endmodule
+
+bind tsk_ctrl_timer tsk_cover_timer u_cover (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .swap_i       (flip_steady),
+    .resync_i     (resync_q),
+    .sync_launch_i(sync_launch)
+);
+
+// APB slave
+module tsk_cover_apb (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic held_i,
+    input logic hold_next_i
+);
+
+  `TSK_COVER_POINT(c_apb_write_held, held_i && !hold_next_i)
+
+endmodule
+
+bind tsk_ctrl_apb tsk_cover_apb u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .held_i     (state_q == StHold),
+    .hold_next_i(hold_next_i)
+);
+
+// Snapshot
+module tsk_cover_snap (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic boundary_i,
+    input logic held_i
+);
+
+  `TSK_COVER_POINT(c_snapshot_held_over_orbit, boundary_i && held_i)
+
+endmodule
+
+bind tsk_ctrl_snap tsk_cover_snap u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .boundary_i(boundary_i),
+    .held_i    (held_now)
+);
+
+// Time histograms
+module tsk_cover_hist (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic inc_i,
+    input logic forward1_i,
+    input logic forward2_i
+);
+
+  `TSK_COVER_POINT(c_hist_forward_1, inc_i && forward1_i)
+  `TSK_COVER_POINT(c_hist_forward_2, inc_i && forward2_i && !forward1_i)
+
+endmodule
+
+bind tsk_mon_hist_slice tsk_cover_hist u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .inc_i     (r3_valid_q),
+    .forward1_i(r3_fwd1_q),
+    .forward2_i(r3_fwd2_q)
+);
+
+// Spy
+module tsk_cover_spy (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic play_end_i
+);
+
+  `TSK_COVER_POINT(c_playback, play_end_i)
+
+endmodule
+
+bind tsk_mon_spy tsk_cover_spy u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .play_end_i(state_q == SpyPlay && play_last)
+);
+
+`undef TSK_COVER_POINT
