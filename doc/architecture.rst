@@ -59,14 +59,14 @@ Cycle numbers below count from the launch of crossing N inside the block.
      - first moment beat from the accumulator
    * - 47
      - rank beat from the sorter
-   * - 118
+   * - 119
      - first timed-jet pair from jet timing
-   * - 122, 128
+   * - 123, 129
      - first flagged pair and the summary from the classifier
    * - ``OUT_LATENCY − 2``
      - first word of the frame leaves the output unit
 
-The pipeline depth at the ports is therefore 132 cycles, and the output unit needs its data
+The pipeline depth at the ports is therefore 133 cycles, and the output unit needs its data
 two cycles before the frame starts. ``OUT_LATENCY`` is 240 by default, which leaves room for
 more pipelining without a change in the frame timing.
 
@@ -115,8 +115,9 @@ The moment rows pass through the same kind of strip and eta sums. Because seeds 
 least two towers apart, every 2 × 2 block of core towers holds at most one seed, so the
 window sums are captured into 64 entries per crossing through a 4-to-1 pick. Two lanes take
 alternate crossings. Each lane has its capture buffers, a time divider (one quotient bit
-per stage), the exact ``V = S0·S2 − S1²`` in multiply stages of 16 × 16 pieces, a spread
-divider of 33 stages and a 16-stage integer square root. The results leave as six pairs.
+per stage), the exact ``V = S0·S2 − S1²`` from 16 × 16 pieces that are multiplied by bytes
+and joined a stage later, a spread divider of 33 stages and a 16-stage integer square root.
+The results leave as six pairs.
 
 Classifier and output
 ~~~~~~~~~~~~~~~~~~~~~

@@ -53,7 +53,7 @@ module tsk_ctrl
   timer_view_t timer_view;
   snap_view_t snap_view;
   reg_write_t reg_write;
-  reg_e read_reg;
+  reg_sel_t read_sel;
   logic [EdgeW-1:0] read_edge;
   logic [31:0] read_data;
   logic [31:0] cfg_read_data;
@@ -91,7 +91,7 @@ module tsk_ctrl
       .hold_next_i(hold_next),
       .snap_held_i(snap_view.held),
       .spy_busy_i (spy_capturing_i || spy_playing_i),
-      .read_reg_o (read_reg),
+      .read_sel_o (read_sel),
       .read_edge_o(read_edge),
       .read_data_i(read_data),
       .write_o    (reg_write),
@@ -144,7 +144,7 @@ module tsk_ctrl
       .rst_ni     (rst_ni),
       .write_i    (reg_write),
       .cfg_o      (cfg_o),
-      .read_reg_i (read_reg),
+      .read_sel_i (read_sel),
       .read_edge_i(read_edge),
       .read_bank_i(!timer_view.bank),
       .read_data_o(cfg_read_data)
@@ -175,7 +175,7 @@ module tsk_ctrl
       .spy_capturing_i(spy_capturing_i),
       .spy_playing_i  (spy_playing_i),
       .spy_done_i     (spy_done_i),
-      .read_reg_i     (read_reg),
+      .read_sel_i     (read_sel),
       .cfg_read_data_i(cfg_read_data),
       .read_data_o    (read_data)
   );

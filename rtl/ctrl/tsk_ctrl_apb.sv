@@ -29,7 +29,7 @@ module tsk_ctrl_apb
     input logic snap_held_i,
     input logic spy_busy_i,
 
-    output reg_e read_reg_o,
+    output reg_sel_t read_sel_o,
     output logic [EdgeW-1:0] read_edge_o,
     input logic [31:0] read_data_i,
     output reg_write_t write_o,
@@ -63,6 +63,8 @@ module tsk_ctrl_apb
   logic pready_q, pready_d;
   logic pslverr_q, pslverr_d;
   logic [31:0] prdata_q, prdata_d;
+  logic local_read;
+  logic lut_read_done;
 
   logic unused_pprot;
   assign unused_pprot = ^pprot_i;
@@ -74,8 +76,14 @@ module tsk_ctrl_apb
 
   assign start = psel_i && state_q == StIdle && !pready_q;
   assign addr_decode = decode(paddr_i);
-  assign read_reg_o = addr_decode.regsel;
-  assign read_edge_o = addr_decode.edge_index;
+
+  // Register reads take their own select and edge index from the address, off the decode
+  assign read_sel_o = read_select(paddr_i);
+  assign read_edge_o = paddr_i[5:2];
+
+  `TSK_ASSERT_INIT(
+      a_edge_windows,
+      AddrZEdge[5:0] == '0 && AddrEtEdge[5:0] == '0 && NumZEdges <= 2 ** EdgeW && NumEtEdges <= 2 ** EdgeW)
 
   // Checks
   logic value_error;
@@ -122,7 +130,6 @@ module tsk_ctrl_apb
     wait_d = '0;
     pready_d = 1'b0;
     pslverr_d = 1'b0;
-    prdata_d = '0;
 
     case (state_q)
       StIdle: begin
@@ -148,7 +155,6 @@ module tsk_ctrl_apb
             lut_req_d.valid = 1'b1;
           end else begin
             pready_d = 1'b1;
-            prdata_d = pwrite_i ? '0 : read_data_i;
           end
         end
       end
@@ -172,12 +178,23 @@ module tsk_ctrl_apb
           lut_req_d.valid = 1'b0;
           pready_d = 1'b1;
           pslverr_d = !lut_rsp_i.ack || lut_rsp_i.err;
-          if (!access_q.write && lut_rsp_i.ack && !lut_rsp_i.err) prdata_d = lut_rsp_i.rdata;
         end
       end
 
       default: state_d = StIdle;
     endcase
+  end
+
+  // Read data. A local read is one that the sequence above completes in its setup phase
+  // without an error, which for a read leaves the snapshot check alone.
+  assign local_read = start && !pwrite_i && (|read_sel_o) &&
+      !((read_sel_o[RegSnapOrbit] || read_sel_o[RegSnapSkipped]) && !snap_held_i);
+  assign lut_read_done = state_q == StLut && !access_q.write && lut_rsp_i.ack && !lut_rsp_i.err;
+
+  always_comb begin
+    prdata_d = '0;
+    if (local_read) prdata_d = read_data_i;
+    else if (lut_read_done) prdata_d = lut_rsp_i.rdata;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,6 +241,10 @@ module tsk_ctrl_apb
               psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(pwrite_i)
               && $stable(paddr_i) && $stable(pwdata_i) && $stable(pstrb_i))
   `TSK_ASSERT(a_error_data_zero, pslverr_o |-> prdata_o == '0)
+  `TSK_ASSERT(a_local_read, start && !pwrite_i |-> local_read == (!setup_error && !addr_decode.lut))
+  `TSK_ASSERT(
+      a_read_select,
+      local_read |-> read_sel_o == reg_sel_t'(1) << addr_decode.regsel && (!(addr_decode.regsel inside {RegZEdge, RegEtEdge}) || read_edge_o == addr_decode.edge_index))
   `TSK_ASSERT(a_hold_only_banked_writes,
               state_q == StHold |-> access_q.write && access_q.target.banked)
   `TSK_ASSERT_KNOWN(a_pready_known, pready_o)

@@ -9,7 +9,7 @@ module tsk_ctrl_cfg
     input reg_write_t write_i,
     output cfg_t [1:0] cfg_o,
 
-    input reg_e read_reg_i,
+    input reg_sel_t read_sel_i,
     input logic [EdgeW-1:0] read_edge_i,
     input logic read_bank_i,
     output logic [31:0] read_data_o
@@ -24,6 +24,10 @@ module tsk_ctrl_cfg
 
   logic unused_data;
   assign unused_data = ^write_i.data[31:JetEtW];
+
+  // Only the banked registers are read here
+  logic unused_sel;
+  assign unused_sel = ^{read_sel_i[NumRegs-1:RegEtEdge+1], read_sel_i[RegWindow-1:0]};
 
   function automatic cfg_t write_field(input cfg_t cfg, input reg_e regsel,
                                        input logic [EdgeW-1:0] edge_index,
@@ -97,19 +101,16 @@ module tsk_ctrl_cfg
 
   always_comb begin
     read_data_o = '0;
-    case (read_reg_i)
-      RegWindow: read_data_o = 32'(shadow.window);
-      RegSeedThr: read_data_o = 32'(shadow.seed_thr);
-      RegPuEn: read_data_o = 32'(shadow.pu_en);
-      RegT0: read_data_o = 32'($unsigned(shadow.t0));
-      RegEMin: read_data_o = 32'(shadow.e_min);
-      RegTMax: read_data_o = 32'(shadow.t_max);
-      RegFracMin: read_data_o = 32'(shadow.frac_min);
-      RegHistShift: read_data_o = 32'(shadow.hist_shift);
-      RegZEdge: read_data_o = 32'(z_edge);
-      RegEtEdge: read_data_o = 32'(et_edge);
-      default: ;
-    endcase
+    if (read_sel_i[RegWindow]) read_data_o |= 32'(shadow.window);
+    if (read_sel_i[RegSeedThr]) read_data_o |= 32'(shadow.seed_thr);
+    if (read_sel_i[RegPuEn]) read_data_o |= 32'(shadow.pu_en);
+    if (read_sel_i[RegT0]) read_data_o |= 32'($unsigned(shadow.t0));
+    if (read_sel_i[RegEMin]) read_data_o |= 32'(shadow.e_min);
+    if (read_sel_i[RegTMax]) read_data_o |= 32'(shadow.t_max);
+    if (read_sel_i[RegFracMin]) read_data_o |= 32'(shadow.frac_min);
+    if (read_sel_i[RegHistShift]) read_data_o |= 32'(shadow.hist_shift);
+    if (read_sel_i[RegZEdge]) read_data_o |= 32'(z_edge);
+    if (read_sel_i[RegEtEdge]) read_data_o |= 32'(et_edge);
   end
 
   `TSK_ASSERT(

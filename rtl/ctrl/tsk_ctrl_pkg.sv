@@ -104,7 +104,10 @@ package tsk_ctrl_pkg;
     RegSpyCtrl
   } reg_e;
 
+  localparam int unsigned NumRegs = int'(RegSpyCtrl) + 1;
   localparam int unsigned EdgeW = 4;
+
+  typedef logic [NumRegs-1:0] reg_sel_t;
 
   // One decoded APB address
   typedef struct packed {
@@ -157,6 +160,44 @@ package tsk_ctrl_pkg;
   function automatic logic [LutIndexW-1:0] window_index(input logic [AddrW-1:0] addr,
                                                         input logic [AddrW-1:0] base);
     return LutIndexW'((addr - base) >> 2);
+  endfunction
+
+  // Register read by a plain address compare, one bit per register. It selects exactly the
+  // reads that decode() finds local and the setup checks let through, but is much shallower,
+  // because the read data path starts late in the cycle at the APB ports.
+  function automatic reg_sel_t read_select(input logic [AddrW-1:0] addr);
+    reg_sel_t sel;
+    sel = '0;
+    sel[RegId] = addr == AddrId;
+    sel[RegVersion] = addr == AddrVersion;
+    sel[RegCtrl] = addr == AddrCtrl;
+    sel[RegStatus] = addr == AddrStatus;
+    sel[RegErr] = addr == AddrErr;
+    sel[RegIrqEn] = addr == AddrIrqEn;
+    sel[RegOrbitLen] = addr == AddrOrbitLen;
+    sel[RegRecoverCount] = addr == AddrRecoverCount;
+    sel[RegCrossing] = addr == AddrCrossing;
+    sel[RegOrbit] = addr == AddrOrbit;
+    sel[RegLaneSticky0] = addr == AddrLaneSticky0;
+    sel[RegLaneSticky1] = addr == AddrLaneSticky1;
+    sel[RegOrbitLenActive] = addr == AddrOrbitLenActive;
+    sel[RegWindow] = addr == AddrWindow;
+    sel[RegSeedThr] = addr == AddrSeedThr;
+    sel[RegPuEn] = addr == AddrPuEn;
+    sel[RegT0] = addr == AddrT0;
+    sel[RegEMin] = addr == AddrEMin;
+    sel[RegTMax] = addr == AddrTMax;
+    sel[RegFracMin] = addr == AddrFracMin;
+    sel[RegHistShift] = addr == AddrHistShift;
+    sel[RegMonCtrl] = addr == AddrMonCtrl;
+    sel[RegSnapOrbit] = addr == AddrSnapOrbit;
+    sel[RegSnapSkipped] = addr == AddrSnapSkipped;
+    sel[RegSpyCtrl] = addr == AddrSpyCtrl;
+    sel[RegZEdge] = addr[AddrW-1:6] == AddrZEdge[AddrW-1:6] && addr[1:0] == 2'b00 &&
+        32'(addr[5:2]) < NumZEdges;
+    sel[RegEtEdge] = addr[AddrW-1:6] == AddrEtEdge[AddrW-1:6] && addr[1:0] == 2'b00 &&
+        32'(addr[5:2]) < NumEtEdges;
+    return sel;
   endfunction
 
   function automatic decode_t decode(input logic [AddrW-1:0] addr);

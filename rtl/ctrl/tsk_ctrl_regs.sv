@@ -33,7 +33,7 @@ module tsk_ctrl_regs
     input  logic spy_playing_i,
     input  logic spy_done_i,
 
-    input reg_e read_reg_i,
+    input reg_sel_t read_sel_i,
     input logic [31:0] cfg_read_data_i,
     output logic [31:0] read_data_o
 );
@@ -51,6 +51,10 @@ module tsk_ctrl_regs
 
   logic unused_write;
   assign unused_write = ^{write_i.edge_index, write_i.bank};
+
+  // The banked registers are read in the configuration banks
+  logic unused_sel;
+  assign unused_sel = ^read_sel_i[RegEtEdge:RegWindow];
 
   // Register written in this cycle
   logic write_ctrl;
@@ -148,28 +152,26 @@ module tsk_ctrl_regs
     timer_i.synced
   };
 
+  // The select is one-hot or zero, so the read is an AND-OR
   always_comb begin
-    read_data_o = '0;
-    case (read_reg_i)
-      RegId: read_data_o = BlockId;
-      RegVersion: read_data_o = VersionValue;
-      RegCtrl: read_data_o = 32'({timer_i.resync, timer_i.commit});
-      RegStatus: read_data_o = 32'(status);
-      RegErr: read_data_o = 32'(err_q);
-      RegIrqEn: read_data_o = 32'(irq_en_q);
-      RegOrbitLen: read_data_o = 32'(orbit_len_q);
-      RegRecoverCount: read_data_o = 32'(recover_count_q);
-      RegCrossing: read_data_o = {12'd0, timer_i.phase, 4'd0, timer_i.xing};
-      RegOrbit: read_data_o = timer_i.orbit;
-      RegLaneSticky0: read_data_o = lane_sticky_i[31:0];
-      RegLaneSticky1: read_data_o = 32'(lane_sticky_i[NumLanes-1:32]);
-      RegOrbitLenActive: read_data_o = 32'(timer_i.orbit_len_active);
-      RegMonCtrl: read_data_o = 32'(snap_i.pending);
-      RegSnapOrbit: read_data_o = snap_i.orbit;
-      RegSnapSkipped: read_data_o = snap_i.skipped;
-      RegSpyCtrl: read_data_o = 32'({spy_play_q, spy_arm_q});
-      default: read_data_o = cfg_read_data_i;
-    endcase
+    read_data_o = cfg_read_data_i;
+    if (read_sel_i[RegId]) read_data_o |= BlockId;
+    if (read_sel_i[RegVersion]) read_data_o |= VersionValue;
+    if (read_sel_i[RegCtrl]) read_data_o |= 32'({timer_i.resync, timer_i.commit});
+    if (read_sel_i[RegStatus]) read_data_o |= 32'(status);
+    if (read_sel_i[RegErr]) read_data_o |= 32'(err_q);
+    if (read_sel_i[RegIrqEn]) read_data_o |= 32'(irq_en_q);
+    if (read_sel_i[RegOrbitLen]) read_data_o |= 32'(orbit_len_q);
+    if (read_sel_i[RegRecoverCount]) read_data_o |= 32'(recover_count_q);
+    if (read_sel_i[RegCrossing]) read_data_o |= {12'd0, timer_i.phase, 4'd0, timer_i.xing};
+    if (read_sel_i[RegOrbit]) read_data_o |= timer_i.orbit;
+    if (read_sel_i[RegLaneSticky0]) read_data_o |= lane_sticky_i[31:0];
+    if (read_sel_i[RegLaneSticky1]) read_data_o |= 32'(lane_sticky_i[NumLanes-1:32]);
+    if (read_sel_i[RegOrbitLenActive]) read_data_o |= 32'(timer_i.orbit_len_active);
+    if (read_sel_i[RegMonCtrl]) read_data_o |= 32'(snap_i.pending);
+    if (read_sel_i[RegSnapOrbit]) read_data_o |= snap_i.orbit;
+    if (read_sel_i[RegSnapSkipped]) read_data_o |= snap_i.skipped;
+    if (read_sel_i[RegSpyCtrl]) read_data_o |= 32'({spy_play_q, spy_arm_q});
   end
 
   `TSK_ASSERT_NEVER(a_orbit_len_min, orbit_len_q < XingW'(MinOrbitLen))

@@ -44,6 +44,18 @@ module tsk_jettime_calc
   logic [JetS1W-1:0] a_s1_abs_q;
   jet_info_t a_info_q;
 
+  // Every byte product below reads its own copy of its 16-bit factor. The copies are kept,
+  // because one register driving all of them misses the clock.
+  (* keep *) logic [7:0][15:0] a0_copy_q;
+  (* keep *) logic [3:0][15:0] c0_copy_q;
+  (* keep *) logic [1:0][15:0] c1_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < 8; k++) a0_copy_q[k] <= s0_i[15:0];
+    for (int unsigned k = 0; k < 4; k++) c0_copy_q[k] <= s1_abs[15:0];
+    for (int unsigned k = 0; k < 2; k++) c1_copy_q[k] <= s1_abs[31:16];
+  end
+
   // Floor division of a negative dividend n is ~floor(~n / d), so only the bits flip
   always_ff @(posedge clk_i) begin
     a_neg_q    <= numerator[TimeNumW];
@@ -114,46 +126,151 @@ module tsk_jettime_calc
   assign c1 = a_s1_abs_q[31:16];
   assign c2 = a_s1_abs_q[JetS1W-1:32];
 
-  logic b_valid_q;
-  logic b_s0_pos_q;
-  jet_info_t b_info_q;
-  logic [31:0] p00_q;
-  logic [31:0] p01_q;
+  logic [15:0] b2_wide;
+
+  assign b2_wide = 16'(b2);
+
+  // The 16 x 16 products are formed in bytes of their second factor and joined a stage
+  // later. Whole, their operands fan out too far to meet the clock.
+  logic b1_valid_q;
+  logic b1_s0_pos_q;
+  jet_info_t b1_info_q;
+  logic [1:0][23:0] p00_q;
+  logic [1:0][23:0] p01_q;
+  logic [1:0][23:0] p02_q;
+  logic [1:0][23:0] q00_q;
+  logic [1:0][23:0] q01_q;
+  logic [1:0][23:0] q11_q;
+  logic [1:0][23:0] z00_q;
   logic [21:0] p10_q;
-  logic [29:0] p02_q;
   logic [21:0] p11_q;
   logic [19:0] p12_q;
-  logic [31:0] q00_q;
-  logic [31:0] q01_q;
-  logic [31:0] q11_q;
   logic [18:0] q02_q;
   logic [18:0] q12_q;
   logic [5:0] q22_q;
-  logic [31:0] z00_q;
   logic [21:0] z01_q;
   logic [11:0] z11_q;
 
   always_ff @(posedge clk_i) begin
-    b_s0_pos_q <= a_s0_pos_q;
-    b_info_q   <= a_info_q;
-    p00_q      <= 32'(a0) * 32'(b0);
-    p01_q      <= 32'(a0) * 32'(b1);
-    p10_q      <= 22'(a1) * 22'(b0);
-    p02_q      <= 30'(a0) * 30'(b2);
-    p11_q      <= 22'(a1) * 22'(b1);
-    p12_q      <= 20'(a1) * 20'(b2);
-    q00_q      <= 32'(c0) * 32'(c0);
-    q01_q      <= 32'(c0) * 32'(c1);
-    q11_q      <= 32'(c1) * 32'(c1);
-    q02_q      <= 19'(c0) * 19'(c2);
-    q12_q      <= 19'(c1) * 19'(c2);
-    q22_q      <= 6'(c2) * 6'(c2);
-    z00_q      <= 32'(a0) * 32'(a0);
-    z01_q      <= 22'(a0) * 22'(a1);
-    z11_q      <= 12'(a1) * 12'(a1);
+    b1_s0_pos_q <= a_s0_pos_q;
+    b1_info_q   <= a_info_q;
+    for (int unsigned h = 0; h < 2; h++) begin
+      p00_q[h] <= 24'(a0_copy_q[h]) * 24'(b0[8*h+:8]);
+      p01_q[h] <= 24'(a0_copy_q[2+h]) * 24'(b1[8*h+:8]);
+      p02_q[h] <= 24'(a0_copy_q[4+h]) * 24'(b2_wide[8*h+:8]);
+      q00_q[h] <= 24'(c0_copy_q[h]) * 24'(c0[8*h+:8]);
+      q01_q[h] <= 24'(c0_copy_q[2+h]) * 24'(c1[8*h+:8]);
+      q11_q[h] <= 24'(c1_copy_q[h]) * 24'(c1[8*h+:8]);
+      z00_q[h] <= 24'(a0_copy_q[6+h]) * 24'(a0[8*h+:8]);
+    end
+    p10_q <= 22'(a1) * 22'(b0);
+    p11_q <= 22'(a1) * 22'(b1);
+    p12_q <= 20'(a1) * 20'(b2);
+    q02_q <= 19'(c0) * 19'(c2);
+    q12_q <= 19'(c1) * 19'(c2);
+    q22_q <= 6'(c2) * 6'(c2);
+    z01_q <= 22'(a0) * 22'(a1);
+    z11_q <= 12'(a1) * 12'(a1);
   end
 
-  // V by 16-bit weight, and S0^2
+  // Whole products, and S1^2 at 32 joined with its cross term
+  logic [5:0][31:0] joined;
+  logic [1:0][23:0] pieces[6];
+  logic [32:0] q11_cross;
+
+  assign pieces = '{p00_q, p01_q, p02_q, q00_q, q01_q, z00_q};
+
+  for (genvar k = 0; k < 6; k++) begin : g_join
+    tsk_jettime_add #(
+        .Width(32)
+    ) u_join (
+        .term_i({sum_t'(0), sum_t'(0), sum_t'(pieces[k][1]) << 8, sum_t'(pieces[k][0])}),
+        .sum_o (joined[k])
+    );
+  end
+
+  tsk_jettime_add #(
+      .Width(33)
+  ) u_q11_cross (
+      .term_i({sum_t'(0), sum_t'({q02_q, 1'b0}), sum_t'(q11_q[1]) << 8, sum_t'(q11_q[0])}),
+      .sum_o (q11_cross)
+  );
+
+  logic b2_valid_q;
+  logic b2_s0_pos_q;
+  jet_info_t b2_info_q;
+  logic [31:0] p00_full_q;
+  logic [31:0] p01_full_q;
+  logic [29:0] p02_full_q;
+  logic [31:0] q00_full_q;
+  logic [31:0] q01_full_q;
+  logic [32:0] q11_cross_q;
+  logic [31:0] z00_full_q;
+  logic [21:0] p10_d_q;
+  logic [21:0] p11_d_q;
+  logic [19:0] p12_d_q;
+  logic [18:0] q12_d_q;
+  logic [5:0] q22_d_q;
+  logic [21:0] z01_d_q;
+  logic [11:0] z11_d_q;
+
+  always_ff @(posedge clk_i) begin
+    b2_s0_pos_q <= b1_s0_pos_q;
+    b2_info_q   <= b1_info_q;
+    p00_full_q  <= joined[0];
+    p01_full_q  <= joined[1];
+    p02_full_q  <= joined[2][29:0];
+    q00_full_q  <= joined[3];
+    q01_full_q  <= joined[4];
+    q11_cross_q <= q11_cross;
+    z00_full_q  <= joined[5];
+    p10_d_q     <= p10_q;
+    p11_d_q     <= p11_q;
+    p12_d_q     <= p12_q;
+    q12_d_q     <= q12_q;
+    q22_d_q     <= q22_q;
+    z01_d_q     <= z01_q;
+    z11_d_q     <= z11_q;
+  end
+
+  // The top bits of the p02 join are zero
+  logic unused_join;
+  assign unused_join = ^joined[2][31:30];
+
+  // V by 16-bit weight, and S0^2. A difference is a sum with the inverted word and a one.
+  logic [35:0] v0;
+  logic [35:0] v16;
+  logic [35:0] v32;
+  logic [SpreadDenW-1:0] s0_sq;
+
+  tsk_jettime_add #(
+      .Width(36)
+  ) u_v0 (
+      .term_i({sum_t'(0), sum_t'(1), ~sum_t'(q00_full_q), sum_t'(p00_full_q)}),
+      .sum_o (v0)
+  );
+
+  tsk_jettime_add #(
+      .Width(36)
+  ) u_v16 (
+      .term_i({sum_t'(1), ~sum_t'({q01_full_q, 1'b0}), sum_t'(p10_d_q), sum_t'(p01_full_q)}),
+      .sum_o (v16)
+  );
+
+  tsk_jettime_add #(
+      .Width(36)
+  ) u_v32 (
+      .term_i({sum_t'(1), ~sum_t'(q11_cross_q), sum_t'(p11_d_q), sum_t'(p02_full_q)}),
+      .sum_o (v32)
+  );
+
+  tsk_jettime_add #(
+      .Width(SpreadDenW)
+  ) u_s0_sq (
+      .term_i({sum_t'(0), sum_t'({z11_d_q, 32'b0}), sum_t'({z01_d_q, 17'b0}), sum_t'(z00_full_q)}),
+      .sum_o (s0_sq)
+  );
+
   logic c_valid_q;
   logic c_s0_pos_q;
   jet_info_t c_info_q;
@@ -165,25 +282,36 @@ module tsk_jettime_calc
   logic [SpreadDenW-1:0] s0_sq_q;
 
   always_ff @(posedge clk_i) begin
-    c_s0_pos_q <= b_s0_pos_q;
-    c_info_q <= b_info_q;
-    v0_q <= $signed(36'(p00_q)) - $signed(36'(q00_q));
-    v16_q <= $signed(36'(p01_q)) + $signed(36'(p10_q)) - $signed({3'b0, q01_q, 1'b0});
-    v32_q <= $signed(
-        36'(p02_q)
-    ) + $signed(
-        36'(p11_q)
-    ) - $signed(
-        36'(q11_q)
-    ) - $signed(
-        {16'b0, q02_q, 1'b0}
-    );
-    v48_q <= $signed(24'(p12_q)) - $signed({4'b0, q12_q, 1'b0});
-    v64_q <= -$signed(8'(q22_q));
-    s0_sq_q <= SpreadDenW'(z00_q) + SpreadDenW'({z01_q, 17'b0}) + {z11_q, 32'b0};
+    c_s0_pos_q <= b2_s0_pos_q;
+    c_info_q <= b2_info_q;
+    v0_q <= v0;
+    v16_q <= v16;
+    v32_q <= v32;
+    v48_q <= $signed(24'(p12_d_q)) - $signed({4'b0, q12_d_q, 1'b0});
+    v64_q <= -$signed(8'(q22_d_q));
+    s0_sq_q <= s0_sq;
   end
 
   // Low 32 bits of V with their carry, and the bits from 32 up
+  logic [35:0] low;
+  logic [41:0] high;
+
+  tsk_jettime_add #(
+      .Width(36)
+  ) u_low (
+      .term_i({sum_t'(0), sum_t'(0), sum_t'({v16_q[15:0], 16'b0}), sum_t'(v0_q)}),
+      .sum_o (low)
+  );
+
+  tsk_jettime_add #(
+      .Width(42)
+  ) u_high (
+      .term_i({
+        sum_t'(v64_q) << 32, sum_t'(v48_q) << 16, sum_t'(v32_q), sum_t'($signed(v16_q[35:16]))
+      }),
+      .sum_o(high)
+  );
+
   logic d1_valid_q;
   logic d1_s0_pos_q;
   jet_info_t d1_info_q;
@@ -195,11 +323,20 @@ module tsk_jettime_calc
     d1_s0_pos_q <= c_s0_pos_q;
     d1_info_q   <= c_info_q;
     d1_s0_sq_q  <= s0_sq_q;
-    low_q       <= v0_q + $signed({4'b0, v16_q[15:0], 16'b0});
-    high_q      <= 42'(v16_q >>> 16) + 42'(v32_q) + (42'(v48_q) <<< 16) + (42'(v64_q) <<< 32);
+    low_q       <= low;
+    high_q      <= high;
   end
 
   // V
+  logic [41:0] var_high;
+
+  tsk_jettime_add #(
+      .Width(42)
+  ) u_var_high (
+      .term_i({sum_t'(0), sum_t'(0), sum_t'($signed(low_q[35:32])), sum_t'(high_q)}),
+      .sum_o (var_high)
+  );
+
   logic d2_valid_q;
   logic d2_s0_pos_q;
   jet_info_t d2_info_q;
@@ -211,21 +348,23 @@ module tsk_jettime_calc
     d2_s0_pos_q <= d1_s0_pos_q;
     d2_info_q   <= d1_info_q;
     d2_s0_sq_q  <= d1_s0_sq_q;
-    var_high_q  <= high_q + 42'(low_q >>> 32);
+    var_high_q  <= var_high;
     var_low_q   <= low_q[31:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q  <= 1'b0;
-      b_valid_q  <= 1'b0;
+      b1_valid_q <= 1'b0;
+      b2_valid_q <= 1'b0;
       c_valid_q  <= 1'b0;
       d1_valid_q <= 1'b0;
       d2_valid_q <= 1'b0;
     end else begin
       a_valid_q  <= valid_i;
-      b_valid_q  <= a_valid_q;
-      c_valid_q  <= b_valid_q;
+      b1_valid_q <= a_valid_q;
+      b2_valid_q <= b1_valid_q;
+      c_valid_q  <= b2_valid_q;
       d1_valid_q <= c_valid_q;
       d2_valid_q <= d1_valid_q;
     end

@@ -28,6 +28,8 @@ module tsk_jettime_div #(
   `include "tsk_assert.svh"
 
   localparam int unsigned HeadW = NumW - QuoW;
+  localparam int unsigned SegW = 16;
+  localparam int unsigned NumSegs = (DenW + SegW) / SegW;
 
   `TSK_ASSERT_INIT(a_head_width, HeadW <= DenW && NumW > QuoW)
 
@@ -62,8 +64,40 @@ module tsk_jettime_div #(
     end
 
     assign trial = {rem_in, bits_in[QuoW-1]};
-    assign diff  = trial - {1'b0, den_in};
-    assign fits  = !diff[DenW];
+
+    // Carry-select difference. Each upper segment is formed for both borrows in, and the
+    // borrows pick the segments in turn, so no carry runs the full width in one chain. The
+    // segment results are kept, or synthesis joins them into one ripple carry again.
+    logic [DenW:0] subtrahend;
+    (* keep *) logic [NumSegs-1:0] borrow;
+
+    assign subtrahend = {1'b0, den_in};
+
+    for (genvar g = 0; g < NumSegs; g++) begin : g_seg
+      localparam int unsigned Lo = g * SegW;
+      localparam int unsigned Width = (g == NumSegs - 1) ? DenW + 1 - Lo : SegW;
+      localparam int unsigned OutW = (g == NumSegs - 1) ? Width : Width + 1;
+
+      (* keep *)logic [OutW-1:0] plain;
+      (* keep *)logic [OutW-1:0] less;
+      logic [OutW-1:0] picked;
+
+      assign plain = OutW'(trial[Lo+:Width]) - OutW'(subtrahend[Lo+:Width]);
+      if (g == 0) begin : g_low
+        assign less = plain;
+      end else begin : g_high
+        assign less = OutW'(trial[Lo+:Width]) - OutW'(subtrahend[Lo+:Width]) - 1'b1;
+      end
+      assign picked = (g > 0 && borrow[g]) ? less : plain;
+      assign diff[Lo+:Width] = picked[Width-1:0];
+      if (g < NumSegs - 1) begin : g_borrow
+        assign borrow[g+1] = picked[Width];
+      end
+    end
+
+    assign borrow[0] = 1'b0;
+
+    assign fits = !diff[DenW];
 
     always_ff @(posedge clk_i) begin
       bits_q[k] <= {bits_in[QuoW-2:0], fits};

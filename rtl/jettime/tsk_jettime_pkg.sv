@@ -40,7 +40,7 @@ package tsk_jettime_pkg;
   localparam int unsigned RootInW = 2 * SpreadW;
 
   // Stages from the capture read data to the result
-  localparam int unsigned FrontStages = 5;
+  localparam int unsigned FrontStages = 6;
   localparam int unsigned CalcLatency = FrontStages + SpreadQuoW + SpreadW;
   localparam int unsigned TimeDelay = CalcLatency - 1 - TimeQuoW;
 
@@ -79,23 +79,54 @@ package tsk_jettime_pkg;
   } jet_info_t;
 
   // Sums of three or four operands are carry-save rows and one carry-propagate add, which
-  // keeps a four-operand stage well below the delay of a 16 x 16 multiply.
+  // keeps a four-operand stage well below the delay of a 16 x 16 multiply. The calculation
+  // forms the rows here and the add in tsk_jettime_add.
   typedef logic [JetS2W-1:0] sum_t;
+
+  typedef struct packed {
+    sum_t part;
+    sum_t carry;
+  } carry_save_t;
+
+  function automatic carry_save_t carry_save(input sum_t a, input sum_t b, input sum_t c,
+                                             input sum_t d);
+    carry_save_t row;
+    sum_t s;
+    sum_t k;
+    s = a ^ b ^ c;
+    k = ((a & b) | (a & c) | (b & c)) << 1;
+    row.part = s ^ k ^ d;
+    row.carry = ((s & k) | (s & d) | (k & d)) << 1;
+    return row;
+  endfunction
+
+  // The window sums take the carry-propagate add in halves, the upper half formed for both
+  // carries in
+  localparam int unsigned SumLowW = JetS2W / 2;
+  localparam int unsigned SumHighW = JetS2W - SumLowW;
+
+  function automatic sum_t add2(input sum_t a, input sum_t b);
+    logic [SumLowW:0] low;
+    logic [SumHighW-1:0] high;
+    logic [SumHighW-1:0] high_carry;
+    low = (SumLowW + 1)'(a[SumLowW-1:0]) + (SumLowW + 1)'(b[SumLowW-1:0]);
+    high = a[JetS2W-1:SumLowW] + b[JetS2W-1:SumLowW];
+    high_carry = a[JetS2W-1:SumLowW] + b[JetS2W-1:SumLowW] + 1'b1;
+    return {low[SumLowW] ? high_carry : high, low[SumLowW-1:0]};
+  endfunction
 
   function automatic sum_t add3(input sum_t a, input sum_t b, input sum_t c);
     sum_t s;
     sum_t k;
     s = a ^ b ^ c;
     k = ((a & b) | (a & c) | (b & c)) << 1;
-    return s + k;
+    return add2(s, k);
   endfunction
 
   function automatic sum_t add4(input sum_t a, input sum_t b, input sum_t c, input sum_t d);
-    sum_t s;
-    sum_t k;
-    s = a ^ b ^ c;
-    k = ((a & b) | (a & c) | (b & c)) << 1;
-    return add3(s, k, d);
+    carry_save_t row;
+    row = carry_save(a, b, c, d);
+    return add2(row.part, row.carry);
   endfunction
 
   // Window sums wrap at the jet widths. The true sums fit them, so the wrapped partial

@@ -2,8 +2,8 @@
 //
 // The weight comes from the slice's copy of the table at {bank, energy}. The energy cut
 // drops a cell, while a saturated or out-of-time cell keeps its energy with a zero weight.
-// The products w*t and w*t*t are built from 16-bit pieces over two stages, and the slice
-// takes five cycles from corr_i to wcell_o.
+// The products w*t and w*t*t are built from narrow pieces of t and t*t over two stages, and
+// the slice takes five cycles from corr_i to wcell_o.
 module tsk_weight_slice
   import tsk_pkg::*;
 #(
@@ -30,8 +30,37 @@ module tsk_weight_slice
 
   localparam int unsigned WeightWords = 2 * WeightEntries;
   localparam int unsigned SquareW = 2 * TCorrW - 1;
-  localparam int unsigned PieceW = 16;
   localparam int unsigned ProductW = 2 * TCorrW;
+  localparam int unsigned TimeLowW = 7;
+  localparam int unsigned TimeHighW = TCorrW - TimeLowW;
+  localparam int unsigned SumLowW = Wt2W / 2;
+  localparam int unsigned SumHighW = Wt2W - SumLowW;
+  localparam int unsigned NumFactors = 6;
+
+  typedef logic [Wt2W-1:0] wide_t;
+
+  // Offsets of the pieces of t*t that w is multiplied by
+  localparam int unsigned SquareCuts[5] = '{0, 8, 16, 21, SquareW};
+
+  // Four-operand sum as two carry-save rows and an add in two halves, the upper half formed
+  // for both carries in
+  function automatic wide_t sum4(input wide_t a, input wide_t b, input wide_t c, input wide_t d);
+    wide_t s;
+    wide_t k;
+    wide_t s2;
+    wide_t k2;
+    logic [SumLowW:0] low;
+    logic [SumHighW-1:0] high;
+    logic [SumHighW-1:0] high_carry;
+    s = a ^ b ^ c;
+    k = ((a & b) | (a & c) | (b & c)) << 1;
+    s2 = s ^ k ^ d;
+    k2 = ((s & k) | (s & d) | (k & d)) << 1;
+    low = (SumLowW + 1)'(s2[SumLowW-1:0]) + (SumLowW + 1)'(k2[SumLowW-1:0]);
+    high = s2[Wt2W-1:SumLowW] + k2[Wt2W-1:SumLowW];
+    high_carry = s2[Wt2W-1:SumLowW] + k2[Wt2W-1:SumLowW] + 1'b1;
+    return {low[SumLowW] ? high_carry : high, low[SumLowW-1:0]};
+  endfunction
 
   // The depth is not needed past the time correction
   logic unused_depth;
@@ -118,6 +147,10 @@ module tsk_weight_slice
   // Stage 3: weight
   logic valid3_q;
   logic [WeightW-1:0] weight3_q;
+
+  // Each product gets its own copy of the weight, kept apart in synthesis, so that no copy
+  // drives more than one multiplier
+  (* keep *) logic [NumFactors-1:0][WeightW-1:0] factor3_q;
   logic lane_odd3_q;
   logic [TowerIdxW-1:0] tower3_q;
   logic [CellEW-1:0] energy3_q;
@@ -132,6 +165,7 @@ module tsk_weight_slice
 
   always_ff @(posedge clk_i) begin
     weight3_q <= zero2_q ? '0 : weight_rdata;
+    for (int f = 0; f < NumFactors; f++) factor3_q[f] <= zero2_q ? '0 : weight_rdata;
     lane_odd3_q <= lane_odd2_q;
     tower3_q <= tower2_q;
     energy3_q <= energy2_q;
@@ -140,20 +174,26 @@ module tsk_weight_slice
     seq_par3_q <= seq_par2_q;
   end
 
-  // Stage 4: w*t, and w*t*t in a low and a high piece
-  logic signed [WtW:0] weighted3;
-  logic [WeightW+PieceW-1:0] low3;
-  logic [WeightW+SquareW-PieceW-1:0] high3;
+  // Stage 4: w*t in two pieces of t, and w*t*t in four pieces of t*t
+  logic [WeightW+TimeLowW-1:0] weighted_low3;
+  logic signed [WeightW+TimeHighW:0] weighted_high3;
+  logic [3:0][WeightW+7:0] squared3;
 
-  assign weighted3 = $signed({1'b0, weight3_q}) * time3_q;
-  assign low3 = weight3_q * square3_q[PieceW-1:0];
-  assign high3 = weight3_q * square3_q[SquareW-1:PieceW];
+  assign weighted_low3  = factor3_q[0] * time3_q[TimeLowW-1:0];
+  assign weighted_high3 = $signed({1'b0, factor3_q[1]}) * $signed(time3_q[TCorrW-1:TimeLowW]);
+
+  for (genvar p = 0; p < 4; p++) begin : g_square_piece
+    localparam int unsigned Lo = SquareCuts[p];
+    localparam int unsigned Width = SquareCuts[p+1] - SquareCuts[p];
+
+    assign squared3[p] = (WeightW + 8)'(factor3_q[2+p]) * (WeightW + 8)'(square3_q[Lo+:Width]);
+  end
 
   logic valid4_q;
   logic [WeightW-1:0] weight4_q;
-  logic signed [WtW-1:0] weighted4_q;
-  logic [WeightW+PieceW-1:0] low4_q;
-  logic [WeightW+SquareW-PieceW-1:0] high4_q;
+  logic [WeightW+TimeLowW-1:0] weighted_low4_q;
+  logic signed [WeightW+TimeHighW:0] weighted_high4_q;
+  logic [3:0][WeightW+7:0] squared4_q;
   logic lane_odd4_q;
   logic [TowerIdxW-1:0] tower4_q;
   logic [CellEW-1:0] energy4_q;
@@ -166,19 +206,26 @@ module tsk_weight_slice
 
   always_ff @(posedge clk_i) begin
     weight4_q <= weight3_q;
-    weighted4_q <= weighted3[WtW-1:0];
-    low4_q <= low3;
-    high4_q <= high3;
+    weighted_low4_q <= weighted_low3;
+    weighted_high4_q <= weighted_high3;
+    squared4_q <= squared3;
     lane_odd4_q <= lane_odd3_q;
     tower4_q <= tower3_q;
     energy4_q <= energy3_q;
     seq_par4_q <= seq_par3_q;
   end
 
-  // Stage 5: w*t*t and the output register
-  logic [Wt2W-1:0] squared4;
+  // Stage 5: the pieces joined, and the output register
+  logic signed [WtW:0] weighted4;
+  wide_t squared4;
 
-  assign squared4 = Wt2W'(low4_q) + (Wt2W'(high4_q) << PieceW);
+  assign weighted4 = ((WtW + 1)'(weighted_high4_q) <<< TimeLowW) + (WtW + 1)'(weighted_low4_q);
+  assign squared4 = sum4(
+      wide_t'(squared4_q[0]) << SquareCuts[0],
+      wide_t'(squared4_q[1]) << SquareCuts[1],
+      wide_t'(squared4_q[2]) << SquareCuts[2],
+      wide_t'(squared4_q[3]) << SquareCuts[3]
+  );
 
   logic valid5_q;
   logic timed5_q;
@@ -198,7 +245,7 @@ module tsk_weight_slice
   always_ff @(posedge clk_i) begin
     timed5_q <= weight4_q != '0;
     weight5_q <= weight4_q;
-    weighted5_q <= weighted4_q;
+    weighted5_q <= weighted4[WtW-1:0];
     squared5_q <= squared4;
     lane_odd5_q <= lane_odd4_q;
     tower5_q <= tower4_q;
@@ -220,6 +267,6 @@ module tsk_weight_slice
 
   `TSK_ASSERT_NEVER(a_lut_collision, valid1_q && lut_en_i)
   `TSK_ASSERT(a_square_sign, valid1_q |-> !square1[ProductW-1])
-  `TSK_ASSERT(a_weighted_range, valid3_q |-> weighted3[WtW] == weighted3[WtW-1])
+  `TSK_ASSERT(a_weighted_range, valid4_q |-> weighted4[WtW] == weighted4[WtW-1])
 
 endmodule
