@@ -568,6 +568,7 @@ module tsk_out
               summary_valid_i |-> pairs_done_q || (fjet_valid_i && fjet_pair_i == 3'(LastPair)))
   `TSK_ASSERT(a_summary_before_next, fjet_valid_i && fjet_pair_i == '0 |-> !pairs_done_q)
   `TSK_ASSERT(a_rows_written, fjet_valid_i && fjet_pair_i == '0 |-> row_pending_q == '0)
+  `TSK_ASSERT(a_row_data_known, ram_we |-> !$isunknown(ram_wdata))
   `TSK_ASSERT(a_slot_free, summary_valid_i |-> !ready_q[summary_slot])
   `TSK_ASSERT(a_queue_room, launch_i |-> (queue_wr_q - queue_rd_q) < (SlotW + 1)'(Slots))
   `TSK_ASSERT(a_head_in_time, head_load_q |-> (queue_rdata.due - now_q) < time_t'(OutOffset))

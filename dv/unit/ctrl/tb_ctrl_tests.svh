@@ -1011,6 +1011,9 @@ task automatic test_sync_corners();
         "RESYNC in the sync cycle: crossing 0 launched, nothing after");
   read_status(status);
   check(!status[StatusSync] && status[StatusResync], "waiting again after that RESYNC");
+  write_reg(AddrSeedThr, 32'h0A5);
+  check(last_result.done == allowed + FrameDone, $sformatf(
+        "write held until the frame of that crossing 0 is out (done at %0d)", last_result.done));
   last = allowed;
   allowed = last + SyncGap;
   if (last + FrameDone > allowed) allowed = last + FrameDone;
