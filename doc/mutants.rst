@@ -44,8 +44,9 @@ but not counted. The wall-clock limit is ``MUTANT_TIMEOUT``, 300 s by default. T
      - no line of the file holds the old text any more
 
 Before it changes anything, the script checks that the recorded line still holds the old text.
-RTL moves while the team works, so a line found once elsewhere in the same file is used and
-reported as moved. ``make mutants`` fails when a counted row is not killed and not waived, or
+RTL moves while the team works, so a line found elsewhere in the same file is used and
+reported as moved. Where the old text stands on several lines, the one nearest to the recorded
+line is taken. ``make mutants`` fails when a counted row is not killed and not waived, or
 when a listed unit fails its test unchanged.
 
 Drawing the lines

@@ -35,8 +35,11 @@ run_job() {
     local found
     found=$(OLD=$old awk '{sub(/\/\/.*/, ""); gsub(/^ +| +$/, "")}
       $0 == ENVIRON["OLD"] {print FNR}' "$dir/$file")
+    # A moved line is taken at its match nearest to the recorded line
     if ! grep -qx "$line" <<<"$found"; then
-      if [[ $(wc -w <<<"$found") == 1 ]]; then
+      if [[ -n $found ]]; then
+        found=$(LINE=$line awk '{d = $1 - ENVIRON["LINE"]; if (d < 0) d = -d}
+          NR == 1 || d < best {best = d; at = $1} END {print at}' <<<"$found")
         note="moved to line $found"
         line=$found
       else
