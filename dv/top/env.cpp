@@ -126,9 +126,8 @@ void VertexDriver::drive(int64_t cycle, PortsIn& in, Rng& rng) {
 
 // Environment
 
-Env::Env(const std::string& test, uint64_t seed, int64_t max_cycles, bool self_check)
+Env::Env(const std::string& test, uint64_t seed, int64_t max_cycles)
     : model(OUT_LATENCY, SPY_DEPTH), rng(seed), test_(test), max_cycles_(max_cycles) {
-  if (self_check) mirror_ = std::make_unique<Model>(OUT_LATENCY, SPY_DEPTH);
   context_ = std::make_unique<VerilatedContext>();
   context_->randReset(2);
   context_->randSeed(int(seed % 0x7FFFFFFF) + 1);
@@ -150,6 +149,15 @@ Env::Env(const std::string& test, uint64_t seed, int64_t max_cycles, bool self_c
 }
 
 Env::~Env() { dut_->final(); }
+
+// A test's hooks may capture its locals, so none may run once the test has returned
+void Env::clear_hooks() {
+  edit_frame = nullptr;
+  edit_event = nullptr;
+  on_launch = nullptr;
+  on_frame = nullptr;
+  edit_vertex = nullptr;
+}
 
 void Env::fail(const std::string& text) {
   ++failures_;
@@ -268,28 +276,6 @@ void Env::step() {
   dut_->clk_i = 1;
   dut_->eval();
   context_->timeInc(1);
-
-  if (mirror_) {
-    apb_out = mirror_->respond(in);
-    mirror_->step(in, apb_out);
-    while (!mirror_->expected.empty()) {
-      mirror_frames_.push_back(std::move(mirror_->expected.front()));
-      mirror_->expected.pop_front();
-    }
-    if (!in.rst_n) mirror_frames_.clear();
-    dut_->out_valid_o = dut_->out_sof_o = 0;
-    for (int k = 0; k < kOutLanes; ++k) dut_->out_data_o[k] = 0;
-    if (!mirror_frames_.empty()) {
-      const int64_t word = cycle - mirror_frames_.front().launch - OUT_LATENCY;
-      if (word >= 0 && word < kWords) {
-        dut_->out_valid_o = 0xF;
-        dut_->out_sof_o = word == 0 ? 0xF : 0;
-        for (int k = 0; k < kOutLanes; ++k) dut_->out_data_o[k] = mirror_frames_.front().words[k][word];
-      }
-      if (word == kWords - 1) mirror_frames_.pop_front();
-    }
-    dut_->irq_o = mirror_->irq();
-  }
 
   check_assertions();
   // Port trace for 40 cycles from the cycle in TSK_TRACE

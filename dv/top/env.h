@@ -95,7 +95,7 @@ struct VertexDriver {
 
 class Env {
  public:
-  Env(const std::string& test, uint64_t seed, int64_t max_cycles, bool self_check = false);
+  Env(const std::string& test, uint64_t seed, int64_t max_cycles);
   ~Env();
 
   // Clocking
@@ -133,6 +133,7 @@ class Env {
       edit_vertex;
 
   void check(bool ok, const std::string& what);
+  void clear_hooks();
   int finish();
 
   Model model;
@@ -170,9 +171,6 @@ class Env {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtsk_top> dut_;
 
-  // Model standing in for the DUT when the harness checks itself
-  std::unique_ptr<Model> mirror_;
-  std::deque<OutFrame> mirror_frames_;
   bool rst_n_ = false;
   std::set<int64_t> bc0_cycles_;
   bool bc0_auto_ = true;

@@ -10,14 +10,11 @@
 int main(int argc, char** argv) {
   std::string name;
   uint64_t seed = 1;
-  bool self_check = false;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--test") && i + 1 < argc) {
       name = argv[++i];
     } else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) {
       seed = std::strtoull(argv[++i], nullptr, 0);
-    } else if (!std::strcmp(argv[i], "--self-check")) {
-      self_check = true;
     } else if (!std::strcmp(argv[i], "--list")) {
       for (const auto& t : tsk::test_cases()) std::printf("%s\n", t.name.c_str());
       return 0;
@@ -34,7 +31,7 @@ int main(int argc, char** argv) {
 
   std::printf("test %s seed %llu OUT_LATENCY %d SPY_DEPTH %d\n", name.c_str(),
               static_cast<unsigned long long>(seed), OUT_LATENCY, SPY_DEPTH);
-  tsk::Env env(name, seed, test->max_cycles, self_check);
+  tsk::Env env(name, seed, test->max_cycles);
   try {
     test->run(env);
   } catch (const tsk::Watchdog& w) {
@@ -42,5 +39,6 @@ int main(int argc, char** argv) {
   } catch (const std::exception& e) {
     env.check(false, std::string("exception: ") + e.what());
   }
+  env.clear_hooks();
   return env.finish();
 }
