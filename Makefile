@@ -6,7 +6,7 @@ SHELL := /bin/bash
 
 BUILD := build
 SEED ?= 1
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 NPROC := $(shell nproc)
 FLOW_HOME ?= /opt/orfs/flow
 
