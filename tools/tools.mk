@@ -21,10 +21,8 @@ synth_cmd = SYNTH_TOP=tsk_top SYNTH_RESET=rst_ni SYNTH_LIST=rtl/tsk_top.f SYNTH_
   SYNTH_OUT=$(BUILD)/synth SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
   SYNTH_THREADS=$(NPROC) gatesyn tools/synth.tcl
 
-# The flow takes the synthesized netlist as it is and runs every layout step in the router
-pnr_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(CURDIR)/$(BUILD)/pnr OPENROAD_EXE=$$(command -v laypnr) \
-  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/tsk_top.v NUM_CORES=$(NPROC)
-
 # The top harness is built by the simulator's Verilator-compatible front end
 VERILATE_poppy := poppy verilate
+
+include tools/signoff.mk
+include tools/layout.mk
