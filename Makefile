@@ -137,9 +137,13 @@ synth:
 	$(synth_cmd) 2>&1 | tee $(BUILD)/synth/synth.log
 	@cat $(BUILD)/synth/area.rpt $(BUILD)/synth/slack.rpt
 
-pnr: synth
-	$(call need,$(PNR_TOOL))
-	$(pnr_cmd)
+# Every unit is synthesized and laid out on its own up to PNR_MAX_CELLS, or only the one UNIT names
+pnr:
+	$(call need,$(SYNTH_TOOL) $(PNR_TOOL))
+	@rm -f $(foreach unit,$(or $(UNIT),$(PNR_UNITS)),$(PNR_DIR)/$(unit)/result)
+	@$(MAKE) --no-print-directory -k $(foreach unit,$(or $(UNIT),$(PNR_UNITS)),$(PNR_DIR)/$(unit)/result) \
+	  || true
+	@syn/pnr_summary.sh $(PNR_DIR) $(if $(UNIT),one,all) $(or $(UNIT),$(PNR_UNITS))
 
 # Mutants of the units in dv/mutants/units.txt, each on its own copy of rtl/
 mutants:
@@ -223,3 +227,71 @@ $(COV)/top/%/coverage.dat: $(COV_TOP_BIN)
 	cd $(@D) && { timeout $(TEST_TIMEOUT) $(abspath $(COV_TOP_BIN)) --test $* \
 	  --seed $(call top_seed,$*) >run.log 2>&1 || true; }; \
 	echo "top/$* run $$(( $$(date +%s) - start )) s" >time
+
+# Sign-off: every unit netlist against its RTL, and the top netlist from unknown values.
+# The largest units run one at a time with every sign-off thread, the others side by side.
+EQUIV_TOPS := $(foreach unit,$(UNITS),$(call unit_tops,$(unit)))
+EQUIV_LARGE := $(filter tsk_acc tsk_jettime,$(EQUIV_TOPS))
+EQUIV_SMALL := $(filter-out $(EQUIV_LARGE),$(EQUIV_TOPS))
+equiv_results = $(foreach top,$(1),$(SIGNOFF)/equiv/$(top)/result)
+$(foreach unit,$(UNITS),$(foreach module,$(call unit_tops,$(unit)), \
+  $(eval EQUIV_LISTS_$(module) := $(call unit_lists,$(unit)))))
+
+.PHONY: equiv gates gates-top
+
+equiv:
+	$(call need,$(SYNTH_TOOL) $(EQUIV_TOOL) timeout)
+	@rm -f $(call equiv_results,$(EQUIV_TOPS))
+	@$(MAKE) --no-print-directory -k -j$(SIGNOFF_JOBS) $(call equiv_results,$(EQUIV_SMALL)) || true
+	@$(MAKE) --no-print-directory -k -j1 SIGNOFF_THREADS=$(SIGNOFF_JOBS) \
+	  $(call equiv_results,$(EQUIV_LARGE)) || true
+	@printf '%-14s %-16s %9s %8s %8s\n' unit result cells synth_s equiv_s; failed=; \
+	for top in $(EQUIV_TOPS); do \
+	  line=$$(tail -n 1 $(SIGNOFF)/equiv/$$top/result 2>/dev/null || echo "$$top missing"); \
+	  verdict=$$(echo "$$line" | cut -d' ' -f2); \
+	  field() { echo "$$line" | grep -o "$$1=[0-9]*" | cut -d= -f2; }; \
+	  printf '%-14s %-16s %9s %8s %8s\n' $$top $$verdict "$$(field cells)" "$$(field synth_s)" \
+	    "$$(field equiv_s)"; \
+	  [ "$$verdict" = passed ] || failed="$$failed $$top"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "equiv: not proved:$$failed" >&2; exit 1; fi
+	@echo "equiv: every unit netlist equals its RTL"
+
+$(SIGNOFF)/equiv/%/result:
+	@echo "equiv: $* started"
+	@$(call equiv_unit_cmd,$*,$(EQUIV_LISTS_$*))
+	@echo "equiv: $$(cat $@)"
+
+SIGNOFF_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) syn/constraints.sdc tools/synth.tcl
+
+gates: $(SIGNOFF_NETLIST)
+	$(call need,$(GATES_TOOL) timeout)
+	@mkdir -p $(SIGNOFF)/gates
+	@start=$$(date +%s); \
+	if $(call gates_cmd,$(SIGNOFF_NETLIST)) >$(SIGNOFF)/gates/run.log 2>&1 \
+	  && grep -Eq '$(PASS_LINE)' $(SIGNOFF)/gates/run.log; then verdict=passed; else verdict=failed; fi; \
+	grep -E '^gates:' $(SIGNOFF)/gates/run.log || true; \
+	echo "gates: $$verdict in $$(( $$(date +%s) - start )) s, log in $(SIGNOFF)/gates/run.log"; \
+	[ $$verdict = passed ]
+
+$(SIGNOFF_NETLIST): $(SIGNOFF_SOURCES)
+	$(signoff_synth_cmd)
+
+# One top test on the netlist, in the harness of dv/top
+GATES_TOP_TEST ?= single_cell
+GATES_HARNESS := $(SIGNOFF)/top/harness/Vtsk_top
+
+gates-top: $(GATES_HARNESS)
+	@start=$$(date +%s); \
+	if timeout $(TEST_TIMEOUT) $(GATES_HARNESS) --test $(GATES_TOP_TEST) \
+	  --seed $(call top_seed,$(GATES_TOP_TEST)) >$(SIGNOFF)/top/$(GATES_TOP_TEST).log 2>&1 \
+	  && grep -Eq '$(PASS_LINE)' $(SIGNOFF)/top/$(GATES_TOP_TEST).log; then verdict=passed; \
+	else verdict=failed; fi; \
+	grep -E '^$(GATES_TOP_TEST):' $(SIGNOFF)/top/$(GATES_TOP_TEST).log || true; \
+	echo "gates-top: $(GATES_TOP_TEST) $$verdict in $$(( $$(date +%s) - start )) s"; \
+	[ $$verdict = passed ]
+
+$(GATES_HARNESS): $(SIGNOFF_NETLIST) $(TOP_SOURCES) $(TOP_HEADERS)
+	@mkdir -p $(@D)
+	@$(call gates_harness_cmd,$(SIGNOFF_NETLIST),$(@D)) >$(@D)/build.log 2>&1 \
+	  || { tail -20 $(@D)/build.log; echo "gates-top: harness build failed"; exit 1; }

@@ -1,8 +1,9 @@
-# tsk_top on ASAP7, for OpenROAD-flow-scripts
+# Torsk-L1T blocks on ASAP7, for OpenROAD-flow-scripts
 
+# A unit is laid out on its own by giving its top as DESIGN_NAME
 export PLATFORM = asap7
-export DESIGN_NAME = tsk_top
-export DESIGN_NICKNAME = tsk_top
+export DESIGN_NAME ?= tsk_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 export VERILOG_FILES = $(filter-out $(DESIGN_DIR)/../rtl/lint/%,$(sort $(wildcard $(DESIGN_DIR)/../rtl/*/*.sv)))
 export VERILOG_INCLUDE_DIRS = $(DESIGN_DIR)/../rtl/common
@@ -13,6 +14,10 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/route_checks.tcl
+
+# Hold is repaired with some room, because the detailed route moves short paths by a few ps
+export HOLD_SLACK_MARGIN = 20
 
 # RAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x34.lef \

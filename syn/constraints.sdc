@@ -19,5 +19,8 @@ set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
 
-# rst_ni only clears the reset synchronizer, whose stages take care of the release
-set_false_path -from [get_ports rst_ni]
+# At the top, rst_ni only clears the reset synchronizer, whose stages take care of the release.
+# A unit laid out alone takes its reset from those stages, so there the release is timed.
+if {[current_design] eq "tsk_top"} {
+  set_false_path -from [get_ports rst_ni]
+}

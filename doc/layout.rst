@@ -1,0 +1,230 @@
+Torsk-L1T layout
+================
+
+The whole design is about 1.6 million cells after synthesis, far more than one run of the
+layout flow takes, so we lay it out one unit at a time. A unit is one of the modules that
+``rtl/top/tsk_top.sv`` instantiates, and every unit goes through the same flow settings
+(``syn/config.mk``) and the same constraints (``syn/constraints.sdc``) on ASAP7. The
+flow is the stock OpenROAD-flow-scripts, with the router running every stage after
+synthesis. Which tool runs each step is given in Team tools, section Steps.
+
+Running the layout
+------------------
+
+``make pnr`` synthesizes every unit on its own and lays out each unit of at most 40,000
+cells. ``make pnr UNIT=classify`` does one unit. The unit names are those of the file
+lists: ``acc``, ``classify``, ``ctrl``, ``jetfind``, ``jettime``, ``monitor``, ``out``,
+``rx``, ``sort``, ``tcorr`` and ``weight``. Each unit works in ``build/pnr/<unit>/``, and
+the target ends with one line per unit. The flow's reports are in
+``build/pnr/<unit>/flow/reports/asap7/tsk_<unit>/base/``.
+
+A unit past 40,000 cells is listed as skipped. That does not fail ``make pnr``, but
+asking for such a unit with ``UNIT`` does. Any other unit fails the target unless all of
+the following hold after routing:
+
+* every net is routed (``design_is_routed``)
+* the detailed router leaves no violation, both in its DRC report and in the last
+  violation count of its log, and the two agree
+* setup and hold slack are at least 0 at both corners, from the parasitics that the
+  flow extracts with the platform's RC rules
+
+A figure that is missing, such as a report the flow did not write, also fails the unit.
+The flow stops on its own if it cannot place, route or extract, and the unit fails then
+too.
+
+How a unit is built
+-------------------
+
+Synthesis reads ``rtl/common/common.f`` and the unit's own list, at the slow corner. The
+RAMs stay macro instances, timed by their Liberty models (``fakeram7_256x34``,
+``fakeram7_2048x39`` and ``fakeregfile_128x64``), and the flow places them with its macro
+placer. The netlist goes to the flow as ``SYNTH_NETLIST_FILES``, with ``DESIGN_NAME`` set
+to the unit's top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+   * - core utilization
+     - 40 %, square core, 2 um margin
+   * - placement density
+     - 0.60
+   * - macro halo
+     - 2 um
+   * - corners
+     - WC (SS cells, 0.63 V, 100 C) and BC (FF cells, 0.77 V, 25 C)
+   * - hold repair margin
+     - 20 ps
+   * - cores per run
+     - 3
+
+The hold margin is there because the detailed route shifts short paths by a few ps. With
+no margin, ``classify`` ended at -0.1 ps of hold slack at BC.
+
+The constraints hold for the top and for every unit, whose ports are named alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constraint
+     - value
+   * - ``clk_i`` period
+     - 2,270 ps (440 MHz), 40 ps uncertainty
+   * - input delay, every input but ``clk_i``
+     - 1,000 ps max, 100 ps min
+   * - output delay, every output
+     - 1,000 ps max, 100 ps min
+   * - input drive and output load
+     - ``BUFx2_ASAP7_75t_R``, 2 fF
+
+At the top, ``rst_ni`` only clears the reset synchronizer, so its paths are false there.
+A unit takes its reset from that synchronizer, so in a unit ``rst_ni`` is timed like any
+other input, including the recovery and removal checks of the registers it clears.
+
+Results
+-------
+
+The figures below come from one run of ``make pnr``, which took 37 minutes on three
+cores. Cells after layout include the buffers, clock tree and hold buffers that the flow
+adds, and leave out fillers, decaps and taps. The area counts the RAM macros, and the
+utilization is that area over the core area. Slacks are the worst of each corner, in ps,
+and a positive number is met. The time is that of the whole unit, synthesis included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells, synthesis
+     - cells, layout
+     - area (um²)
+     - utilization
+     - die (um)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - router DRC
+     - time (s)
+     - verdict
+   * - ``classify``
+     - 5,179
+     - 10,701
+     - 5,732
+     - 43.9 %
+     - 118.5
+     - 501.7
+     - 40.4
+     - 890.5
+     - 3.0
+     - 0
+     - 191
+     - passed
+   * - ``ctrl``
+     - 5,676
+     - 8,791
+     - 1,154
+     - 50.8 %
+     - 51.9
+     - 62.9
+     - 39.6
+     - 145.4
+     - 18.3
+     - 0
+     - 114
+     - passed
+   * - ``sort``
+     - 28,402
+     - 38,047
+     - 5,008
+     - 48.2 %
+     - 106.1
+     - 448.9
+     - 70.2
+     - 870.2
+     - 14.9
+     - 0
+     - 361
+     - passed
+   * - ``tcorr``
+     - 11,756
+     - 39,909
+     - 105,764
+     - 41.0 %
+     - 512.0
+     - −33.0
+     - 33.6
+     - 663.8
+     - 0.5
+     - 0
+     - 412
+     - failed
+   * - ``out``
+     - 12,529
+     - not reached
+     -
+     -
+     - 94.2
+     -
+     -
+     -
+     -
+     - 456
+     - 280
+     - failed
+
+Every die is square. Every net was routed in the four units that reached the final
+report. The flow also wrote the merged GDS of those four. Neither the flow's KLayout DRC
+nor LVS was run.
+
+Units not laid out
+------------------
+
+These units are past 40,000 cells after synthesis, so ``make pnr`` skips them. The
+counts are from the same run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells, synthesis
+   * - ``acc``
+     - 647,856
+   * - ``jettime``
+     - 535,805
+   * - ``rx``
+     - 176,668
+   * - ``jetfind``
+     - 88,041
+   * - ``monitor``
+     - 75,654
+   * - ``weight``
+     - 47,789
+
+No reduced-size build of these units exists yet, and none of
+their sub-modules is set up as a layout top, so none of them has been laid out. The top itself is not laid out either.
+
+Failing units
+-------------
+
+``tcorr`` misses setup at WC by 33.0 ps on the path from ``cfg_i[985]`` to
+``g_slice[10].u_slice.base2_q[13]``, which passes three logic gates and 41 hold buffers
+and takes 1,715 ps from the port at WC. The clock reaches that register 480 ps (WC) and
+288 ps (BC) after ``clk_i``, while an input may change 100 ps after the edge, so hold
+repair has to delay every short path from an input, and 19,131 of the unit's 39,909 cells
+are hold buffers. The buffers on this path are shared with paths to other slices, and at
+BC this register keeps 190 ps more hold slack than it needs. Registering ``cfg_i`` once at
+the unit's edge, ahead of the slices, would leave one short hold fix per port and move
+the fan-out between registers. A run by hand with a 5 ps hold margin did not help, as it
+missed setup at WC by 25.2 ps and hold at BC by 10.3 ps.
+
+``out`` is left with 456 router violations (449 of them on M4, 18 shorts) along the pin
+edges of the ``fakeregfile_128x64`` macros of ``u_frames``, which no other unit laid out
+here uses. The extraction then refuses the layout, so the flow stops in its final report
+without timing figures. In that macro's LEF the M4 signal pins sit on the edge, only
+0.024 um from the macro's own M4 power stripes, and 381 of the violations are between a
+signal wire and VDD or VSS. A run of the flow by hand with ``MACRO_PLACE_HALO = 5 5``
+left 450 violations at the same edges, so wider spacing between the macros does not clear
+them. The fakeram7 macros of ``classify`` and ``tcorr`` route with no violation, so
+another macro for this memory, or register-file macros whose pins keep clear of their
+stripes, should clear it.

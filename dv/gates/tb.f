@@ -1,0 +1,3 @@
+rtl/common/tsk_pkg.sv
+-f rtl/macros_sim.f
+dv/gates/tb_gates.sv

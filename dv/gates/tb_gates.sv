@@ -1,0 +1,122 @@
+// Synthesized netlist from unknown values: every output must be known once reset is released
+module tb_gates;
+  timeunit 1ns; timeprecision 10ps;
+
+  import tsk_pkg::*;
+
+  localparam int unsigned IdleCycles = 2;
+  localparam int unsigned ResetCycles = 16;
+  localparam int unsigned CheckCycles = 200;
+
+  logic clk;
+  logic rst_n;
+  logic bc0;
+  logic [NumLanes-1:0] lane_valid;
+  logic [NumLanes-1:0] lane_sof;
+  logic [NumLanes-1:0][31:0] lane_data;
+  logic vtx_valid;
+  logic [XingW-1:0] vtx_crossing;
+  logic [ZW-1:0] vtx_z;
+  logic [OutLanes-1:0] out_valid;
+  logic [OutLanes-1:0] out_sof;
+  logic [OutLanes-1:0][31:0] out_data;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [19:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  int unsigned checks;
+  int unsigned failures;
+
+  tsk_top dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .bc0_i         (bc0),
+      .lane_valid_i  (lane_valid),
+      .lane_sof_i    (lane_sof),
+      .lane_data_i   (lane_data),
+      .vtx_valid_i   (vtx_valid),
+      .vtx_crossing_i(vtx_crossing),
+      .vtx_z_i       (vtx_z),
+      .out_valid_o   (out_valid),
+      .out_sof_o     (out_sof),
+      .out_data_o    (out_data),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .paddr_i       (paddr),
+      .pwdata_i      (pwdata),
+      .pstrb_i       (pstrb),
+      .pprot_i       (pprot),
+      .prdata_o      (prdata),
+      .pready_o      (pready),
+      .pslverr_o     (pslverr),
+      .irq_o         (irq)
+  );
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic logic outputs_unknown();
+    return $isunknown({out_valid, out_sof, out_data, pready, pslverr, prdata, irq});
+  endfunction
+
+  // Idle inputs with known values throughout
+  initial begin
+    checks = 0;
+    failures = 0;
+    rst_n = 1'b1;
+    bc0 = 1'b0;
+    lane_valid = '0;
+    lane_sof = '0;
+    lane_data = {NumLanes{32'h5a5a_a5a5}};
+    vtx_valid = 1'b0;
+    vtx_crossing = '0;
+    vtx_z = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+
+    // Before any reset the outputs must still be unknown, else the start from X is not real
+    repeat (IdleCycles) @(negedge clk);
+    a_unknown_start :
+    assert (outputs_unknown())
+    else $error("outputs were known before reset, so the netlist did not start from X");
+
+    rst_n = 1'b0;
+    repeat (ResetCycles) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Outputs move after rising edges only, so the falling edge sees them settled
+    repeat (CheckCycles) begin
+      @(negedge clk);
+      checks++;
+      a_outputs_known :
+      assert (!outputs_unknown())
+      else begin
+        failures++;
+        $error(
+            "unknown output %0d cycles after reset: out_valid %b out_sof %b pready %b pslverr %b irq %b",
+            checks, out_valid, out_sof, pready, pslverr, irq);
+      end
+    end
+
+    $display("gates: %0d passed, %0d failed", checks - failures, failures);
+    $finish;
+  end
+
+endmodule
