@@ -3,7 +3,9 @@
 // Every access is decoded and checked in its setup phase, where its bank is also fixed. A local
 // register answers in the next cycle with no wait state, and a LUT window becomes one request on
 // the LUT bus that completes when the owning unit acknowledges. A write to a banked register or
-// LUT during a hold waits with pready low until the hold has ended.
+// LUT during a hold waits with pready low until the hold has ended. The sequence takes its hold
+// or LUT state from the registered checks in the first access cycle, which keeps the full
+// address decode out of the state register.
 module tsk_ctrl_apb
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -50,13 +52,20 @@ module tsk_ctrl_apb
   } state_e;
 
   typedef struct packed {
-    decode_t target;
+    logic lut;
+    logic banked;
+    reg_e regsel;
+    logic [EdgeW-1:0] edge_index;
     logic write;
     logic [31:0] wdata;
     bank_sel_e bank;
   } access_t;
 
   state_e state_q, state_d;
+  state_e state;
+  logic   setup_q;
+  logic   setup_error_q;
+  logic   held_q;
   access_t access_q, access_d;
   lut_req_t lut_req_q, lut_req_d;
   logic [TimeoutW-1:0] wait_q, wait_d;
@@ -74,7 +83,7 @@ module tsk_ctrl_apb
   logic start;
   decode_t addr_decode;
 
-  assign start = psel_i && state_q == StIdle && !pready_q;
+  assign start = psel_i && !setup_q && state_q == StIdle && !pready_q;
   assign addr_decode = decode(paddr_i);
 
   // Register reads take their own select and edge index from the address, off the decode
@@ -122,19 +131,31 @@ module tsk_ctrl_apb
     else bank = shadow;
   end
 
+  // State in the first access cycle, from the checks of the setup phase
+  always_comb begin
+    state = state_q;
+    if (setup_q && !setup_error_q) begin
+      if (held_q) state = StHold;
+      else if (access_q.lut) state = StLut;
+    end
+  end
+
   // Access sequence
   always_comb begin
-    state_d = state_q;
+    state_d = state;
     access_d = access_q;
     lut_req_d = lut_req_q;
     wait_d = '0;
     pready_d = 1'b0;
     pslverr_d = 1'b0;
 
-    case (state_q)
+    case (state)
       StIdle: begin
         if (start) begin
-          access_d.target = addr_decode;
+          access_d.lut = addr_decode.lut;
+          access_d.banked = addr_decode.banked;
+          access_d.regsel = addr_decode.regsel;
+          access_d.edge_index = addr_decode.edge_index;
           access_d.write = pwrite_i;
           access_d.wdata = pwdata_i;
           access_d.bank = bank;
@@ -148,12 +169,9 @@ module tsk_ctrl_apb
           if (setup_error) begin
             pready_d  = 1'b1;
             pslverr_d = 1'b1;
-          end else if (held) begin
-            state_d = StHold;
-          end else if (addr_decode.lut) begin
-            state_d = StLut;
+          end else if (!held && addr_decode.lut) begin
             lut_req_d.valid = 1'b1;
-          end else begin
+          end else if (!held) begin
             pready_d = 1'b1;
           end
         end
@@ -161,7 +179,7 @@ module tsk_ctrl_apb
 
       StHold: begin
         if (!hold_next_i) begin
-          if (access_q.target.lut) begin
+          if (access_q.lut) begin
             state_d = StLut;
             lut_req_d.valid = 1'b1;
           end else begin
@@ -189,7 +207,7 @@ module tsk_ctrl_apb
   // without an error, which for a read leaves the snapshot check alone.
   assign local_read = start && !pwrite_i && (|read_sel_o) &&
       !((read_sel_o[RegSnapOrbit] || read_sel_o[RegSnapSkipped]) && !snap_held_i);
-  assign lut_read_done = state_q == StLut && !access_q.write && lut_rsp_i.ack && !lut_rsp_i.err;
+  assign lut_read_done = state == StLut && !access_q.write && lut_rsp_i.ack && !lut_rsp_i.err;
 
   always_comb begin
     prdata_d = '0;
@@ -200,6 +218,9 @@ module tsk_ctrl_apb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
+      setup_q <= 1'b0;
+      setup_error_q <= 1'b0;
+      held_q <= 1'b0;
       access_q <= '0;
       lut_req_q <= '0;
       wait_q <= '0;
@@ -208,6 +229,9 @@ module tsk_ctrl_apb
       prdata_q <= '0;
     end else begin
       state_q <= state_d;
+      setup_q <= start;
+      setup_error_q <= setup_error;
+      held_q <= held;
       access_q <= access_d;
       lut_req_q <= lut_req_d;
       wait_q <= wait_d;
@@ -226,9 +250,9 @@ module tsk_ctrl_apb
   // Register write at completion
   always_comb begin
     write_o = '0;
-    write_o.valid = pready_q && !pslverr_q && access_q.write && !access_q.target.lut;
-    write_o.regsel = access_q.target.regsel;
-    write_o.edge_index = access_q.target.edge_index;
+    write_o.valid = pready_q && !pslverr_q && access_q.write && !access_q.lut;
+    write_o.regsel = access_q.regsel;
+    write_o.edge_index = access_q.edge_index;
     write_o.data = access_q.wdata;
     write_o.bank = access_q.bank;
   end
@@ -245,8 +269,7 @@ module tsk_ctrl_apb
   `TSK_ASSERT(
       a_read_select,
       local_read |-> read_sel_o == reg_sel_t'(1) << addr_decode.regsel && (!(addr_decode.regsel inside {RegZEdge, RegEtEdge}) || read_edge_o == addr_decode.edge_index))
-  `TSK_ASSERT(a_hold_only_banked_writes,
-              state_q == StHold |-> access_q.write && access_q.target.banked)
+  `TSK_ASSERT(a_hold_only_banked_writes, state == StHold |-> access_q.write && access_q.banked)
   `TSK_ASSERT_KNOWN(a_pready_known, pready_o)
   `TSK_ASSERT_KNOWN(a_pslverr_known, pslverr_o)
 
@@ -256,9 +279,8 @@ module tsk_ctrl_apb
   `TSK_ASSERT(a_lut_drop_after_ack, lut_rsp_i.ack |=> !lut_req_o.valid)
   `TSK_ASSERT(a_lut_ack_requested, lut_rsp_i.ack |-> lut_req_o.valid)
   `TSK_ASSERT(a_lut_idle_zero, !lut_rsp_i.ack |-> !lut_rsp_i.err && lut_rsp_i.rdata == '0)
-  `TSK_ASSERT(a_lut_valid_state, lut_req_o.valid == (state_q == StLut))
+  `TSK_ASSERT(a_lut_valid_state, lut_req_o.valid == (state == StLut))
   `TSK_ASSERT_KNOWN(a_lut_valid_known, lut_req_o.valid)
-  `TSK_COVER(c_lut_timeout,
-             state_q == StLut && wait_q == TimeoutW'(LutTimeout - 1) && !lut_rsp_i.ack)
+  `TSK_COVER(c_lut_timeout, state == StLut && wait_q == TimeoutW'(LutTimeout - 1) && !lut_rsp_i.ack)
 
 endmodule

@@ -56,13 +56,15 @@ module tsk_jettime
       };
 
   tsk_jettime_strip u_strip (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .valid_i(mom_valid_i),
-      .beat_i (mom_beat),
-      .rows_i (mom_rows_i),
+      .beat_i(mom_beat),
+      .rows_i(mom_rows_i),
+      .bank_i(mom_ctx_i.bank),
+      .bank_window_i({cfg_i[1].window, cfg_i[0].window}),
       .valid_o(strip_valid),
-      .beat_o (strip_beat),
+      .beat_o(strip_beat),
       .strip_o(strip)
   );
 

@@ -44,16 +44,19 @@ module tsk_jettime_calc
   logic [JetS1W-1:0] a_s1_abs_q;
   jet_info_t a_info_q;
 
-  // Every byte product below reads its own copy of its 16-bit factor. The copies are kept,
-  // because one register driving all of them misses the clock.
+  // Every byte product below reads its own copy of its 16-bit factor, and every product of
+  // the upper S0 piece its own copy of that piece. The copies are kept, because one register
+  // driving all of them misses the clock.
   (* keep *) logic [7:0][15:0] a0_copy_q;
   (* keep *) logic [3:0][15:0] c0_copy_q;
   (* keep *) logic [1:0][15:0] c1_copy_q;
+  (* keep *) logic [4:0][JetS0W-17:0] a1_copy_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < 8; k++) a0_copy_q[k] <= s0_i[15:0];
     for (int unsigned k = 0; k < 4; k++) c0_copy_q[k] <= s1_abs[15:0];
     for (int unsigned k = 0; k < 2; k++) c1_copy_q[k] <= s1_abs[31:16];
+    for (int unsigned k = 0; k < 5; k++) a1_copy_q[k] <= s0_i[JetS0W-1:16];
   end
 
   // Floor division of a negative dividend n is ~floor(~n / d), so only the bits flip
@@ -109,7 +112,6 @@ module tsk_jettime_calc
 
   // Products of 16-bit pieces
   logic [15:0] a0;
-  logic [JetS0W-17:0] a1;
   logic [15:0] b0;
   logic [15:0] b1;
   logic [JetS2W-33:0] b2;
@@ -118,7 +120,6 @@ module tsk_jettime_calc
   logic [JetS1W-33:0] c2;
 
   assign a0 = a_s0_q[15:0];
-  assign a1 = a_s0_q[JetS0W-1:16];
   assign b0 = a_s2_q[15:0];
   assign b1 = a_s2_q[31:16];
   assign b2 = a_s2_q[JetS2W-1:32];
@@ -163,14 +164,14 @@ module tsk_jettime_calc
       q11_q[h] <= 24'(c1_copy_q[h]) * 24'(c1[8*h+:8]);
       z00_q[h] <= 24'(a0_copy_q[6+h]) * 24'(a0[8*h+:8]);
     end
-    p10_q <= 22'(a1) * 22'(b0);
-    p11_q <= 22'(a1) * 22'(b1);
-    p12_q <= 20'(a1) * 20'(b2);
+    p10_q <= 22'(a1_copy_q[0]) * 22'(b0);
+    p11_q <= 22'(a1_copy_q[1]) * 22'(b1);
+    p12_q <= 20'(a1_copy_q[2]) * 20'(b2);
     q02_q <= 19'(c0) * 19'(c2);
     q12_q <= 19'(c1) * 19'(c2);
     q22_q <= 6'(c2) * 6'(c2);
-    z01_q <= 22'(a0) * 22'(a1);
-    z11_q <= 12'(a1) * 12'(a1);
+    z01_q <= 22'(a0) * 22'(a1_copy_q[3]);
+    z11_q <= 12'(a1_copy_q[4]) * 12'(a1_copy_q[4]);
   end
 
   // Whole products, and S1^2 at 32 joined with its cross term
@@ -315,25 +316,37 @@ module tsk_jettime_calc
   logic d1_valid_q;
   logic d1_s0_pos_q;
   jet_info_t d1_info_q;
-  logic signed [35:0] low_q;
+  logic [34:0] low_q;
   logic signed [41:0] high_q;
   logic [SpreadDenW-1:0] d1_s0_sq_q;
+
+  // The sign of the low part's carry fills 39 bits of the next add. It has four kept copies,
+  // so that no copy drives more than ten of them.
+  (* keep *) logic [3:0] low_sign_q;
 
   always_ff @(posedge clk_i) begin
     d1_s0_pos_q <= c_s0_pos_q;
     d1_info_q   <= c_info_q;
     d1_s0_sq_q  <= s0_sq_q;
-    low_q       <= low;
+    low_q       <= low[34:0];
     high_q      <= high;
+    low_sign_q  <= {4{low[35]}};
   end
 
   // V
   logic [41:0] var_high;
+  logic [41:0] carry_term;
+
+  assign carry_term[2:0] = low_q[34:32];
+
+  for (genvar b = 3; b < 42; b++) begin : g_carry_sign
+    assign carry_term[b] = low_sign_q[(b-3)/10];
+  end
 
   tsk_jettime_add #(
       .Width(42)
   ) u_var_high (
-      .term_i({sum_t'(0), sum_t'(0), sum_t'($signed(low_q[35:32])), sum_t'(high_q)}),
+      .term_i({sum_t'(0), sum_t'(0), sum_t'(carry_term), sum_t'(high_q)}),
       .sum_o (var_high)
   );
 

@@ -141,6 +141,13 @@ package tsk_jettime_pkg;
     return w;
   endfunction
 
+  // One of four moment sums by a one-hot select, as an AND-OR
+  function automatic jet_mom_t mom_pick(input logic [3:0] sel, input jet_mom_t a, input jet_mom_t b,
+                                        input jet_mom_t c, input jet_mom_t d);
+    return ({$bits(jet_mom_t) {sel[0]}} & a) | ({$bits(jet_mom_t) {sel[1]}} & b) |
+        ({$bits(jet_mom_t) {sel[2]}} & c) | ({$bits(jet_mom_t) {sel[3]}} & d);
+  endfunction
+
   function automatic jet_mom_t mom_add3(input jet_mom_t a, input jet_mom_t b, input jet_mom_t c);
     jet_mom_t r;
     r.s0 = JetS0W'(add3(sum_t'(a.s0), sum_t'(b.s0), sum_t'(c.s0)));

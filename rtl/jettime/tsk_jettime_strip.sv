@@ -14,26 +14,50 @@ module tsk_jettime_strip
     input beat_t     beat_i,
     input mom_rows_t rows_i,
 
+    input logic       bank_i,
+    input win_e [1:0] bank_window_i,
+
     output logic                        valid_o,
     output beat_t                       beat_o,
     output mom_row_t [RowsPerGroup-1:0] strip_o
 );
 
   // Block sums and centres
-  logic [2:0] half_in;
+  logic [MaxHalf-1:0] half_sel;
   logic block_valid_q;
   beat_t block_beat_q;
   jet_mom_t [RowsPerGroup-1:0][NumBlockSums-1:0] block_q;
   tower_mom_t [RowsPerGroup-1:0][CoreSize-1:0] centre_q;
 
-  assign half_in = 3'(win_half(beat_i.window));
+  assign half_sel = MaxHalf'(1) << beat_i.window;
+
+  // Term enables of both banks, registered from the configuration and kept once per row, so
+  // that the bank bit of the beat only picks between them. A bank's window changes only while
+  // no crossing runs on that bank, many cycles before its first moment beat.
+  (* keep *) logic [RowsPerGroup-1:0][1:0][MaxHalf-1:1] term_en_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < RowsPerGroup; i++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned k = 1; k < MaxHalf; k++) begin
+          term_en_q[i][b][k] <= k < win_half(bank_window_i[b]);
+        end
+      end
+    end
+  end
 
   for (genvar i = 0; i < RowsPerGroup; i++) begin : g_block_row
+    logic [MaxHalf-1:1] term_en;
+
+    assign term_en = term_en_q[i][bank_i];
+
     for (genvar x = 0; x < NumBlockSums; x++) begin : g_block
       jet_mom_t [MaxHalf-1:0] term;
 
-      for (genvar k = 0; k < MaxHalf; k++) begin : g_term
-        assign term[k] = (k < half_in) ? widen(rows_i[i][x+k]) : '0;
+      assign term[0] = widen(rows_i[i][x]);
+
+      for (genvar k = 1; k < MaxHalf; k++) begin : g_term
+        assign term[k] = term_en[k] ? widen(rows_i[i][x+k]) : '0;
       end
 
       always_ff @(posedge clk_i) block_q[i][x] <= mom_add4(term[0], term[1], term[2], term[3]);
@@ -46,6 +70,12 @@ module tsk_jettime_strip
 
   always_ff @(posedge clk_i) block_beat_q <= beat_i;
 
+  // The strip select drives every bit of the left operand, so it is registered once per
+  // core column and kept apart to hold each copy's fanout to one strip.
+  (* keep *) logic [RowsPerGroup-1:0][CoreSize-1:0][MaxHalf-1:0] left_q;
+
+  always_ff @(posedge clk_i) left_q <= {(RowsPerGroup * CoreSize) {half_sel}};
+
   // Strips
   logic strip_valid_q;
   beat_t strip_beat_q;
@@ -57,14 +87,9 @@ module tsk_jettime_strip
 
       jet_mom_t left;
 
-      always_comb begin
-        case (block_beat_q.window)
-          Win3: left = block_q[i][Col-1];
-          Win5: left = block_q[i][Col-2];
-          Win7: left = block_q[i][Col-3];
-          default: left = block_q[i][Col-4];
-        endcase
-      end
+      assign left = mom_pick(
+          left_q[i][c], block_q[i][Col-1], block_q[i][Col-2], block_q[i][Col-3], block_q[i][Col-4]
+      );
 
       always_ff @(posedge clk_i) begin
         strip_q[i][c] <= mom_add3(left, widen(centre_q[i][c]), block_q[i][Col+1]);

@@ -82,17 +82,21 @@ module tsk_tcorr
       .path_rdata_i  (path_rdata)
   );
 
-  // Slices
-  logic [1:0][T0W-1:0] t0;
+  // Configuration, registered once at the edge so that it reaches the slices from one place.
+  // The extra cycle is never seen, because a bank is only written while no crossing runs on it,
+  // and the first cell of a crossing arrives here 20 cycles after its launch.
+  logic [1:0][T0W-1:0] t0_q;
 
-  assign t0 = {cfg_i[1].t0, cfg_i[0].t0};
+  always_ff @(posedge clk_i) t0_q <= {cfg_i[1].t0, cfg_i[0].t0};
+
+  // Slices
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     tsk_tcorr_slice u_slice (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .cell_i         (cell_i[s]),
-        .t0_i           (t0),
+        .t0_i           (t0_q),
         .lut_offset_en_i(lut_offset_en[s]),
         .lut_walk_en_i  (lut_walk_en[s]),
         .lut_path_en_i  (lut_path_en[s]),

@@ -154,7 +154,8 @@ module tsk_weight_slice
   logic lane_odd3_q;
   logic [TowerIdxW-1:0] tower3_q;
   logic [CellEW-1:0] energy3_q;
-  tcorr_t time3_q;
+  logic [TimeHighW-1:0] time_high3_q;
+  (* keep *) logic [1:0][TimeLowW-1:0] time_low3_q;
   logic [SquareW-1:0] square3_q;
   logic seq_par3_q;
 
@@ -169,18 +170,21 @@ module tsk_weight_slice
     lane_odd3_q <= lane_odd2_q;
     tower3_q <= tower2_q;
     energy3_q <= energy2_q;
-    time3_q <= time2_q;
-    square3_q <= square2_q;
+    time_high3_q <= time2_q[TCorrW-1:TimeLowW];
+    for (int h = 0; h < 2; h++) time_low3_q[h] <= time2_q[TimeLowW-1:0];
+    square3_q  <= square2_q;
     seq_par3_q <= seq_par2_q;
   end
 
-  // Stage 4: w*t in two pieces of t, and w*t*t in four pieces of t*t
+  // Stage 4: w*t in two pieces of t, and w*t*t in four pieces of t*t. The low piece of t
+  // has a kept copy for each byte of w, which halves the load on each bit.
   logic [WeightW+TimeLowW-1:0] weighted_low3;
   logic signed [WeightW+TimeHighW:0] weighted_high3;
   logic [3:0][WeightW+7:0] squared3;
 
-  assign weighted_low3  = factor3_q[0] * time3_q[TimeLowW-1:0];
-  assign weighted_high3 = $signed({1'b0, factor3_q[1]}) * $signed(time3_q[TCorrW-1:TimeLowW]);
+  assign weighted_low3 = ((WeightW + TimeLowW)'(factor3_q[0][WeightW-1:8] * time_low3_q[1]) << 8) +
+      (WeightW + TimeLowW)'(factor3_q[0][7:0] * time_low3_q[0]);
+  assign weighted_high3 = $signed({1'b0, factor3_q[1]}) * $signed(time_high3_q);
 
   for (genvar p = 0; p < 4; p++) begin : g_square_piece
     localparam int unsigned Lo = SquareCuts[p];
