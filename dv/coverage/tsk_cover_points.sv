@@ -181,7 +181,7 @@ endmodule
 bind tsk_ctrl_apb tsk_cover_apb u_cover (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .held_i     (state_q == StHold),
+    .held_i     (state == StHold),
     .hold_next_i(hold_next_i)
 );
 
