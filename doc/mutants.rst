@@ -122,9 +122,11 @@ and reason, and at most two rows can be waived.
 Results
 -------
 
-The table below was produced by ``dv/mutants/run.sh --all``, with all eight unit tests involved
-passing on the unchanged RTL. Lines are given as drawn, and some have moved since. Of the 30
-mutants 28 were killed, and the two survivors are equivalent and waived.
+The table below is the last run of ``make mutants`` (``dv/mutants/run.sh`` on the units of
+``dv/mutants/units.txt``), with all eight unit tests involved passing on the unchanged RTL.
+Lines are given as drawn, and most have moved since. Of the 30 mutants 28 were killed, and the
+two survivors are equivalent and waived. Rows 3, 13, 16 and 26 of the first draw left the table
+because their lines were rewritten, and a second draw added rows 31 to 34.
 
 .. list-table::
    :header-rows: 1
@@ -150,13 +152,6 @@ mutants 28 were killed, and the two survivors are equivalent and waived.
      - ``jettime/tsk_jettime_lane.sv:114``
      - ``pending_q <= 1'b0;``
      - ``pending_q <= 1'b1;``
-     - killed
-   * - 3
-     - control
-     - unit/ctrl
-     - ``ctrl/tsk_ctrl_regs.sv:75``
-     - ``if (written(RegErr)) err_d = err_q & ~write_i.data[ErrBits-1:0];``
-     - ``if (written(RegErr)) err_d = err_q | ~write_i.data[ErrBits-1:0];``
      - killed
    * - 4
      - control
@@ -221,13 +216,6 @@ mutants 28 were killed, and the two survivors are equivalent and waived.
      - ``if (read_row_q == BlockRowW'(r)) begin``
      - ``if (!(read_row_q == BlockRowW'(r))) begin``
      - killed
-   * - 13
-     - control
-     - unit/ctrl
-     - ``ctrl/tsk_ctrl_timer.sv:113``
-     - ``phase_d = 4'd2;``
-     - ``phase_d = 4'd3;``
-     - killed
    * - 14
      - control
      - unit/ctrl
@@ -241,13 +229,6 @@ mutants 28 were killed, and the two survivors are equivalent and waived.
      - ``ctrl/tsk_ctrl_apb.sv:122``
      - ``pready_d = 1'b0;``
      - ``pready_d = 1'b1;``
-     - killed
-   * - 16
-     - datapath
-     - unit/ctrl
-     - ``ctrl/tsk_ctrl_regs.sv:143``
-     - ``RegCrossing: read_data_o = {12'd0, timer_i.phase, 4'd0, timer_i.xing};``
-     - ``RegCrossing: read_data_o = {12'd1, timer_i.phase, 4'd0, timer_i.xing};``
      - killed
    * - 17
      - datapath
@@ -312,13 +293,6 @@ mutants 28 were killed, and the two survivors are equivalent and waived.
      - ``eta_q[k] <= RowW'(RowsPerGroup * beat_i.group + k);``
      - ``eta_q[k] <= RowW'(RowsPerGroup * beat_i.group - k);``
      - killed
-   * - 26
-     - datapath
-     - unit/weight
-     - ``weight/tsk_weight_slice.sv:181``
-     - ``assign squared4 = Wt2W'(low4_q) + (Wt2W'(high4_q) << PieceW);``
-     - ``assign squared4 = Wt2W'(low4_q) - (Wt2W'(high4_q) << PieceW);``
-     - killed
    * - 27
      - datapath
      - unit/ctrl
@@ -346,6 +320,34 @@ mutants 28 were killed, and the two survivors are equivalent and waived.
      - ``monitor/tsk_mon_spy.sv:464``
      - ``lut_rsp_q.err <= 1'b1;``
      - ``lut_rsp_q.err <= 1'b0;``
+     - killed
+   * - 31
+     - control
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_regs.sv:72``
+     - ``assign write_recover_count = write_i.valid && write_i.regsel == RegRecoverCount;``
+     - ``assign write_recover_count = write_i.valid || write_i.regsel == RegRecoverCount;``
+     - killed
+   * - 32
+     - control
+     - unit/out
+     - ``sort_out/tsk_out.sv:255``
+     - ``row_pending_q <= '0;``
+     - ``row_pending_q <= '1;``
+     - killed
+   * - 33
+     - datapath
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_timer.sv:130``
+     - ``flight_d = FlightStart - 1'b1;``
+     - ``flight_d = FlightStart + 1'b1;``
+     - killed
+   * - 34
+     - datapath
+     - unit/monitor
+     - ``monitor/tsk_mon_spy.sv:419``
+     - ``lane_sof_o   = '0;``
+     - ``lane_sof_o   = '1;``
      - killed
 
 Mutant 7 sets ``w1_valid_q`` to one at reset in the histogram slice. For one cycle after reset
