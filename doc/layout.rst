@@ -86,7 +86,8 @@ Results
 -------
 
 The figures below come from one run of ``make pnr``, which took 37 minutes on three
-cores. Cells after layout include the buffers, clock tree and hold buffers that the flow
+cores, except those of ``ctrl`` and ``tcorr``. These two units changed after that run and
+were laid out again alone (``make pnr UNIT=ctrl`` and ``make pnr UNIT=tcorr``). Cells after layout include the buffers, clock tree and hold buffers that the flow
 adds, and leave out fillers, decaps and taps. The area counts the RAM macros, and the
 utilization is that area over the core area. Slacks are the worst of each corner, in ps,
 and a positive number is met. The time is that of the whole unit, synthesis included.
@@ -121,17 +122,17 @@ and a positive number is met. The time is that of the whole unit, synthesis incl
      - 191
      - passed
    * - ``ctrl``
-     - 5,676
-     - 8,791
-     - 1,154
-     - 50.8 %
-     - 51.9
-     - 62.9
-     - 39.6
-     - 145.4
-     - 18.3
+     - 5,721
+     - 8,832
+     - 1,158
+     - 50.6 %
+     - 52.0
+     - 54.0
+     - 46.6
+     - 144.0
+     - 18.0
      - 0
-     - 114
+     - 180
      - passed
    * - ``sort``
      - 28,402
@@ -147,18 +148,18 @@ and a positive number is met. The time is that of the whole unit, synthesis incl
      - 361
      - passed
    * - ``tcorr``
-     - 11,756
-     - 39,909
-     - 105,764
-     - 41.0 %
+     - 11,814
+     - 37,070
+     - 105,527
+     - 40.9 %
      - 512.0
-     - −33.0
-     - 33.6
-     - 663.8
-     - 0.5
+     - 17.8
+     - 70.2
+     - 716.2
+     - 3.3
      - 0
      - 412
-     - failed
+     - passed
    * - ``out``
      - 12,529
      - not reached
@@ -181,7 +182,8 @@ Units not laid out
 ------------------
 
 These units are past 40,000 cells after synthesis, so ``make pnr`` skips them. The
-counts are from the same run.
+counts are from the same run, except that of ``weight``, which is from its synthesis for
+``make equiv`` after its last change. ``jettime`` has changed since its count was taken.
 
 .. list-table::
    :header-rows: 1
@@ -199,7 +201,7 @@ counts are from the same run.
    * - ``monitor``
      - 75,654
    * - ``weight``
-     - 47,789
+     - 49,426
 
 No reduced-size build of these units exists yet, and none of
 their sub-modules is set up as a layout top, so none of them has been laid out. The top itself is not laid out either.
@@ -207,16 +209,11 @@ their sub-modules is set up as a layout top, so none of them has been laid out. 
 Failing units
 -------------
 
-``tcorr`` misses setup at WC by 33.0 ps on the path from ``cfg_i[985]`` to
-``g_slice[10].u_slice.base2_q[13]``, which passes three logic gates and 41 hold buffers
-and takes 1,715 ps from the port at WC. The clock reaches that register 480 ps (WC) and
-288 ps (BC) after ``clk_i``, while an input may change 100 ps after the edge, so hold
-repair has to delay every short path from an input, and 19,131 of the unit's 39,909 cells
-are hold buffers. The buffers on this path are shared with paths to other slices, and at
-BC this register keeps 190 ps more hold slack than it needs. Registering ``cfg_i`` once at
-the unit's edge, ahead of the slices, would leave one short hold fix per port and move
-the fan-out between registers. A run by hand with a 5 ps hold margin did not help, as it
-missed setup at WC by 25.2 ps and hold at BC by 10.3 ps.
+``tcorr`` first missed setup at WC by 33.0 ps on a path from the t0 of ``cfg_i`` to a
+slice register. The clock reaches the registers 480 ps (WC) after ``clk_i`` while an input
+may change 100 ps after the edge, so hold repair delayed every short path from an input
+with chains of hold buffers shared between slices. The unit now registers t0 once at its
+edge, and the run above meets every check.
 
 ``out`` is left with 456 router violations (449 of them on M4, 18 shorts) along the pin
 edges of the ``fakeregfile_128x64`` macros of ``u_frames``, which no other unit laid out
