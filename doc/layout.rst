@@ -206,8 +206,8 @@ counts are from the same run, except that of ``weight``, which is from its synth
 No reduced-size build of these units exists yet, and none of
 their sub-modules is set up as a layout top, so none of them has been laid out. The top itself is not laid out either.
 
-Failing units
--------------
+Failures and fixes
+------------------
 
 ``tcorr`` first missed setup at WC by 33.0 ps on a path from the t0 of ``cfg_i`` to a
 slice register. The clock reaches the registers 480 ps (WC) after ``clk_i`` while an input
