@@ -116,9 +116,9 @@ be moved with the code it names.
 Results
 -------
 
-The figures below were measured by ``make BUILD=build/cov1 NPROC=3 coverage`` over the 12 unit
-testbenches and 27 top-level tests, on the RTL of the working tree of that run. Every test
-passed, and the run passed.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on a clean
+clone, over the 12 unit testbenches and 27 top-level tests. Every test passed, and the run
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -138,12 +138,12 @@ passed, and the run passed.
      - 100% (14/14)
    * - ``rtl/ctrl``
      - 100% (65/65)
-     - 99.4% (159/160)
+     - 99.4% (165/166)
    * - ``rtl/jetfind``
      - 100% (71/71)
      - 100% (48/48)
    * - ``rtl/jettime``
-     - 100% (89/89)
+     - 100% (88/88)
      - 100% (106/106)
    * - ``rtl/monitor``
      - 100% (93/93)
@@ -155,17 +155,17 @@ passed, and the run passed.
      - 100% (109/109)
      - 100% (126/126)
    * - ``rtl/tcorr``
-     - 100% (26/26)
+     - 100% (27/27)
      - 100% (48/48)
    * - ``rtl/top``
      - 100% (7/7)
      - 100% (4/4)
    * - ``rtl/weight``
-     - 100% (21/21)
+     - 100% (22/22)
      - 100% (46/46)
    * - total
-     - 100% (590/590)
-     - 99.8% (878/880)
+     - 100% (591/591)
+     - 99.8% (884/886)
 
 Two branch points were never hit, and both are kept in the figures because they are real
 logic. They are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits (``skipped_inc`` in
@@ -174,14 +174,11 @@ logic. They are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits (
 practical length.
 
 Every one of the 24 cover points was hit. The fewest hits were 4 for ``c_playback``, 11 for
-``c_seeds_twelve``, 24 for ``c_resync`` and 47 for ``c_apb_write_held``.
+``c_seeds_twelve``, 23 for ``c_resync`` and 36 for ``c_apb_write_held``.
 
-The run took 2,007 s of wall time with ``NPROC=3`` on an 8-core machine that other jobs kept
-at a load of 15 to 22. Its longest path was the build of the instrumented top model (1,398 s)
-followed by the longest top-level test, ``commit_sweep`` (297 s). Verilator found four unit
-models up to date from an earlier run with the same flags, in which the unit builds took 82 to
-600 s each. We have not measured the run on an idle machine with ``NPROC=8``, so whether it
-fits 15 minutes there is still open.
+In that run ``make coverage`` ran beside ``make test`` on an 8-core machine, and the whole of
+``.ci/run`` took 21 minutes. The longest path of the coverage run is the build of the
+instrumented top model followed by the longest top-level test, ``commit_sweep``.
 
 What is not measured
 --------------------
