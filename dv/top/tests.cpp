@@ -853,10 +853,6 @@ void test_snapshot_boundary(Env& env) {
     env.apb_write(kMonCtrl, 2);
     env.apb_read(kSnapOrbit, 1);
   }
-
-  // The hooks hold references to this frame's locals
-  env.on_launch = nullptr;
-  env.edit_frame = nullptr;
 }
 
 // Lane health saved by a capture across the crossing-0 boundary and loaded by playback
@@ -985,12 +981,6 @@ void test_health_boundary(Env& env) {
     env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0,
               name + ": live lanes recovered");
   }
-
-  // The hooks hold references to this frame's locals
-  env.on_launch = nullptr;
-  env.on_frame = nullptr;
-  env.edit_frame = nullptr;
-  env.edit_vertex = nullptr;
 }
 
 }  // namespace
