@@ -37,7 +37,14 @@ set include_args {}
 foreach dir $incdirs {
   lappend include_args -include $dir
 }
-read_rtl -top $top {*}$include_args $files
+# Top parameters of a reduced-size build, NAME=VALUE words
+set parameter_args {}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach parameter $::env(SYNTH_PARAMS) {
+    lappend parameter_args -parameter $parameter
+  }
+}
+read_rtl -top $top {*}$include_args {*}$parameter_args $files
 read_sdc $::env(SYNTH_SDC)
 
 synthesize
