@@ -137,13 +137,14 @@ synth:
 	$(synth_cmd) 2>&1 | tee $(BUILD)/synth/synth.log
 	@cat $(BUILD)/synth/area.rpt $(BUILD)/synth/slack.rpt
 
-# Every unit is synthesized and laid out on its own up to PNR_MAX_CELLS, or only the one UNIT names
+# Every layout top of syn/layout_tops.txt is synthesized and laid out on its own, or only the
+# ones LAYOUT_TOPS names
 pnr:
 	$(call need,$(SYNTH_TOOL) $(PNR_TOOL))
-	@rm -f $(foreach unit,$(or $(UNIT),$(PNR_UNITS)),$(PNR_DIR)/$(unit)/result)
-	@$(MAKE) --no-print-directory -k $(foreach unit,$(or $(UNIT),$(PNR_UNITS)),$(PNR_DIR)/$(unit)/result) \
+	@rm -f $(foreach top,$(or $(LAYOUT_TOPS),$(PNR_UNITS)),$(PNR_DIR)/$(top)/result)
+	@$(MAKE) --no-print-directory -k $(foreach top,$(or $(LAYOUT_TOPS),$(PNR_UNITS)),$(PNR_DIR)/$(top)/result) \
 	  || true
-	@syn/pnr_summary.sh $(PNR_DIR) $(if $(UNIT),one,all) $(or $(UNIT),$(PNR_UNITS))
+	@syn/pnr_summary.sh $(PNR_DIR) $(or $(LAYOUT_TOPS),$(PNR_UNITS))
 
 # Mutants of the units in dv/mutants/units.txt, each on its own copy of rtl/
 mutants:

@@ -1,31 +1,26 @@
 #!/usr/bin/env bash
-# Table of the unit layouts; fails on a failed or missing unit, and on a skipped one that was asked for
+# Table of the layouts; fails on a failed or missing top
 set -uo pipefail
 
 dir=$1
-asked=$2
-shift 2
+shift
 
 status=0
-printf '%-10s %-8s %10s %8s %8s %9s %9s %9s %9s %6s %8s\n' unit verdict cells area util \
+printf '%-16s %-8s %10s %8s %8s %9s %9s %9s %9s %6s %8s\n' top verdict cells area util \
   setup_WC hold_WC setup_BC hold_BC drc seconds
-for unit in "$@"; do
-  result=$dir/$unit/result
+for top in "$@"; do
+  result=$dir/$top/result
   if [ ! -s "$result" ]; then
-    printf '%-10s %-8s\n' "$unit" missing
+    printf '%-16s %-8s\n' "$top" missing
     status=1
     continue
   fi
   read -r verdict rest <"$result"
-  case $verdict in
-    passed) ;;
-    skipped) [ "$asked" = all ] || status=1 ;;
-    *) status=1 ;;
-  esac
-  awk -v unit="$unit" -v verdict="$verdict" '{
+  [ "$verdict" = passed ] || status=1
+  awk -v top="$top" -v verdict="$verdict" '{
     for (i = 2; i < NF; i += 2) value[$i] = $(i + 1)
     cells = ("cells" in value) ? value["cells"] : value["synth_cells"]
-    printf "%-10s %-8s %10s %8s %8s %9s %9s %9s %9s %6s %8s\n", unit, verdict, cells,
+    printf "%-16s %-8s %10s %8s %8s %9s %9s %9s %9s %6s %8s\n", top, verdict, cells,
       value["cell_area"], value["utilization"], value["setup_WC"], value["hold_WC"],
       value["setup_BC"], value["hold_BC"], value["drc"], value["seconds"]
   }' "$result"
