@@ -2,3 +2,4 @@ rtl/common/tsk_pkg.sv
 rtl/common/tsk_rst_sync.sv
 rtl/common/tsk_ram_sp.sv
 rtl/common/tsk_ram_1r1w.sv
+rtl/common/tsk_add4.sv

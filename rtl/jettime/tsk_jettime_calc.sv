@@ -182,18 +182,18 @@ module tsk_jettime_calc
   assign pieces = '{p00_q, p01_q, p02_q, q00_q, q01_q, z00_q};
 
   for (genvar k = 0; k < 6; k++) begin : g_join
-    tsk_jettime_add #(
+    tsk_add4 #(
         .Width(32)
     ) u_join (
-        .term_i({sum_t'(0), sum_t'(0), sum_t'(pieces[k][1]) << 8, sum_t'(pieces[k][0])}),
+        .term_i({32'd0, 32'd0, 32'(pieces[k][1]) << 8, 32'(pieces[k][0])}),
         .sum_o (joined[k])
     );
   end
 
-  tsk_jettime_add #(
+  tsk_add4 #(
       .Width(33)
   ) u_q11_cross (
-      .term_i({sum_t'(0), sum_t'({q02_q, 1'b0}), sum_t'(q11_q[1]) << 8, sum_t'(q11_q[0])}),
+      .term_i({33'd0, 33'({q02_q, 1'b0}), 33'(q11_q[1]) << 8, 33'(q11_q[0])}),
       .sum_o (q11_cross)
   );
 
@@ -244,32 +244,34 @@ module tsk_jettime_calc
   logic [35:0] v32;
   logic [SpreadDenW-1:0] s0_sq;
 
-  tsk_jettime_add #(
+  tsk_add4 #(
       .Width(36)
   ) u_v0 (
-      .term_i({sum_t'(0), sum_t'(1), ~sum_t'(q00_full_q), sum_t'(p00_full_q)}),
+      .term_i({36'd0, 36'd1, ~36'(q00_full_q), 36'(p00_full_q)}),
       .sum_o (v0)
   );
 
-  tsk_jettime_add #(
+  tsk_add4 #(
       .Width(36)
   ) u_v16 (
-      .term_i({sum_t'(1), ~sum_t'({q01_full_q, 1'b0}), sum_t'(p10_d_q), sum_t'(p01_full_q)}),
+      .term_i({36'd1, ~36'({q01_full_q, 1'b0}), 36'(p10_d_q), 36'(p01_full_q)}),
       .sum_o (v16)
   );
 
-  tsk_jettime_add #(
+  tsk_add4 #(
       .Width(36)
   ) u_v32 (
-      .term_i({sum_t'(1), ~sum_t'(q11_cross_q), sum_t'(p11_d_q), sum_t'(p02_full_q)}),
+      .term_i({36'd1, ~36'(q11_cross_q), 36'(p11_d_q), 36'(p02_full_q)}),
       .sum_o (v32)
   );
 
-  tsk_jettime_add #(
+  tsk_add4 #(
       .Width(SpreadDenW)
   ) u_s0_sq (
-      .term_i({sum_t'(0), sum_t'({z11_d_q, 32'b0}), sum_t'({z01_d_q, 17'b0}), sum_t'(z00_full_q)}),
-      .sum_o (s0_sq)
+      .term_i({
+        SpreadDenW'(0), {z11_d_q, 32'b0}, SpreadDenW'({z01_d_q, 17'b0}), SpreadDenW'(z00_full_q)
+      }),
+      .sum_o(s0_sq)
   );
 
   logic c_valid_q;
@@ -297,20 +299,18 @@ module tsk_jettime_calc
   logic [35:0] low;
   logic [41:0] high;
 
-  tsk_jettime_add #(
+  tsk_add4 #(
       .Width(36)
   ) u_low (
-      .term_i({sum_t'(0), sum_t'(0), sum_t'({v16_q[15:0], 16'b0}), sum_t'(v0_q)}),
+      .term_i({36'd0, 36'd0, 36'({v16_q[15:0], 16'b0}), v0_q}),
       .sum_o (low)
   );
 
-  tsk_jettime_add #(
+  tsk_add4 #(
       .Width(42)
   ) u_high (
-      .term_i({
-        sum_t'(v64_q) << 32, sum_t'(v48_q) << 16, sum_t'(v32_q), sum_t'($signed(v16_q[35:16]))
-      }),
-      .sum_o(high)
+      .term_i({42'(v64_q) << 32, 42'(v48_q) << 16, 42'(v32_q), 42'($signed(v16_q[35:16]))}),
+      .sum_o (high)
   );
 
   logic d1_valid_q;
@@ -343,10 +343,10 @@ module tsk_jettime_calc
     assign carry_term[b] = low_sign_q[(b-3)/10];
   end
 
-  tsk_jettime_add #(
+  tsk_add4 #(
       .Width(42)
   ) u_var_high (
-      .term_i({sum_t'(0), sum_t'(0), sum_t'(carry_term), sum_t'(high_q)}),
+      .term_i({42'd0, 42'd0, carry_term, high_q}),
       .sum_o (var_high)
   );
 

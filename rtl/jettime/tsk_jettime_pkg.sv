@@ -1,4 +1,4 @@
-// Jet timing widths, stage counts, buffer geometry and carry-save adds
+// Jet timing widths, stage counts, buffer geometry and window sums
 package tsk_jettime_pkg;
 
   import tsk_pkg::*;
@@ -79,8 +79,8 @@ package tsk_jettime_pkg;
   } jet_info_t;
 
   // Sums of three or four operands are carry-save rows and one carry-propagate add, which
-  // keeps a four-operand stage well below the delay of a 16 x 16 multiply. The calculation
-  // forms the rows here and the add in tsk_jettime_add.
+  // keeps a four-operand stage well below the delay of a 16 x 16 multiply. These functions
+  // are the same sum as tsk_add4, kept here because the window sums are functions too.
   typedef logic [JetS2W-1:0] sum_t;
 
   typedef struct packed {

@@ -33,34 +33,12 @@ module tsk_weight_slice
   localparam int unsigned ProductW = 2 * TCorrW;
   localparam int unsigned TimeLowW = 7;
   localparam int unsigned TimeHighW = TCorrW - TimeLowW;
-  localparam int unsigned SumLowW = Wt2W / 2;
-  localparam int unsigned SumHighW = Wt2W - SumLowW;
   localparam int unsigned NumFactors = 6;
 
   typedef logic [Wt2W-1:0] wide_t;
 
   // Offsets of the pieces of t*t that w is multiplied by
   localparam int unsigned SquareCuts[5] = '{0, 8, 16, 21, SquareW};
-
-  // Four-operand sum as two carry-save rows and an add in two halves, the upper half formed
-  // for both carries in
-  function automatic wide_t sum4(input wide_t a, input wide_t b, input wide_t c, input wide_t d);
-    wide_t s;
-    wide_t k;
-    wide_t s2;
-    wide_t k2;
-    logic [SumLowW:0] low;
-    logic [SumHighW-1:0] high;
-    logic [SumHighW-1:0] high_carry;
-    s = a ^ b ^ c;
-    k = ((a & b) | (a & c) | (b & c)) << 1;
-    s2 = s ^ k ^ d;
-    k2 = ((s & k) | (s & d) | (k & d)) << 1;
-    low = (SumLowW + 1)'(s2[SumLowW-1:0]) + (SumLowW + 1)'(k2[SumLowW-1:0]);
-    high = s2[Wt2W-1:SumLowW] + k2[Wt2W-1:SumLowW];
-    high_carry = s2[Wt2W-1:SumLowW] + k2[Wt2W-1:SumLowW] + 1'b1;
-    return {low[SumLowW] ? high_carry : high, low[SumLowW-1:0]};
-  endfunction
 
   // The depth is not needed past the time correction
   logic unused_depth;
@@ -224,11 +202,17 @@ module tsk_weight_slice
   wide_t squared4;
 
   assign weighted4 = ((WtW + 1)'(weighted_high4_q) <<< TimeLowW) + (WtW + 1)'(weighted_low4_q);
-  assign squared4 = sum4(
-      wide_t'(squared4_q[0]) << SquareCuts[0],
-      wide_t'(squared4_q[1]) << SquareCuts[1],
-      wide_t'(squared4_q[2]) << SquareCuts[2],
-      wide_t'(squared4_q[3]) << SquareCuts[3]
+
+  tsk_add4 #(
+      .Width(Wt2W)
+  ) u_squared (
+      .term_i({
+        wide_t'(squared4_q[3]) << SquareCuts[3],
+        wide_t'(squared4_q[2]) << SquareCuts[2],
+        wide_t'(squared4_q[1]) << SquareCuts[1],
+        wide_t'(squared4_q[0]) << SquareCuts[0]
+      }),
+      .sum_o(squared4)
   );
 
   logic valid5_q;
