@@ -1,4 +1,4 @@
-# Sign-off commands: unit equivalence and the netlist from unknown values
+# Sign-off commands: equivalence of the routed netlists and the netlist from unknown values
 
 EQUIV_TOOL := eqcheck
 GATES_TOOL := poppy
@@ -9,10 +9,16 @@ SIGNOFF_JOBS ?= 3
 SIGNOFF_THREADS ?= 1
 EQUIV_WALL ?= 1200
 
-# $(1) is the unit top and $(2) its file lists
-equiv_unit_cmd = SIGNOFF_STD_LIBS="$(SLOW_LIBS)" SIGNOFF_MACRO_LIBS="$(MACRO_LIBS)" \
-  SIGNOFF_DONT_USE="$(DONT_USE)" SIGNOFF_SDC=syn/constraints.sdc SIGNOFF_THREADS=$(SIGNOFF_THREADS) \
-  SIGNOFF_WALL=$(EQUIV_WALL) tools/signoff_equiv.sh $(1) $(SIGNOFF)/equiv/$(1) $(2)
+# Physical-only cells are found by their LEF, which gives them supply pins alone
+SIGNOFF_LEFS := $(wildcard $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_*.lef) \
+  $(addprefix $(FLOW_HOME)/platforms/asap7/lef/,$(addsuffix .lef,$(MACROS)))
+
+# $(1) is the layout top's name, $(2) its module, $(3) its layout folder, $(4) its file list and
+# $(5) its parameters
+equiv_layout_cmd = SIGNOFF_STD_LIBS="$(SLOW_LIBS)" SIGNOFF_MACRO_LIBS="$(MACRO_LIBS)" \
+  SIGNOFF_DONT_USE="$(DONT_USE)" SIGNOFF_SDC=syn/constraints.sdc SIGNOFF_LEFS="$(SIGNOFF_LEFS)" \
+  SIGNOFF_THREADS=$(SIGNOFF_THREADS) SIGNOFF_WALL=$(EQUIV_WALL) \
+  tools/signoff_equiv.sh $(1) $(2) $(SIGNOFF)/equiv/$(1) $(3) $(4) $(5)
 
 # The top netlist of make synth, built again in the sign-off folder
 SIGNOFF_NETLIST := $(SIGNOFF)/top/synth/tsk_top.v
