@@ -229,38 +229,34 @@ $(COV)/top/%/coverage.dat: $(COV_TOP_BIN)
 	  --seed $(call top_seed,$*) >run.log 2>&1 || true; }; \
 	echo "top/$* run $$(( $$(date +%s) - start )) s" >time
 
-# Sign-off: every unit netlist against its RTL, and the top netlist from unknown values.
-# The largest units run one at a time with every sign-off thread, the others side by side.
-EQUIV_TOPS := $(foreach unit,$(UNITS),$(call unit_tops,$(unit)))
-EQUIV_LARGE := $(filter tsk_acc tsk_jettime,$(EQUIV_TOPS))
-EQUIV_SMALL := $(filter-out $(EQUIV_LARGE),$(EQUIV_TOPS))
+# Sign-off: the routed netlist of every layout top against the RTL of its module at its
+# parameters, and the top netlist from unknown values. PNR_DIR may name the layout folder of
+# another build.
+EQUIV_TOPS := $(or $(LAYOUT_TOPS),$(PNR_UNITS))
 equiv_results = $(foreach top,$(1),$(SIGNOFF)/equiv/$(top)/result)
-$(foreach unit,$(UNITS),$(foreach module,$(call unit_tops,$(unit)), \
-  $(eval EQUIV_LISTS_$(module) := $(call unit_lists,$(unit)))))
 
 .PHONY: equiv gates gates-top
 
 equiv:
 	$(call need,$(SYNTH_TOOL) $(EQUIV_TOOL) timeout)
 	@rm -f $(call equiv_results,$(EQUIV_TOPS))
-	@$(MAKE) --no-print-directory -k -j$(SIGNOFF_JOBS) $(call equiv_results,$(EQUIV_SMALL)) || true
-	@$(MAKE) --no-print-directory -k -j1 SIGNOFF_THREADS=$(SIGNOFF_JOBS) \
-	  $(call equiv_results,$(EQUIV_LARGE)) || true
-	@printf '%-14s %-16s %9s %8s %8s\n' unit result cells synth_s equiv_s; failed=; \
+	@$(MAKE) --no-print-directory -k -j$(SIGNOFF_JOBS) $(call equiv_results,$(EQUIV_TOPS)) || true
+	@printf '%-16s %-18s %9s %9s %8s %8s\n' top result synth routed synth_s equiv_s; failed=; \
 	for top in $(EQUIV_TOPS); do \
 	  line=$$(tail -n 1 $(SIGNOFF)/equiv/$$top/result 2>/dev/null || echo "$$top missing"); \
 	  verdict=$$(echo "$$line" | cut -d' ' -f2); \
-	  field() { echo "$$line" | grep -o "$$1=[0-9]*" | cut -d= -f2; }; \
-	  printf '%-14s %-16s %9s %8s %8s\n' $$top $$verdict "$$(field cells)" "$$(field synth_s)" \
-	    "$$(field equiv_s)"; \
+	  field() { echo "$$line" | grep -o " $$1=[0-9]*" | cut -d= -f2; }; \
+	  printf '%-16s %-18s %9s %9s %8s %8s\n' $$top $$verdict "$$(field synth_cells)" \
+	    "$$(field routed_cells)" "$$(field synth_s)" "$$(field equiv_s)"; \
 	  [ "$$verdict" = passed ] || failed="$$failed $$top"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "equiv: not proved:$$failed" >&2; exit 1; fi
-	@echo "equiv: every unit netlist equals its RTL"
+	@echo "equiv: every routed netlist equals its RTL"
 
 $(SIGNOFF)/equiv/%/result:
 	@echo "equiv: $* started"
-	@$(call equiv_unit_cmd,$*,$(EQUIV_LISTS_$*))
+	@$(if $(call pnr_module,$*),$(call equiv_layout_cmd,$*,$(call pnr_module,$*),$(PNR_DIR)/$*, \
+	  $(call pnr_list,$*),$(call pnr_params,$*)),mkdir -p $(@D) && echo "$* not-in-table rc=1" >$@)
 	@echo "equiv: $$(cat $@)"
 
 SIGNOFF_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) syn/constraints.sdc tools/synth.tcl
