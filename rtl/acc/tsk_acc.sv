@@ -6,7 +6,10 @@
 // of three rows are read out through registered per-tower selects and an AND-OR tree.
 module tsk_acc
   import tsk_pkg::*;
-(
+#(
+    // Lanes built, fewer only in the reduced-size layout build
+    parameter int unsigned BuiltLanes = NumLanes
+) (
     input logic clk_i,
     // Lint takes the assertions' disable iff for a synchronous use of the reset
     // verilator lint_off SYNCASYNCNET
@@ -72,7 +75,9 @@ module tsk_acc
   logic [NumLanes-1:0] lane_write;
   logic [NumLanes-1:0] lane_write_copy;
 
-  for (genvar l = 0; l < NumLanes; l++) begin : g_lane
+  `TSK_ASSERT_INIT(a_built_lanes, BuiltLanes >= 1 && BuiltLanes <= NumLanes)
+
+  for (genvar l = 0; l < BuiltLanes; l++) begin : g_lane
     localparam int unsigned Slice = l / 2;
     localparam bit Odd = (l % 2) == 1;
 
@@ -90,6 +95,14 @@ module tsk_acc
         .write_o     (lane_write[l]),
         .write_copy_o(lane_write_copy[l])
     );
+  end
+
+  // A lane left out reads as never touched, so the read-out never selects it
+  for (genvar l = BuiltLanes; l < NumLanes; l++) begin : g_absent_lane
+    assign lane_mom[l] = '0;
+    assign lane_touched[l] = '0;
+    assign lane_write[l] = 1'b0;
+    assign lane_write_copy[l] = 1'b0;
   end
 
   // Read-out select stage, one beat per row group

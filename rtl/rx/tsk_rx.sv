@@ -8,7 +8,10 @@
 module tsk_rx
   import tsk_pkg::*;
   import tsk_rx_pkg::*;
-(
+#(
+    // Lanes built, fewer only in the reduced-size layout build
+    parameter int unsigned BuiltLanes = NumLanes
+) (
     input logic clk_i,
     // The assertions sample the reset in their disable condition, so lint sees it used both ways
     // verilator lint_off SYNCASYNCNET
@@ -274,7 +277,9 @@ module tsk_rx
   assign even_raddr = record_base + read_step_q;
   assign odd_raddr = record_base + read_step_q - StepW'(CellsPerFrame);
 
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+  `TSK_ASSERT_INIT(a_built_lanes, BuiltLanes >= 1 && BuiltLanes <= NumLanes)
+
+  for (genvar lane = 0; lane < BuiltLanes; lane++) begin : g_lane
     tsk_rx_lane u_lane (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
@@ -302,6 +307,17 @@ module tsk_rx
         .record_raddr_i  (lane % 2 == 0 ? even_raddr : odd_raddr),
         .record_o        (lane_record[lane])
     );
+  end
+
+  // A lane left out sends no records and reports no errors
+  for (genvar lane = BuiltLanes; lane < NumLanes; lane++) begin : g_absent_lane
+    assign lane_err[lane] = '0;
+    assign lane_count[lane] = '0;
+    assign lane_energy[lane] = '0;
+    assign lane_record[lane] = '0;
+
+    logic unused_lane;
+    assign unused_lane = ^{lane_valid_i[lane], lane_sof_i[lane], lane_data_i[lane]};
   end
 
   // Readout and lane health
