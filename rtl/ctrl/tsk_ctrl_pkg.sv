@@ -109,6 +109,52 @@ package tsk_ctrl_pkg;
 
   typedef logic [NumRegs-1:0] reg_sel_t;
 
+  // Access flags of a local register
+  typedef logic [2:0] reg_flags_t;
+
+  localparam reg_flags_t Plain = 3'b000;
+  localparam reg_flags_t ReadOnly = 3'b100;
+  localparam reg_flags_t Banked = 3'b010;
+  localparam reg_flags_t Snapshot = 3'b001;
+
+  // Local register map, which both decode() and read_select() are built from. The edge tables
+  // take one word per edge and start on a 64-byte boundary.
+  typedef struct packed {
+    logic [AddrW-1:0] addr;
+    int unsigned words;
+    reg_flags_t flags;
+  } reg_map_t;
+
+  localparam reg_map_t RegMap[NumRegs] = '{
+      RegId: '{AddrId, 1, ReadOnly},
+      RegVersion: '{AddrVersion, 1, ReadOnly},
+      RegCtrl: '{AddrCtrl, 1, Plain},
+      RegStatus: '{AddrStatus, 1, ReadOnly},
+      RegErr: '{AddrErr, 1, Plain},
+      RegIrqEn: '{AddrIrqEn, 1, Plain},
+      RegOrbitLen: '{AddrOrbitLen, 1, Plain},
+      RegRecoverCount: '{AddrRecoverCount, 1, Plain},
+      RegCrossing: '{AddrCrossing, 1, ReadOnly},
+      RegOrbit: '{AddrOrbit, 1, ReadOnly},
+      RegLaneSticky0: '{AddrLaneSticky0, 1, ReadOnly},
+      RegLaneSticky1: '{AddrLaneSticky1, 1, ReadOnly},
+      RegOrbitLenActive: '{AddrOrbitLenActive, 1, ReadOnly},
+      RegWindow: '{AddrWindow, 1, Banked},
+      RegSeedThr: '{AddrSeedThr, 1, Banked},
+      RegPuEn: '{AddrPuEn, 1, Banked},
+      RegT0: '{AddrT0, 1, Banked},
+      RegEMin: '{AddrEMin, 1, Banked},
+      RegTMax: '{AddrTMax, 1, Banked},
+      RegFracMin: '{AddrFracMin, 1, Banked},
+      RegHistShift: '{AddrHistShift, 1, Banked},
+      RegZEdge: '{AddrZEdge, NumZEdges, Banked},
+      RegEtEdge: '{AddrEtEdge, NumEtEdges, Banked},
+      RegMonCtrl: '{AddrMonCtrl, 1, Plain},
+      RegSnapOrbit: '{AddrSnapOrbit, 1, ReadOnly | Snapshot},
+      RegSnapSkipped: '{AddrSnapSkipped, 1, ReadOnly | Snapshot},
+      RegSpyCtrl: '{AddrSpyCtrl, 1, Plain}
+  };
+
   // One decoded APB address
   typedef struct packed {
     logic hit;
@@ -168,81 +214,51 @@ package tsk_ctrl_pkg;
   function automatic reg_sel_t read_select(input logic [AddrW-1:0] addr);
     reg_sel_t sel;
     sel = '0;
-    sel[RegId] = addr == AddrId;
-    sel[RegVersion] = addr == AddrVersion;
-    sel[RegCtrl] = addr == AddrCtrl;
-    sel[RegStatus] = addr == AddrStatus;
-    sel[RegErr] = addr == AddrErr;
-    sel[RegIrqEn] = addr == AddrIrqEn;
-    sel[RegOrbitLen] = addr == AddrOrbitLen;
-    sel[RegRecoverCount] = addr == AddrRecoverCount;
-    sel[RegCrossing] = addr == AddrCrossing;
-    sel[RegOrbit] = addr == AddrOrbit;
-    sel[RegLaneSticky0] = addr == AddrLaneSticky0;
-    sel[RegLaneSticky1] = addr == AddrLaneSticky1;
-    sel[RegOrbitLenActive] = addr == AddrOrbitLenActive;
-    sel[RegWindow] = addr == AddrWindow;
-    sel[RegSeedThr] = addr == AddrSeedThr;
-    sel[RegPuEn] = addr == AddrPuEn;
-    sel[RegT0] = addr == AddrT0;
-    sel[RegEMin] = addr == AddrEMin;
-    sel[RegTMax] = addr == AddrTMax;
-    sel[RegFracMin] = addr == AddrFracMin;
-    sel[RegHistShift] = addr == AddrHistShift;
-    sel[RegMonCtrl] = addr == AddrMonCtrl;
-    sel[RegSnapOrbit] = addr == AddrSnapOrbit;
-    sel[RegSnapSkipped] = addr == AddrSnapSkipped;
-    sel[RegSpyCtrl] = addr == AddrSpyCtrl;
-    sel[RegZEdge] = addr[AddrW-1:6] == AddrZEdge[AddrW-1:6] && addr[1:0] == 2'b00 &&
-        32'(addr[5:2]) < NumZEdges;
-    sel[RegEtEdge] = addr[AddrW-1:6] == AddrEtEdge[AddrW-1:6] && addr[1:0] == 2'b00 &&
-        32'(addr[5:2]) < NumEtEdges;
+    for (int unsigned r = 0; r < NumRegs; r++) begin
+      if (RegMap[r].words == 1) begin
+        sel[r] = addr == RegMap[r].addr;
+      end else begin
+        sel[r] = addr[AddrW-1:EdgeW+2] == RegMap[r].addr[AddrW-1:EdgeW+2] &&
+            addr[1:0] == 2'b00 && 32'(addr[EdgeW+1:2]) < RegMap[r].words;
+      end
+    end
     return sel;
   endfunction
 
   function automatic decode_t decode(input logic [AddrW-1:0] addr);
     decode_t d;
+    logic found;
 
     d = '0;
     d.hit = 1'b1;
 
     // Local registers
-    case (addr)
-      AddrId: {d.regsel, d.read_only} = {RegId, 1'b1};
-      AddrVersion: {d.regsel, d.read_only} = {RegVersion, 1'b1};
-      AddrCtrl: d.regsel = RegCtrl;
-      AddrStatus: {d.regsel, d.read_only} = {RegStatus, 1'b1};
-      AddrErr: d.regsel = RegErr;
-      AddrIrqEn: d.regsel = RegIrqEn;
-      AddrOrbitLen: d.regsel = RegOrbitLen;
-      AddrRecoverCount: d.regsel = RegRecoverCount;
-      AddrCrossing: {d.regsel, d.read_only} = {RegCrossing, 1'b1};
-      AddrOrbit: {d.regsel, d.read_only} = {RegOrbit, 1'b1};
-      AddrLaneSticky0: {d.regsel, d.read_only} = {RegLaneSticky0, 1'b1};
-      AddrLaneSticky1: {d.regsel, d.read_only} = {RegLaneSticky1, 1'b1};
-      AddrOrbitLenActive: {d.regsel, d.read_only} = {RegOrbitLenActive, 1'b1};
-      AddrWindow: {d.regsel, d.banked} = {RegWindow, 1'b1};
-      AddrSeedThr: {d.regsel, d.banked} = {RegSeedThr, 1'b1};
-      AddrPuEn: {d.regsel, d.banked} = {RegPuEn, 1'b1};
-      AddrT0: {d.regsel, d.banked} = {RegT0, 1'b1};
-      AddrEMin: {d.regsel, d.banked} = {RegEMin, 1'b1};
-      AddrTMax: {d.regsel, d.banked} = {RegTMax, 1'b1};
-      AddrFracMin: {d.regsel, d.banked} = {RegFracMin, 1'b1};
-      AddrHistShift: {d.regsel, d.banked} = {RegHistShift, 1'b1};
-      AddrMonCtrl: d.regsel = RegMonCtrl;
-      AddrSnapOrbit: {d.regsel, d.read_only, d.snapshot} = {RegSnapOrbit, 2'b11};
-      AddrSnapSkipped: {d.regsel, d.read_only, d.snapshot} = {RegSnapSkipped, 2'b11};
-      AddrSpyCtrl: d.regsel = RegSpyCtrl;
-      default: begin
-        d.lut   = 1'b1;
-        d.index = window_index(addr, BaseOffset);
-        if (in_window(addr, AddrZEdge, NumZEdges)) begin
-          {d.lut, d.regsel, d.banked} = {1'b0, RegZEdge, 1'b1};
-          d.edge_index = EdgeW'(window_index(addr, AddrZEdge));
-        end else if (in_window(addr, AddrEtEdge, NumEtEdges)) begin
-          {d.lut, d.regsel, d.banked} = {1'b0, RegEtEdge, 1'b1};
-          d.edge_index = EdgeW'(window_index(addr, AddrEtEdge));
-        end else if (in_window(addr, BaseOffset, OffsetEntries)) begin
+    found = 1'b0;
+    for (int unsigned r = 0; r < NumRegs; r++) begin
+      if (RegMap[r].words == 1 && addr == RegMap[r].addr) begin
+        found = 1'b1;
+        d.regsel = reg_e'(r);
+        {d.read_only, d.banked, d.snapshot} = RegMap[r].flags;
+      end
+    end
+
+    if (!found) begin
+      d.lut   = 1'b1;
+      d.index = window_index(addr, BaseOffset);
+
+      // Edge tables
+      for (int unsigned r = 0; r < NumRegs; r++) begin
+        if (RegMap[r].words > 1 && in_window(addr, RegMap[r].addr, RegMap[r].words)) begin
+          found = 1'b1;
+          {d.lut, d.regsel} = {1'b0, reg_e'(r)};
+          {d.read_only, d.banked, d.snapshot} = RegMap[r].flags;
+          d.edge_index = EdgeW'(window_index(addr, RegMap[r].addr));
+        end
+      end
+
+      // LUT windows
+      if (!found) begin
+        if (in_window(addr, BaseOffset, OffsetEntries)) begin
           {d.lut_id, d.banked} = {LutOffset, 1'b1};
         end else if (in_window(addr, BaseWalk, WalkEntries)) begin
           {d.lut_id, d.banked} = {LutWalk, 1'b1};
@@ -282,7 +298,7 @@ package tsk_ctrl_pkg;
           d = '0;
         end
       end
-    endcase
+    end
 
     return d;
   endfunction
