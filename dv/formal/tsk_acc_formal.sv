@@ -26,14 +26,21 @@ module tsk_acc_formal
   assign parity = start_i ? !parity_q : parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_q   <= AgeMax;
-      parity_q <= 1'b1;
-    end else begin
-      slot_q   <= slot == AgeMax ? AgeMax : slot + 1'b1;
-      parity_q <= parity;
-    end
+    if (!rst_ni) parity_q <= 1'b1;
+    else parity_q <= parity;
   end
+
+  tsk_formal_counter #(
+      .Width     (5),
+      .ResetValue(AgeMax),
+      .LoadValue (5'd1),
+      .Limit     (AgeMax)
+  ) u_slot (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (start_i),
+      .count_o(slot_q)
+  );
 
   tower_mom_t [1:0][TowersPerLane-1:0] mom;
   logic [1:0][TowersPerLane-1:0] touched;
@@ -107,16 +114,21 @@ module tsk_acc_formal
   logic read_parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_age_q <= AgeMax;
-      read_parity_q <= 1'b0;
-    end else if (slot == 5'(LastSlot)) begin
-      read_age_q <= 5'd1;
-      read_parity_q <= parity;
-    end else if (read_age_q != AgeMax) begin
-      read_age_q <= read_age_q + 1'b1;
-    end
+    if (!rst_ni) read_parity_q <= 1'b0;
+    else if (slot == 5'(LastSlot)) read_parity_q <= parity;
   end
+
+  tsk_formal_counter #(
+      .Width     (5),
+      .ResetValue(AgeMax),
+      .LoadValue (5'd1),
+      .Limit     (AgeMax)
+  ) u_read_age (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (slot == 5'(LastSlot)),
+      .count_o(read_age_q)
+  );
 
   always_comb begin
     if (rst_ni) begin

@@ -26,14 +26,21 @@ module tsk_acc_props
   assign parity = wcell_start_i ? wcell_ctx_i.seq[0] : parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_q   <= AgeMax;
-      parity_q <= 1'b0;
-    end else begin
-      slot_q   <= slot == AgeMax ? AgeMax : slot + 1'b1;
-      parity_q <= parity;
-    end
+    if (!rst_ni) parity_q <= 1'b0;
+    else parity_q <= parity;
   end
+
+  tsk_formal_counter #(
+      .Width     (5),
+      .ResetValue(AgeMax),
+      .LoadValue (5'd1),
+      .Limit     (AgeMax)
+  ) u_slot (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (wcell_start_i),
+      .count_o(slot_q)
+  );
 
   // Sequential reference: every tower's sums over the cells of each copy's last crossing
   tower_mom_t [1:0][TowersPerLane-1:0] ref_q[NumLanes];
@@ -70,16 +77,21 @@ module tsk_acc_props
   logic reading;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_age_q <= AgeMax;
-      read_parity_q <= 1'b0;
-    end else if (slot == 5'(LastSlot)) begin
-      read_age_q <= 5'd1;
-      read_parity_q <= parity;
-    end else if (read_age_q != AgeMax) begin
-      read_age_q <= read_age_q + 1'b1;
-    end
+    if (!rst_ni) read_parity_q <= 1'b0;
+    else if (slot == 5'(LastSlot)) read_parity_q <= parity;
   end
+
+  tsk_formal_counter #(
+      .Width     (5),
+      .ResetValue(AgeMax),
+      .LoadValue (5'd1),
+      .Limit     (AgeMax)
+  ) u_read_age (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (slot == 5'(LastSlot)),
+      .count_o(read_age_q)
+  );
 
   assign reading = read_age_q >= 5'd1 && read_age_q <= 5'(NumRowGroups + 1);
 

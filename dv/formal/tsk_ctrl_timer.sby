@@ -10,8 +10,8 @@ depth 40
 smtbmc yices
 
 [script]
-main: read_slang -D SYNTHESIS -D NO_COMMAND_AT_SYNC --top tsk_ctrl_timer_formal -I . tsk_pkg.sv tsk_ctrl_pkg.sv tsk_ctrl_timer.sv tsk_ctrl_timer_formal.sv
-at_sync: read_slang -D SYNTHESIS --top tsk_ctrl_timer_formal -I . tsk_pkg.sv tsk_ctrl_pkg.sv tsk_ctrl_timer.sv tsk_ctrl_timer_formal.sv
+main: read_slang -D SYNTHESIS -D NO_COMMAND_AT_SYNC --top tsk_ctrl_timer_formal -I . tsk_pkg.sv tsk_ctrl_pkg.sv tsk_ctrl_timer.sv tsk_formal_counter.sv tsk_ctrl_timer_formal.sv
+at_sync: read_slang -D SYNTHESIS --top tsk_ctrl_timer_formal -I . tsk_pkg.sv tsk_ctrl_pkg.sv tsk_ctrl_timer.sv tsk_formal_counter.sv tsk_ctrl_timer_formal.sv
 prep -top tsk_ctrl_timer_formal
 
 [files]
@@ -19,4 +19,5 @@ prep -top tsk_ctrl_timer_formal
 ../../rtl/common/tsk_pkg.sv
 ../../rtl/ctrl/tsk_ctrl_pkg.sv
 ../../rtl/ctrl/tsk_ctrl_timer.sv
+tsk_formal_counter.sv
 tsk_ctrl_timer_formal.sv

@@ -63,16 +63,20 @@ module tsk_ctrl_timer_formal
   logic [GapW-1:0] gap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      launched_q <= 1'b0;
-      gap_q <= '0;
-    end else if (launch) begin
-      launched_q <= 1'b1;
-      gap_q <= GapW'(1);
-    end else if (gap_q != GapW'(GapMax)) begin
-      gap_q <= gap_q + 1'b1;
-    end
+    if (!rst_ni) launched_q <= 1'b0;
+    else if (launch) launched_q <= 1'b1;
   end
+
+  tsk_formal_counter #(
+      .Width    (GapW),
+      .LoadValue(GapW'(1)),
+      .Limit    (GapW'(GapMax))
+  ) u_gap (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (launch),
+      .count_o(gap_q)
+  );
 
   // A command in cycle c acts on launches from c + 2 on, as the launch in c + 1 was decided in c.
   // These track commands old enough to act, since the last launch and the one before it.

@@ -23,16 +23,20 @@ module tsk_ctrl_timer_props
   logic [GapW-1:0] gap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      launched_q <= 1'b0;
-      gap_q <= '0;
-    end else if (launch_o) begin
-      launched_q <= 1'b1;
-      gap_q <= GapW'(1);
-    end else if (gap_q != GapW'(FrameSent)) begin
-      gap_q <= gap_q + 1'b1;
-    end
+    if (!rst_ni) launched_q <= 1'b0;
+    else if (launch_o) launched_q <= 1'b1;
   end
+
+  tsk_formal_counter #(
+      .Width    (GapW),
+      .LoadValue(GapW'(1)),
+      .Limit    (GapW'(FrameSent))
+  ) u_gap (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (launch_o),
+      .count_o(gap_q)
+  );
 
   // Commands old enough to act on a launch, since the last launch and the one before it
   logic resync_prev_q;

@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top tsk_out_formal -I . tsk_pkg.sv fakeregfile_128x64.sv tsk_ram_1r1w.sv tsk_out.sv tsk_out_formal.sv
+read_slang -D SYNTHESIS --top tsk_out_formal -I . tsk_pkg.sv fakeregfile_128x64.sv tsk_ram_1r1w.sv tsk_out.sv tsk_formal_counter.sv tsk_out_formal.sv
 prep -top tsk_out_formal
 
 [files]
@@ -15,4 +15,5 @@ prep -top tsk_out_formal
 ../../rtl/common/tsk_ram_1r1w.sv
 ../../rtl/common/sim/fakeregfile_128x64.sv
 ../../rtl/sort_out/tsk_out.sv
+tsk_formal_counter.sv
 tsk_out_formal.sv

@@ -81,11 +81,17 @@ module tsk_out_formal
   assign due  = launched_q[OutOffset-1];
   assign busy = |launched_q[OutOffset-1+:WordsPerFrame];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) left_q <= '0;
-    else if (out_sof[0]) left_q <= 4'(WordsPerFrame - 1);
-    else if (left_q != '0) left_q <= left_q - 4'd1;
-  end
+  tsk_formal_counter #(
+      .Width    (4),
+      .LoadValue(4'(WordsPerFrame - 1)),
+      .Limit    ('0),
+      .Down     (1'b1)
+  ) u_left (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (out_sof[0]),
+      .count_o(left_q)
+  );
 
   // Launches whose frame has not started, oldest first
   localparam int unsigned MaxPending = (OutOffset + CyclesPerCrossing - 2) / CyclesPerCrossing;

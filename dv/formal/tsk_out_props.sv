@@ -14,11 +14,17 @@ module tsk_out_props
   // Words left in the frame after this cycle
   logic [3:0] left_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) left_q <= '0;
-    else if (out_sof_o[0]) left_q <= 4'(WordsPerFrame - 1);
-    else if (left_q != '0) left_q <= left_q - 4'd1;
-  end
+  tsk_formal_counter #(
+      .Width    (4),
+      .LoadValue(4'(WordsPerFrame - 1)),
+      .Limit    ('0),
+      .Down     (1'b1)
+  ) u_left (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (out_sof_o[0]),
+      .count_o(left_q)
+  );
 
   // Launch history, bit k set when a launch was k + 1 cycles ago
   logic [OutOffset-1:0] launched_q;

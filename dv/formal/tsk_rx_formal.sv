@@ -279,7 +279,6 @@ module tsk_rx_formal
       done_role_q <= '0;
       result_q <= 1'b0;
       result_entry_q <= '0;
-      result_age_q <= '0;
     end else begin
       entry_q <= entry;
       for (int role = Cur; role <= Old; role++) begin
@@ -293,14 +292,18 @@ module tsk_rx_formal
       done_q <= done;
       done_role_q <= done_role;
       result_q <= read;
-      if (read) begin
-        result_entry_q <= read_entry;
-        result_age_q   <= '0;
-      end else if (result_age_q != 4'hf) begin
-        result_age_q <= result_age_q + 1'b1;
-      end
+      if (read) result_entry_q <= read_entry;
     end
   end
+
+  tsk_formal_counter #(
+      .Width(4)
+  ) u_result_age (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (read),
+      .count_o(result_age_q)
+  );
 
   // What the readout of a crossing must show, from the cycle after the readout
   logic shown_q;

@@ -200,7 +200,6 @@ module tsk_rx_props
       frame_q <= '0;
       result_q <= 1'b0;
       shown_q <= 1'b0;
-      result_age_q <= '0;
       result_xing_q <= '0;
       result_q_charge <= '0;
     end else begin
@@ -213,14 +212,20 @@ module tsk_rx_props
       result_q <= read;
       if (read) begin
         shown_q <= 1'b1;
-        result_age_q <= '0;
         result_xing_q <= read_xing;
         result_q_charge <= read_charge;
-      end else if (result_age_q != 4'hf) begin
-        result_age_q <= result_age_q + 1'b1;
       end
     end
   end
+
+  tsk_formal_counter #(
+      .Width(4)
+  ) u_result_age (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (read),
+      .count_o(result_age_q)
+  );
 
   // Every launched crossing is read out once, 20 cycles after its launch, with its context
   a_readout_once :

@@ -5,4 +5,5 @@
 dv/unit/ctrl/tb_ctrl_ref_pkg.sv
 dv/unit/ctrl/tb_ctrl_bench.sv
 dv/unit/ctrl/tb_ctrl.sv
+dv/formal/tsk_formal_counter.sv
 dv/formal/tsk_ctrl_timer_props.sv

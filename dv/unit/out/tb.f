@@ -4,4 +4,5 @@
 -f rtl/sort_out/out.f
 dv/unit/out/tb_out_harness.sv
 dv/unit/out/tb_out.sv
+dv/formal/tsk_formal_counter.sv
 dv/formal/tsk_out_props.sv
