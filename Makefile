@@ -90,10 +90,26 @@ lint:
 	  $(addprefix lint-,$(LINT_TOPS))
 	$(if $(TOP_MISSING),@echo "lint: tsk_top is left out until these exist: $(TOP_MISSING)")
 
+# Every source must come out of the formatter unchanged, and a file that does not parse fails.
+# The formatter keeps the indentation of a row after an `include when it leaves that row's
+# alignment group flush left, so a second pass keeps the spacing inside every alignment group,
+# which re-indents each of its rows. Switching the formatter off in a file is refused.
+FORMAT_SOURCES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
+FORMAT_GROUPS := assignment_statement case_items class_member_variable distribution_items \
+  enum_assignment_statement formal_parameters module_net_variable named_parameter named_port \
+  port_declarations struct_union_members
+FORMAT_KEEP_SPACING := $(FORMAT_GROUPS:%=--%_alignment=preserve)
+
 lint-format:
-	$(call need,verible-verilog-format)
-	@unformatted=; for file in $$(find rtl dv -name '*.sv' | sort); do \
-	  verible-verilog-format --verify $$file >/dev/null 2>&1 || unformatted="$$unformatted $$file"; \
+	$(call need,verible-verilog-format cmp mktemp)
+	@sources="$(FORMAT_SOURCES)"; [ -n "$$sources" ] || { echo "lint-format: no sources" >&2; exit 1; }; \
+	formatted=$$(mktemp); trap 'rm -f $$formatted' EXIT; \
+	unformatted=; for file in $$sources; do \
+	  if grep -Hn 'verilog_format: *off' $$file >&2; then unformatted="$$unformatted $$file"; continue; fi; \
+	  for options in '' '$(FORMAT_KEEP_SPACING)'; do \
+	    if ! verible-verilog-format --failsafe_success=false $$options $$file >$$formatted \
+	      || ! cmp -s $$file $$formatted; then unformatted="$$unformatted $$file"; break; fi; \
+	  done; \
 	done; \
 	if [ -n "$$unformatted" ]; then echo "not formatted:$$unformatted" >&2; exit 1; fi
 
