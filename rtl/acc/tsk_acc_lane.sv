@@ -26,7 +26,8 @@ module tsk_acc_lane
 
   `include "tsk_assert.svh"
 
-tower_mom_t [1:0][TowersPerLane-1:0] mom_q;
+  // Tower copies
+  tower_mom_t [1:0][TowersPerLane-1:0] mom_q;
   logic [1:0][TowersPerLane-1:0] touched_q;
 
   // Read
