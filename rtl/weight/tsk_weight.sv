@@ -5,7 +5,10 @@
 // and context are only delayed. The LUT bus agent writes all copies and reads slice 0.
 module tsk_weight
   import tsk_pkg::*;
-(
+#(
+    // Slices built, fewer only in the reduced-size layout build
+    parameter int unsigned BuiltSlices = NumSlices
+) (
     input logic clk_i,
     // Lint takes the assertions' disable iff for a synchronous use of the reset
     // verilator lint_off SYNCASYNCNET
@@ -87,7 +90,9 @@ module tsk_weight
   assign e_min = {cfg_i[1].e_min, cfg_i[0].e_min};
   assign t_max = {cfg_i[1].t_max, cfg_i[0].t_max};
 
-  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+  `TSK_ASSERT_INIT(a_built_slices, BuiltSlices >= 1 && BuiltSlices <= NumSlices)
+
+  for (genvar s = 0; s < BuiltSlices; s++) begin : g_slice
     tsk_weight_slice u_slice (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -102,6 +107,15 @@ module tsk_weight
         .lut_rdata_o(lut_rdata[s]),
         .wcell_o    (wcell_o[s])
     );
+  end
+
+  // A slice left out passes no cells, and its table copy is never read
+  for (genvar s = BuiltSlices; s < NumSlices; s++) begin : g_absent_slice
+    assign wcell_o[s]   = '0;
+    assign lut_rdata[s] = '0;
+
+    logic unused_slice;
+    assign unused_slice = ^{corr_i[s], lut_en[s]};
   end
 
 `ifndef SYNTHESIS
