@@ -90,10 +90,12 @@ lint:
 	  $(addprefix lint-,$(LINT_TOPS))
 	$(if $(TOP_MISSING),@echo "lint: tsk_top is left out until these exist: $(TOP_MISSING)")
 
-# Every source must come out of the formatter unchanged, and a file that does not parse fails.
-# The formatter keeps the indentation of a row after an `include when it leaves that row's
-# alignment group flush left, so a second pass keeps the spacing inside every alignment group,
-# which re-indents each of its rows. Switching the formatter off in a file is refused.
+# Every source must come out of the formatter unchanged. --verify is not used, because it
+# passes a file that does not parse or that the formatter gave up on. The formatter moves a
+# declaration of a named type that follows an `include to column 0 when its alignment group
+# is left flush left, so a second pass keeps the spacing inside every alignment group, which
+# indents each row from the syntax tree. Such a row then fails one pass or the other, and a
+# label above it cures that. A file that switches the formatter off fails.
 FORMAT_SOURCES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 FORMAT_GROUPS := assignment_statement case_items class_member_variable distribution_items \
   enum_assignment_statement formal_parameters module_net_variable named_parameter named_port \
@@ -107,8 +109,12 @@ lint-format:
 	unformatted=; for file in $$sources; do \
 	  if grep -Hn 'verilog_format: *off' $$file >&2; then unformatted="$$unformatted $$file"; continue; fi; \
 	  for options in '' '$(FORMAT_KEEP_SPACING)'; do \
-	    if ! verible-verilog-format --failsafe_success=false $$options $$file >$$formatted \
-	      || ! cmp -s $$file $$formatted; then unformatted="$$unformatted $$file"; break; fi; \
+	    if ! verible-verilog-format --failsafe_success=false $$options $$file >$$formatted; then \
+	      unformatted="$$unformatted $$file"; break; \
+	    elif ! cmp -s $$file $$formatted; then \
+	      echo "$$file:" >&2; diff $$file $$formatted | head -n 8 >&2 || true; \
+	      unformatted="$$unformatted $$file"; break; \
+	    fi; \
 	  done; \
 	done; \
 	if [ -n "$$unformatted" ]; then echo "not formatted:$$unformatted" >&2; exit 1; fi
