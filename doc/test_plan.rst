@@ -81,8 +81,8 @@ Top-level tests
      - the model's CRC against a table version and its arithmetic at the specification's
        examples, without the RTL
    * - ``traffic``
-     - 2,000 back-to-back crossings from the toy generator with every lane full, random
-       skew, vertices, pile-up and delayed jets
+     - 2,000 back-to-back crossings from the toy generator at a pile-up of 120, with 95 % of
+       the lanes carrying five cell records, random skew, vertices and delayed jets
    * - ``plateau``
      - an equal-energy plateau gives one seed, at its first tower
    * - ``s0_zero``, ``single_cell``, ``saturated_cell``, ``time_range``
@@ -123,7 +123,11 @@ Top-level tests
        health, playback output equal to the capture's, and live frames cut by the switch to
        playback leaving no lane sticky in the playback
    * - ``accept`` (``make accept``)
-     - 20,000 back-to-back crossings
+     - 20,000 back-to-back crossings with five cell records on all 36 lanes and a pile-up
+       drawn for each crossing from 0 to 200 interactions, 200 included. The run prints its
+       settings and figures, and fails unless every output word equals the model's, every
+       crossing gives its frame, one latency of at most 264 cycles holds on every crossing
+       and every jet time lies within one output LSB of the double-precision model
 
 Cover points
 ------------

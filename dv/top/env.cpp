@@ -597,6 +597,8 @@ void Env::physics_checks(const OutFrame& expect, const std::array<Frame, kOutLan
       }
       const double time_d = 16 * mean;
       const double spread_d = 16 * std::sqrt(std::max(0.0, s2 / s0));
+      ++times_compared;
+      worst_time_error = std::max(worst_time_error, std::abs(time - time_d));
       check(std::abs(time - time_d) <= 1.0,
             where + ": time " + std::to_string(time) + " vs double " + std::to_string(time_d));
       check(std::abs(double(spread) - spread_d) <= 1.0,

@@ -151,6 +151,8 @@ class Env {
   uint64_t frames_with_jets = 0;
   uint64_t jets_checked = 0;
   uint64_t delayed_seen = 0;
+  uint64_t times_compared = 0;    // jet times against the double-precision model
+  double worst_time_error = 0;    // in output LSB
   std::set<int64_t> latencies;
   bool in_reset = false;
   bool phantom_traffic = false;

@@ -93,7 +93,8 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s) {
   };
 
   // Pile-up, soft and spread over the region
-  for (int i = 0; i < s.pileup; ++i) {
+  ev.pileup = s.pileup_max > s.pileup ? rng.uniform(s.pileup, s.pileup_max) : s.pileup;
+  for (int i = 0; i < ev.pileup; ++i) {
     const double t = rng.gauss(0, 3 * s.t_rms);
     const int towers = rng.uniform(1, 4);
     for (int j = 0; j < towers; ++j)
@@ -127,7 +128,9 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s) {
       return energy[4 * (lane / 6) + t / 4][4 * (lane % 6) + t % 4];
     };
     std::sort(order.begin(), order.end(), [&](int a, int b) { return tower_et(a) > tower_et(b); });
-    const uint32_t count = rng.chance(s.full_lanes) ? 5 : uint32_t(rng.uniform(0, 4));
+    // A uniform draw can round up to 1, so a full_lanes of 1 takes no draw at all
+    const uint32_t count =
+        (s.full_lanes >= 1 || rng.chance(s.full_lanes)) ? 5 : uint32_t(rng.uniform(0, 4));
     ev.count[lane] = count;
     for (uint32_t i = 0; i < 5; ++i) {
       const int tower = order[i % 16];

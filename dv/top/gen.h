@@ -50,13 +50,14 @@ void fill_weight(Bank& bank, WeightCurve curve);
 
 struct EventSettings {
   int pileup = 120;          // interactions per crossing
+  int pileup_max = 0;        // above pileup, drawn per crossing from pileup to pileup_max
   double prompt_jets = 2.0;  // mean per crossing
   double delayed_fraction = 0.3;
   int delay_min = 100;  // time LSB, 1 ns
   int delay_max = 400;
   double z_rms = 50;  // mm
   double t_rms = 15;  // time LSB
-  double full_lanes = 0.95;
+  double full_lanes = 0.95;  // 1 puts five cell records on every lane
   double saturate = 0.01;
   double vertex_missing = 0.05;
 };
@@ -74,6 +75,7 @@ struct Event {
   std::array<uint32_t, kLanes> count{};
   bool vertex = true;
   int32_t z = 0;
+  int pileup = 0;
 };
 
 // Raw time that the bank corrects to the given true time

@@ -1,5 +1,7 @@
 #include "tests.h"
 
+#include <algorithm>
+#include <chrono>
 #include <cstdio>
 
 namespace tsk {
@@ -92,6 +94,93 @@ void test_traffic(Env& env, int crossings) {
   env.traffic(false);
   env.run(OUT_LATENCY + 40);
   env.check(env.frames_checked >= uint64_t(crossings), "every crossing gave a frame");
+  env.check(env.delayed_seen > 0, "the generator gave delayed jets");
+}
+
+// The customer's first use case: every lane full, pile-up up to 200, checked crossing by crossing
+void test_accept(Env& env) {
+  constexpr uint64_t kCrossings = 20000;
+  constexpr int kPileupMax = 200;
+  constexpr int kLatencyLimit = 264;
+  const auto started = std::chrono::steady_clock::now();
+  env.events.pileup = 0;
+  env.events.pileup_max = kPileupMax;
+  env.events.full_lanes = 1;
+
+  // Generator settings as drawn
+  uint64_t generated = 0, all_full = 0, at_max = 0;
+  int pileup_low = kPileupMax + 1, pileup_high = -1;
+  env.edit_event = [&](Event& ev, uint32_t) {
+    ++generated;
+    bool full = true;
+    for (int lane = 0; lane < kLanes; ++lane)
+      full = full && ev.count[lane] == 5 && ev.cells[lane].size() == 5;
+    if (full) ++all_full;
+    if (ev.pileup == kPileupMax) ++at_max;
+    pileup_low = std::min(pileup_low, ev.pileup);
+    pileup_high = std::max(pileup_high, ev.pileup);
+  };
+
+  // Frames of the generated crossings, in launch order
+  uint64_t frames = 0, words = 0, words_wrong = 0, gaps = 0;
+  int64_t previous = -1;
+  uint64_t previous_seq = 0;
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    ++frames;
+    for (int k = 0; k < kOutLanes; ++k)
+      for (int i = 0; i < kWords; ++i) {
+        ++words;
+        if (seen[k][i] != expect.words[k][i]) ++words_wrong;
+      }
+    if (previous >= 0 && (expect.launch != previous + 11 || expect.seq != previous_seq + 1)) ++gaps;
+    previous = expect.launch;
+    previous_seq = expect.seq;
+  };
+
+  bring_up(env, 700, standard_bank(env));
+  const uint64_t start = env.model.launches();
+  env.run_until([&] { return env.model.launches() - start >= kCrossings; },
+                int64_t(kCrossings) * 11 + 100, "crossings");
+  // Stopping off a launch cycle keeps the last generated crossing among the checked frames
+  env.run(1);
+  env.traffic(false);
+  env.run(OUT_LATENCY + 40);
+  const double seconds =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+
+  std::printf("accept: settings: %llu crossings generated, %llu with five cell records on all "
+              "%d lanes, pile-up drawn per crossing from 0 to %d (seen %d to %d), %llu crossings "
+              "at %d\n",
+              static_cast<unsigned long long>(generated), static_cast<unsigned long long>(all_full),
+              kLanes, kPileupMax, pileup_low, pileup_high, static_cast<unsigned long long>(at_max),
+              kPileupMax);
+  std::printf("accept: %llu frames checked of %llu crossings, %llu launch gaps, %llu words "
+              "compared, %llu differ\n",
+              static_cast<unsigned long long>(frames), static_cast<unsigned long long>(generated),
+              static_cast<unsigned long long>(gaps), static_cast<unsigned long long>(words),
+              static_cast<unsigned long long>(words_wrong));
+  std::printf("accept: %llu jet times against the double-precision model, worst difference "
+              "%.4f output LSB (limit 1), %llu jets, %llu delayed\n",
+              static_cast<unsigned long long>(env.times_compared), env.worst_time_error,
+              static_cast<unsigned long long>(env.jets_checked),
+              static_cast<unsigned long long>(env.delayed_seen));
+  std::string latencies;
+  for (int64_t l : env.latencies) latencies += " " + std::to_string(l);
+  std::printf("accept: latency%s cycles over %llu frames (limit %d)\n", latencies.c_str(),
+              static_cast<unsigned long long>(env.frames_checked), kLatencyLimit);
+  std::printf("accept: run time %.0f s for %lld cycles\n", seconds,
+              static_cast<long long>(env.cycle));
+
+  // Acceptance
+  env.check(generated >= kCrossings, "at least 20,000 crossings generated");
+  env.check(all_full == generated, "five cell records on every lane of every crossing");
+  env.check(at_max > 0 && pileup_high == kPileupMax, "crossings at the largest pile-up");
+  env.check(frames == generated && gaps == 0, "one frame for every crossing, back to back");
+  env.check(words_wrong == 0, "every output word equals the model's");
+  env.check(env.times_compared > 0 && env.worst_time_error <= 1.0,
+            "every jet time within 1 output LSB of the double-precision model");
+  env.check(env.latencies.size() == 1 && *env.latencies.begin() <= kLatencyLimit,
+            "one latency of at most 264 cycles on every crossing");
   env.check(env.delayed_seen > 0, "the generator gave delayed jets");
 }
 
@@ -988,7 +1077,7 @@ void test_health_boundary(Env& env) {
 const std::vector<TestCase>& test_cases() {
   static const std::vector<TestCase> cases = {
       {"traffic", 200000, [](Env& e) { test_traffic(e, 2000); }},
-      {"accept", 900000, [](Env& e) { test_traffic(e, 20000); }},
+      {"accept", 900000, test_accept},
       {"plateau", 120000, test_plateau},
       {"s0_zero", 120000, test_s0_zero},
       {"single_cell", 120000, test_single_cell},
