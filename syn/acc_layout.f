@@ -1,0 +1,2 @@
+-f rtl/acc/acc.f
+syn/tsk_acc_layout.sv

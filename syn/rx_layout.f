@@ -1,0 +1,2 @@
+-f rtl/rx/rx.f
+syn/tsk_rx_layout.sv
