@@ -23,6 +23,7 @@ proc read_list {path} {
 
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
+set count_instances [expr {[info exists ::env(SYNTH_INSTANCE_CELLS)] && $::env(SYNTH_INSTANCE_CELLS)}]
 
 foreach lib $::env(SYNTH_LIBS) {
   read_liberty $lib
@@ -31,6 +32,12 @@ set_dont_use $::env(SYNTH_DONT_USE)
 set_thread_count $::env(SYNTH_THREADS)
 set_design_rules -same_polarity
 set_reset_inputs $::env(SYNTH_RESET)
+
+# Every module keeps its name in the cell names, while logic is still optimised over the
+# borders, so the cells can be counted by instance of the top
+if {$count_instances} {
+  set_keep_hierarchy -all -across
+}
 
 lassign [read_list $::env(SYNTH_LIST)] files incdirs
 set include_args {}
@@ -48,10 +55,40 @@ read_rtl -top $top {*}$include_args {*}$parameter_args $files
 read_sdc $::env(SYNTH_SDC)
 
 synthesize
-write_netlist $out/$top.v
-report_cell_usage > $out/cells.rpt
+if {$count_instances} {
+  write_netlist -flat $out/$top.v
+  report_cell_usage -flat > $out/cells.rpt
+} else {
+  write_netlist $out/$top.v
+  report_cell_usage > $out/cells.rpt
+}
 report_design_area > $out/area.rpt
 report_worst_slack -max > $out/slack.rpt
 report_worst_slack -min >> $out/slack.rpt
 report_tns -max >> $out/slack.rpt
 report_checks -path_delay min_max > $out/paths.rpt
+
+# Cells by instance of the top, from the first level of each cell name. Cells of the top
+# itself count under the top's name.
+if {$count_instances} {
+  set counts [dict create]
+  foreach cell [get_cells *] {
+    set name [get_full_name $cell]
+    set cut [string first / $name]
+    if {$cut < 0} {
+      dict incr counts $top
+    } else {
+      dict incr counts [string range $name 0 [expr {$cut - 1}]]
+    }
+  }
+  set handle [open $out/instances.rpt w]
+  puts $handle [format "%-24s %10s" instance cells]
+  set total 0
+  foreach instance [lsort -dictionary [dict keys $counts]] {
+    set cells [dict get $counts $instance]
+    puts $handle [format "%-24s %10d" $instance $cells]
+    incr total $cells
+  }
+  puts $handle [format "%-24s %10d" total $total]
+  close $handle
+}

@@ -19,7 +19,7 @@ elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches \
 
 synth_cmd = SYNTH_TOP=tsk_top SYNTH_RESET=rst_ni SYNTH_LIST=rtl/tsk_top.f SYNTH_SDC=syn/constraints.sdc \
   SYNTH_OUT=$(BUILD)/synth SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
-  SYNTH_THREADS=$(NPROC) gatesyn tools/synth.tcl
+  SYNTH_INSTANCE_CELLS=1 SYNTH_THREADS=$(NPROC) gatesyn tools/synth.tcl
 
 # The top harness is built by the simulator's Verilator-compatible front end
 VERILATE_poppy := poppy verilate
