@@ -1,0 +1,2 @@
+-f rtl/jetfind/jetfind.f
+syn/tsk_jetfind_layout.sv
