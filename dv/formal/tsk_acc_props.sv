@@ -95,6 +95,21 @@ module tsk_acc_props
 
   assign reading = read_age_q >= 5'd1 && read_age_q <= 5'(NumRowGroups + 1);
 
+  // The readout checks below hold only while reading is high, so a slot count that never
+  // reaches slot 10 would pass them all. We check that every start opens the nine-cycle
+  // window on time and that no cell comes outside slots 0 to 9 of a crossing.
+  a_read_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wcell_start_i |-> ##CyclesPerCrossing reading [* NumRowGroups + 1] ##1 !reading)
+  else $error("[%m] assertion %s failed", "a_read_window");
+
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
+    a_cell_in_crossing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wcell_i[slice].valid |-> slot < 5'(CellSlots))
+    else $error("[%m] assertion %s failed", "a_cell_in_crossing");
+  end
+
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     // The copy under readout is not written
     a_read_copy_kept :
