@@ -55,6 +55,12 @@ module tsk_out_props
       out_valid_o != '0 |-> out_valid_o == '1 && (out_sof_o[0] || left_q != '0))
   else $error("[%m] assertion %s failed", "a_valid_in_frame");
 
+  // The word count must run out with the frame. A count that never does would let
+  // a_valid_in_frame pass on any valid word.
+  a_count_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == '0 |-> left_q == '0)
+  else $error("[%m] assertion %s failed", "a_count_ends");
+
   // No frame starts while the previous one has words left
   a_sof_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
