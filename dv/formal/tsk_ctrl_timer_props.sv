@@ -126,6 +126,18 @@ module tsk_ctrl_timer_props
       resync_seen_q && launched_q && !(launch_o && cut_q) && flight_left != '0 |-> view_o.hold)
   else $error("[%m] assertion %s failed", "a_resync_hold");
 
+  // The hold checks look only inside windows that this model opens, so they would pass if it
+  // opened none. A swap off a steady launch must open one, and so must a resync during a frame.
+  a_swap_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flip && !cut_q |-> swap_left == GapW'(OutLatency - 1))
+  else $error("[%m] assertion %s failed", "a_swap_window");
+
+  a_resync_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resync_i && launched_q && flight_left > GapW'(1) |=> resync_seen_q && flight_left != '0)
+  else $error("[%m] assertion %s failed", "a_resync_window");
+
 endmodule
 
 bind tsk_ctrl_timer tsk_ctrl_timer_props #(
