@@ -90,9 +90,8 @@ module tsk_ctrl_apb
   assign read_sel_o = read_select(paddr_i);
   assign read_edge_o = paddr_i[5:2];
 
-  `TSK_ASSERT_INIT(
-      a_edge_windows,
-      AddrZEdge[5:0] == '0 && AddrEtEdge[5:0] == '0 && NumZEdges <= 2 ** EdgeW && NumEtEdges <= 2 ** EdgeW)
+  `TSK_ASSERT_INIT(a_edge_windows_aligned, AddrZEdge[5:0] == '0 && AddrEtEdge[5:0] == '0)
+  `TSK_ASSERT_INIT(a_edge_windows_fit, NumZEdges <= 2 ** EdgeW && NumEtEdges <= 2 ** EdgeW)
 
   // Checks
   logic value_error;
@@ -266,12 +265,21 @@ module tsk_ctrl_apb
               && $stable(paddr_i) && $stable(pwdata_i) && $stable(pstrb_i))
   `TSK_ASSERT(a_error_data_zero, pslverr_o |-> prdata_o == '0)
   `TSK_ASSERT(a_local_read, start && !pwrite_i |-> local_read == (!setup_error && !addr_decode.lut))
-  `TSK_ASSERT(
-      a_read_select,
-      local_read |-> read_sel_o == reg_sel_t'(1) << addr_decode.regsel && (!(addr_decode.regsel inside {RegZEdge, RegEtEdge}) || read_edge_o == addr_decode.edge_index))
   `TSK_ASSERT(a_hold_only_banked_writes, state == StHold |-> access_q.write && access_q.banked)
   `TSK_ASSERT_KNOWN(a_pready_known, pready_o)
   `TSK_ASSERT_KNOWN(a_pslverr_known, pslverr_o)
+
+`ifndef SYNTHESIS
+  // Read select and edge index against the decode
+  reg_sel_t expected_read_sel;
+  logic edge_index_ok;
+
+  assign expected_read_sel = reg_sel_t'(1) << addr_decode.regsel;
+  assign edge_index_ok = !(addr_decode.regsel inside {RegZEdge, RegEtEdge}) ||
+      read_edge_o == addr_decode.edge_index;
+
+  `TSK_ASSERT(a_read_select, local_read |-> read_sel_o == expected_read_sel && edge_index_ok)
+`endif
 
   // LUT bus
   `TSK_ASSERT(a_lut_held, lut_req_o.valid && !lut_rsp_i.ack && state_d == StLut |=> $stable
