@@ -113,12 +113,17 @@ module tsk_ctrl_cfg
     if (read_sel_i[RegEtEdge]) read_data_o |= 32'(et_edge);
   end
 
-  `TSK_ASSERT(
-      a_edge_range,
-      write_i.valid && (write_i.regsel == RegZEdge || write_i.regsel == RegEtEdge) |-> write_i.edge_index < EdgeW'(NumZEdges))
   `TSK_ASSERT_NEVER(
       a_frac_range,
       cfg_q[0].frac_min > FracW'(MaxFracMin) || cfg_q[1].frac_min > FracW'(MaxFracMin))
   `TSK_ASSERT_KNOWN(a_cfg_known, cfg_o)
+
+`ifndef SYNTHESIS
+  logic edge_write;
+
+  assign edge_write = write_i.valid && (write_i.regsel == RegZEdge || write_i.regsel == RegEtEdge);
+
+  `TSK_ASSERT(a_edge_range, edge_write |-> write_i.edge_index < EdgeW'(NumZEdges))
+`endif
 
 endmodule
