@@ -6,7 +6,9 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top tsk_out_formal -I . tsk_pkg.sv fakeregfile_128x64.sv tsk_ram_1r1w.sv tsk_out.sv tsk_formal_counter.sv tsk_out_formal.sv
+read_slang -D SYNTHESIS --top tsk_out_formal -I . \
+  tsk_pkg.sv fakeregfile_128x64.sv tsk_ram_1r1w.sv tsk_out.sv \
+  tsk_formal_counter.sv tsk_out_formal.sv
 prep -top tsk_out_formal
 
 [files]

@@ -6,7 +6,9 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top tsk_rx_formal -I . tsk_pkg.sv tsk_rx_pkg.sv tsk_ram_1r1w.sv fakeregfile_128x64.sv tsk_rx_lane.sv tsk_rx_vtx.sv tsk_rx.sv tsk_formal_counter.sv tsk_rx_formal.sv
+read_slang -D SYNTHESIS --top tsk_rx_formal -I . \
+  tsk_pkg.sv tsk_rx_pkg.sv tsk_ram_1r1w.sv fakeregfile_128x64.sv \
+  tsk_rx_lane.sv tsk_rx_vtx.sv tsk_rx.sv tsk_formal_counter.sv tsk_rx_formal.sv
 prep -top tsk_rx_formal
 opt_mem
 memory_map
