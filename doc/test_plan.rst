@@ -122,6 +122,14 @@ Top-level tests
      - a lane error seen only after the capture's first launch (skew 8) saved with the
        health, playback output equal to the capture's, and live frames cut by the switch to
        playback leaving no lane sticky in the playback
+   * - ``playback_late_header``
+     - live headers in ``T_{-1} + 9`` and ``T_{-1} + 10`` (some with crossing or count errors)
+       and one in the last window with a crossing error, all cut by the switch to playback.
+       Crossing 0 of the playback must equal the capture's with no lane masked and no error
+       kind, and the last live crossing must see missing frames only. ERR.1 (cleared after
+       the last live crossing), the sticky bits and the playback orbit's lane error counts
+       must stay clear. The same headers on live lanes, which do charge crossing 0, serve as
+       a control
    * - ``accept`` (``make accept``)
      - 20,000 back-to-back crossings with five cell records on all 36 lanes and a pile-up
        drawn for each crossing from 0 to 200 interactions, 200 included. The run prints its

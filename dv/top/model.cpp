@@ -121,10 +121,13 @@ void Model::launch(uint32_t crossing) {
       capture_seq_ = seq;
     }
     if ((spy_ctrl_ & 2) && play_start_ < 0) {
-      // Each lane starts the playback with no frame open
+      // Each lane starts the playback with no frame open, and a frame cut by the switch
+      // takes back what its header charged, such as the window error of a header in T_{-1} + 9
       play_start_ = k;
       play_seq_ = seq;
-      for (Rx& rx : rx_) {
+      for (int lane = 0; lane < kLanes; ++lane) {
+        Rx& rx = rx_[lane];
+        if (rx.open && rx.charged) cross(rx.seq).lanes[lane] = rx.before;
         rx.open = false;
         rx.long_watch = false;
       }
@@ -191,6 +194,8 @@ void Model::receive(int lane, bool sof, uint32_t data) {
     const bool window = d > 8;
     const uint64_t seq = window ? current + 1 : current;
     const uint32_t number = window ? next_crossing_ : last_crossing_;
+    auto found = cross_.find(seq);
+    rx.before = found == cross_.end() ? LaneCross{} : found->second.lanes[lane];
     rx.open = true;
     rx.charged = true;
     rx.seq = seq;

@@ -242,6 +242,7 @@ class Model {
     Frame frame{};
     bool long_watch = false;
     uint64_t long_seq = 0;
+    LaneCross before{};  // the lane's record of its crossing ahead of this frame's header
   };
   struct Access {
     bool active = false;

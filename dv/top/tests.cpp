@@ -1072,6 +1072,178 @@ void test_health_boundary(Env& env) {
   }
 }
 
+// Live headers after the last arrival window before the switch to playback, which must
+// leave nothing in crossing 0
+void test_playback_late_header(Env& env) {
+  constexpr uint32_t kOrbitLen = 32;
+  constexpr int64_t kOrbitCycles = 11 * kOrbitLen;
+  constexpr uint32_t kLast = kOrbitLen - 1;
+
+  // Last live frame of a lane, by header cycle after T_{-1} and header contents
+  struct Cut {
+    int lane;
+    int skew;
+    int number;  // crossing number in the header, -1 as generated
+    bool count_error;
+  };
+  const Cut cuts[] = {
+      {3, 9, -1, false},  {17, 10, -1, false}, {22, 9, 0, false},
+      {34, 10, 0, true},  {28, 8, 30, false},
+  };
+  constexpr uint32_t kLate0 = (1u << 3) | (1u << 17) | (1u << 22);
+  constexpr uint32_t kLate1 = 1u << (34 - 32);
+  constexpr uint32_t kCut0 = kLate0 | (1u << 28);
+
+  enum class Stage { kLive, kControl, kCapture, kCut };
+  Stage stage = Stage::kLive;
+  int64_t control_start = -1, capture_start = -1, play_start = -1;
+  std::map<int64_t, std::array<Frame, kOutLanes>> seen_frames;
+
+  env.skew.fill(0);
+  env.lanes.quiet_idle = true;
+  env.edit_vertex = [&](int64_t launch, uint32_t, int64_t& cycle, uint32_t&, uint32_t&) {
+    cycle = launch + env.rng.uniform(0, 7);
+    return env.rng.chance(0.8);
+  };
+  env.edit_frame = [&](LaneFrame& f) {
+    if ((stage != Stage::kControl && stage != Stage::kCut) || f.crossing != kLast) return;
+    for (const Cut& cut : cuts) {
+      if (cut.lane != f.lane) continue;
+      f.skew = cut.skew;
+      if (cut.number >= 0) f.words[0] = (f.words[0] & ~0xFFFu) | uint32_t(cut.number);
+      if (cut.count_error) f.words[0] = (f.words[0] & ~0x7000u) | 0x6000u;
+      f.words = seal_frame(f.words);
+    }
+  };
+  env.on_launch = [&](int64_t launch, uint32_t crossing) {
+    if (crossing != 0) return;
+    if (stage == Stage::kControl) control_start = launch;
+    if (stage == Stage::kCapture) capture_start = launch;
+    if (stage == Stage::kCut) play_start = launch;
+    stage = Stage::kLive;
+  };
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    seen_frames[expect.launch] = seen;
+  };
+  auto frame_at = [&](int64_t launch, const std::string& what) {
+    auto found = seen_frames.find(launch);
+    env.check(found != seen_frames.end(), what + " frame seen");
+    return found == seen_frames.end() ? nullptr : &found->second;
+  };
+  auto kinds_of = [](const std::array<Frame, kOutLanes>& f) { return f[2][10] >> 4 & 0x3F; };
+  auto hex = [](uint32_t v) {
+    char text[16];
+    std::snprintf(text, sizeof text, "0x%x", v);
+    return std::string(text);
+  };
+
+  bring_up(env, kOrbitLen, standard_bank(env));
+  env.run(kOrbitCycles * 2);
+
+  // Live control, where the late headers charge crossing 0
+  env.wait_launch(1);
+  stage = Stage::kControl;
+  env.run_until([&] { return control_start >= 0; }, 2 * kOrbitCycles, "control orbit");
+  env.run_until([&] { return env.cycle > control_start + OUT_LATENCY + 20; }, OUT_LATENCY + 40,
+                "control frame");
+  if (auto* f = frame_at(control_start, "live crossing 0")) {
+    const uint32_t kinds = kinds_of(*f);
+    env.check((kinds >> 4 & 1) && (kinds >> 3 & 1) && (kinds >> 1 & 1),
+              "live crossing 0 carries the window, crossing and count errors, kinds " + hex(kinds));
+    env.check(((*f)[1][10] & kLate0) == kLate0 && ((*f)[2][10] & kLate1) == kLate1,
+              "late lanes masked in live crossing 0");
+  }
+
+  // Capture of a clean orbit
+  env.wait_launch(1);
+  env.apb_write(kSpyCtrl, 1);
+  stage = Stage::kCapture;
+  env.run_until([&] { return capture_start >= 0; }, 2 * kOrbitCycles, "capture start");
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 2 * kOrbitCycles, "capture done");
+  env.check(env.apb_read(kSpySticky0, 0) == 0 && env.apb_read(kSpySticky1, 0) == 0,
+            "capture saved clean health");
+
+  // Playback after an orbit whose last live frames are cut by the switch
+  env.wait_launch(1);
+  env.apb_write(kSpyCtrl, 2);
+  stage = Stage::kCut;
+  env.apb_write(kErr, 0x3F);
+  env.run_until([&] { return play_start >= 0; }, 2 * kOrbitCycles, "playback start");
+
+  // ERR.1 from the last live crossing is cleared within 11 cycles of showing, ahead of the
+  // readout of crossing 0, so that ERR.1 later on can only come from the playback
+  env.run(7);
+  bool live_error = false;
+  for (int i = 0; i < 30 && !live_error; ++i) {
+    auto read = env.apb_post(false, kErr, 0, 0xF, 0);
+    env.run_until([&] { return read->done; }, 50, "ERR read");
+    live_error = read->rdata >> 1 & 1;
+  }
+  env.check(live_error, "ERR.1 from the missing frames of the last live crossing");
+  auto clear = env.apb_post(true, kErr, 2, 0xF, 0);
+  env.run_until([&] { return clear->done; }, 50, "ERR.1 clear");
+
+  // Error and sticky state once crossing 0 is read out
+  env.run_until([&] { return env.cycle > play_start + 11 * 8 + 20; }, 11 * 12,
+                "playback crossing 8");
+  env.check((env.apb_read(kErr) >> 1 & 1) == 0, "no lane error from crossing 0 of the playback");
+  const uint32_t sticky0 = env.apb_read(kSticky0), sticky1 = env.apb_read(kSticky1);
+  env.check(sticky0 == 0 && sticky1 == 0, "loaded health leaves no lane sticky, LANE_STICKY0 " +
+                                              hex(sticky0) + " LANE_STICKY1 " + hex(sticky1));
+
+  // Monitor counts of the playback orbit
+  env.apb_write(kMonCtrl, 1);
+  env.run_until([&] { return (env.apb_read(kStatus) >> 6 & 1) != 0; },
+                2 * kOrbitCycles + OUT_LATENCY + 40, "snapshot held");
+  env.check(env.apb_read(kSnapCrossings, 0) == kOrbitLen, "snapshot of the whole playback orbit");
+  env.check(env.apb_read(kSnapErrXing, 0) == 0, "no playback crossing with the error flag");
+  for (const Cut& cut : cuts)
+    for (int kind = 0; kind < 6; ++kind) {
+      const uint32_t count = env.apb_read(kSnapLaneErr + 4 * (8 * cut.lane + kind), 0);
+      env.check(count == 0, "playback orbit lane " + std::to_string(cut.lane) + " error kind " +
+                                std::to_string(kind) + " count " + std::to_string(count));
+    }
+  env.apb_write(kMonCtrl, 2);
+
+  // The last live crossing misses the cut frames, with no other error kind
+  if (auto* f = frame_at(play_start - 11, "last live crossing")) {
+    env.check((*f)[1][10] == kCut0 && ((*f)[2][10] & 0xF) == kLate1,
+              "cut lanes masked in the last live crossing, seen " + hex((*f)[1][10]) + " " +
+                  hex((*f)[2][10] & 0xF));
+    env.check(kinds_of(*f) == 1u << 5, "the last live crossing sees missing frames only, kinds " +
+                                           hex(kinds_of(*f)));
+  }
+
+  // Crossing 0 of the playback carries nothing of the cut frames
+  env.run_until([&] { return env.cycle > play_start + kOrbitCycles + OUT_LATENCY + 20; },
+                2 * kOrbitCycles + OUT_LATENCY, "playback frames");
+  if (auto* f = frame_at(play_start, "playback crossing 0")) {
+    env.check((*f)[1][10] == 0 && ((*f)[2][10] & 0xF) == 0 && ((*f)[0][0] >> 23 & 1) == 0,
+              "no lane masked in playback crossing 0, seen " + hex((*f)[1][10]) + " " +
+                  hex((*f)[2][10] & 0xF));
+    env.check(kinds_of(*f) == 0, "no error kind in playback crossing 0, seen " + hex(kinds_of(*f)));
+  }
+  for (uint32_t n = 0; n < kOrbitLen; ++n) {
+    auto live = seen_frames.find(capture_start + 11 * n);
+    auto again = seen_frames.find(play_start + 11 * n);
+    if (live == seen_frames.end() || again == seen_frames.end()) {
+      env.check(false, "frames of crossing " + std::to_string(n) + " seen");
+      continue;
+    }
+    for (int k = 0; k < kOutLanes; ++k)
+      for (int i = 0; i < kWords; ++i)
+        env.check(live->second[k][i] == again->second[k][i],
+                  "playback crossing " + std::to_string(n) + " lane " + std::to_string(k) +
+                      " word " + std::to_string(i) + " differs from the capture");
+  }
+
+  // Back to live lanes
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 2 * kOrbitCycles, "playback done");
+  env.apb_write(kSpyCtrl, 0);
+  env.run(11 * 40);
+  env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0, "live lanes recovered");
+}
+
 }  // namespace
 
 const std::vector<TestCase>& test_cases() {
@@ -1104,6 +1276,7 @@ const std::vector<TestCase>& test_cases() {
       {"spy_capture", 200000, test_spy},
       {"snapshot_boundary", 900000, test_snapshot_boundary},
       {"health_boundary", 200000, test_health_boundary},
+      {"playback_late_header", 300000, test_playback_late_header},
   };
   return cases;
 }
