@@ -303,6 +303,21 @@ module tsk_rx_props
         err_valid_o && !masked |-> err_o[lane] == '0)
     else $error("[%m] assertion %s failed", "a_used_good");
 
+    // Most checks of the lane hold only for readouts that the reference checks, so they would
+    // all pass if it skipped every crossing. We count the checked readouts, and the test fails
+    // at its end when there were none.
+    int unsigned checked_count;
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni && err_valid_o && checked) checked_count <= checked_count + 1;
+    end
+
+    final begin
+      a_lane_checked :
+      assert (checked_count != 0)
+      else $error("[%m] assertion %s failed", "a_lane_checked");
+    end
+
     // The frame's words in the ET rows and cell slots of its own readout only
     for (genvar tower = 0; tower < TowersPerLane; tower++) begin : g_tower
       localparam int unsigned Row = lane_first_row(lane) + tower / 4;
