@@ -48,8 +48,12 @@ LINT_FILES_tsk_top := -f rtl/tsk_top.f -f rtl/macros_sim.f
 $(foreach unit,$(UNITS),$(foreach module,$(call unit_tops,$(unit)), \
   $(eval LINT_FILES_$(module) := $(COMMON_FILES) -f rtl/macros_sim.f \
     $(addprefix -f ,$(call unit_lists,$(unit))))))
+# The reduced-size layout wrappers of syn/, each with its own file list
+LAYOUT_WRAPPERS := $(patsubst syn/%.f,tsk_%,$(wildcard syn/*_layout.f))
+$(foreach module,$(LAYOUT_WRAPPERS),$(eval LINT_FILES_$(module) := $(COMMON_FILES) \
+  -f rtl/macros_sim.f -f syn/$(module:tsk_%=%).f))
 LINT_TOPS := $(strip tsk_common_wrap $(foreach unit,$(UNITS),$(call unit_tops,$(unit))) \
-  $(if $(TOP_MISSING),,tsk_top))
+  $(LAYOUT_WRAPPERS) $(if $(TOP_MISSING),,tsk_top))
 
 ELAB_TOP := $(if $(TOP_MISSING),tsk_common_wrap,tsk_top)
 ELAB_FILES := $(if $(TOP_MISSING),$(WRAP_FILES),-f rtl/tsk_top.f)
@@ -96,7 +100,7 @@ lint:
 # is left flush left, so a second pass keeps the spacing inside every alignment group, which
 # indents each row from the syntax tree. Such a row then fails one pass or the other, and a
 # label above it cures that. A file that switches the formatter off fails.
-FORMAT_SOURCES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
+FORMAT_SOURCES = $(shell find rtl dv syn -name '*.sv' -o -name '*.svh' | sort)
 FORMAT_GROUPS := assignment_statement case_items class_member_variable distribution_items \
   enum_assignment_statement formal_parameters module_net_variable named_parameter named_port \
   port_declarations struct_union_members
