@@ -1,3 +1,3 @@
 rtl/common/sim/fakeram7_256x34.sv
 rtl/common/sim/fakeram7_2048x39.sv
-rtl/common/sim/fakeregfile_128x64.sv
+rtl/common/sim/fakeregfile_64x64.sv

@@ -22,10 +22,10 @@ export HOLD_SLACK_MARGIN = 20
 # RAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x34.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x34.lib \
                          $(LIB_DIR)/fakeram7_2048x39.lib \
-                         $(LIB_DIR)/fakeregfile_128x64.lib
+                         $(LIB_DIR)/fakeregfile_64x64.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 

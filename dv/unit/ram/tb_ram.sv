@@ -3,13 +3,14 @@ module tb_ram;
 
   localparam int unsigned Cycles = 3000;
   localparam int unsigned NumSp = 2;
-  localparam int unsigned NumDual = 2;
+  localparam int unsigned NumDual = 5;
 
-  // Flop and macro sizes of each wrapper
+  // Flop and macro sizes of each wrapper. The register-file sizes cover two and four words to
+  // a macro row, wide words over two macros, and a single tile of fewer than 64 rows.
   localparam int unsigned SpWords[NumSp] = '{128, 8192};
   localparam int unsigned SpWidth[NumSp] = '{13, 16};
-  localparam int unsigned DualWords[NumDual] = '{64, 256};
-  localparam int unsigned DualWidth[NumDual] = '{24, 24};
+  localparam int unsigned DualWords[NumDual] = '{64, 256, 1024, 128, 32};
+  localparam int unsigned DualWidth[NumDual] = '{24, 24, 12, 70, 142};
 
   logic clk = 1'b0;
   always #5 clk = ~clk;

@@ -1,17 +1,17 @@
-// Simulation model of the PDK's 128 x 64 one-read-one-write register file
-module fakeregfile_128x64 (
+// Simulation model of the PDK's 64 x 64 one-read-one-write register file
+module fakeregfile_64x64 (
     input  logic        rclk,
     input  logic        wclk,
     input  logic        ren_in,
-    input  logic [ 6:0] raddr_in,
+    input  logic [ 5:0] raddr_in,
     output logic [63:0] rdata_out,
     input  logic        wen_in,
-    input  logic [ 6:0] waddr_in,
+    input  logic [ 5:0] waddr_in,
     input  logic [63:0] wdata_in,
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[128];
+  logic [63:0] mem[64];
 
   always_ff @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
