@@ -8,7 +8,10 @@
 // them a cycle later.
 module tsk_mon_hist
   import tsk_pkg::*;
-(
+#(
+    // Slices built, fewer only in the reduced-size layout build
+    parameter int unsigned BuiltSlices = NumSlices
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -121,7 +124,9 @@ module tsk_mon_hist
 
   assign read_issue = read_pend_q && (slice_busy == '0);
 
-  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+  `TSK_ASSERT_INIT(a_built_slices, BuiltSlices >= 1 && BuiltSlices <= NumSlices)
+
+  for (genvar s = 0; s < BuiltSlices; s++) begin : g_slice
     tsk_mon_hist_slice u_slice (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
@@ -136,6 +141,15 @@ module tsk_mon_hist
         .read_data_o     (slice_data[s]),
         .read_port_busy_o(slice_busy[s])
     );
+  end
+
+  // A slice left out counts nothing and reads as zero
+  for (genvar s = BuiltSlices; s < NumSlices; s++) begin : g_absent_slice
+    assign slice_data[s] = '0;
+    assign slice_busy[s] = 1'b0;
+
+    logic unused_slice;
+    assign unused_slice = ^corr_i[s];
   end
 
   always_comb begin

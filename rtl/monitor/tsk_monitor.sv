@@ -9,7 +9,9 @@ module tsk_monitor
   import tsk_pkg::*;
 #(
     parameter int unsigned SpyDepth   = SpyDepthDefault,
-    parameter int unsigned OutLatency = 240
+    parameter int unsigned OutLatency = 240,
+    // Lanes with error counters and histogram slices, fewer only in the reduced-size layout build
+    parameter int unsigned BuiltLanes = NumLanes
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -78,6 +80,7 @@ module tsk_monitor
   localparam int unsigned HistEntries = NumRows * HistBins;
 
   `TSK_ASSERT_INIT(a_latency, OutLatency <= MaxOutLatency)
+  `TSK_ASSERT_INIT(a_built_lanes, BuiltLanes >= 2 && BuiltLanes <= NumLanes && BuiltLanes % 2 == 0)
 
   typedef logic [CountW-1:0] count_t;
 
@@ -111,7 +114,7 @@ module tsk_monitor
     end
   end
 
-  // Lane error counters, saturating
+  // Lane error counters, saturating. Those of lanes left out stay at zero.
   count_t [NumLanes-1:0][NumErrKinds-1:0] err_live_q;
   count_t [NumLanes-1:0][NumErrKinds-1:0] err_snap_q;
 
@@ -121,7 +124,7 @@ module tsk_monitor
       err_snap_q <= '0;
     end else if (err_valid_i) begin
       if (err_ctx_i.first && err_ctx_i.snap) err_snap_q <= err_live_q;
-      for (int l = 0; l < NumLanes; l++) begin
+      for (int l = 0; l < BuiltLanes; l++) begin
         for (int k = 0; k < NumErrKinds; k++) begin
           count_t base;
           base = err_ctx_i.first ? '0 : err_live_q[l][k];
@@ -136,7 +139,9 @@ module tsk_monitor
   logic hist_done;
   logic [HistCountW-1:0] hist_data;
 
-  tsk_mon_hist u_hist (
+  tsk_mon_hist #(
+      .BuiltSlices(BuiltLanes / 2)
+  ) u_hist (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .corr_i        (corr_i),
