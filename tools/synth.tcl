@@ -33,12 +33,6 @@ set_thread_count $::env(SYNTH_THREADS)
 set_design_rules -same_polarity
 set_reset_inputs $::env(SYNTH_RESET)
 
-# Every module keeps its name in the cell names, while logic is still optimised over the
-# borders, so the cells can be counted by instance of the top
-if {$count_instances} {
-  set_keep_hierarchy -all -across
-}
-
 lassign [read_list $::env(SYNTH_LIST)] files incdirs
 set include_args {}
 foreach dir $incdirs {
@@ -55,32 +49,56 @@ read_rtl -top $top {*}$include_args {*}$parameter_args $files
 read_sdc $::env(SYNTH_SDC)
 
 synthesize
-if {$count_instances} {
-  write_netlist -flat $out/$top.v
-  report_cell_usage -flat > $out/cells.rpt
-} else {
-  write_netlist $out/$top.v
-  report_cell_usage > $out/cells.rpt
-}
+write_netlist $out/$top.v
+report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_worst_slack -max > $out/slack.rpt
 report_worst_slack -min >> $out/slack.rpt
 report_tns -max >> $out/slack.rpt
 report_checks -path_delay min_max > $out/paths.rpt
 
-# Cells by instance of the top, from the first level of each cell name. Cells of the top
-# itself count under the top's name.
+# Cells by instance of the top, from the flat netlist. A register or macro counts under the
+# instance that its name begins with, and a gate under the first instance, in name order,
+# whose registers or macros it feeds. Gates that feed none of these count under the top, as
+# do the top's own registers.
 if {$count_instances} {
-  set counts [dict create]
+  set named [dict create]
+  set gates 0
   foreach cell [get_cells *] {
     set name [get_full_name $cell]
-    set cut [string first / $name]
+    if {[regexp {^_[0-9]+_$} $name]} {
+      incr gates
+      continue
+    }
+    set cut [string first . $name]
     if {$cut < 0} {
-      dict incr counts $top
+      dict lappend named $top $cell
     } else {
-      dict incr counts [string range $name 0 [expr {$cut - 1}]]
+      dict lappend named [string range $name 0 [expr {$cut - 1}]] $cell
     }
   }
+  set instances [lsort -dictionary [lsearch -all -inline -not -exact [dict keys $named] $top]]
+  if {[dict exists $named $top]} {
+    lappend instances $top
+  }
+
+  set owner [dict create]
+  set counts [dict create]
+  foreach instance $instances {
+    set cells [dict get $named $instance]
+    set pins [get_pins -of_objects $cells -filter "direction == input"]
+    set claimed 0
+    foreach cell [get_fanin -to $pins -only_cells] {
+      set name [get_full_name $cell]
+      if {[regexp {^_[0-9]+_$} $name] && ![dict exists $owner $name]} {
+        dict set owner $name $instance
+        incr claimed
+      }
+    }
+    dict set counts $instance [expr {[llength $cells] + $claimed}]
+  }
+  dict incr counts $top [expr {$gates - [dict size $owner]}]
+
   set handle [open $out/instances.rpt w]
   puts $handle [format "%-24s %10s" instance cells]
   set total 0
