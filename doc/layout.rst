@@ -225,3 +225,72 @@ left 450 violations at the same edges, so wider spacing between the macros does 
 them. The fakeram7 macros of ``classify`` and ``tcorr`` route with no violation, so
 another macro for this memory, or register-file macros whose pins keep clear of their
 stripes, should clear it.
+
+Equivalence of the routed netlists
+----------------------------------
+
+``make equiv`` proves that the netlist at the end of the flow
+(``flow/results/asap7/<module>/base/6_final.v``) does what the RTL of its module says, at
+the parameters of its row in ``syn/layout_tops.txt``. It checks every layout top of the
+table, or those that ``LAYOUT_TOPS`` names, and reads the layouts in ``PNR_DIR``, which is
+``build/pnr`` unless given. A layout made in another build folder is checked in place, for
+example with ``make equiv LAYOUT_TOPS=sort PNR_DIR=<folder>/pnr``. A top needs a layout
+that has ended and a final netlist. A layout that failed its checks still has one if the
+flow reached its last step, and the result line of the check carries the layout's verdict
+beside its own.
+
+The checker is guided by the inner stages of synthesis, which ``make pnr`` does not keep.
+We synthesize the top again with the settings of ``make pnr``. Synthesis is deterministic,
+so that netlist must equal the one the flow was given (``1_2_yosys.v``) byte for byte, and a
+top whose netlist differs fails without a proof. That is also what happens when the RTL or
+the table row has changed since the layout. Synthesis and the reference read one copy of the
+sources, taken as the check starts.
+
+The routed netlist contains the buffers, resized cells, clock tree, hold buffers and tie
+cells that the flow adds. These are library cells with a function, so the checker reads them
+as they are. Fillers, taps and decaps have no function, and the flow already leaves them out
+of the final netlist. One that still turns up is dropped from the checked copy only if its
+LEF gives it supply pins alone and the instance connects no signal. Any other cell without a
+timing model makes the check refuse the netlist.
+
+The RTL and the netlist are compared on the one clock ``clk_i`` with registers that need
+not pair one to one, and every power-up state of the netlist must act as some power-up
+state of the RTL. An x in the RTL must be matched whatever value it stands for. With
+``EQUIV_X=dont_care`` an x may stand for any value instead, and a pass is then written as
+``passed-x-dont_care``, which does not pass the target. The RAM macros are black boxes
+compared at their pins.
+
+Only a proof passes. A difference, no answer within the budget of 1,200 s
+(``EQUIV_WALL``), a time-out, a missing layout, netlist or source file, a failed synthesis
+or reference, or a synthesis netlist that differs from the flow's all fail the target. The
+tops run three at a time on one thread each (``SIGNOFF_JOBS``, ``SIGNOFF_THREADS``). Each
+top works in ``build/signoff/equiv/<name>/``, and its result line gives the verdict, the
+layout's verdict, the cells of synthesis and of the routed netlist, the physical-only cells
+dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
+
+To see that the check fails where it should, we ran it on altered copies of the
+``classify`` layout, each through ``make equiv LAYOUT_TOPS=classify PNR_DIR=<copy>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change to the copy
+     - result
+   * - output buffer of ``summary_valid_o`` made an inverter
+     - ``not-equivalent``, difference at ``summary_valid_o``
+   * - data inputs of the registers of ``fjet_ctx_o[0]`` and ``fjet_ctx_o[10]`` swapped
+     - ``not-equivalent``, difference at ``fjet_ctx_o[0]``
+   * - one comment line added to the netlist the flow was given
+     - ``synthesis-differs``, no proof run
+   * - a tap and a filler cell added, with no connection
+     - ``passed``, two physical-only cells dropped
+   * - a decap cell added with a signal on a pin it lacks
+     - ``refused``, cell kept and not read by the checker
+   * - the layout's result line removed
+     - ``layout-missing``
+   * - the final netlist removed
+     - ``netlist-missing``
+
+A reference built at another parameter value (``LiveCols=4`` for ``jetfind_small``,
+whose row gives 8) was refused for ports of another width, so the parameters reach the
+reference.
