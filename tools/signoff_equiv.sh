@@ -27,6 +27,10 @@ if [ ! -s "$layout/result" ]; then
 fi
 cp "$layout/result" "$dir/layout_result"
 layout_verdict=$(cut -d' ' -f1 "$dir/layout_result")
+if [ ! -d "$layout/flow/results/asap7/$top" ] && [ -n "$(ls "$layout/flow/results/asap7" 2>/dev/null)" ]; then
+  verdict module-differs 1
+  exit 0
+fi
 if [ ! -s "$base/6_final.v" ] || [ ! -s "$base/1_2_yosys.v" ]; then
   verdict netlist-missing 1
   exit 0
