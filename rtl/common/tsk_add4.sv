@@ -1,11 +1,13 @@
 // Sum of four words as carry-save rows and a carry-select add
 //
-// Two carry-save rows take the four terms to two, and the carry-propagate add is split in
-// halves with the upper half formed for both carries in, so no carry runs the full width. The
-// half sums are kept, because synthesis otherwise joins them into one ripple carry that misses
-// the clock. The sum wraps at Width bits, and unused terms are tied to zero.
+// Two carry-save rows take the four terms to two. The carry-propagate add is split into
+// segments of at most SegW bits, each upper segment formed for both carries in, and the
+// carries pick the segments in turn, so no carry runs the full width. The segment sums are
+// kept, because synthesis otherwise joins them into one ripple carry that misses the clock.
+// The sum wraps at Width bits, and unused terms are tied to zero.
 module tsk_add4 #(
-    parameter int unsigned Width = 32
+    parameter int unsigned Width = 32,
+    parameter int unsigned SegW  = 12
 ) (
     input  logic [      3:0][Width-1:0] term_i,
     output logic [Width-1:0]            sum_o
@@ -13,8 +15,7 @@ module tsk_add4 #(
 
   `include "tsk_assert.svh"
 
-  localparam int unsigned LowW = Width / 2;
-  localparam int unsigned HighW = Width - LowW;
+  localparam int unsigned NumSegs = (Width + SegW - 1) / SegW;
 
   // Carry-save rows
   logic [Width-1:0] part;
@@ -28,15 +29,36 @@ module tsk_add4 #(
   assign b = ((part & carry) | (part & term_i[3]) | (carry & term_i[3])) << 1;
 
   // Carry-select add
-  (* keep *) logic [LowW:0] low;
-  (* keep *) logic [HighW-1:0] high;
-  (* keep *) logic [HighW-1:0] high_carry;
+  logic [NumSegs:0] seg_carry;
+  logic unused_carry;
 
-  assign low = (LowW + 1)'(a[LowW-1:0]) + (LowW + 1)'(b[LowW-1:0]);
-  assign high = a[Width-1:LowW] + b[Width-1:LowW];
-  assign high_carry = a[Width-1:LowW] + b[Width-1:LowW] + 1'b1;
-  assign sum_o = {low[LowW] ? high_carry : high, low[LowW-1:0]};
+  assign seg_carry[0] = 1'b0;
+  assign unused_carry = ^{seg_carry[0], seg_carry[NumSegs]};
 
-  `TSK_ASSERT_INIT(a_width, Width >= 2)
+  for (genvar g = 0; g < NumSegs; g++) begin : g_seg
+    localparam int unsigned Lo = g * SegW;
+    localparam int unsigned SegWidth = (g == NumSegs - 1) ? Width - Lo : SegW;
+
+    logic [SegWidth:0] picked;
+
+    if (g == 0) begin : g_low
+      (* keep *) logic [SegWidth:0] plain;
+
+      assign plain  = (SegWidth + 1)'(a[Lo+:SegWidth]) + (SegWidth + 1)'(b[Lo+:SegWidth]);
+      assign picked = plain;
+    end else begin : g_high
+      (* keep *)logic [SegWidth:0] plain;
+      (* keep *)logic [SegWidth:0] plus;
+
+      assign plain  = (SegWidth + 1)'(a[Lo+:SegWidth]) + (SegWidth + 1)'(b[Lo+:SegWidth]);
+      assign plus   = (SegWidth + 1)'(a[Lo+:SegWidth]) + (SegWidth + 1)'(b[Lo+:SegWidth]) + 1'b1;
+      assign picked = seg_carry[g] ? plus : plain;
+    end
+
+    assign sum_o[Lo+:SegWidth] = picked[SegWidth-1:0];
+    assign seg_carry[g+1] = picked[SegWidth];
+  end
+
+  `TSK_ASSERT_INIT(a_width, Width >= 1 && SegW >= 1)
 
 endmodule
