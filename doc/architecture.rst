@@ -59,14 +59,14 @@ Cycle numbers below count from the launch of crossing N inside the block.
      - first moment beat from the accumulator
    * - 47
      - rank beat from the sorter
-   * - 119
+   * - 121
      - first timed-jet pair from jet timing
-   * - 123, 129
+   * - 125, 131
      - first flagged pair and the summary from the classifier
    * - ``OUT_LATENCY − 2``
      - first word of the frame leaves the output unit
 
-The pipeline depth at the ports is therefore 133 cycles, and the output unit needs its data
+The pipeline depth at the ports is therefore 135 cycles, and the output unit needs its data
 two cycles before the frame starts. ``OUT_LATENCY`` is 240 by default, which leaves room for
 more pipelining without a change in the frame timing.
 
@@ -111,13 +111,16 @@ index.
 Jet timing
 ~~~~~~~~~~
 
-The moment rows pass through the same kind of strip and eta sums. Because seeds are at
-least two towers apart, every 2 × 2 block of core towers holds at most one seed, so the
-window sums are captured into 64 entries per crossing through a 4-to-1 pick. Two lanes take
-alternate crossings. Each lane has its capture buffers, a time divider (one quotient bit
-per stage), the exact ``V = S0·S2 − S1²`` from 16 × 16 pieces that are multiplied by bytes
-and joined a stage later, a spread divider of 33 stages and a 16-stage integer square root.
-The results leave as six pairs.
+The moment rows pass through the same kind of strip and eta sums. The crossing's bank picks
+its window as the moment beat enters the unit, and the window is decoded into registers
+there, a cycle ahead of the strips, so no window sum waits for the bank select. Because
+seeds are at least two towers apart, every 2 × 2 block of core towers holds at most one
+seed, so the window sums are captured into 64 entries per crossing through a 4-to-1 pick.
+Two lanes take alternate crossings. Each lane has its capture buffers, a time divider (one
+quotient bit per stage), the exact ``V = S0·S2 − S1²`` from 16 × 16 products that are
+formed in 8 × 8 pieces from their own copies of the factors and joined a stage later, a
+spread divider of 33 stages and a 16-stage integer square root. The results leave as six
+pairs.
 
 Classifier and output
 ~~~~~~~~~~~~~~~~~~~~~

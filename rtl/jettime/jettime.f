@@ -1,4 +1,5 @@
 rtl/jettime/tsk_jettime_pkg.sv
+rtl/jettime/tsk_jettime_mom_add.sv
 rtl/jettime/tsk_jettime_div.sv
 rtl/jettime/tsk_jettime_sqrt.sv
 rtl/jettime/tsk_jettime_calc.sv

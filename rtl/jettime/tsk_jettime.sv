@@ -43,29 +43,51 @@ module tsk_jettime
 
   `include "tsk_assert.svh"
 
+  // Moment beats at the unit edge. The crossing's bank picks its window here, a cycle ahead of
+  // the strips, and the window is decoded into term enables, so no window sum sees the bank
+  // select or the decode. Each block sum reads its own copy of the enables.
+  win_e mom_window;
+  logic edge_valid_q;
+  beat_t edge_beat_q;
+  mom_rows_t edge_rows_q;
+  (* keep *) logic [RowsPerGroup-1:0][NumBlockSums-1:0][MaxHalf-1:1] edge_term_en_q;
+
+  assign mom_window = cfg_i[mom_ctx_i.bank].window;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) edge_valid_q <= 1'b0;
+    else edge_valid_q <= mom_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    edge_beat_q <= '{group: mom_group_i, window: mom_window, seq: mom_ctx_i.seq};
+    edge_rows_q <= mom_rows_i;
+    for (int unsigned i = 0; i < RowsPerGroup; i++) begin
+      for (int unsigned x = 0; x < NumBlockSums; x++) begin
+        for (int unsigned k = 1; k < MaxHalf; k++) begin
+          edge_term_en_q[i][x][k] <= k < win_half(mom_window);
+        end
+      end
+    end
+  end
+
   // Strips
-  beat_t mom_beat;
   logic strip_valid;
   beat_t strip_beat;
   mom_row_t [RowsPerGroup-1:0] strip;
-
-  assign mom_beat = '{
-          group: mom_group_i,
-          window: cfg_i[mom_ctx_i.bank].window,
-          seq: mom_ctx_i.seq
-      };
+  window_ctl_t [CoreSize-1:0] strip_window_ctl;
 
   tsk_jettime_strip u_strip (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(mom_valid_i),
-      .beat_i(mom_beat),
-      .rows_i(mom_rows_i),
-      .bank_i(mom_ctx_i.bank),
-      .bank_window_i({cfg_i[1].window, cfg_i[0].window}),
-      .valid_o(strip_valid),
-      .beat_o(strip_beat),
-      .strip_o(strip)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (edge_valid_q),
+      .beat_i      (edge_beat_q),
+      .rows_i      (edge_rows_q),
+      .term_en_i   (edge_term_en_q),
+      .valid_o     (strip_valid),
+      .beat_o      (strip_beat),
+      .strip_o     (strip),
+      .window_ctl_o(strip_window_ctl)
   );
 
   // Eta sums and seed pick
@@ -84,6 +106,7 @@ module tsk_jettime
       .valid_i        (strip_valid),
       .beat_i         (strip_beat),
       .strip_i        (strip),
+      .window_ctl_i   (strip_window_ctl),
       .done_row_o     (done_row),
       .done_seeds_i   (done_seeds),
       .capture_valid_o(capture_valid),

@@ -44,21 +44,6 @@ module tsk_jettime_calc
   logic [JetS1W-1:0] a_s1_abs_q;
   jet_info_t a_info_q;
 
-  // Every byte product below reads its own copy of its 16-bit factor, and every product of
-  // the upper S0 piece its own copy of that piece. The copies are kept, because one register
-  // driving all of them misses the clock.
-  (* keep *) logic [7:0][15:0] a0_copy_q;
-  (* keep *) logic [3:0][15:0] c0_copy_q;
-  (* keep *) logic [1:0][15:0] c1_copy_q;
-  (* keep *) logic [4:0][JetS0W-17:0] a1_copy_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned k = 0; k < 8; k++) a0_copy_q[k] <= s0_i[15:0];
-    for (int unsigned k = 0; k < 4; k++) c0_copy_q[k] <= s1_abs[15:0];
-    for (int unsigned k = 0; k < 2; k++) c1_copy_q[k] <= s1_abs[31:16];
-    for (int unsigned k = 0; k < 5; k++) a1_copy_q[k] <= s0_i[JetS0W-1:16];
-  end
-
   // Floor division of a negative dividend n is ~floor(~n / d), so only the bits flip
   always_ff @(posedge clk_i) begin
     a_neg_q    <= numerator[TimeNumW];
@@ -110,91 +95,195 @@ module tsk_jettime_calc
     end
   end
 
-  // Products of 16-bit pieces
-  logic [15:0] a0;
-  logic [15:0] b0;
-  logic [15:0] b1;
-  logic [JetS2W-33:0] b2;
-  logic [15:0] c0;
-  logic [15:0] c1;
-  logic [JetS1W-33:0] c2;
+  // Factor copies. Every product reads its own copy of each factor, kept apart in synthesis,
+  // because a factor register that drives several products misses the clock. The copies take
+  // a stage of their own, so no product waits for the fanout of the input.
+  logic f_valid_q;
+  logic f_s0_pos_q;
+  jet_info_t f_info_q;
 
-  assign a0 = a_s0_q[15:0];
-  assign b0 = a_s2_q[15:0];
-  assign b1 = a_s2_q[31:16];
-  assign b2 = a_s2_q[JetS2W-1:32];
-  assign c0 = a_s1_abs_q[15:0];
-  assign c1 = a_s1_abs_q[31:16];
-  assign c2 = a_s1_abs_q[JetS1W-1:32];
+  // Copies by product: a0 of p00, p01, p02, z00, z01; a1 of p10, p11, p12, z01, z11; b0 of
+  // p00, p10; b1 of p01, p11; b2 of p02, p12; c0 of q00, q01, q02; c1 of q01, q11, q12; c2 of
+  // q02, q12, q22
+  (* keep *) logic [4:0][15:0] a0_copy_q;
+  (* keep *) logic [4:0][JetS0W-17:0] a1_copy_q;
+  (* keep *) logic [1:0][15:0] b0_copy_q;
+  (* keep *) logic [1:0][15:0] b1_copy_q;
+  (* keep *) logic [1:0][15:0] b2_copy_q;
+  (* keep *) logic [2:0][15:0] c0_copy_q;
+  (* keep *) logic [2:0][15:0] c1_copy_q;
+  (* keep *) logic [2:0][JetS1W-33:0] c2_copy_q;
 
-  logic [15:0] b2_wide;
+  always_ff @(posedge clk_i) begin
+    f_s0_pos_q <= a_s0_pos_q;
+    f_info_q   <= a_info_q;
+    for (int unsigned k = 0; k < 5; k++) begin
+      a0_copy_q[k] <= a_s0_q[15:0];
+      a1_copy_q[k] <= a_s0_q[JetS0W-1:16];
+    end
+    for (int unsigned k = 0; k < 2; k++) begin
+      b0_copy_q[k] <= a_s2_q[15:0];
+      b1_copy_q[k] <= a_s2_q[31:16];
+      b2_copy_q[k] <= 16'(a_s2_q[JetS2W-1:32]);
+    end
+    for (int unsigned k = 0; k < 3; k++) begin
+      c0_copy_q[k] <= a_s1_abs_q[15:0];
+      c1_copy_q[k] <= a_s1_abs_q[31:16];
+      c2_copy_q[k] <= a_s1_abs_q[JetS1W-1:32];
+    end
+  end
 
-  assign b2_wide = 16'(b2);
-
-  // The 16 x 16 products are formed in bytes of their second factor and joined a stage
-  // later. Whole, their operands fan out too far to meet the clock.
+  // Products in 8 x 8 pieces. A 16 x 16 product has four pieces, indexed by the bytes of its
+  // factors, and a square three (low by low, low by high, high by high). Pieces of the upper
+  // S0 piece take one byte of the other factor each. Larger pieces miss the clock, because
+  // their partial product selects fan out too far.
   logic b1_valid_q;
   logic b1_s0_pos_q;
   jet_info_t b1_info_q;
-  logic [1:0][23:0] p00_q;
-  logic [1:0][23:0] p01_q;
-  logic [1:0][23:0] p02_q;
-  logic [1:0][23:0] q00_q;
-  logic [1:0][23:0] q01_q;
-  logic [1:0][23:0] q11_q;
-  logic [1:0][23:0] z00_q;
-  logic [21:0] p10_q;
-  logic [21:0] p11_q;
-  logic [19:0] p12_q;
+  logic [1:0][1:0][15:0] p00_q;
+  logic [1:0][1:0][15:0] p01_q;
+  logic [1:0][1:0][15:0] p02_q;
+  logic [1:0][1:0][15:0] q01_q;
+  logic [2:0][15:0] q00_q;
+  logic [2:0][15:0] q11_q;
+  logic [2:0][15:0] z00_q;
+  logic [1:0][13:0] p10_q;
+  logic [1:0][13:0] p11_q;
+  logic [1:0][13:0] p12_q;
+  logic [1:0][13:0] z01_q;
   logic [18:0] q02_q;
   logic [18:0] q12_q;
   logic [5:0] q22_q;
-  logic [21:0] z01_q;
   logic [11:0] z11_q;
 
   always_ff @(posedge clk_i) begin
-    b1_s0_pos_q <= a_s0_pos_q;
-    b1_info_q   <= a_info_q;
-    for (int unsigned h = 0; h < 2; h++) begin
-      p00_q[h] <= 24'(a0_copy_q[h]) * 24'(b0[8*h+:8]);
-      p01_q[h] <= 24'(a0_copy_q[2+h]) * 24'(b1[8*h+:8]);
-      p02_q[h] <= 24'(a0_copy_q[4+h]) * 24'(b2_wide[8*h+:8]);
-      q00_q[h] <= 24'(c0_copy_q[h]) * 24'(c0[8*h+:8]);
-      q01_q[h] <= 24'(c0_copy_q[2+h]) * 24'(c1[8*h+:8]);
-      q11_q[h] <= 24'(c1_copy_q[h]) * 24'(c1[8*h+:8]);
-      z00_q[h] <= 24'(a0_copy_q[6+h]) * 24'(a0[8*h+:8]);
+    b1_s0_pos_q <= f_s0_pos_q;
+    b1_info_q   <= f_info_q;
+    for (int unsigned i = 0; i < 2; i++) begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        p00_q[i][j] <= 16'(a0_copy_q[0][8*i+:8]) * 16'(b0_copy_q[0][8*j+:8]);
+        p01_q[i][j] <= 16'(a0_copy_q[1][8*i+:8]) * 16'(b1_copy_q[0][8*j+:8]);
+        p02_q[i][j] <= 16'(a0_copy_q[2][8*i+:8]) * 16'(b2_copy_q[0][8*j+:8]);
+        q01_q[i][j] <= 16'(c0_copy_q[1][8*i+:8]) * 16'(c1_copy_q[0][8*j+:8]);
+      end
+      p10_q[i] <= 14'(a1_copy_q[0]) * 14'(b0_copy_q[1][8*i+:8]);
+      p11_q[i] <= 14'(a1_copy_q[1]) * 14'(b1_copy_q[1][8*i+:8]);
+      p12_q[i] <= 14'(a1_copy_q[2]) * 14'(b2_copy_q[1][8*i+:8]);
+      z01_q[i] <= 14'(a0_copy_q[4][8*i+:8]) * 14'(a1_copy_q[3]);
     end
-    p10_q <= 22'(a1_copy_q[0]) * 22'(b0);
-    p11_q <= 22'(a1_copy_q[1]) * 22'(b1);
-    p12_q <= 20'(a1_copy_q[2]) * 20'(b2);
-    q02_q <= 19'(c0) * 19'(c2);
-    q12_q <= 19'(c1) * 19'(c2);
-    q22_q <= 6'(c2) * 6'(c2);
-    z01_q <= 22'(a0) * 22'(a1_copy_q[3]);
+    q00_q[0] <= 16'(c0_copy_q[0][7:0]) * 16'(c0_copy_q[0][7:0]);
+    q00_q[1] <= 16'(c0_copy_q[0][7:0]) * 16'(c0_copy_q[0][15:8]);
+    q00_q[2] <= 16'(c0_copy_q[0][15:8]) * 16'(c0_copy_q[0][15:8]);
+    q11_q[0] <= 16'(c1_copy_q[1][7:0]) * 16'(c1_copy_q[1][7:0]);
+    q11_q[1] <= 16'(c1_copy_q[1][7:0]) * 16'(c1_copy_q[1][15:8]);
+    q11_q[2] <= 16'(c1_copy_q[1][15:8]) * 16'(c1_copy_q[1][15:8]);
+    z00_q[0] <= 16'(a0_copy_q[3][7:0]) * 16'(a0_copy_q[3][7:0]);
+    z00_q[1] <= 16'(a0_copy_q[3][7:0]) * 16'(a0_copy_q[3][15:8]);
+    z00_q[2] <= 16'(a0_copy_q[3][15:8]) * 16'(a0_copy_q[3][15:8]);
+    q02_q <= 19'(c0_copy_q[2]) * 19'(c2_copy_q[0]);
+    q12_q <= 19'(c1_copy_q[2]) * 19'(c2_copy_q[1]);
+    q22_q <= 6'(c2_copy_q[2]) * 6'(c2_copy_q[2]);
     z11_q <= 12'(a1_copy_q[4]) * 12'(a1_copy_q[4]);
   end
 
   // Whole products, and S1^2 at 32 joined with its cross term
-  logic [5:0][31:0] joined;
-  logic [1:0][23:0] pieces[6];
+  logic [31:0] p00_full;
+  logic [31:0] p01_full;
+  logic [29:0] p02_full;
+  logic [31:0] q00_full;
+  logic [31:0] q01_full;
   logic [32:0] q11_cross;
+  logic [31:0] z00_full;
+  logic [21:0] p10_full;
+  logic [21:0] p11_full;
+  logic [19:0] p12_full;
+  logic [21:0] z01_full;
 
-  assign pieces = '{p00_q, p01_q, p02_q, q00_q, q01_q, z00_q};
+  tsk_add4 #(
+      .Width(32)
+  ) u_p00 (
+      .term_i({
+        32'(p00_q[1][1]) << 16, 32'(p00_q[1][0]) << 8, 32'(p00_q[0][1]) << 8, 32'(p00_q[0][0])
+      }),
+      .sum_o(p00_full)
+  );
 
-  for (genvar k = 0; k < 6; k++) begin : g_join
-    tsk_add4 #(
-        .Width(32)
-    ) u_join (
-        .term_i({32'd0, 32'd0, 32'(pieces[k][1]) << 8, 32'(pieces[k][0])}),
-        .sum_o (joined[k])
-    );
-  end
+  tsk_add4 #(
+      .Width(32)
+  ) u_p01 (
+      .term_i({
+        32'(p01_q[1][1]) << 16, 32'(p01_q[1][0]) << 8, 32'(p01_q[0][1]) << 8, 32'(p01_q[0][0])
+      }),
+      .sum_o(p01_full)
+  );
+
+  // The pieces of a0 * b2 fit 30 bits, since b2 has 14
+  tsk_add4 #(
+      .Width(30)
+  ) u_p02 (
+      .term_i({
+        30'(p02_q[1][1]) << 16, 30'(p02_q[1][0]) << 8, 30'(p02_q[0][1]) << 8, 30'(p02_q[0][0])
+      }),
+      .sum_o(p02_full)
+  );
+
+  tsk_add4 #(
+      .Width(32)
+  ) u_q01 (
+      .term_i({
+        32'(q01_q[1][1]) << 16, 32'(q01_q[1][0]) << 8, 32'(q01_q[0][1]) << 8, 32'(q01_q[0][0])
+      }),
+      .sum_o(q01_full)
+  );
+
+  tsk_add4 #(
+      .Width(32)
+  ) u_q00 (
+      .term_i({32'd0, 32'(q00_q[2]) << 16, 32'(q00_q[1]) << 9, 32'(q00_q[0])}),
+      .sum_o (q00_full)
+  );
 
   tsk_add4 #(
       .Width(33)
   ) u_q11_cross (
-      .term_i({33'd0, 33'({q02_q, 1'b0}), 33'(q11_q[1]) << 8, 33'(q11_q[0])}),
+      .term_i({33'({q02_q, 1'b0}), 33'(q11_q[2]) << 16, 33'(q11_q[1]) << 9, 33'(q11_q[0])}),
       .sum_o (q11_cross)
+  );
+
+  tsk_add4 #(
+      .Width(32)
+  ) u_z00 (
+      .term_i({32'd0, 32'(z00_q[2]) << 16, 32'(z00_q[1]) << 9, 32'(z00_q[0])}),
+      .sum_o (z00_full)
+  );
+
+  tsk_add4 #(
+      .Width(22)
+  ) u_p10 (
+      .term_i({22'd0, 22'd0, 22'(p10_q[1]) << 8, 22'(p10_q[0])}),
+      .sum_o (p10_full)
+  );
+
+  tsk_add4 #(
+      .Width(22)
+  ) u_p11 (
+      .term_i({22'd0, 22'd0, 22'(p11_q[1]) << 8, 22'(p11_q[0])}),
+      .sum_o (p11_full)
+  );
+
+  // The pieces of a1 * b2 fit 20 bits
+  tsk_add4 #(
+      .Width(20)
+  ) u_p12 (
+      .term_i({20'd0, 20'd0, 20'(p12_q[1]) << 8, 20'(p12_q[0])}),
+      .sum_o (p12_full)
+  );
+
+  tsk_add4 #(
+      .Width(22)
+  ) u_z01 (
+      .term_i({22'd0, 22'd0, 22'(z01_q[1]) << 8, 22'(z01_q[0])}),
+      .sum_o (z01_full)
   );
 
   logic b2_valid_q;
@@ -207,36 +296,32 @@ module tsk_jettime_calc
   logic [31:0] q01_full_q;
   logic [32:0] q11_cross_q;
   logic [31:0] z00_full_q;
-  logic [21:0] p10_d_q;
-  logic [21:0] p11_d_q;
-  logic [19:0] p12_d_q;
+  logic [21:0] p10_full_q;
+  logic [21:0] p11_full_q;
+  logic [19:0] p12_full_q;
+  logic [21:0] z01_full_q;
   logic [18:0] q12_d_q;
   logic [5:0] q22_d_q;
-  logic [21:0] z01_d_q;
   logic [11:0] z11_d_q;
 
   always_ff @(posedge clk_i) begin
     b2_s0_pos_q <= b1_s0_pos_q;
     b2_info_q   <= b1_info_q;
-    p00_full_q  <= joined[0];
-    p01_full_q  <= joined[1];
-    p02_full_q  <= joined[2][29:0];
-    q00_full_q  <= joined[3];
-    q01_full_q  <= joined[4];
+    p00_full_q  <= p00_full;
+    p01_full_q  <= p01_full;
+    p02_full_q  <= p02_full;
+    q00_full_q  <= q00_full;
+    q01_full_q  <= q01_full;
     q11_cross_q <= q11_cross;
-    z00_full_q  <= joined[5];
-    p10_d_q     <= p10_q;
-    p11_d_q     <= p11_q;
-    p12_d_q     <= p12_q;
+    z00_full_q  <= z00_full;
+    p10_full_q  <= p10_full;
+    p11_full_q  <= p11_full;
+    p12_full_q  <= p12_full;
+    z01_full_q  <= z01_full;
     q12_d_q     <= q12_q;
     q22_d_q     <= q22_q;
-    z01_d_q     <= z01_q;
     z11_d_q     <= z11_q;
   end
-
-  // The top bits of the p02 join are zero
-  logic unused_join;
-  assign unused_join = ^joined[2][31:30];
 
   // V by 16-bit weight, and S0^2. A difference is a sum with the inverted word and a one.
   logic [35:0] v0;
@@ -254,14 +339,14 @@ module tsk_jettime_calc
   tsk_add4 #(
       .Width(36)
   ) u_v16 (
-      .term_i({36'd1, ~36'({q01_full_q, 1'b0}), 36'(p10_d_q), 36'(p01_full_q)}),
+      .term_i({36'd1, ~36'({q01_full_q, 1'b0}), 36'(p10_full_q), 36'(p01_full_q)}),
       .sum_o (v16)
   );
 
   tsk_add4 #(
       .Width(36)
   ) u_v32 (
-      .term_i({36'd1, ~36'(q11_cross_q), 36'(p11_d_q), 36'(p02_full_q)}),
+      .term_i({36'd1, ~36'(q11_cross_q), 36'(p11_full_q), 36'(p02_full_q)}),
       .sum_o (v32)
   );
 
@@ -269,7 +354,7 @@ module tsk_jettime_calc
       .Width(SpreadDenW)
   ) u_s0_sq (
       .term_i({
-        SpreadDenW'(0), {z11_d_q, 32'b0}, SpreadDenW'({z01_d_q, 17'b0}), SpreadDenW'(z00_full_q)
+        SpreadDenW'(0), {z11_d_q, 32'b0}, SpreadDenW'({z01_full_q, 17'b0}), SpreadDenW'(z00_full_q)
       }),
       .sum_o(s0_sq)
   );
@@ -290,7 +375,7 @@ module tsk_jettime_calc
     v0_q <= v0;
     v16_q <= v16;
     v32_q <= v32;
-    v48_q <= $signed(24'(p12_d_q)) - $signed({4'b0, q12_d_q, 1'b0});
+    v48_q <= $signed(24'(p12_full_q)) - $signed({4'b0, q12_d_q, 1'b0});
     v64_q <= -$signed(8'(q22_d_q));
     s0_sq_q <= s0_sq;
   end
@@ -368,6 +453,7 @@ module tsk_jettime_calc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q  <= 1'b0;
+      f_valid_q  <= 1'b0;
       b1_valid_q <= 1'b0;
       b2_valid_q <= 1'b0;
       c_valid_q  <= 1'b0;
@@ -375,7 +461,8 @@ module tsk_jettime_calc
       d2_valid_q <= 1'b0;
     end else begin
       a_valid_q  <= valid_i;
-      b1_valid_q <= a_valid_q;
+      f_valid_q  <= a_valid_q;
+      b1_valid_q <= f_valid_q;
       b2_valid_q <= b1_valid_q;
       c_valid_q  <= b2_valid_q;
       d1_valid_q <= c_valid_q;

@@ -14,9 +14,10 @@ module tsk_jettime_eta
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    input logic                        valid_i,
-    input beat_t                       beat_i,
-    input mom_row_t [RowsPerGroup-1:0] strip_i,
+    input logic                           valid_i,
+    input beat_t                          beat_i,
+    input mom_row_t    [RowsPerGroup-1:0] strip_i,
+    input window_ctl_t [    CoreSize-1:0] window_ctl_i,
 
     output row_index_t [RowsPerGroup-1:0]               done_row_o,
     input  logic       [RowsPerGroup-1:0][CoreSize-1:0] done_seeds_i,
@@ -41,32 +42,36 @@ module tsk_jettime_eta
 
   // Accumulators
   for (genvar u = 0; u < NumPositions; u++) begin : g_pos
-    mom_row_t prev;
-    mom_row_t [RowsPerGroup-1:0] term;
-
-    // The row in place u + 3 was started last beat when its window reached that beat
-    if (u <= RowsPerGroup + 1) begin : g_prev
-      assign prev = held_q[u+RowsPerGroup];
-    end else if (u + RowsPerGroup <= LastPos) begin : g_prev_near
-      assign prev = (half >= 3'(u - RowsPerGroup)) ? held_q[u+RowsPerGroup] : '0;
-    end else begin : g_fresh
-      assign prev = '0;
-    end
-
-    for (genvar i = 0; i < RowsPerGroup; i++) begin : g_term
-      localparam int unsigned Dist = (i + MaxHalf >= u) ? i + MaxHalf - u : u - i - MaxHalf;
-
-      if (Dist <= 1) begin : g_next
-        assign term[i] = strip_i[i];
-      end else if (Dist <= MaxHalf) begin : g_near
-        assign term[i] = (half >= 3'(Dist)) ? strip_i[i] : '0;
-      end else begin : g_far
-        assign term[i] = '0;
-      end
-    end
-
     for (genvar c = 0; c < CoreSize; c++) begin : g_col
-      assign sums[u][c] = mom_add4(prev[c], term[0][c], term[1][c], term[2][c]);
+      jet_mom_t prev;
+      jet_mom_t [RowsPerGroup-1:0] term;
+
+      // The row in place u + 3 was started last beat when its window reached that beat
+      if (u <= RowsPerGroup + 1) begin : g_prev
+        assign prev = held_q[u+RowsPerGroup][c];
+      end else if (u + RowsPerGroup <= LastPos) begin : g_prev_near
+        assign prev = window_ctl_i[c].reach[RowsPerGroup][u-RowsPerGroup] ?
+            held_q[u+RowsPerGroup][c] : '0;
+      end else begin : g_fresh
+        assign prev = '0;
+      end
+
+      for (genvar i = 0; i < RowsPerGroup; i++) begin : g_term
+        localparam int unsigned Dist = (i + MaxHalf >= u) ? i + MaxHalf - u : u - i - MaxHalf;
+
+        if (Dist <= 1) begin : g_next
+          assign term[i] = strip_i[i][c];
+        end else if (Dist <= MaxHalf) begin : g_near
+          assign term[i] = window_ctl_i[c].reach[i][Dist] ? strip_i[i][c] : '0;
+        end else begin : g_far
+          assign term[i] = '0;
+        end
+      end
+
+      tsk_jettime_mom_add u_sum (
+          .term_i({term[2], term[1], term[0], prev}),
+          .sum_o (sums[u][c])
+      );
     end
 
     if (u >= FirstHeld) begin : g_held
@@ -80,13 +85,10 @@ module tsk_jettime_eta
   mom_row_t [RowsPerGroup-1:0] done;
 
   for (genvar s = 0; s < RowsPerGroup; s++) begin : g_done
-    always_comb begin
-      case (beat_i.window)
-        Win3: done[s] = sums[s+3];
-        Win5: done[s] = sums[s+2];
-        Win7: done[s] = sums[s+1];
-        default: done[s] = sums[s];
-      endcase
+    for (genvar c = 0; c < CoreSize; c++) begin : g_col
+      assign done[s][c] = mom_pick(
+          window_ctl_i[c].done[s], sums[s+3][c], sums[s+2][c], sums[s+1][c], sums[s][c]
+      );
     end
 
     assign done_row_o[s] = row_index_t'(3 * beat_i.group) + row_index_t'(s) - row_index_t'(half);

@@ -1,4 +1,4 @@
-// Jet timing widths, stage counts, buffer geometry and window sums
+// Jet timing widths, stage counts, buffer geometry and moment helpers
 package tsk_jettime_pkg;
 
   import tsk_pkg::*;
@@ -40,7 +40,7 @@ package tsk_jettime_pkg;
   localparam int unsigned RootInW = 2 * SpreadW;
 
   // Stages from the capture read data to the result
-  localparam int unsigned FrontStages = 6;
+  localparam int unsigned FrontStages = 7;
   localparam int unsigned CalcLatency = FrontStages + SpreadQuoW + SpreadW;
   localparam int unsigned TimeDelay = CalcLatency - 1 - TimeQuoW;
 
@@ -58,6 +58,14 @@ package tsk_jettime_pkg;
     win_e window;
     seq_t seq;
   } beat_t;
+
+  // Window decode of a strip beat for one core column. An eta term of beat row j at a distance
+  // of d rows is taken when reach[j][d] is set, with j = RowsPerGroup for the sum carried
+  // down, and done[s] picks the row finished in place s by a one-hot select.
+  typedef struct packed {
+    logic [RowsPerGroup:0][MaxHalf:2] reach;
+    logic [RowsPerGroup-1:0][3:0] done;
+  } window_ctl_t;
 
   // Captured window sums of one seed, with its place in the block and a crossing tag
   typedef struct packed {
@@ -78,57 +86,6 @@ package tsk_jettime_pkg;
     logic [RingIndexW-1:0] ring;
   } jet_info_t;
 
-  // Sums of three or four operands are carry-save rows and one carry-propagate add, which
-  // keeps a four-operand stage well below the delay of a 16 x 16 multiply. These functions
-  // are the same sum as tsk_add4, kept here because the window sums are functions too.
-  typedef logic [JetS2W-1:0] sum_t;
-
-  typedef struct packed {
-    sum_t part;
-    sum_t carry;
-  } carry_save_t;
-
-  function automatic carry_save_t carry_save(input sum_t a, input sum_t b, input sum_t c,
-                                             input sum_t d);
-    carry_save_t row;
-    sum_t s;
-    sum_t k;
-    s = a ^ b ^ c;
-    k = ((a & b) | (a & c) | (b & c)) << 1;
-    row.part = s ^ k ^ d;
-    row.carry = ((s & k) | (s & d) | (k & d)) << 1;
-    return row;
-  endfunction
-
-  // The window sums take the carry-propagate add in halves, the upper half formed for both
-  // carries in
-  localparam int unsigned SumLowW = JetS2W / 2;
-  localparam int unsigned SumHighW = JetS2W - SumLowW;
-
-  function automatic sum_t add2(input sum_t a, input sum_t b);
-    logic [SumLowW:0] low;
-    logic [SumHighW-1:0] high;
-    logic [SumHighW-1:0] high_carry;
-    low = (SumLowW + 1)'(a[SumLowW-1:0]) + (SumLowW + 1)'(b[SumLowW-1:0]);
-    high = a[JetS2W-1:SumLowW] + b[JetS2W-1:SumLowW];
-    high_carry = a[JetS2W-1:SumLowW] + b[JetS2W-1:SumLowW] + 1'b1;
-    return {low[SumLowW] ? high_carry : high, low[SumLowW-1:0]};
-  endfunction
-
-  function automatic sum_t add3(input sum_t a, input sum_t b, input sum_t c);
-    sum_t s;
-    sum_t k;
-    s = a ^ b ^ c;
-    k = ((a & b) | (a & c) | (b & c)) << 1;
-    return add2(s, k);
-  endfunction
-
-  function automatic sum_t add4(input sum_t a, input sum_t b, input sum_t c, input sum_t d);
-    carry_save_t row;
-    row = carry_save(a, b, c, d);
-    return add2(row.part, row.carry);
-  endfunction
-
   // Window sums wrap at the jet widths. The true sums fit them, so the wrapped partial
   // sums give exact results and need no wider carry.
   function automatic jet_mom_t widen(input tower_mom_t m);
@@ -146,28 +103,6 @@ package tsk_jettime_pkg;
                                         input jet_mom_t c, input jet_mom_t d);
     return ({$bits(jet_mom_t) {sel[0]}} & a) | ({$bits(jet_mom_t) {sel[1]}} & b) |
         ({$bits(jet_mom_t) {sel[2]}} & c) | ({$bits(jet_mom_t) {sel[3]}} & d);
-  endfunction
-
-  function automatic jet_mom_t mom_add3(input jet_mom_t a, input jet_mom_t b, input jet_mom_t c);
-    jet_mom_t r;
-    r.s0 = JetS0W'(add3(sum_t'(a.s0), sum_t'(b.s0), sum_t'(c.s0)));
-    r.s1 = JetS1W'(add3(sum_t'(a.s1), sum_t'(b.s1), sum_t'(c.s1)));
-    r.s2 = add3(a.s2, b.s2, c.s2);
-    r.e = JetEW'(add3(sum_t'(a.e), sum_t'(b.e), sum_t'(c.e)));
-    r.e_timed = JetEW'(add3(sum_t'(a.e_timed), sum_t'(b.e_timed), sum_t'(c.e_timed)));
-    return r;
-  endfunction
-
-  function automatic jet_mom_t mom_add4(input jet_mom_t a, input jet_mom_t b, input jet_mom_t c,
-                                        input jet_mom_t d);
-    jet_mom_t r;
-    r.s0 = JetS0W'(add4(sum_t'(a.s0), sum_t'(b.s0), sum_t'(c.s0), sum_t'(d.s0)));
-    r.s1 = JetS1W'(add4(sum_t'(a.s1), sum_t'(b.s1), sum_t'(c.s1), sum_t'(d.s1)));
-    r.s2 = add4(a.s2, b.s2, c.s2, d.s2);
-    r.e = JetEW'(add4(sum_t'(a.e), sum_t'(b.e), sum_t'(c.e), sum_t'(d.e)));
-    r.e_timed =
-        JetEW'(add4(sum_t'(a.e_timed), sum_t'(b.e_timed), sum_t'(c.e_timed), sum_t'(d.e_timed)));
-    return r;
   endfunction
 
 endpackage

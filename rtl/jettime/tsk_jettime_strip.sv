@@ -14,12 +14,12 @@ module tsk_jettime_strip
     input beat_t     beat_i,
     input mom_rows_t rows_i,
 
-    input logic       bank_i,
-    input win_e [1:0] bank_window_i,
+    input logic [RowsPerGroup-1:0][NumBlockSums-1:0][MaxHalf-1:1] term_en_i,
 
-    output logic                        valid_o,
-    output beat_t                       beat_o,
-    output mom_row_t [RowsPerGroup-1:0] strip_o
+    output logic                           valid_o,
+    output beat_t                          beat_o,
+    output mom_row_t    [RowsPerGroup-1:0] strip_o,
+    output window_ctl_t [    CoreSize-1:0] window_ctl_o
 );
 
   // Block sums and centres
@@ -31,36 +31,24 @@ module tsk_jettime_strip
 
   assign half_sel = MaxHalf'(1) << beat_i.window;
 
-  // Term enables of both banks, registered from the configuration and kept once per row, so
-  // that the bank bit of the beat only picks between them. A bank's window changes only while
-  // no crossing runs on that bank, many cycles before its first moment beat.
-  (* keep *) logic [RowsPerGroup-1:0][1:0][MaxHalf-1:1] term_en_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < RowsPerGroup; i++) begin
-      for (int unsigned b = 0; b < 2; b++) begin
-        for (int unsigned k = 1; k < MaxHalf; k++) begin
-          term_en_q[i][b][k] <= k < win_half(bank_window_i[b]);
-        end
-      end
-    end
-  end
-
   for (genvar i = 0; i < RowsPerGroup; i++) begin : g_block_row
-    logic [MaxHalf-1:1] term_en;
-
-    assign term_en = term_en_q[i][bank_i];
-
     for (genvar x = 0; x < NumBlockSums; x++) begin : g_block
       jet_mom_t [MaxHalf-1:0] term;
 
       assign term[0] = widen(rows_i[i][x]);
 
       for (genvar k = 1; k < MaxHalf; k++) begin : g_term
-        assign term[k] = term_en[k] ? widen(rows_i[i][x+k]) : '0;
+        assign term[k] = term_en_i[i][x][k] ? widen(rows_i[i][x+k]) : '0;
       end
 
-      always_ff @(posedge clk_i) block_q[i][x] <= mom_add4(term[0], term[1], term[2], term[3]);
+      jet_mom_t sum;
+
+      tsk_jettime_mom_add u_sum (
+          .term_i(term),
+          .sum_o (sum)
+      );
+
+      always_ff @(posedge clk_i) block_q[i][x] <= sum;
     end
 
     for (genvar c = 0; c < CoreSize; c++) begin : g_centre
@@ -86,18 +74,39 @@ module tsk_jettime_strip
       localparam int unsigned Col = CoreLo + c;
 
       jet_mom_t left;
+      jet_mom_t sum;
 
       assign left = mom_pick(
           left_q[i][c], block_q[i][Col-1], block_q[i][Col-2], block_q[i][Col-3], block_q[i][Col-4]
       );
 
-      always_ff @(posedge clk_i) begin
-        strip_q[i][c] <= mom_add3(left, widen(centre_q[i][c]), block_q[i][Col+1]);
-      end
+      tsk_jettime_mom_add u_sum (
+          .term_i({jet_mom_t'(0), block_q[i][Col+1], widen(centre_q[i][c]), left}),
+          .sum_o (sum)
+      );
+
+      always_ff @(posedge clk_i) strip_q[i][c] <= sum;
     end
   end
 
   always_ff @(posedge clk_i) strip_beat_q <= block_beat_q;
+
+  // The eta sums take their window decode from registers, one copy per core column, so that
+  // no sum waits for the decode
+  (* keep *) window_ctl_t [CoreSize-1:0] window_ctl_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < CoreSize; c++) begin
+      for (int unsigned j = 0; j <= RowsPerGroup; j++) begin
+        for (int unsigned d = 2; d <= MaxHalf; d++) begin
+          window_ctl_q[c].reach[j][d] <= win_half(block_beat_q.window) >= d;
+        end
+      end
+      for (int unsigned r = 0; r < RowsPerGroup; r++) begin
+        window_ctl_q[c].done[r] <= 4'(1) << block_beat_q.window;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,7 +119,8 @@ module tsk_jettime_strip
   end
 
   assign valid_o = strip_valid_q;
-  assign beat_o  = strip_beat_q;
+  assign beat_o = strip_beat_q;
   assign strip_o = strip_q;
+  assign window_ctl_o = window_ctl_q;
 
 endmodule
