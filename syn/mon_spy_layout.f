@@ -1,0 +1,2 @@
+-f rtl/monitor/monitor.f
+syn/tsk_mon_spy_layout.sv

@@ -1,0 +1,2 @@
+-f rtl/monitor/monitor.f
+syn/tsk_monitor_layout.sv
