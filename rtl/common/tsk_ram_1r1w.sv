@@ -2,8 +2,9 @@
 //
 // A read of the address written in the same cycle returns the old contents, so callers
 // that read back their own writes must forward. Arrays of more than 4,096 bits are tiled
-// from the PDK's 64 x 64 register-file macro, smaller ones are flops. Words of 32 bits or
-// less share a macro row, each written under its own slice of the write mask.
+// from the PDK's 64 x 64 register-file macro, one word per macro row, and smaller ones are
+// flops. We keep the write mask tied high, because a mask decoded from the address drives
+// every mask pin of its word slot, more load than a synthesized gate can carry in a cycle.
 module tsk_ram_1r1w #(
     parameter  int unsigned Words = 256,
     parameter  int unsigned Width = 24,
@@ -25,12 +26,8 @@ module tsk_ram_1r1w #(
   localparam int unsigned MacroDepth = 64;
   localparam int unsigned MacroWidth = 64;
   localparam int unsigned MacroAddrW = 6;
-  localparam int unsigned Pack = (Width <= 8) ? 8 : ((Width <= 16) ? 4 : ((Width <= 32) ? 2 : 1));
-  localparam int unsigned PackW = (Pack > 1) ? $clog2(Pack) : 1;
-  localparam int unsigned Rows = (Words + Pack - 1) / Pack;
-  localparam int unsigned RowAddrW = (Rows > 1) ? $clog2(Rows) : 1;
-  localparam int unsigned DepthTiles = (Rows + MacroDepth - 1) / MacroDepth;
-  localparam int unsigned WidthTiles = (Pack * Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned DepthTiles = (Words + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned WidthTiles = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned TileSelW = (DepthTiles > 1) ? $clog2(DepthTiles) : 1;
 
   if (!UseMacro) begin : g_flops
@@ -49,65 +46,28 @@ module tsk_ram_1r1w #(
   end else begin : g_macro
     logic [(1<<TileSelW)-1:0][WidthTiles*MacroWidth-1:0] tile_rdata;
     logic [WidthTiles*MacroWidth-1:0] wdata_wide;
-    logic [WidthTiles*MacroWidth-1:0] wmask_wide;
-    logic [RowAddrW-1:0] wrow;
-    logic [RowAddrW-1:0] rrow;
     logic [MacroAddrW-1:0] wline;
     logic [MacroAddrW-1:0] rline;
     logic [TileSelW-1:0] wsel;
     logic [TileSelW-1:0] rsel;
     logic [TileSelW-1:0] rsel_q;
 
-    // Word slots of a row
-    if (Pack > 1) begin : g_pack
-      logic [PackW-1:0] wslot;
-      logic [PackW-1:0] rslot_q;
-
-      assign wrow  = RowAddrW'(waddr_i >> PackW);
-      assign rrow  = RowAddrW'(raddr_i >> PackW);
-      assign wslot = waddr_i[PackW-1:0];
-
-      always_comb begin
-        wdata_wide = '0;
-        wmask_wide = '0;
-        for (int p = 0; p < Pack; p++) begin
-          wdata_wide[p*Width+:Width] = wdata_i;
-          if (wslot == PackW'(p)) wmask_wide[p*Width+:Width] = '1;
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (re_i) rslot_q <= raddr_i[PackW-1:0];
-      end
-
-      always_comb begin
-        rdata_o = tile_rdata[rsel_q][Width-1:0];
-        for (int p = 1; p < Pack; p++) begin
-          if (rslot_q == PackW'(p)) rdata_o = tile_rdata[rsel_q][p*Width+:Width];
-        end
-      end
-    end else begin : g_nopack
-      assign wrow = waddr_i;
-      assign rrow = raddr_i;
-
-      always_comb begin
-        wdata_wide = '0;
-        wdata_wide[Width-1:0] = wdata_i;
-        wmask_wide = '1;
-      end
-
-      assign rdata_o = tile_rdata[rsel_q][Width-1:0];
+    always_comb begin
+      wdata_wide = '0;
+      wdata_wide[Width-1:0] = wdata_i;
     end
+
+    assign rdata_o = tile_rdata[rsel_q][Width-1:0];
 
     // Macro lines and tiles
     if (DepthTiles > 1) begin : g_sel
-      assign wline = wrow[MacroAddrW-1:0];
-      assign rline = rrow[MacroAddrW-1:0];
-      assign wsel  = wrow[RowAddrW-1:MacroAddrW];
-      assign rsel  = rrow[RowAddrW-1:MacroAddrW];
+      assign wline = waddr_i[MacroAddrW-1:0];
+      assign rline = raddr_i[MacroAddrW-1:0];
+      assign wsel  = waddr_i[AddrW-1:MacroAddrW];
+      assign rsel  = raddr_i[AddrW-1:MacroAddrW];
     end else begin : g_nosel
-      assign wline = MacroAddrW'(wrow);
-      assign rline = MacroAddrW'(rrow);
+      assign wline = MacroAddrW'(waddr_i);
+      assign rline = MacroAddrW'(raddr_i);
       assign wsel  = '0;
       assign rsel  = '0;
     end
@@ -127,7 +87,7 @@ module tsk_ram_1r1w #(
             .wen_in   (we_i && (wsel == TileSelW'(d))),
             .waddr_in (wline),
             .wdata_in (wdata_wide[w*MacroWidth+:MacroWidth]),
-            .wmask_in (wmask_wide[w*MacroWidth+:MacroWidth])
+            .wmask_in ('1)
         );
       end
     end
