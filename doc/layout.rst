@@ -37,7 +37,7 @@ How a unit is built
 
 Synthesis reads ``rtl/common/common.f`` and the unit's own list, at the slow corner. The
 RAMs stay macro instances, timed by their Liberty models (``fakeram7_256x34``,
-``fakeram7_2048x39`` and ``fakeregfile_128x64``), and the flow places them with its macro
+``fakeram7_2048x39`` and ``fakeregfile_64x64``), and the flow places them with its macro
 placer. The netlist goes to the flow as ``SYNTH_NETLIST_FILES``, with ``DESIGN_NAME`` set
 to the unit's top.
 
@@ -85,12 +85,15 @@ other input, including the recovery and removal checks of the registers it clear
 Results
 -------
 
-The figures below come from one run of ``make pnr``, which took 37 minutes on three
-cores, except those of ``ctrl`` and ``tcorr``. These two units changed after that run and
-were laid out again alone (``make pnr UNIT=ctrl`` and ``make pnr UNIT=tcorr``). Cells after layout include the buffers, clock tree and hold buffers that the flow
-adds, and leave out fillers, decaps and taps. The area counts the RAM macros, and the
-utilization is that area over the core area. Slacks are the worst of each corner, in ps,
-and a positive number is met. The time is that of the whole unit, synthesis included.
+The figures below come from one run of ``make pnr``, which took 37 minutes on three cores,
+except those of ``ctrl`` and ``tcorr``. These two units changed after that run and were laid
+out again alone (``make pnr UNIT=ctrl`` and ``make pnr UNIT=tcorr``). The rows of ``out``
+and of the monitor's tops come from ``make pnr LAYOUT_TOPS="out mon_slice mon_hist mon_spy
+mon_small"``, run after the RAM wrapper moved to the 64 x 64 register file. Cells after
+layout include the buffers, clock tree and hold buffers that the flow adds, and leave out
+fillers, decaps and taps. The area counts the RAM macros, and the utilization is that area
+over the core area. Slacks are the worst of each corner, in ps, and a positive number is
+met. The time is that of the whole unit, synthesis included.
 
 .. list-table::
    :header-rows: 1
@@ -161,29 +164,81 @@ and a positive number is met. The time is that of the whole unit, synthesis incl
      - 412
      - passed
    * - ``out``
-     - 12,529
-     - not reached
-     -
-     -
-     - 94.2
-     -
-     -
-     -
-     -
-     - 456
-     - 280
-     - failed
+     - 12,786
+     - 20,025
+     - 4,813
+     - 45.8 %
+     - 106.7
+     - 282.7
+     - 42.4
+     - 652.1
+     - 15.1
+     - 0
+     - 104
+     - passed
+   * - ``mon_slice``
+     - 1,935
+     - 2,930
+     - 1,787
+     - 42.1 %
+     - 69.3
+     - 81.2
+     - 62.5
+     - 157.8
+     - 19.5
+     - 0
+     - 69
+     - passed
+   * - ``mon_hist``
+     - 33,222
+     - 50,808
+     - 31,974
+     - 42.0 %
+     - 280.0
+     - 510.6
+     - 46.3
+     - 911.0
+     - 5.7
+     - 0
+     - 304
+     - passed
+   * - ``mon_spy``
+     - 4,801
+     - 12,223
+     - 30,587
+     - 40.9 %
+     - 277.5
+     - 139.2
+     - 90.1
+     - 616.7
+     - 18.1
+     - 0
+     - 189
+     - passed
+   * - ``mon_small``
+     - 8,455
+     - 16,442
+     - 19,380
+     - 41.5 %
+     - 220.4
+     - 479.2
+     - 60.2
+     - 790.9
+     - 13.2
+     - 0
+     - 115
+     - passed
 
-Every die is square. Every net was routed in the four units that reached the final
-report. The flow also wrote the merged GDS of those four. Neither the flow's KLayout DRC
-nor LVS was run.
+Every die is square. Every net was routed in each unit that reached the final report, and
+the flow also wrote the merged GDS of each. Neither the flow's KLayout DRC nor LVS was run.
 
 Units not laid out
 ------------------
 
-These units are past 40,000 cells after synthesis, so ``make pnr`` skips them. The
-counts are from the same run, except that of ``weight``, which is from its synthesis for
-``make equiv`` after its last change. ``jettime`` has changed since its count was taken.
+These units are past 40,000 cells after synthesis, so ``make pnr`` skips them. The counts
+are from the same run, except that of ``weight``, which is from its synthesis for ``make
+equiv`` after its last change. ``jettime`` has changed since its count was taken. That of
+``monitor`` is from its synthesis after the RAM change, as given in Layout of the monitor.
 
 .. list-table::
    :header-rows: 1
@@ -199,12 +254,65 @@ counts are from the same run, except that of ``weight``, which is from its synth
    * - ``jetfind``
      - 88,041
    * - ``monitor``
-     - 75,654
+     - 77,846
    * - ``weight``
      - 49,426
 
 No reduced-size build of these units exists yet, and none of
 their sub-modules is set up as a layout top, so none of them has been laid out. The top itself is not laid out either.
+
+Layout of the monitor
+---------------------
+
+The monitor has 77,846 cells after synthesis with the 64 x 64 register file (``make pnr``
+with a row for ``tsk_monitor``, which stops at the cell limit). It is laid out through four
+rows of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monitor/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - module
+     - parameters
+     - contents
+   * - ``mon_slice``
+     - ``tsk_mon_hist_slice``
+     -
+     - one histogram slice, with six register-file macros
+   * - ``mon_hist``
+     - ``tsk_mon_hist``
+     -
+     - all 18 slices, the bank roles and the clear passes, with 108 register-file macros
+   * - ``mon_spy``
+     - ``tsk_mon_spy_layout``
+     - ``BuiltLanes=2``
+     - the spy at its full depth of 32 crossings, with the memories of every lane (78
+       macros), and two lanes at the ports
+   * - ``mon_small``
+     - ``tsk_monitor_layout``
+     - ``BuiltLanes=2 SpyDepth=16``
+     - the monitor's flag and error counters, snapshots and LUT decode for two lanes, one
+       histogram slice and the spy at half depth (45 macros)
+
+``tsk_monitor`` takes a parameter ``BuiltLanes``, 36 by default. Below that, the error
+counters of the lanes above it stay at zero and only the histogram slices of the built lanes
+exist (``BuiltSlices`` of ``tsk_mon_hist``). Everything else is built at full size.
+
+The spy hands the lane words, the vertex and its playback choice to the receiver in the same
+cycle. Laid out alone under the unit constraints, such an input-to-output path gets 230 ps.
+``tsk_mon_spy`` alone missed setup at WC by 361.5 ps from ``launch_xing_i`` to
+``lane_data_o``. It also missed hold by 224.6 ps, because the same lane inputs need about
+340 ps of delay to meet hold at the memory macros, whose clock arrives 350 ps after
+``clk_i``.
+
+The monitor alone failed in the same way. We first added wrappers in ``syn/`` that register
+the inputs reaching the outputs, as the top's input stage does for the lanes. With all 36
+lanes at the ports the hold repair then had about 1,800 input bits to delay, reached its
+buffer limit and left the spy with -406.9 ps of hold at WC. With six lanes it still left
+-108.1 ps. The wrappers now register every input, so hold repair delays one short path per
+input bit, and put two lanes at the ports. Both tops then meet every check. The lanes left
+out keep their memories, which the LUT bus reaches, but a capture does not write them and
+their playback outputs stay open.
 
 Failures and fixes
 ------------------
@@ -215,16 +323,48 @@ may change 100 ps after the edge, so hold repair delayed every short path from a
 with chains of hold buffers shared between slices. The unit now registers t0 once at its
 edge, and the run above meets every check.
 
-``out`` is left with 456 router violations (449 of them on M4, 18 shorts) along the pin
-edges of the ``fakeregfile_128x64`` macros of ``u_frames``, which no other unit laid out
-here uses. The extraction then refuses the layout, so the flow stops in its final report
-without timing figures. In that macro's LEF the M4 signal pins sit on the edge, only
-0.024 um from the macro's own M4 power stripes, and 381 of the violations are between a
-signal wire and VDD or VSS. A run of the flow by hand with ``MACRO_PLACE_HALO = 5 5``
-left 450 violations at the same edges, so wider spacing between the macros does not clear
-them. The fakeram7 macros of ``classify`` and ``tcorr`` route with no violation, so
-another macro for this memory, or register-file macros whose pins keep clear of their
-stripes, should clear it.
+``out`` first failed with 456 router violations (449 on M4, 18 shorts) along the pin
+edges of the ``fakeregfile_128x64`` macros of ``u_frames``. The extraction then refused the
+layout, so the flow stopped in its final report without timing figures. In that macro's LEF
+the M4 signal pins end 0.024 um from the macro's own M4 power straps, which are 0.096 um
+wide, and 131 of its 210 signal pins lie nearer to a strap than the 0.072 um that the
+technology asks between wide M4 and other metal. Every violation was at one of the four
+macros that the placer had mirrored (MY). There the router dropped the V4 via of each pin
+on an M5 track 2 to 28 nm inside the pin edge, and the via's M4 enclosure came within
+0.023 um of a strap or overlapped it. The fifth macro, placed R0, had a track 1 nm outside
+its pin edge and routed clean.
+
+We tried the following on the same netlist, with ``make pnr LAYOUT_TOPS=out`` and the
+setting given on the command line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - attempt
+     - router violations
+   * - ``MACRO_PLACE_HALO = 5 5``, in an earlier run of the flow by hand
+     - 450
+   * - ``VIA_IN_PIN_MIN_LAYER`` and ``VIA_IN_PIN_MAX_LAYER`` at M4
+     - 456, with 301 vias left standing out of their pins
+   * - every macro moved by up to 22 nm after macro placement (``POST_MACRO_PLACE_TCL``), so
+       that an M5 track lies 1 nm outside its pin edge
+     - between 3 and 21 while routing, all at the pins of one macro, and not closed when we
+       stopped the run after 24 minutes (31 iterations)
+   * - ``fakeregfile_64x64`` in place of ``fakeregfile_128x64``
+     - 0, and the unit passed in 85 s
+
+The 64 x 64 register file keeps every signal pin 0.072 um from its straps, so
+``tsk_ram_1r1w`` now tiles it, and ``out`` takes ten macros instead of five. Words of 32
+bits or less now share a macro row, two or more at a time, each written under its own part
+of the macro's write mask. A histogram bank of 256 x 24 bits therefore still fills two
+macros. The RAM unit test covers the new sizes (words packed two and four to a row, words
+over two macros, and a single tile of fewer than 64 rows), and the unit tests of ``ram``,
+``out`` and ``monitor`` pass. So do the proofs of ``tsk_out.sby`` and ``tsk_rx.sby``, whose
+scripts read the model file.
+
+The fakeram7 macros have the same 0.024 um gap at their pin edges, yet they routed clean in
+every layout so far, with up to 78 of them in ``mon_spy``. We have not found why, so a new
+placement of one of them can still run into this.
 
 Equivalence of the routed netlists
 ----------------------------------
