@@ -5,8 +5,8 @@ module tb_ram;
   localparam int unsigned NumSp = 2;
   localparam int unsigned NumDual = 5;
 
-  // Flop and macro sizes of each wrapper. The register-file sizes cover two and four words to
-  // a macro row, wide words over two macros, and a single tile of fewer than 64 rows.
+  // Flop and macro sizes of each wrapper. The register-file sizes cover four and sixteen
+  // macros deep, words over two and three macros, and a single tile of fewer than 64 rows.
   localparam int unsigned SpWords[NumSp] = '{128, 8192};
   localparam int unsigned SpWidth[NumSp] = '{13, 16};
   localparam int unsigned DualWords[NumDual] = '{64, 256, 1024, 128, 32};
