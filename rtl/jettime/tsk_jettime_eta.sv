@@ -7,27 +7,29 @@
 module tsk_jettime_eta
   import tsk_pkg::*;
   import tsk_jettime_pkg::*;
-(
+#(
+    parameter int unsigned Cols = CoreSize
+) (
     input logic clk_i,
     // Assertions disable on the asynchronous reset
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    input logic                           valid_i,
-    input beat_t                          beat_i,
-    input mom_row_t    [RowsPerGroup-1:0] strip_i,
-    input window_ctl_t [    CoreSize-1:0] window_ctl_i,
+    input logic                                     valid_i,
+    input beat_t                                    beat_i,
+    input jet_mom_t    [RowsPerGroup-1:0][Cols-1:0] strip_i,
+    input window_ctl_t [        Cols-1:0]           window_ctl_i,
 
-    output row_index_t [RowsPerGroup-1:0]               done_row_o,
-    input  logic       [RowsPerGroup-1:0][CoreSize-1:0] done_seeds_i,
+    output row_index_t [RowsPerGroup-1:0]           done_row_o,
+    input  logic       [RowsPerGroup-1:0][Cols-1:0] done_seeds_i,
 
-    output logic                                             capture_valid_o,
-    output logic                                             capture_last_o,
-    output seq_t                                             capture_seq_o,
-    output row_index_t     [RowsPerGroup-1:0]                capture_row_o,
-    output logic           [RowsPerGroup-1:0][BlockCols-1:0] capture_we_o,
-    output capture_entry_t [RowsPerGroup-1:0][BlockCols-1:0] capture_entry_o
+    output logic                                          capture_valid_o,
+    output logic                                          capture_last_o,
+    output seq_t                                          capture_seq_o,
+    output row_index_t     [RowsPerGroup-1:0]             capture_row_o,
+    output logic           [RowsPerGroup-1:0][Cols/2-1:0] capture_we_o,
+    output capture_entry_t [RowsPerGroup-1:0][Cols/2-1:0] capture_entry_o
 );
 
   `include "tsk_assert.svh"
@@ -35,14 +37,14 @@ module tsk_jettime_eta
   localparam int unsigned LastPos = NumPositions - 1;
 
   logic [2:0] half;
-  mom_row_t [LastPos:0] sums;
-  mom_row_t [LastPos:FirstHeld] held_q;
+  jet_mom_t [LastPos:0][Cols-1:0] sums;
+  jet_mom_t [LastPos:FirstHeld][Cols-1:0] held_q;
 
   assign half = 3'(win_half(beat_i.window));
 
   // Accumulators
   for (genvar u = 0; u < NumPositions; u++) begin : g_pos
-    for (genvar c = 0; c < CoreSize; c++) begin : g_col
+    for (genvar c = 0; c < Cols; c++) begin : g_col
       jet_mom_t prev;
       jet_mom_t [RowsPerGroup-1:0] term;
 
@@ -82,10 +84,10 @@ module tsk_jettime_eta
   end
 
   // Rows finished this beat
-  mom_row_t [RowsPerGroup-1:0] done;
+  jet_mom_t [RowsPerGroup-1:0][Cols-1:0] done;
 
   for (genvar s = 0; s < RowsPerGroup; s++) begin : g_done
-    for (genvar c = 0; c < CoreSize; c++) begin : g_col
+    for (genvar c = 0; c < Cols; c++) begin : g_col
       assign done[s][c] = mom_pick(
           window_ctl_i[c].done[s], sums[s+3][c], sums[s+2][c], sums[s+1][c], sums[s][c]
       );
@@ -99,11 +101,11 @@ module tsk_jettime_eta
   logic capture_last_q;
   seq_t capture_seq_q;
   row_index_t [RowsPerGroup-1:0] capture_row_q;
-  logic [RowsPerGroup-1:0][BlockCols-1:0] capture_we_q;
-  capture_entry_t [RowsPerGroup-1:0][BlockCols-1:0] capture_entry_q;
+  logic [RowsPerGroup-1:0][Cols/2-1:0] capture_we_q;
+  capture_entry_t [RowsPerGroup-1:0][Cols/2-1:0] capture_entry_q;
 
   for (genvar s = 0; s < RowsPerGroup; s++) begin : g_pick_row
-    for (genvar j = 0; j < BlockCols; j++) begin : g_pick
+    for (genvar j = 0; j < Cols / 2; j++) begin : g_pick
       logic [1:0] seeds;
 
       assign seeds = done_seeds_i[s][2*j+:2];

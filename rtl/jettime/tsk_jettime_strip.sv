@@ -6,33 +6,38 @@
 module tsk_jettime_strip
   import tsk_pkg::*;
   import tsk_jettime_pkg::*;
-(
+#(
+    parameter int unsigned Cols = CoreSize
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic      valid_i,
-    input beat_t     beat_i,
-    input mom_rows_t rows_i,
+    input logic                                                   valid_i,
+    input beat_t                                                  beat_i,
+    input tower_mom_t [RowsPerGroup-1:0][CoreLo+Cols+MaxHalf-1:0] rows_i,
 
-    input logic [RowsPerGroup-1:0][NumBlockSums-1:0][MaxHalf-1:1] term_en_i,
+    input logic [RowsPerGroup-1:0][CoreLo+Cols:0][MaxHalf-1:1] term_en_i,
 
-    output logic                           valid_o,
-    output beat_t                          beat_o,
-    output mom_row_t    [RowsPerGroup-1:0] strip_o,
-    output window_ctl_t [    CoreSize-1:0] window_ctl_o
+    output logic                                     valid_o,
+    output beat_t                                    beat_o,
+    output jet_mom_t    [RowsPerGroup-1:0][Cols-1:0] strip_o,
+    output window_ctl_t [        Cols-1:0]           window_ctl_o
 );
+
+  // Block sums up to the last one a built strip reads
+  localparam int unsigned Blocks = CoreLo + Cols + 1;
 
   // Block sums and centres
   logic [MaxHalf-1:0] half_sel;
   logic block_valid_q;
   beat_t block_beat_q;
-  jet_mom_t [RowsPerGroup-1:0][NumBlockSums-1:0] block_q;
-  tower_mom_t [RowsPerGroup-1:0][CoreSize-1:0] centre_q;
+  jet_mom_t [RowsPerGroup-1:0][Blocks-1:0] block_q;
+  tower_mom_t [RowsPerGroup-1:0][Cols-1:0] centre_q;
 
   assign half_sel = MaxHalf'(1) << beat_i.window;
 
   for (genvar i = 0; i < RowsPerGroup; i++) begin : g_block_row
-    for (genvar x = 0; x < NumBlockSums; x++) begin : g_block
+    for (genvar x = 0; x < Blocks; x++) begin : g_block
       jet_mom_t [MaxHalf-1:0] term;
 
       assign term[0] = widen(rows_i[i][x]);
@@ -51,7 +56,7 @@ module tsk_jettime_strip
       always_ff @(posedge clk_i) block_q[i][x] <= sum;
     end
 
-    for (genvar c = 0; c < CoreSize; c++) begin : g_centre
+    for (genvar c = 0; c < Cols; c++) begin : g_centre
       always_ff @(posedge clk_i) centre_q[i][c] <= rows_i[i][CoreLo+c];
     end
   end
@@ -60,17 +65,17 @@ module tsk_jettime_strip
 
   // The strip select drives every bit of the left operand, so it is registered once per
   // core column and kept apart to hold each copy's fanout to one strip.
-  (* keep *) logic [RowsPerGroup-1:0][CoreSize-1:0][MaxHalf-1:0] left_q;
+  (* keep *) logic [RowsPerGroup-1:0][Cols-1:0][MaxHalf-1:0] left_q;
 
-  always_ff @(posedge clk_i) left_q <= {(RowsPerGroup * CoreSize) {half_sel}};
+  always_ff @(posedge clk_i) left_q <= {(RowsPerGroup * Cols) {half_sel}};
 
   // Strips
   logic strip_valid_q;
   beat_t strip_beat_q;
-  mom_row_t [RowsPerGroup-1:0] strip_q;
+  jet_mom_t [RowsPerGroup-1:0][Cols-1:0] strip_q;
 
   for (genvar i = 0; i < RowsPerGroup; i++) begin : g_strip_row
-    for (genvar c = 0; c < CoreSize; c++) begin : g_strip
+    for (genvar c = 0; c < Cols; c++) begin : g_strip
       localparam int unsigned Col = CoreLo + c;
 
       jet_mom_t left;
@@ -93,10 +98,10 @@ module tsk_jettime_strip
 
   // The eta sums take their window decode from registers, one copy per core column, so that
   // no sum waits for the decode
-  (* keep *) window_ctl_t [CoreSize-1:0] window_ctl_q;
+  (* keep *) window_ctl_t [Cols-1:0] window_ctl_q;
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < CoreSize; c++) begin
+    for (int unsigned c = 0; c < Cols; c++) begin
       for (int unsigned j = 0; j <= RowsPerGroup; j++) begin
         for (int unsigned d = 2; d <= MaxHalf; d++) begin
           window_ctl_q[c].reach[j][d] <= win_half(block_beat_q.window) >= d;
