@@ -18,6 +18,7 @@ export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/route_checks.tcl
 
 # Hold is repaired with some room, because the detailed route moves short paths by a few ps
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(DESIGN_DIR)/cts_hold.tcl
 
 # RAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x34.lef \
@@ -34,3 +35,6 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# Pins on every track, because a sub-module top has thousands of ports on a small die
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
