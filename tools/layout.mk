@@ -24,8 +24,10 @@ pnr_synth_cmd = mkdir -p $(PNR_DIR)/$(1)/synth \
 # Cell count from the synthesis report, empty if the report lacks it
 pnr_cells = awk '$$3 == "cells" {print $$1; exit}' $(PNR_DIR)/$(1)/synth/cells.rpt
 
-# The flow copies the netlist instead of running Yosys, and every later stage runs in laypnr
-pnr_cmd = rm -rf $(PNR_DIR)/$(1)/flow && $(MAKE) -f $(FLOW_HOME)/Makefile \
+# The flow copies the netlist instead of running Yosys, and every later stage runs in laypnr.
+# The flow's own makefile is not safe under -j, so it runs one job even when make pnr runs
+# several tops at once.
+pnr_cmd = rm -rf $(PNR_DIR)/$(1)/flow && $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(call pnr_module,$(1)) \
   WORK_HOME=$(abspath $(PNR_DIR))/$(1)/flow OPENROAD_EXE=$$(command -v laypnr) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR))/$(1)/synth/$(call pnr_module,$(1)).v \
