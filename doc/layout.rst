@@ -408,6 +408,252 @@ top works in ``build/signoff/equiv/<name>/``, and its result line gives the verd
 layout's verdict, the cells of synthesis and of the routed netlist, the physical-only cells
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
+The table gives one run of ``make equiv`` for each row of ``syn/layout_tops.txt``, on the
+latest layout of that top, checked in place through ``PNR_DIR``. The runs took place one
+after another on three threads between 20:10 and 20:16 UTC on 2026-12-20, each on the
+sources as they stood when it started. Cells of synthesis are those of the rerun, and
+routed cells count every instance of the final netlist. No physical-only cell was found in
+any final netlist. Times are wall times on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - module and parameters
+     - layout
+     - cells, synthesis
+     - cells, routed
+     - synthesis (s)
+     - check (s)
+     - result
+   * - ``classify``
+     - ``tsk_classify``
+     - passed
+     - 5,179
+     - 10,701
+     - 2
+     - 8
+     - proved
+   * - ``ctrl``
+     - ``tsk_ctrl``
+     - passed
+     - 5,687
+     - 8,807
+     - 1
+     - 12
+     - proved
+   * - ``out``
+     - ``tsk_out``
+     - passed
+     - 12,786
+     - 20,025
+     - 3
+     - 43
+     - proved
+   * - ``sort``
+     - ``tsk_sort``
+     - passed
+     - 28,402
+     - 38,047
+     - 7
+     - 12
+     - proved
+   * - ``tcorr``
+     - ``tsk_tcorr``
+     - passed
+     - 11,814
+     - 37,070
+     - 3
+     - 7
+     - proved
+   * - ``acc_lane``
+     - ``tsk_acc_lane``
+     - passed
+     - 14,989
+     - 24,538
+     - 3
+     - 13
+     - proved
+   * - ``acc_small``
+     - ``tsk_acc_layout``, ``BuiltLanes=1``
+     - passed
+     - 21,493
+     - 31,763
+     - 5
+     - 14
+     - proved
+   * - ``rx_vtx``
+     - ``tsk_rx_vtx``
+     - passed
+     - 505
+     - 982
+     - 1
+     - 1
+     - proved
+   * - ``rx_lane``
+     - ``tsk_rx_lane``
+     - passed
+     - 4,578
+     -
+     - 1
+     -
+     - synthesis differs, layout older than the RTL
+   * - ``rx_small``
+     - ``tsk_rx_layout``, ``BuiltLanes=4``
+     - passed
+     - 20,925
+     -
+     - 5
+     -
+     - synthesis differs, layout older than the RTL
+   * - ``weight_lut``
+     - ``tsk_weight_lut``
+     - passed
+     - 209
+     - 405
+     - 1
+     - 1
+     - proved
+   * - ``weight_slice``
+     - ``tsk_weight_slice``
+     - passed
+     - 2,822
+     -
+     - 1
+     -
+     - synthesis differs, layout older than the RTL
+   * - ``weight_small``
+     - ``tsk_weight``, ``BuiltSlices=4``
+     - passed
+     - 13,144
+     -
+     - 2
+     -
+     - synthesis differs, layout older than the RTL
+   * - ``jetfind_strip``
+     - ``tsk_jetfind_strip``
+     - passed
+     - 26,771
+     - 41,492
+     - 6
+     - 34
+     - proved
+   * - ``jetfind_seed``
+     - ``tsk_jetfind_seed``
+     - failed
+     -
+     -
+     -
+     -
+     - no final netlist
+   * - ``jetfind_pileup``
+     - ``tsk_jetfind_pileup``
+     - failed
+     - 18,151
+     - 29,336
+     - 5
+     - 11
+     - proved
+   * - ``jetfind_compact``
+     - ``tsk_jetfind_compact``
+     - passed
+     - 12,015
+     - 20,099
+     - 5
+     - 13
+     - proved
+   * - ``jetfind_small``
+     - ``tsk_jetfind_layout``, ``LiveCols=8``
+     - passed
+     - 24,588
+     - 34,847
+     - 9
+     - 25
+     - proved
+   * - ``jettime_strip``
+     - ``tsk_jettime_strip``, ``Cols=2``
+     - none
+     -
+     -
+     -
+     -
+     - no layout
+   * - ``jettime_eta``
+     - ``tsk_jettime_eta``, ``Cols=2``
+     - none
+     -
+     -
+     -
+     -
+     - no layout
+   * - ``jettime_seeds``
+     - ``tsk_jettime_seeds_layout``
+     - failed
+     -
+     -
+     -
+     -
+     - layout of another module
+   * - ``jettime_calc``
+     - ``tsk_jettime_calc``
+     - failed
+     - 39,850
+     - 58,598
+     - 10
+     - 28
+     - proved
+   * - ``mon_slice``
+     - ``tsk_mon_hist_slice``
+     - passed
+     - 1,980
+     - 4,267
+     - 1
+     - 3
+     - proved
+   * - ``mon_hist``
+     - ``tsk_mon_hist``
+     - passed
+     - 33,613
+     - 72,650
+     - 12
+     - 22
+     - proved
+   * - ``mon_spy``
+     - ``tsk_mon_spy_layout``, ``BuiltLanes=2``
+     - passed
+     - 4,801
+     - 12,223
+     - 2
+     - 5
+     - proved
+   * - ``mon_small``
+     - ``tsk_monitor_layout``, ``BuiltLanes=2``, ``SpyDepth=16``
+     - passed
+     - 8,455
+     - 16,442
+     - 3
+     - 8
+     - proved
+
+Every proof above holds on the routed netlist as a whole, macros at their pins. Four
+layouts were made before their RTL last changed, so their synthesis no longer gives the
+netlist the flow was given and the check fails without a proof. They need a new layout.
+``jetfind_seed`` stopped before routing, ``jettime_seeds`` was laid out when its row named
+``tsk_jettime_seeds``, and ``jettime_strip`` and ``jettime_eta`` had not been laid out when
+the runs took place, so these four have no routed netlist to check.
+
+The receiver's lane cannot be proved in full as it stands. An earlier run on the layouts
+of ``rx_lane`` and ``rx_small``, each from the RTL of its time, ended without an answer (74 s
+and 400 s), also when the reset was held for two cycles first. Both trip on the x of the
+one-read-one-write RAM built of flops, whose read passes the end of its array at depths of
+15 and 3 words (``rtl/common/tsk_ram_1r1w.sv``). In ``tsk_rx_lane`` the read addresses are
+ports, so an address past the end is a legal input and the RTL returns x there, while the
+netlist returns some value. In ``rx_small`` the addresses come from the receiver's own
+logic, and no proof was found there either. With ``EQUIV_X=dont_care`` both layouts were
+proved (4 s and about 20 s), so the netlists agree with the RTL wherever the RTL gives a
+value. A read that is defined for every address, or arrays of a power-of-two depth, would
+let the full claim hold.
+
 To see that the check fails where it should, we ran it on altered copies of the
 ``classify`` layout, each through ``make equiv LAYOUT_TOPS=classify PNR_DIR=<copy>``.
 
