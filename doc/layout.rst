@@ -87,13 +87,15 @@ Results
 
 The figures below come from one run of ``make pnr``, which took 37 minutes on three cores,
 except those of ``ctrl`` and ``tcorr``. These two units changed after that run and were laid
-out again alone (``make pnr UNIT=ctrl`` and ``make pnr UNIT=tcorr``). The rows of ``out``
-and of the monitor's tops come from ``make pnr LAYOUT_TOPS="out mon_slice mon_hist mon_spy
-mon_small"``, run after the RAM wrapper moved to the 64 x 64 register file. Cells after
-layout include the buffers, clock tree and hold buffers that the flow adds, and leave out
-fillers, decaps and taps. The area counts the RAM macros, and the utilization is that area
-over the core area. Slacks are the worst of each corner, in ps, and a positive number is
-met. The time is that of the whole unit, synthesis included.
+out again alone (``make pnr UNIT=ctrl`` and ``make pnr UNIT=tcorr``). The rows of the
+monitor's tops come from ``make pnr LAYOUT_TOPS="out mon_slice mon_hist mon_spy mon_small"``
+and that of ``out`` from ``make pnr LAYOUT_TOPS=out``, both after the RAM wrapper moved to
+the 64 x 64 register file and the hold repair after clock tree synthesis
+(``syn/cts_hold.tcl``) came in. Cells after layout include the buffers, clock tree and hold
+buffers that the flow adds, and leave out fillers, decaps and taps. The area counts the RAM
+macros, and the utilization is that area over the core area. Slacks are the worst of each
+corner, in ps, and a positive number is met. The time is that of the whole unit, synthesis
+included.
 
 .. list-table::
    :header-rows: 1
@@ -165,68 +167,68 @@ met. The time is that of the whole unit, synthesis included.
      - passed
    * - ``out``
      - 12,786
-     - 20,025
-     - 4,813
-     - 45.8 %
+     - 20,426
+     - 4,846
+     - 46.2 %
      - 106.7
-     - 282.7
-     - 42.4
-     - 652.1
-     - 15.1
+     - 222.9
+     - 48.9
+     - 627.2
+     - 16.1
      - 0
-     - 104
+     - 107
      - passed
    * - ``mon_slice``
-     - 1,935
-     - 2,930
-     - 1,787
+     - 1,980
+     - 4,267
+     - 3,263
      - 42.1 %
-     - 69.3
-     - 81.2
-     - 62.5
-     - 157.8
-     - 19.5
+     - 92.2
+     - 67.3
+     - 49.0
+     - 150.3
+     - 15.7
      - 0
-     - 69
+     - 86
      - passed
    * - ``mon_hist``
-     - 33,222
-     - 50,808
-     - 31,974
-     - 42.0 %
-     - 280.0
-     - 510.6
-     - 46.3
-     - 911.0
-     - 5.7
+     - 33,613
+     - 72,650
+     - 58,327
+     - 41.9 %
+     - 377.4
+     - 373.4
+     - 52.5
+     - 853.8
+     - 12.6
      - 0
-     - 304
+     - 349
      - passed
    * - ``mon_spy``
      - 4,801
-     - 12,223
-     - 30,587
-     - 40.9 %
+     - 10,947
+     - 30,477
+     - 40.8 %
      - 277.5
-     - 139.2
-     - 90.1
-     - 616.7
-     - 18.1
+     - 269.1
+     - 76.4
+     - 638.3
+     - 14.6
      - 0
-     - 189
+     - 181
      - passed
    * - ``mon_small``
      - 8,455
-     - 16,442
-     - 19,380
-     - 41.5 %
+     - 16,179
+     - 19,351
+     - 41.4 %
      - 220.4
-     - 479.2
-     - 60.2
-     - 790.9
-     - 13.2
+     - 457.3
+     - 62.4
+     - 795.2
+     - 14.8
      - 0
-     - 115
+     - 126
      - passed
 
 Every die is square. Every net was routed in each unit that reached the final report, and
@@ -254,7 +256,7 @@ equiv`` after its last change. ``jettime`` has changed since its count was taken
    * - ``jetfind``
      - 88,041
    * - ``monitor``
-     - 77,846
+     - 80,660
    * - ``weight``
      - 49,426
 
@@ -264,7 +266,7 @@ their sub-modules is set up as a layout top, so none of them has been laid out. 
 Layout of the monitor
 ---------------------
 
-The monitor has 77,846 cells after synthesis with the 64 x 64 register file (``make pnr``
+The monitor has 80,660 cells after synthesis with the 64 x 64 register file (``make pnr``
 with a row for ``tsk_monitor``, which stops at the cell limit). It is laid out through four
 rows of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monitor/``.
 
@@ -278,11 +280,11 @@ rows of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monit
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
      -
-     - one histogram slice, with six register-file macros
+     - one histogram slice, with 12 register-file macros
    * - ``mon_hist``
      - ``tsk_mon_hist``
      -
-     - all 18 slices, the bank roles and the clear passes, with 108 register-file macros
+     - all 18 slices, the bank roles and the clear passes, with 216 register-file macros
    * - ``mon_spy``
      - ``tsk_mon_spy_layout``
      - ``BuiltLanes=2``
@@ -292,7 +294,7 @@ rows of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monit
      - ``tsk_monitor_layout``
      - ``BuiltLanes=2 SpyDepth=16``
      - the monitor's flag and error counters, snapshots and LUT decode for two lanes, one
-       histogram slice and the spy at half depth (45 macros)
+       histogram slice and the spy at half depth (51 macros)
 
 ``tsk_monitor`` takes a parameter ``BuiltLanes``, 36 by default. Below that, the error
 counters of the lanes above it stay at zero and only the histogram slices of the built lanes
@@ -306,13 +308,13 @@ cycle. Laid out alone under the unit constraints, such an input-to-output path g
 ``clk_i``.
 
 The monitor alone failed in the same way. We first added wrappers in ``syn/`` that register
-the inputs reaching the outputs, as the top's input stage does for the lanes. With all 36
-lanes at the ports the hold repair then had about 1,800 input bits to delay, reached its
-buffer limit and left the spy with -406.9 ps of hold at WC. With six lanes it still left
--108.1 ps. The wrappers now register every input, so hold repair delays one short path per
-input bit, and put two lanes at the ports. Both tops then meet every check. The lanes left
-out keep their memories, which the LUT bus reaches, but a capture does not write them and
-their playback outputs stay open.
+the inputs reaching the outputs, as the top's input stage does for the lanes. Before the
+hold repair of ``syn/cts_hold.tcl`` came in, with all 36 lanes at the ports the hold repair
+had about 1,800 input bits to delay, reached its buffer limit and left the spy with -406.9
+ps of hold at WC. With six lanes it still left -108.1 ps. The wrappers now register every
+input, so hold repair delays one short path per input bit, and put two lanes at the ports.
+Both tops then meet every check. The lanes left out keep their memories, which the LUT bus
+reaches, but a capture does not write them and their playback outputs stay open.
 
 Failures and fixes
 ------------------
@@ -354,13 +356,15 @@ setting given on the command line.
      - 0, and the unit passed in 85 s
 
 The 64 x 64 register file keeps every signal pin 0.072 um from its straps, so
-``tsk_ram_1r1w`` now tiles it, and ``out`` takes ten macros instead of five. Words of 32
-bits or less now share a macro row, two or more at a time, each written under its own part
-of the macro's write mask. A histogram bank of 256 x 24 bits therefore still fills two
-macros. The RAM unit test covers the new sizes (words packed two and four to a row, words
-over two macros, and a single tile of fewer than 64 rows), and the unit tests of ``ram``,
-``out`` and ``monitor`` pass. So do the proofs of ``tsk_out.sby`` and ``tsk_rx.sby``, whose
-scripts read the model file.
+``tsk_ram_1r1w`` now tiles it, one word per macro row with the write mask tied high. ``out``
+takes ten macros instead of five, and a histogram bank of 256 x 24 bits four instead of two.
+We first packed words of 32 bits or less two or more to a row, each written under its own
+part of the write mask. Synthesis, which does not buffer, then missed the clock by 3.45 ns
+at the mask pins of a histogram slice, because a mask decoded from the address drives every
+mask pin of its word slot, so the packing was taken out again. The RAM unit test covers the
+new tiling (four and sixteen macros deep, words over two and three macros, and a single tile
+of fewer than 64 rows), and the unit tests of ``ram``, ``out`` and ``monitor`` pass. So do
+the proofs of ``tsk_out.sby`` and ``tsk_rx.sby``, whose scripts read the model file.
 
 The fakeram7 macros have the same 0.024 um gap at their pin edges, yet they routed clean in
 every layout so far, with up to 78 of them in ``mon_spy``. We have not found why, so a new
