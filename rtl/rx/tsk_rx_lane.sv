@@ -55,7 +55,10 @@ module tsk_rx_lane
 
   logic header;
   logic word;
+  logic cut;
+  logic dropped;
   logic close;
+  logic write_open;
   frame_state_e state;
   logic [7:0] crc_header;
   logic [7:0] crc_word;
@@ -73,9 +76,15 @@ module tsk_rx_lane
   assign header_count = data_i[XingW+:CountW];
 
   // Frame cut by a lane switch, a gap or its readout
-  assign close = lane_reset_i || (drop_i && frame_q.slot == next_slot_i) ||
-      (eval_i && frame_q.slot == eval_slot_i);
+  assign cut = lane_reset_i || (eval_i && frame_q.slot == eval_slot_i);
+  assign dropped = drop_i && frame_q.slot == next_slot_i;
+  assign close = cut || dropped;
   assign state = close ? FrameIdle : frame_q.state;
+
+  // The deskew writes ignore a gap's drop to keep the launch off their enables. A dropped
+  // frame has written at most two words into a free slot, and the lane only reads as good
+  // there once a later complete frame has rewritten them.
+  assign write_open = !cut && frame_q.state == FrameOpen;
 
   // CRC
   assign crc_header = crc8_word(CrcInit, data_i, HeaderCrcBits);
@@ -165,11 +174,11 @@ module tsk_rx_lane
   always_comb begin
     energy_we = '0;
     for (int unsigned index = 0; index < EnergyWords; index++) begin
-      energy_we[index] = word && state == FrameOpen && frame_q.words == WordCountW'(index + 1);
+      energy_we[index] = word && write_open && frame_q.words == WordCountW'(index + 1);
     end
   end
 
-  assign record_we = word && state == FrameOpen && frame_q.words >= WordCountW'(FirstRecordWord);
+  assign record_we = word && write_open && frame_q.words >= WordCountW'(FirstRecordWord);
   assign record_waddr = record_addr(frame_q.slot, 3'(frame_q.words - WordCountW'(FirstRecordWord)));
 
   for (genvar index = 0; index < EnergyWords; index++) begin : g_energy
@@ -239,7 +248,9 @@ module tsk_rx_lane
   `TSK_ASSERT(a_words_range,
               frame_q.state == FrameOpen |-> frame_q.words inside {[1 : WordsPerFrame - 1]})
   `TSK_ASSERT(a_eval_slot_range, eval_i |-> eval_slot_i < SlotW'(DeskewSlots))
-  `TSK_ASSERT(a_write_live, write |-> slot_live_i[frame_q.slot])
+  `TSK_ASSERT(a_write_live, write && !dropped |-> slot_live_i[frame_q.slot])
+  `TSK_ASSERT(a_drop_write_free, write && dropped |-> !slot_live_i[frame_q.slot])
+  `TSK_ASSERT(a_drop_no_record, dropped |-> !record_we)
   `TSK_ASSERT_NEVER(a_write_eval_slot, eval_i && write && frame_q.slot == eval_slot_i)
   `TSK_ASSERT_NEVER(a_open_eval_slot,
                     eval_i && header && frame_d.state == FrameOpen && frame_d.slot == eval_slot_i)
