@@ -1,0 +1,2 @@
+-f rtl/tcorr/tcorr.f
+syn/tsk_tcorr_layout.sv
