@@ -1,45 +1,44 @@
 Torsk-L1T layout
 ================
 
-The whole design is about 1.6 million cells after synthesis, far more than one run of the
-layout flow takes, so we lay it out one unit at a time. A unit is one of the modules that
-``rtl/top/tsk_top.sv`` instantiates, and every unit goes through the same flow settings
-(``syn/config.mk``) and the same constraints (``syn/constraints.sdc``) on ASAP7. The
+The whole design is about 1.7 million cells after synthesis, far more than one run of the
+layout flow takes, so we lay it out in pieces. Each piece is a layout top, a row of
+``syn/layout_tops.txt`` that names a module, its file list and its parameters. A unit of at
+most 40,000 cells is a layout top of its own. A larger unit is laid out through its
+sub-modules and through a reduced-size build of the unit that keeps its own logic live. Every
+top goes through the same flow settings (``syn/config.mk``) and the same constraints
+(``syn/constraints.sdc``) on ASAP7, and only the design name and the parameters change. The
 flow is the stock OpenROAD-flow-scripts, with the router running every stage after
 synthesis. Which tool runs each step is given in Team tools, section Steps.
 
 Running the layout
 ------------------
 
-``make pnr`` synthesizes every unit on its own and lays out each unit of at most 40,000
-cells. ``make pnr UNIT=classify`` does one unit. The unit names are those of the file
-lists: ``acc``, ``classify``, ``ctrl``, ``jetfind``, ``jettime``, ``monitor``, ``out``,
-``rx``, ``sort``, ``tcorr`` and ``weight``. Each unit works in ``build/pnr/<unit>/``, and
-the target ends with one line per unit. The flow's reports are in
-``build/pnr/<unit>/flow/reports/asap7/tsk_<unit>/base/``.
+``make pnr`` synthesizes every layout top on its own and lays it out, and ``make pnr
+LAYOUT_TOPS="sort out"`` does the tops named. ``make -j3 pnr`` runs three tops side by side,
+each on three cores (``PNR_CORES``). Each top works in ``build/pnr/<top>/``, the flow's
+reports are in ``build/pnr/<top>/flow/reports/asap7/<module>/base/``, and the target ends
+with one line per top. A top fails the target unless all of the following hold after
+routing:
 
-A unit past 40,000 cells is listed as skipped. That does not fail ``make pnr``, but
-asking for such a unit with ``UNIT`` does. Any other unit fails the target unless all of
-the following hold after routing:
-
+* it has at most 40,000 cells after synthesis
 * every net is routed (``design_is_routed``)
 * the detailed router leaves no violation, both in its DRC report and in the last
   violation count of its log, and the two agree
 * setup and hold slack are at least 0 at both corners, from the parasitics that the
   flow extracts with the platform's RC rules
 
-A figure that is missing, such as a report the flow did not write, also fails the unit.
-The flow stops on its own if it cannot place, route or extract, and the unit fails then
-too.
+A figure that is missing, such as a report the flow did not write, also fails the top.
+The flow stops on its own if it cannot place, route or extract, and the top fails then too.
 
-How a unit is built
--------------------
+How a top is built
+------------------
 
-Synthesis reads ``rtl/common/common.f`` and the unit's own list, at the slow corner. The
-RAMs stay macro instances, timed by their Liberty models (``fakeram7_256x34``,
-``fakeram7_2048x39`` and ``fakeregfile_64x64``), and the flow places them with its macro
-placer. The netlist goes to the flow as ``SYNTH_NETLIST_FILES``, with ``DESIGN_NAME`` set
-to the unit's top.
+Synthesis reads ``rtl/common/common.f`` and the top's own list, at the slow corner, with the
+parameters of its row. The RAMs stay macro instances, timed by their Liberty models
+(``fakeram7_256x34``, ``fakeram7_2048x39`` and ``fakeregfile_64x64``), and the flow places
+them with its macro placer. The netlist goes to the flow as ``SYNTH_NETLIST_FILES``, with
+``DESIGN_NAME`` set to the top's module.
 
 .. list-table::
    :header-rows: 1
@@ -52,17 +51,27 @@ to the unit's top.
      - 0.60
    * - macro halo
      - 2 um
+   * - pin placement
+     - every routing track (``-min_distance 1 -min_distance_in_tracks``)
    * - corners
      - WC (SS cells, 0.63 V, 100 C) and BC (FF cells, 0.77 V, 25 C)
    * - hold repair margin
      - 20 ps
-   * - cores per run
+   * - hold repair after clock tree synthesis
+     - ``syn/cts_hold.tcl``, up to 60 % of the design in buffers
+   * - cores per top
      - 3
 
 The hold margin is there because the detailed route shifts short paths by a few ps. With
-no margin, ``classify`` ended at -0.1 ps of hold slack at BC.
+no margin, ``classify`` ended at -0.1 ps of hold slack at BC. The flow's own hold repair
+stops once a fifth of the design is buffers, which left ``jetfind_pileup`` at -10.5 ps and
+``jettime_calc`` at -7.2 ps of hold at BC, so ``syn/cts_hold.tcl`` repairs hold once more
+after clock tree synthesis with a higher cap. Pins go on every track because a sub-module
+top has thousands of ports on a small die. ``acc_lane`` has 4,136 pins, and
+``jetfind_seed`` 6,086, and with the flow's default spacing their dies had room for 3,240
+and 3,980.
 
-The constraints hold for the top and for every unit, whose ports are named alike.
+The constraints hold for the top and for every layout top, whose ports are named alike.
 
 .. list-table::
    :header-rows: 1
@@ -79,28 +88,103 @@ The constraints hold for the top and for every unit, whose ports are named alike
      - ``BUFx2_ASAP7_75t_R``, 2 fF
 
 At the top, ``rst_ni`` only clears the reset synchronizer, so its paths are false there.
-A unit takes its reset from that synchronizer, so in a unit ``rst_ni`` is timed like any
+A layout top takes its reset from that synchronizer, so there ``rst_ni`` is timed like any
 other input, including the recovery and removal checks of the registers it clears.
 
-Results
--------
+Layout tops
+-----------
 
-The figures below come from one run of ``make pnr``, which took 37 minutes on three cores,
-except those of ``ctrl`` and ``tcorr``. These two units changed after that run and were laid
-out again alone (``make pnr UNIT=ctrl`` and ``make pnr UNIT=tcorr``). The rows of the
-monitor's tops come from ``make pnr LAYOUT_TOPS="out mon_slice mon_hist mon_spy mon_small"``
-and that of ``out`` from ``make pnr LAYOUT_TOPS=out``, both after the RAM wrapper moved to
-the 64 x 64 register file and the hold repair after clock tree synthesis
-(``syn/cts_hold.tcl``) came in. Cells after layout include the buffers, clock tree and hold
-buffers that the flow adds, and leave out fillers, decaps and taps. The area counts the RAM
-macros, and the utilization is that area over the core area. Slacks are the worst of each
-corner, in ps, and a positive number is met. The time is that of the whole unit, synthesis
-included.
+A reduced-size build keeps the unit's own logic and its first lanes, slices or columns, and
+leaves the rest constant. The units take a size parameter whose default is the full size
+(``BuiltLanes`` of ``tsk_acc``, ``tsk_rx`` and ``tsk_monitor``, ``BuiltSlices`` of
+``tsk_weight`` and ``tsk_mon_hist``, ``Cols`` of ``tsk_jettime_strip`` and
+``tsk_jettime_eta``). A unit whose ports are too many for a small die is wrapped by a
+module in ``syn/`` that brings only the built part to its ports. Some wrappers also register
+inputs where a path would otherwise run from a port of the layout top to another port, or
+where hold repair at a port would undo setup. In the top these paths start and end at
+registers of the neighbouring units. The wrappers are linted and format-checked with the RTL
+(``make lint``), but no test runs a reduced-size build.
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
+   * - top
+     - module and parameters
+     - contents
+   * - ``classify``, ``ctrl``, ``out``, ``sort``
+     - the unit
+     - the whole unit
+   * - ``tcorr``
+     - ``tsk_tcorr_layout``
+     - the whole time-correction unit, with every input registered
+   * - ``acc_lane``
+     - ``tsk_acc_lane``
+     - one accumulator lane bank
+   * - ``acc_small``
+     - ``tsk_acc_layout``, ``BuiltLanes=1``
+     - the accumulator with one lane, its read-out select and copy control
+   * - ``rx_lane``, ``rx_vtx``
+     - ``tsk_rx_lane``, ``tsk_rx_vtx``
+     - one receiver lane, and the vertex capture
+   * - ``rx_small``
+     - ``tsk_rx_layout``, ``BuiltLanes=4``
+     - the receiver with four lanes, its slot control, readout and lane health
+   * - ``weight_slice``, ``weight_lut``
+     - ``tsk_weight_slice``, ``tsk_weight_lut``
+     - one weighting slice, and the table agent
+   * - ``weight_small``
+     - ``tsk_weight``, ``BuiltSlices=4``
+     - the weighting unit with four slices
+   * - ``jetfind_strip``, ``jetfind_seed``, ``jetfind_pileup``, ``jetfind_compact``
+     - the four stages
+     - every stage of the jet finder at full size
+   * - ``jetfind_small``
+     - ``tsk_jetfind_layout``, ``LiveCols=8``
+     - the jet finder with ET columns 0 to 7 live
+   * - ``jettime_strip``, ``jettime_eta``
+     - ``tsk_jettime_strip``, ``tsk_jettime_eta``, ``Cols=2``
+     - the window sums of jet timing over two core columns
+   * - ``jettime_seeds``
+     - ``tsk_jettime_seeds_layout``
+     - the seed maps, with the lookup registered on both sides
+   * - ``jettime_calc``
+     - ``tsk_jettime_calc``
+     - the time and spread calculation of one jet lane, with both dividers and the square
+       root
+   * - ``mon_slice``, ``mon_hist``, ``mon_spy``, ``mon_small``
+     - see Layout of the monitor
+     - every module of the monitor
+
+Outside every layout
+--------------------
+
+Three modules lie in no layout top. The jet-timing lane (``tsk_jettime_lane``) holds a
+calculation of about 40,000 cells and some 46,000 of its own, and the unit top
+``tsk_jettime`` holds the lanes, so neither comes under 40,000 cells at any size its
+parameters give. A wrapper that tied the moments to zero no longer shrinks them, because the
+calculation's kept registers stay live. The top level ``tsk_top`` and its reset synchronizer
+are not laid out either. Their own logic is the bc0 register, the input stage and the
+wiring between the units. What the reduced-size builds leave out is the full width of the
+unit-level logic: the read-out of accumulator lanes 1 to 35, the health of receiver lanes 4
+to 35, weighting slices 4 to 17 with the 18-way table fan-out, jet-finder columns 8 to 23,
+jet-timing columns 2 to 15, and the monitor's lanes past the second.
+
+Results
+-------
+
+The figures below come from one run of ``make -j3 pnr``, which took 27 minutes with three
+tops at a time, except those of ``tcorr``, ``rx_lane`` and ``rx_small``. The receiver
+changed after that run and ``tcorr`` moved to its wrapper, so these three were laid out again
+with ``make -j3 pnr LAYOUT_TOPS="tcorr rx_lane rx_small"`` on the final RTL. Cells after
+layout include the buffers, clock tree and hold buffers that the flow adds, and leave out
+fillers, decaps and taps. The area counts the RAM macros, and the utilization is that area
+over the core area. Slacks are the worst of each corner, in ps, and a positive number is
+met. The time is that of the whole top, synthesis included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
      - cells, synthesis
      - cells, layout
      - area (um²)
@@ -115,55 +199,29 @@ included.
      - verdict
    * - ``classify``
      - 5,179
-     - 10,701
-     - 5,732
-     - 43.9 %
+     - 12,133
+     - 5,860
+     - 44.8 %
      - 118.5
-     - 501.7
-     - 40.4
-     - 890.5
-     - 3.0
+     - 331.0
+     - 39.0
+     - 820.9
+     - 16.9
      - 0
-     - 191
+     - 169
      - passed
    * - ``ctrl``
-     - 5,721
-     - 8,832
-     - 1,158
-     - 50.6 %
-     - 52.0
-     - 54.0
-     - 46.6
-     - 144.0
-     - 18.0
+     - 5,687
+     - 8,795
+     - 1,156
+     - 50.9 %
+     - 51.9
+     - 58.4
+     - 51.4
+     - 146.0
+     - 17.4
      - 0
-     - 180
-     - passed
-   * - ``sort``
-     - 28,402
-     - 38,047
-     - 5,008
-     - 48.2 %
-     - 106.1
-     - 448.9
-     - 70.2
-     - 870.2
-     - 14.9
-     - 0
-     - 361
-     - passed
-   * - ``tcorr``
-     - 11,814
-     - 37,070
-     - 105,527
-     - 40.9 %
-     - 512.0
-     - 17.8
-     - 70.2
-     - 716.2
-     - 3.3
-     - 0
-     - 412
+     - 137
      - passed
    * - ``out``
      - 12,786
@@ -176,12 +234,259 @@ included.
      - 627.2
      - 16.1
      - 0
-     - 107
+     - 178
+     - passed
+   * - ``sort``
+     - 28,402
+     - 38,179
+     - 5,020
+     - 48.3 %
+     - 106.1
+     - 423.8
+     - 68.6
+     - 858.3
+     - 14.3
+     - 0
+     - 276
+     - passed
+   * - ``tcorr``
+     - 14,448
+     - 48,197
+     - 106,696
+     - 41.2 %
+     - 513.2
+     - 372.4
+     - 59.2
+     - 809.3
+     - 10.0
+     - 0
+     - 368
+     - passed
+   * - ``rx_lane``
+     - 4,578
+     - 6,601
+     - 828
+     - 50.7 %
+     - 44.6
+     - 27.8
+     - 32.8
+     - 128.0
+     - 18.5
+     - 0
+     - 133
+     - passed
+   * - ``rx_vtx``
+     - 505
+     - 983
+     - 104
+     - 62.8 %
+     - 17.1
+     - 170.0
+     - 36.4
+     - 201.8
+     - 19.8
+     - 0
+     - 93
+     - passed
+   * - ``acc_lane``
+     - 14,989
+     - 24,584
+     - 3,034
+     - 53.8 %
+     - 79.3
+     - 389.4
+     - 63.2
+     - 916.2
+     - 18.1
+     - 0
+     - 116
+     - passed
+   * - ``acc_small``
+     - 21,493
+     - 31,895
+     - 4,085
+     - 51.0 %
+     - 93.8
+     - 410.3
+     - 74.5
+     - 903.5
+     - 17.8
+     - 0
+     - 118
+     - passed
+   * - ``rx_small``
+     - 20,925
+     - 31,737
+     - 4,070
+     - 51.1 %
+     - 93.4
+     - 334.0
+     - 34.6
+     - 811.7
+     - 18.0
+     - 0
+     - 215
+     - passed
+   * - ``weight_slice``
+     - 2,822
+     - 4,186
+     - 14,067
+     - 40.5 %
+     - 190.7
+     - 562.7
+     - 83.6
+     - 845.1
+     - 18.0
+     - 0
+     - 81
+     - passed
+   * - ``weight_lut``
+     - 209
+     - 404
+     - 44
+     - 61.2 %
+     - 12.6
+     - 802.3
+     - 44.8
+     - 1035.2
+     - 21.7
+     - 0
+     - 57
+     - passed
+   * - ``weight_small``
+     - 13,144
+     - 20,717
+     - 56,579
+     - 40.5 %
+     - 378.0
+     - 542.5
+     - 79.1
+     - 939.5
+     - 14.0
+     - 0
+     - 166
+     - passed
+   * - ``jetfind_strip``
+     - 26,771
+     - 39,468
+     - 4,980
+     - 51.4 %
+     - 102.6
+     - 156.3
+     - 47.9
+     - 729.6
+     - 15.4
+     - 0
+     - 152
+     - passed
+   * - ``jetfind_seed``
+     - 23,685
+     - 36,006
+     - 4,468
+     - 51.7 %
+     - 97.1
+     - 234.9
+     - 45.8
+     - 771.1
+     - 10.0
+     - 0
+     - 156
+     - passed
+   * - ``jetfind_pileup``
+     - 18,151
+     - 30,349
+     - 3,828
+     - 56.3 %
+     - 86.7
+     - 697.2
+     - 50.8
+     - 993.1
+     - 18.2
+     - 0
+     - 124
+     - passed
+   * - ``jetfind_compact``
+     - 12,015
+     - 18,594
+     - 2,212
+     - 53.4 %
+     - 68.6
+     - 764.8
+     - 40.7
+     - 1026.1
+     - 18.5
+     - 0
+     - 157
+     - passed
+   * - ``jetfind_small``
+     - 24,588
+     - 34,827
+     - 4,694
+     - 50.2 %
+     - 100.9
+     - 731.5
+     - 67.0
+     - 987.1
+     - 16.0
+     - 0
+     - 173
+     - passed
+   * - ``jettime_strip``
+     - 37,830
+     - 51,444
+     - 6,439
+     - 48.4 %
+     - 119.5
+     - 141.2
+     - 48.1
+     - 724.9
+     - 18.5
+     - 0
+     - 280
+     - passed
+   * - ``jettime_eta``
+     - 33,297
+     - 38,001
+     - 4,530
+     - 44.3 %
+     - 105.3
+     - 27.0
+     - 51.2
+     - 130.1
+     - 19.1
+     - 0
+     - 267
+     - passed
+   * - ``jettime_seeds``
+     - 5,683
+     - 7,623
+     - 930
+     - 49.1 %
+     - 47.7
+     - 488.0
+     - 42.6
+     - 880.4
+     - 18.2
+     - 0
+     - 140
+     - passed
+   * - ``jettime_calc``
+     - 39,850
+     - 62,011
+     - 8,005
+     - 54.2 %
+     - 125.7
+     - 77.7
+     - 72.1
+     - 687.0
+     - 16.9
+     - 0
+     - 182
      - passed
    * - ``mon_slice``
      - 1,980
      - 4,267
-     - 3,263
+     - 3,262
      - 42.1 %
      - 92.2
      - 67.3
@@ -189,7 +494,7 @@ included.
      - 150.3
      - 15.7
      - 0
-     - 86
+     - 90
      - passed
    * - ``mon_hist``
      - 33,613
@@ -202,7 +507,7 @@ included.
      - 853.8
      - 12.6
      - 0
-     - 349
+     - 367
      - passed
    * - ``mon_spy``
      - 4,801
@@ -215,7 +520,7 @@ included.
      - 638.3
      - 14.6
      - 0
-     - 181
+     - 151
      - passed
    * - ``mon_small``
      - 8,455
@@ -228,40 +533,12 @@ included.
      - 795.2
      - 14.8
      - 0
-     - 126
+     - 118
      - passed
 
-Every die is square. Every net was routed in each unit that reached the final report, and
-the flow also wrote the merged GDS of each. Neither the flow's KLayout DRC nor LVS was run.
-
-Units not laid out
-------------------
-
-These units are past 40,000 cells after synthesis, so ``make pnr`` skips them. The counts
-are from the same run, except that of ``weight``, which is from its synthesis for ``make
-equiv`` after its last change. ``jettime`` has changed since its count was taken. That of
-``monitor`` is from its synthesis after the RAM change, as given in Layout of the monitor.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells, synthesis
-   * - ``acc``
-     - 647,856
-   * - ``jettime``
-     - 535,805
-   * - ``rx``
-     - 176,668
-   * - ``jetfind``
-     - 88,041
-   * - ``monitor``
-     - 80,660
-   * - ``weight``
-     - 49,426
-
-No reduced-size build of these units exists yet, and none of
-their sub-modules is set up as a layout top, so none of them has been laid out. The top itself is not laid out either.
+Every die is square. Every top meets every check, every net is routed, and the flow wrote
+the merged GDS of each. Neither the flow's KLayout DRC nor LVS was run, and the top level is
+not laid out.
 
 Layout of the monitor
 ---------------------
@@ -322,8 +599,12 @@ Failures and fixes
 ``tcorr`` first missed setup at WC by 33.0 ps on a path from the t0 of ``cfg_i`` to a
 slice register. The clock reaches the registers 480 ps (WC) after ``clk_i`` while an input
 may change 100 ps after the edge, so hold repair delayed every short path from an input
-with chains of hold buffers shared between slices. The unit now registers t0 once at its
-edge, and the run above meets every check.
+with chains of hold buffers shared between slices. The unit then registered t0 once at its
+edge and passed. With the second hold repair of ``syn/cts_hold.tcl`` the same effect came
+back on the cell valid bits, which the LUT agent takes into its slice mask register. The
+unit alone ended 22.0 ps short of setup at WC behind a chain of 17 hold buffers on
+``cell_i``. In the top those inputs come from the receiver's registers, so ``tcorr`` is now
+laid out through ``tsk_tcorr_layout``, which registers every input, and meets every check.
 
 ``out`` first failed with 456 router violations (449 on M4, 18 shorts) along the pin
 edges of the ``fakeregfile_128x64`` macros of ``u_frames``. The extraction then refused the
@@ -412,251 +693,191 @@ top works in ``build/signoff/equiv/<name>/``, and its result line gives the verd
 layout's verdict, the cells of synthesis and of the routed netlist, the physical-only cells
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
-The table gives one run of ``make equiv`` for each row of ``syn/layout_tops.txt``, on the
-latest layout of that top, checked in place through ``PNR_DIR``. The runs took place one
-after another on three threads between 20:10 and 20:16 UTC on 2026-12-20, each on the
-sources as they stood when it started. Cells of synthesis are those of the rerun, and
-routed cells count every instance of the final netlist. No physical-only cell was found in
-any final netlist. Times are wall times on a shared machine.
+The table gives the layouts of the Results section, checked in place with ``make equiv
+PNR_DIR=<folder>/pnr`` on the final RTL, three tops at a time on one thread each. The rows
+of ``tcorr``, ``rx_lane`` and ``rx_small`` come from their second layout folder. Cells of
+synthesis are those of the rerun, and routed cells count every instance of the final
+netlist. No physical-only cell was found in any final netlist. Times are wall times on a
+shared machine.
 
 .. list-table::
    :header-rows: 1
 
    * - top
      - module and parameters
-     - layout
      - cells, synthesis
      - cells, routed
-     - synthesis (s)
      - check (s)
      - result
    * - ``classify``
      - ``tsk_classify``
-     - passed
      - 5,179
-     - 10,701
-     - 2
-     - 8
+     - 12,133
+     - 24
      - proved
    * - ``ctrl``
      - ``tsk_ctrl``
-     - passed
      - 5,687
-     - 8,807
-     - 1
-     - 12
+     - 8,795
+     - 31
      - proved
    * - ``out``
      - ``tsk_out``
-     - passed
      - 12,786
-     - 20,025
-     - 3
-     - 43
+     - 20,426
+     - 149
      - proved
    * - ``sort``
      - ``tsk_sort``
-     - passed
      - 28,402
-     - 38,047
-     - 7
-     - 12
+     - 38,179
+     - 50
      - proved
    * - ``tcorr``
-     - ``tsk_tcorr``
-     - passed
-     - 11,814
-     - 37,070
-     - 3
-     - 7
-     - proved
-   * - ``acc_lane``
-     - ``tsk_acc_lane``
-     - passed
-     - 14,989
-     - 24,538
-     - 3
-     - 13
-     - proved
-   * - ``acc_small``
-     - ``tsk_acc_layout``, ``BuiltLanes=1``
-     - passed
-     - 21,493
-     - 31,763
-     - 5
+     - ``tsk_tcorr_layout``
+     - 14,448
+     - 48,197
      - 14
-     - proved
-   * - ``rx_vtx``
-     - ``tsk_rx_vtx``
-     - passed
-     - 505
-     - 982
-     - 1
-     - 1
      - proved
    * - ``rx_lane``
      - ``tsk_rx_lane``
-     - passed
      - 4,578
-     -
-     - 1
-     -
-     - synthesis differs, layout older than the RTL
+     - 6,601
+     - 77
+     - no answer, proved with x as any value (9 s)
+   * - ``rx_vtx``
+     - ``tsk_rx_vtx``
+     - 505
+     - 983
+     - 3
+     - proved
+   * - ``acc_lane``
+     - ``tsk_acc_lane``
+     - 14,989
+     - 24,584
+     - 36
+     - proved
+   * - ``acc_small``
+     - ``tsk_acc_layout``, ``BuiltLanes=1``
+     - 21,493
+     - 31,895
+     - 58
+     - proved
    * - ``rx_small``
      - ``tsk_rx_layout``, ``BuiltLanes=4``
-     - passed
      - 20,925
-     -
-     - 5
-     -
-     - synthesis differs, layout older than the RTL
-   * - ``weight_lut``
-     - ``tsk_weight_lut``
-     - passed
-     - 209
-     - 405
-     - 1
-     - 1
-     - proved
+     - 31,737
+     - 1002
+     - no answer, proved with x as any value (40 s)
    * - ``weight_slice``
      - ``tsk_weight_slice``
-     - passed
      - 2,822
-     -
-     - 1
-     -
-     - synthesis differs, layout older than the RTL
+     - 4,186
+     - 9
+     - proved
+   * - ``weight_lut``
+     - ``tsk_weight_lut``
+     - 209
+     - 404
+     - 5
+     - proved
    * - ``weight_small``
      - ``tsk_weight``, ``BuiltSlices=4``
-     - passed
      - 13,144
-     -
-     - 2
-     -
-     - synthesis differs, layout older than the RTL
+     - 20,717
+     - 34
+     - proved
    * - ``jetfind_strip``
      - ``tsk_jetfind_strip``
-     - passed
      - 26,771
-     - 41,492
-     - 6
-     - 34
+     - 39,468
+     - 148
      - proved
    * - ``jetfind_seed``
      - ``tsk_jetfind_seed``
-     - failed
-     -
-     -
-     -
-     -
-     - no final netlist
+     - 23,685
+     - 36,006
+     - 73
+     - proved
    * - ``jetfind_pileup``
      - ``tsk_jetfind_pileup``
-     - failed
      - 18,151
-     - 29,336
-     - 5
-     - 11
+     - 30,349
+     - 56
      - proved
    * - ``jetfind_compact``
      - ``tsk_jetfind_compact``
-     - passed
      - 12,015
-     - 20,099
-     - 5
-     - 13
+     - 18,594
+     - 30
      - proved
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=8``
-     - passed
      - 24,588
-     - 34,847
-     - 9
-     - 25
+     - 34,827
+     - 95
      - proved
    * - ``jettime_strip``
      - ``tsk_jettime_strip``, ``Cols=2``
-     - none
-     -
-     -
-     -
-     -
-     - no layout
+     - 37,830
+     - 51,444
+     - 115
+     - proved
    * - ``jettime_eta``
      - ``tsk_jettime_eta``, ``Cols=2``
-     - none
-     -
-     -
-     -
-     -
-     - no layout
+     - 33,297
+     - 38,001
+     - 96
+     - proved
    * - ``jettime_seeds``
      - ``tsk_jettime_seeds_layout``
-     - failed
-     -
-     -
-     -
-     -
-     - layout of another module
+     - 5,683
+     - 7,623
+     - 7
+     - proved
    * - ``jettime_calc``
      - ``tsk_jettime_calc``
-     - failed
      - 39,850
-     - 58,598
-     - 10
-     - 28
+     - 62,011
+     - 83
      - proved
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
-     - passed
      - 1,980
      - 4,267
-     - 1
-     - 3
+     - 6
      - proved
    * - ``mon_hist``
      - ``tsk_mon_hist``
-     - passed
      - 33,613
      - 72,650
-     - 12
-     - 22
+     - 77
      - proved
    * - ``mon_spy``
      - ``tsk_mon_spy_layout``, ``BuiltLanes=2``
-     - passed
      - 4,801
-     - 12,223
-     - 2
-     - 5
+     - 10,947
+     - 18
      - proved
    * - ``mon_small``
      - ``tsk_monitor_layout``, ``BuiltLanes=2``, ``SpyDepth=16``
-     - passed
      - 8,455
-     - 16,442
-     - 3
-     - 8
+     - 16,179
+     - 41
      - proved
 
-Every proof above holds on the routed netlist as a whole, macros at their pins. Four
-layouts were made before their RTL last changed, so their synthesis no longer gives the
-netlist the flow was given and the check fails without a proof. They need a new layout.
-``jetfind_seed`` stopped before routing, ``jettime_seeds`` was laid out when its row named
-``tsk_jettime_seeds``, and ``jettime_strip`` and ``jettime_eta`` had not been laid out when
-the runs took place, so these four have no routed netlist to check.
-
-The receiver's lane cannot be proved in full as it stands. An earlier run on the layouts
-of ``rx_lane`` and ``rx_small``, each from the RTL of its time, ended without an answer (74 s
-and 400 s), also when the reset was held for two cycles first. Both trip on the x of the
-one-read-one-write RAM built of flops, whose read passes the end of its array at depths of
-15 and 3 words (``rtl/common/tsk_ram_1r1w.sv``). In ``tsk_rx_lane`` the read addresses are
-ports, so an address past the end is a legal input and the RTL returns x there, while the
-netlist returns some value. In ``rx_small`` the addresses come from the receiver's own
-logic, and no proof was found there either. With ``EQUIV_X=dont_care`` both layouts were
-proved (4 s and about 20 s), so the netlists agree with the RTL wherever the RTL gives a
-value. A read that is defined for every address, or arrays of a power-of-two depth, would
-let the full claim hold.
+Every proof above holds on the routed netlist as a whole, macros at their pins. The
+receiver's lane cannot be proved in full as it stands. Both ``rx_lane`` and ``rx_small``
+end without an answer, and so did earlier runs with the reset held for two cycles first.
+Both trip on the x of the one-read-one-write RAM built of flops, whose read passes the end
+of its array at depths of 15 and 3 words (``rtl/common/tsk_ram_1r1w.sv``). In
+``tsk_rx_lane`` the read addresses are ports, so an address past the end is a legal input
+and the RTL returns x there, while the netlist returns some value. In ``rx_small`` the
+addresses come from the receiver's own logic, and no proof was found there either. With
+``EQUIV_X=dont_care`` both layouts were proved, so the netlists agree with the RTL wherever
+the RTL gives a value. A read that is defined for every address, or arrays of a
+power-of-two depth, would let the full claim hold. The assertions of the RAM wrapper check
+in every simulation that no read passes the end.
 
 To see that the check fails where it should, we ran it on altered copies of the
 ``classify`` layout, each through ``make equiv LAYOUT_TOPS=classify PNR_DIR=<copy>``.
