@@ -22,7 +22,8 @@ module tsk_jetfind_compact
 
   `include "tsk_assert.svh"
 
-beat_t [CompactStages:1] beat_q;
+  // Beat pipeline
+  beat_t [CompactStages:1] beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,6 +1,6 @@
 // Sum of four moment sums, field by field, each wrapping at its jet width
 //
-// Each field is a carry-save add with kept half sums, so the wide window sums get no carry
+// Each field is a carry-save add with kept segment sums, so the wide window sums get no carry
 // across their full width. Unused terms are tied to zero.
 module tsk_jettime_mom_add
   import tsk_pkg::*;
@@ -11,7 +11,8 @@ module tsk_jettime_mom_add
 
   `include "tsk_assert.svh"
 
-tsk_add4 #(
+  // Field sums
+  tsk_add4 #(
       .Width(JetS0W)
   ) u_s0 (
       .term_i({term_i[3].s0, term_i[2].s0, term_i[1].s0, term_i[0].s0}),
