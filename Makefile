@@ -99,12 +99,15 @@ lint:
 # declaration of a named type that follows an `include to column 0 when its alignment group
 # is left flush left, so a second pass keeps the spacing inside every alignment group, which
 # indents each row from the syntax tree. Such a row then fails one pass or the other, and a
-# label above it cures that. A file that switches the formatter off fails.
+# label above it cures that. Some such rows pass both, an instance among them, so a row of a
+# .sv file that begins in column 0 must also open or close a design unit or stand at its top
+# level. A file that switches the formatter off fails.
 FORMAT_SOURCES = $(shell find rtl dv syn -name '*.sv' -o -name '*.svh' | sort)
 FORMAT_GROUPS := assignment_statement case_items class_member_variable distribution_items \
   enum_assignment_statement formal_parameters module_net_variable named_parameter named_port \
   port_declarations struct_union_members
 FORMAT_KEEP_SPACING := $(FORMAT_GROUPS:%=--%_alignment=preserve)
+FORMAT_TOP_LEVEL := module|endmodule|package|endpackage|interface|endinterface|program|endprogram|class|endclass|bind|import|typedef|function|endfunction|task|endtask|localparam|parameter
 
 lint-format:
 	$(call need,verible-verilog-format cmp mktemp)
@@ -120,6 +123,10 @@ lint-format:
 	      unformatted="$$unformatted $$file"; break; \
 	    fi; \
 	  done; \
+	  case $$file in *.sv) \
+	    if grep -HnE '^[A-Za-z_]' $$file | grep -vE ':[0-9]+:($(FORMAT_TOP_LEVEL))\b' >&2; then \
+	      unformatted="$$unformatted $$file"; fi ;; \
+	  esac; \
 	done; \
 	if [ -n "$$unformatted" ]; then echo "not formatted:$$unformatted" >&2; exit 1; fi
 
