@@ -62,6 +62,26 @@ this document, including ``T_N`` and the latency, follows this rule.
      - 12
      - in
      - vertex z, two's complement, 1 mm per LSB (−2,048 to +2,047 mm)
+   * - ``halo_src_i``
+     - 8
+     - in
+     - source strap, one bit per exchange direction (see Halo exchange), tied at the chip top
+   * - ``xchg_valid_o``, ``xchg_sof_o``
+     - 28
+     - out
+     - out-stream word valid and start of frame, one bit per stream
+   * - ``xchg_data_o``
+     - 28 × 32
+     - out
+     - out-stream words, stream ``s`` in bits ``[32s+31:32s]``
+   * - ``xchg_valid_i``, ``xchg_sof_i``
+     - 28
+     - in
+     - in-stream word valid and start of frame, one bit per stream
+   * - ``xchg_data_i``
+     - 28 × 32
+     - in
+     - in-stream words, stream ``s`` in bits ``[32s+31:32s]``
    * - ``out_valid_o``
      - 4
      - out
@@ -227,7 +247,10 @@ words 1 to 10, each from bit 31 down to bit 0. The output frames use the same CR
 Arrival and checks
 ~~~~~~~~~~~~~~~~~~
 
-A header that arrives in cycles ``T_N`` to ``T_N + 8`` belongs to crossing N. A header in
+The cycles in this section and in Lane health are those of a link lane. A lane fed from an
+exchange in-stream sees its words two cycles later at the ports, so every one of its cycles
+below is two later (see Halo exchange). A header that arrives in cycles ``T_N`` to
+``T_N + 8`` belongs to crossing N. A header in
 ``T_N + 9`` or ``T_N + 10`` falls in no window, and its frame is charged to crossing N + 1
 with a window error. Headers are ignored, with no error, while the block is not
 synchronized or is waiting after a resync.
@@ -264,7 +287,8 @@ kind, numbered as in the error-kind field of the output frame.
 
 A valid word without start of frame when no frame is open, and not covered by the length
 rule, is dropped with no error. Crossing N is read out at a fixed cycle after ``T_N``, after
-the last word of a frame with skew 8 (``T_N + 18``) can have arrived. A frame still
+the last word of a frame with skew 8 can have arrived on any lane (``T_N + 18`` on a link,
+``T_N + 20`` on an in-stream). A frame still
 incomplete then is missing. The lane is good for crossing N when exactly one complete
 frame is charged to N and no error of kinds 0 to 4 was seen on a frame charged to N.
 
@@ -283,6 +307,160 @@ With the default ``RECOVER_COUNT`` of 16, a lane that turns clean is masked for 
 crossings and used on the 17th. A masked lane gives zero for its 16 tower energies, no
 cells, and its towers are left out of the pile-up mean. Reset clears every sticky bit.
 ``LANE_STICKY0`` and ``LANE_STICKY1`` show the sticky bits.
+
+Halo exchange
+-------------
+
+A chip carries four instances, and the halo of one region is core or halo of its
+neighbours. Each instance forwards the raw link words of the blocks that its neighbours need
+as halo on 28 out-streams, and can take each halo lane from a neighbour's stream instead of
+from a link of its own. In a 2 × 2 chip every link then enters the chip once (25 links per
+instance). A block used alone ties ``halo_src_i`` to 0, and then behaves exactly as one
+without exchange.
+
+Directions are named as seen from the instance. The φ− neighbour lies at lower φ, the η+
+neighbour at higher η, and the η−φ+ neighbour on the diagonal at lower η and higher φ. A
+stream is a valid bit, a start-of-frame bit and a 32-bit word, like a lane. The streams are
+ordered by direction, and ``k`` counts the streams of one direction from 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 12 24 24
+
+   * - strap bit
+     - direction
+     - streams
+     - out-stream ``k`` carries lane
+     - in-stream ``k`` feeds lane
+   * - 0
+     - φ−
+     - 0 to 5
+     - ``6k + 1`` (block column 1)
+     - ``6k`` (block column 0)
+   * - 1
+     - φ+
+     - 6 to 11
+     - ``6k + 4`` (block column 4)
+     - ``6k + 5`` (block column 5)
+   * - 2
+     - η−
+     - 12 to 17
+     - ``6 + k`` (block row 1)
+     - ``k`` (block row 0)
+   * - 3
+     - η+
+     - 18 to 23
+     - ``24 + k`` (block row 4)
+     - ``30 + k`` (block row 5)
+   * - 4
+     - η−φ−
+     - 24
+     - 7
+     - 0
+   * - 5
+     - η−φ+
+     - 25
+     - 10
+     - 5
+   * - 6
+     - η+φ−
+     - 26
+     - 25
+     - 30
+   * - 7
+     - η+φ+
+     - 27
+     - 28
+     - 35
+
+The chip joins the out-streams of one direction to the in-streams of the opposite direction
+of the neighbour that lies there, stream for stream and with no register between them. Our
+φ+ out-streams go to the φ+ neighbour's φ− in-streams, and our η+φ− out-stream to the η+φ−
+neighbour's η−φ+ in-stream. Out-stream 6 (φ+, ``k`` = 0) carries our lane 4, which is the
+neighbour's lane 0.
+
+Forwarding
+~~~~~~~~~~
+
+An out-stream carries, in cycle k, exactly the ``lane_valid_i``, ``lane_sof_i`` and
+``lane_data_i`` of its lane in cycle k − 2. It always carries the link input, never a
+stream that the instance itself takes from a neighbour, and it does not depend on
+``halo_src_i``, on synchronization, a resync, the spy or playback. Playback replaces only
+what this instance's receiver sees, so a neighbour never gets played-back words.
+
+``xchg_valid_o`` and ``xchg_sof_o`` change only on a rising edge, also when ``rst_ni``
+falls between edges. They are low from the first rising edge at which the block is in reset
+(``rst_ni`` low, or its release not yet complete) and carry the link inputs again from the
+block's first sampled input cycle on: with the edges counted as in Reset and
+synchronization, the lane inputs of cycle 3 are on the out-streams in cycle 5, and valid
+and start of frame are low in cycles 1 to 4. ``xchg_data_o`` is meaningful only while its
+valid bit is high.
+
+Source select
+~~~~~~~~~~~~~
+
+The strap in force is the value of ``halo_src_i`` in the cycle of the ``bc0_i`` that
+synchronizes the block, after reset or after a resync. It is 0 from reset until the first
+synchronization, and a change of ``halo_src_i`` at any other time has no effect until the
+next one. ``STATUS.HALO_SRC`` shows the strap in force and changes in the same cycle as
+``STATUS.SYNC`` rises. No crossing is in flight at a synchronization, so a change of source
+never cuts a frame that a crossing uses.
+
+Each halo lane takes its words from one source:
+
+* A side lane (a halo lane that is not a corner) takes the in-stream of the table above
+  when the strap bit of its direction is set, and its link otherwise. Lanes 6, 12, 18 and
+  24 are φ− side lanes, lanes 11, 17, 23 and 29 φ+ side lanes, lanes 1 to 4 η− side lanes
+  and lanes 31 to 34 η+ side lanes.
+* A corner lane takes the first source whose strap bit is set, in the order diagonal, then
+  φ side, then η side, and its link when none is set.
+
+.. list-table:: Corner sources in order
+   :header-rows: 1
+
+   * - lane
+     - diagonal
+     - φ side
+     - η side
+   * - 0
+     - η−φ− stream 24
+     - φ− stream 0
+     - η− stream 12
+   * - 5
+     - η−φ+ stream 25
+     - φ+ stream 6
+     - η− stream 17
+   * - 30
+     - η+φ− stream 26
+     - φ− stream 5
+     - η+ stream 18
+   * - 35
+     - η+φ+ stream 27
+     - φ+ stream 11
+     - η+ stream 23
+
+The 16 core lanes always take their links. A lane that takes an in-stream ignores its link
+input entirely: nothing on that link is checked, counted or recorded. In a 2 × 2 chip the
+inner corner comes from the diagonal neighbour, and the two corners at the ends of an inner
+side come from the side neighbour, which holds them on its own links.
+
+Timing and errors
+~~~~~~~~~~~~~~~~~
+
+A word of an in-stream in port cycle c counts as a word of its lane in cycle c − 2. A
+header of crossing N on an exchange lane must therefore arrive in cycles ``T_N + 2`` to
+``T_N + 10``, and one in ``T_N + 11`` or ``T_N + 12`` is charged to crossing N + 1 with a
+window error. Link lanes keep ``T_N`` to ``T_N + 8``, and the vertex port keeps ``T_N`` to
+``T_N + 10``. The owner's link and the neighbour's in-stream thus see the same frame at the
+same skew, and both give the same crossing and error kind.
+
+The forwarded words keep their header, count and CRC, and an exchange lane is checked
+exactly as a link, with its own error kinds, sticky bit, recovery count, error counters and
+frame error flag in each instance. A neighbour in reset sends nothing, so the lanes taken
+from it are missing and masked on every crossing until its frames resume, and they are used
+again ``RECOVER_COUNT`` crossings later. A frame cut by the neighbour's reset is a length
+or missing error on its own crossing only. While this instance is in reset its in-streams
+are ignored like its lanes.
 
 Vertex
 ------
@@ -566,7 +744,7 @@ Control and status
    * - 0x00004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010001
      - major 31:16, minor 15:0
    * - 0x00008
      - CTRL
@@ -578,7 +756,8 @@ Control and status
      - RO
      - 0
      - 0 SYNC, 1 COMMIT armed, 2 active bank, 3 RESYNC waiting, 4 HOLD, 5 snapshot
-       pending, 6 snapshot held, 7 spy capturing, 8 spy playing
+       pending, 6 snapshot held, 7 spy capturing, 8 spy playing, 23:16 HALO_SRC (the strap in
+       force)
    * - 0x00010
      - ERR
      - W1C
@@ -832,14 +1011,16 @@ Spy and playback
      - RW
      - 12 taken, 11:0 z, for crossing n (0 to ``SPY_DEPTH − 1``)
 
-A capture records every lane's valid, start of frame and data, cycle for cycle, for
-``11·SPY_DEPTH + 8`` cycles from the launch of crossing 0, and the vertex taken (or not) for
+A capture records every lane's valid, start of frame and data as the receiver sees them,
+after the source select and in the lane's own cycles (an exchange lane's in-stream two
+cycles later at the ports), cycle for cycle, for ``11·SPY_DEPTH + 8`` cycles from the
+launch of crossing 0, and the vertex taken (or not) for
 crossings 0 to ``SPY_DEPTH − 1``. It also saves every lane's sticky bit and recovery count
 as they stand after the readout of the last crossing before that crossing 0 and before the
 readout of crossing 0.
 
-A playback replaces the lanes and the vertex port with the recorded values, cycle for
-cycle, from the launch of crossing 0 for ``11·SPY_DEPTH + 8`` cycles, and loads the saved
+A playback replaces what the receiver sees on every lane, whichever its source, and the
+vertex port with the recorded values, cycle for cycle, from the launch of crossing 0 for ``11·SPY_DEPTH + 8`` cycles, and loads the saved
 health just before the readout of crossing 0, so that no earlier live frame can change it.
 At the switch each lane starts with no frame open. Words of a frame cut by the switch are
 dropped with no error, and the cut frame leaves nothing in the crossing it was charged to,
@@ -874,8 +1055,9 @@ Reset
 
 While ``rst_ni`` is low, all control state returns to its reset value: the block is not
 synchronized, bank 0 is active, no commit, resync or snapshot is armed, every lane is
-healthy, the monitor counts are cleared, the output lanes are idle, the lane and vertex
-inputs are ignored, and APB accesses are not answered. LUT, histogram and spy memory
+healthy, the monitor counts are cleared, the output lanes are idle, the lane, in-stream
+and vertex inputs are ignored, the strap in force returns to 0, and APB accesses are not
+answered. The out-streams follow Forwarding under Halo exchange. LUT, histogram and spy memory
 contents are kept. Crossings launched before a reset give no frame after it.
 
 Requests that meet
@@ -908,3 +1090,6 @@ accepted, as stated above. "The same cycle" in the table below is the completing
      - the commit is armed for the following crossing-0 launch
    * - ``RESYNC`` and a launch in the same cycle
      - that crossing is launched, and no later one
+   * - a change of ``halo_src_i`` while synchronized
+     - no effect until the next synchronization, which takes the value of its ``bc0_i``
+       cycle

@@ -5,6 +5,7 @@ rtl/common/tsk_ram_sp.sv
 rtl/common/tsk_ram_1r1w.sv
 rtl/common/tsk_add4.sv
 -f rtl/ctrl/ctrl.f
+-f rtl/xchg/xchg.f
 -f rtl/rx/rx.f
 -f rtl/tcorr/tcorr.f
 -f rtl/weight/weight.f

@@ -4,7 +4,7 @@
 
 /* Identification */
 #define TSK_ID_VALUE 0x54534B31u
-#define TSK_VERSION_VALUE 0x00010000u
+#define TSK_VERSION_VALUE 0x00010001u
 #define TSK_VERSION_MAJOR_SHIFT 16u
 #define TSK_VERSION_MAJOR_MASK 0xFFFF0000u
 #define TSK_VERSION_MINOR_SHIFT 0u
@@ -48,6 +48,8 @@
 #define TSK_STATUS_SPY_CAPTURING_MASK 0x00000080u
 #define TSK_STATUS_SPY_PLAYING_SHIFT 8u
 #define TSK_STATUS_SPY_PLAYING_MASK 0x00000100u
+#define TSK_STATUS_HALO_SRC_SHIFT 16u
+#define TSK_STATUS_HALO_SRC_MASK 0x00FF0000u
 
 /* ERR and IRQ_EN share their bit positions */
 #define TSK_ERR_BC0_SHIFT 0u
@@ -83,6 +85,28 @@
 #define TSK_CROSSING_PHASE_UNSYNCED 15u
 
 #define TSK_LANE_STICKY1_MASK 0x0000000Fu
+
+/* Halo exchange. Bit d of halo_src_i and of STATUS.HALO_SRC is direction d, and the streams
+   of each direction follow each other on xchg_*_o and xchg_*_i in the same order. In-stream k
+   of a side direction feeds the k-th lane of its halo column or row; out-stream k carries the
+   k-th lane of the column or row next to it. An in-stream header of crossing N must arrive
+   in T_N + 2 to T_N + 10 at the ports, two cycles after a link's window. A corner lane takes
+   its diagonal stream, else its phi side, else its eta side, else its link. */
+#define TSK_HALO_PHI_LO 0u
+#define TSK_HALO_PHI_HI 1u
+#define TSK_HALO_ETA_LO 2u
+#define TSK_HALO_ETA_HI 3u
+#define TSK_HALO_ETA_LO_PHI_LO 4u
+#define TSK_HALO_ETA_LO_PHI_HI 5u
+#define TSK_HALO_ETA_HI_PHI_LO 6u
+#define TSK_HALO_ETA_HI_PHI_HI 7u
+#define TSK_HALO_DIRS 8u
+#define TSK_XCHG_STREAMS 28u
+#define TSK_XCHG_SIDE_STREAMS 6u
+#define TSK_XCHG_DELAY 2u
+#define TSK_XCHG_STREAM_BASE(dir) \
+  ((unsigned)(dir) < 4u ? 6u * (unsigned)(dir) : 20u + (unsigned)(dir))
+#define TSK_HALO_OPPOSITE(dir) ((unsigned)(dir) < 4u ? (unsigned)(dir) ^ 1u : 11u - (unsigned)(dir))
 
 /* Banked physics parameters, written to the shadow bank */
 #define TSK_REG_WINDOW 0x00100u

@@ -19,6 +19,17 @@ set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
 
+# The exchange streams run from a flop of one instance to a flop of its neighbour with no
+# register between them. Each block keeps 500 ps of the cycle at its end of the path and the
+# chip's wiring gets the rest.
+set xchg_delay_max 1770
+set xchg_inputs [get_ports -quiet {xchg_valid_i* xchg_sof_i* xchg_data_i*}]
+set xchg_outputs [get_ports -quiet {xchg_valid_o* xchg_sof_o* xchg_data_o*}]
+if {[llength $xchg_inputs] > 0} {
+  set_input_delay -max $xchg_delay_max -clock clk_i $xchg_inputs
+  set_output_delay -max $xchg_delay_max -clock clk_i $xchg_outputs
+}
+
 # At the top, rst_ni only clears the reset synchronizer, whose stages take care of the release.
 # A unit laid out alone takes its reset from those stages, so there the release is timed.
 if {[current_design] eq "tsk_top"} {

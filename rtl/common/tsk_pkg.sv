@@ -34,11 +34,18 @@ package tsk_pkg;
 
   // Pipeline depth from a launch to the first output word, in cycles at the ports. The
   // top refuses an OUT_LATENCY below it.
-  localparam int unsigned PipelineDepth = 135;
+  localparam int unsigned PipelineDepth = 137;
 
   // Top-level I/O register stages, counted in the port latency
   localparam int unsigned InputRegStages = 1;
   localparam int unsigned OutputRegStages = 1;
+
+  // Halo exchange. A link word reaches the receiver this many cycles after the input register,
+  // the time an in-stream word takes from the neighbour's port.
+  localparam int unsigned NumXchgDirs = 8;
+  localparam int unsigned NumXchgStreams = 28;
+  localparam int unsigned SideStreams = 6;
+  localparam int unsigned XchgDelay = 2;
 
   // Field widths
   localparam int unsigned XingW = 12;
@@ -127,6 +134,19 @@ package tsk_pkg;
   typedef logic [NumErrKinds-1:0] lane_err_t;
 
   typedef logic [NumLanes-1:0] lane_mask_t;
+
+  // Exchange directions, in strap bit and stream order
+  typedef enum logic [2:0] {
+    DirPhiLo      = 3'd0,
+    DirPhiHi      = 3'd1,
+    DirEtaLo      = 3'd2,
+    DirEtaHi      = 3'd3,
+    DirEtaLoPhiLo = 3'd4,
+    DirEtaLoPhiHi = 3'd5,
+    DirEtaHiPhiLo = 3'd6,
+    DirEtaHiPhiHi = 3'd7
+  } xchg_dir_e;
+  typedef logic [NumXchgDirs-1:0] halo_src_t;
   typedef logic [XingW-1:0] xing_t;
   typedef logic [SeqW-1:0] seq_t;
   typedef logic [TowerEtW-1:0] tower_et_t;

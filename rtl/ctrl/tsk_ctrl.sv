@@ -33,6 +33,8 @@ module tsk_ctrl
 
     output logic launch_o,
     output ctx_t ctx_o,
+    output logic sync_launch_o,
+    input halo_src_t halo_src_i,
     output cfg_t [1:0] cfg_o,
     output logic [RecoverW-1:0] recover_count_o,
 
@@ -121,6 +123,8 @@ module tsk_ctrl
       .hold_next_o  (hold_next)
   );
 
+  assign sync_launch_o = sync_launch;
+
   // Snapshot
   tsk_ctrl_snap #(
       .OutLatency(OutLatency)
@@ -166,6 +170,7 @@ module tsk_ctrl
       .timer_i        (timer_view),
       .bc0_err_i      (bc0_err),
       .sync_launch_i  (sync_launch),
+      .halo_src_i     (halo_src_i),
       .snap_i         (snap_view),
       .snap_ready_i   (snap_ready),
       .lane_sticky_i  (lane_sticky_i),

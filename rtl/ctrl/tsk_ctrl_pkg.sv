@@ -3,10 +3,12 @@ package tsk_ctrl_pkg;
 
   import tsk_pkg::*;
 
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0001;
   localparam int unsigned AddrW = 20;
   localparam int unsigned ErrBits = 6;
-  localparam int unsigned StatusBits = 9;
+  localparam int unsigned StatusSpyPlaying = 8;
+  localparam int unsigned StatusHaloLsb = 16;
+  localparam int unsigned StatusBits = StatusHaloLsb + NumXchgDirs;
 
   // ERR and IRQ_EN bits
   localparam int unsigned ErrBc0 = 0;

@@ -22,6 +22,7 @@ module tsk_ctrl_regs
     input timer_view_t timer_i,
     input logic bc0_err_i,
     input logic sync_launch_i,
+    input halo_src_t halo_src_i,
     input snap_view_t snap_i,
     input logic snap_ready_i,
     input lane_mask_t lane_sticky_i,
@@ -141,6 +142,8 @@ module tsk_ctrl_regs
   logic [StatusBits-1:0] status;
 
   assign status = {
+    halo_src_i,
+    (StatusHaloLsb - StatusSpyPlaying - 1)'(0),
     spy_playing_i,
     spy_capturing_i,
     snap_i.held,

@@ -1,10 +1,11 @@
 // Torsk-L1T region processor
 //
-// All lane, vertex and marker inputs are registered once here and all output lanes once,
-// so a unit sees a header of port cycle T_N + s at its launch + s, and the output unit
-// starts a frame OUT_LATENCY - 2 cycles after the launch. The control unit owns the
-// crossing timer and both configuration banks. Every stream between units carries its
-// crossing context, so no unit has a timer of its own.
+// Every input is registered once and every output lane once. The exchange unit delays the
+// links, the vertex and the launch by two more cycles for the receiver and the spy, so they
+// see a header of link port cycle T_N + s at their launch + s, and the output unit starts a
+// frame OUT_LATENCY - 2 cycles after the timer's launch. The control unit owns the crossing
+// timer and both configuration banks. Every stream between units carries its crossing
+// context, so no unit has a timer of its own.
 module tsk_top
   import tsk_pkg::*;
 #(
@@ -23,6 +24,16 @@ module tsk_top
     input logic             vtx_valid_i,
     input logic [XingW-1:0] vtx_crossing_i,
     input logic [   ZW-1:0] vtx_z_i,
+
+    input halo_src_t halo_src_i,
+
+    output logic [NumXchgStreams-1:0]       xchg_valid_o,
+    output logic [NumXchgStreams-1:0]       xchg_sof_o,
+    output logic [NumXchgStreams-1:0][31:0] xchg_data_o,
+
+    input logic [NumXchgStreams-1:0]       xchg_valid_i,
+    input logic [NumXchgStreams-1:0]       xchg_sof_i,
+    input logic [NumXchgStreams-1:0][31:0] xchg_data_i,
 
     output logic [OutLanes-1:0]       out_valid_o,
     output logic [OutLanes-1:0]       out_sof_o,
@@ -58,38 +69,19 @@ module tsk_top
       .rst_no(rst_n)
   );
 
-  // Input registers
+  // Orbit marker
   logic bc0_q;
-  logic [NumLanes-1:0] lane_valid_q;
-  logic [NumLanes-1:0] lane_sof_q;
-  logic [NumLanes-1:0][31:0] lane_data_q;
-  logic vtx_valid_q;
-  logic [XingW-1:0] vtx_crossing_q;
-  logic [ZW-1:0] vtx_z_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      bc0_q <= 1'b0;
-      lane_valid_q <= '0;
-      lane_sof_q <= '0;
-      vtx_valid_q <= 1'b0;
-    end else begin
-      bc0_q <= bc0_i;
-      lane_valid_q <= lane_valid_i;
-      lane_sof_q <= lane_sof_i;
-      vtx_valid_q <= vtx_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    lane_data_q <= lane_data_i;
-    vtx_crossing_q <= vtx_crossing_i;
-    vtx_z_q <= vtx_z_i;
+    if (!rst_n) bc0_q <= 1'b0;
+    else bc0_q <= bc0_i;
   end
 
   // Control
   logic launch;
   ctx_t launch_ctx;
+  logic sync_launch;
+  halo_src_t halo_src;
   cfg_t [1:0] cfg;
   logic [RecoverW-1:0] recover_count;
   lut_req_t lut_req;
@@ -128,6 +120,8 @@ module tsk_top
       .bc0_i          (bc0_q),
       .launch_o       (launch),
       .ctx_o          (launch_ctx),
+      .sync_launch_o  (sync_launch),
+      .halo_src_i     (halo_src),
       .cfg_o          (cfg),
       .recover_count_o(recover_count),
       .lut_req_o      (lut_req),
@@ -140,6 +134,46 @@ module tsk_top
       .spy_capturing_i(spy_capturing),
       .spy_playing_i  (spy_playing),
       .spy_done_i     (spy_done)
+  );
+
+  // Halo exchange and input stage
+  logic [NumLanes-1:0] lane_valid;
+  logic [NumLanes-1:0] lane_sof;
+  logic [NumLanes-1:0][31:0] lane_data;
+  logic vtx_valid;
+  logic [XingW-1:0] vtx_crossing;
+  logic [ZW-1:0] vtx_z;
+  logic rx_launch;
+  ctx_t rx_launch_ctx;
+
+  tsk_xchg u_xchg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .lane_valid_i  (lane_valid_i),
+      .lane_sof_i    (lane_sof_i),
+      .lane_data_i   (lane_data_i),
+      .vtx_valid_i   (vtx_valid_i),
+      .vtx_crossing_i(vtx_crossing_i),
+      .vtx_z_i       (vtx_z_i),
+      .halo_src_i    (halo_src_i),
+      .xchg_valid_i  (xchg_valid_i),
+      .xchg_sof_i    (xchg_sof_i),
+      .xchg_data_i   (xchg_data_i),
+      .xchg_valid_o  (xchg_valid_o),
+      .xchg_sof_o    (xchg_sof_o),
+      .xchg_data_o   (xchg_data_o),
+      .launch_i      (launch),
+      .ctx_i         (launch_ctx),
+      .sync_launch_i (sync_launch),
+      .rx_launch_o   (rx_launch),
+      .rx_ctx_o      (rx_launch_ctx),
+      .lane_valid_o  (lane_valid),
+      .lane_sof_o    (lane_sof),
+      .lane_data_o   (lane_data),
+      .vtx_valid_o   (vtx_valid),
+      .vtx_crossing_o(vtx_crossing),
+      .vtx_z_o       (vtx_z),
+      .halo_src_o    (halo_src)
   );
 
   // Input spy and playback sit in front of the receiver
@@ -180,8 +214,8 @@ module tsk_top
       .vtx_valid_i    (rx_vtx_valid),
       .vtx_crossing_i (rx_vtx_crossing),
       .vtx_z_i        (rx_vtx_z),
-      .launch_i       (launch),
-      .ctx_i          (launch_ctx),
+      .launch_i       (rx_launch),
+      .ctx_i          (rx_launch_ctx),
       .cfg_i          (cfg),
       .recover_count_i(recover_count),
       .health_o       (health),
@@ -396,12 +430,12 @@ module tsk_top
   ) u_monitor (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .lane_valid_i   (lane_valid_q),
-      .lane_sof_i     (lane_sof_q),
-      .lane_data_i    (lane_data_q),
-      .vtx_valid_i    (vtx_valid_q),
-      .vtx_crossing_i (vtx_crossing_q),
-      .vtx_z_i        (vtx_z_q),
+      .lane_valid_i   (lane_valid),
+      .lane_sof_i     (lane_sof),
+      .lane_data_i    (lane_data),
+      .vtx_valid_i    (vtx_valid),
+      .vtx_crossing_i (vtx_crossing),
+      .vtx_z_i        (vtx_z),
       .lane_valid_o   (rx_valid),
       .lane_sof_o     (rx_sof),
       .lane_data_o    (rx_data),
@@ -409,8 +443,8 @@ module tsk_top
       .vtx_valid_o    (rx_vtx_valid),
       .vtx_crossing_o (rx_vtx_crossing),
       .vtx_z_o        (rx_vtx_z),
-      .launch_i       (launch),
-      .launch_ctx_i   (launch_ctx),
+      .launch_i       (rx_launch),
+      .launch_ctx_i   (rx_launch_ctx),
       .vtx_done_i     (vtx_done),
       .vtx_taken_i    (vtx_taken),
       .vtx_taken_z_i  (vtx_taken_z),

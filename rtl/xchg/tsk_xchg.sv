@@ -1,0 +1,234 @@
+// Halo exchange and input stage
+//
+// We register every link, strap and vertex input once and forward the lanes that the
+// neighbours need as halo one cycle later, so an out-stream carries the link word of two
+// cycles earlier. Each halo lane then takes a registered in-stream or its own link delayed by
+// two more cycles, so a word reaches the receiver at the same time through either path. The
+// vertex and the launch context are delayed by the same two cycles, which keeps every
+// arrival window of the receiver and the spy at its place for link lanes.
+module tsk_xchg
+  import tsk_pkg::*;
+  import tsk_xchg_pkg::*;
+(
+    input logic clk_i,
+    // The out-stream valids clear on the synchronized reset at a clock edge, and the
+    // assertions disable on it
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic [NumLanes-1:0]       lane_valid_i,
+    input logic [NumLanes-1:0]       lane_sof_i,
+    input logic [NumLanes-1:0][31:0] lane_data_i,
+
+    input logic             vtx_valid_i,
+    input logic [XingW-1:0] vtx_crossing_i,
+    input logic [   ZW-1:0] vtx_z_i,
+
+    input halo_src_t halo_src_i,
+
+    input logic [NumXchgStreams-1:0]       xchg_valid_i,
+    input logic [NumXchgStreams-1:0]       xchg_sof_i,
+    input logic [NumXchgStreams-1:0][31:0] xchg_data_i,
+
+    output logic [NumXchgStreams-1:0]       xchg_valid_o,
+    output logic [NumXchgStreams-1:0]       xchg_sof_o,
+    output logic [NumXchgStreams-1:0][31:0] xchg_data_o,
+
+    input  logic launch_i,
+    input  ctx_t ctx_i,
+    input  logic sync_launch_i,
+    output logic rx_launch_o,
+    output ctx_t rx_ctx_o,
+
+    output logic [NumLanes-1:0]       lane_valid_o,
+    output logic [NumLanes-1:0]       lane_sof_o,
+    output logic [NumLanes-1:0][31:0] lane_data_o,
+
+    output logic             vtx_valid_o,
+    output logic [XingW-1:0] vtx_crossing_o,
+    output logic [   ZW-1:0] vtx_z_o,
+
+    output halo_src_t halo_src_o
+);
+
+  `include "tsk_assert.svh"
+
+  // Input registers
+  logic [NumLanes-1:0] link_valid_q;
+  logic [NumLanes-1:0] link_sof_q;
+  logic [NumLanes-1:0][31:0] link_data_q;
+  logic vtx_valid_q;
+  logic [XingW-1:0] vtx_crossing_q;
+  logic [ZW-1:0] vtx_z_q;
+  halo_src_t strap_q;
+  logic [NumXchgStreams-1:0] in_valid_q;
+  logic [NumXchgStreams-1:0] in_sof_q;
+  logic [NumXchgStreams-1:0][31:0] in_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_valid_q <= '0;
+      link_sof_q <= '0;
+      vtx_valid_q <= 1'b0;
+      strap_q <= '0;
+      in_valid_q <= '0;
+      in_sof_q <= '0;
+    end else begin
+      link_valid_q <= lane_valid_i;
+      link_sof_q <= lane_sof_i;
+      vtx_valid_q <= vtx_valid_i;
+      strap_q <= halo_src_i;
+      in_valid_q <= xchg_valid_i;
+      in_sof_q <= xchg_sof_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    link_data_q <= lane_data_i;
+    vtx_crossing_q <= vtx_crossing_i;
+    vtx_z_q <= vtx_z_i;
+    in_data_q <= xchg_data_i;
+  end
+
+  // Out-streams. The valid and start bits have no asynchronous reset, so a neighbour's
+  // inputs change only on clock edges, even while our reset falls between two of them.
+  logic [NumXchgStreams-1:0] out_valid_q;
+  logic [NumXchgStreams-1:0] out_sof_q;
+  logic [NumXchgStreams-1:0][31:0] out_data_q;
+
+  for (genvar stream = 0; stream < NumXchgStreams; stream++) begin : g_out
+    localparam int unsigned Lane = out_stream_lane(stream);
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        out_valid_q[stream] <= 1'b0;
+        out_sof_q[stream]   <= 1'b0;
+      end else begin
+        out_valid_q[stream] <= link_valid_q[Lane];
+        out_sof_q[stream]   <= link_sof_q[Lane];
+      end
+    end
+
+    always_ff @(posedge clk_i) out_data_q[stream] <= link_data_q[Lane];
+  end
+
+  assign xchg_valid_o = out_valid_q;
+  assign xchg_sof_o   = out_sof_q;
+  assign xchg_data_o  = out_data_q;
+
+  // Link delay, matching the neighbour's output register and our in-stream register
+  logic [XchgDelay-1:0][NumLanes-1:0] delay_valid_q;
+  logic [XchgDelay-1:0][NumLanes-1:0] delay_sof_q;
+  logic [XchgDelay-1:0][NumLanes-1:0][31:0] delay_data_q;
+  logic [XchgDelay-1:0] delay_vtx_valid_q;
+  logic [XchgDelay-1:0][XingW-1:0] delay_vtx_crossing_q;
+  logic [XchgDelay-1:0][ZW-1:0] delay_vtx_z_q;
+  logic [XchgDelay-1:0] delay_launch_q;
+  ctx_t [XchgDelay-1:0] delay_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_valid_q <= '0;
+      delay_sof_q <= '0;
+      delay_vtx_valid_q <= '0;
+      delay_launch_q <= '0;
+    end else begin
+      delay_valid_q <= {delay_valid_q[XchgDelay-2:0], link_valid_q};
+      delay_sof_q <= {delay_sof_q[XchgDelay-2:0], link_sof_q};
+      delay_vtx_valid_q <= {delay_vtx_valid_q[XchgDelay-2:0], vtx_valid_q};
+      delay_launch_q <= {delay_launch_q[XchgDelay-2:0], launch_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    delay_data_q <= {delay_data_q[XchgDelay-2:0], link_data_q};
+    delay_vtx_crossing_q <= {delay_vtx_crossing_q[XchgDelay-2:0], vtx_crossing_q};
+    delay_vtx_z_q <= {delay_vtx_z_q[XchgDelay-2:0], vtx_z_q};
+    delay_ctx_q <= {delay_ctx_q[XchgDelay-2:0], ctx_i};
+  end
+
+  assign vtx_valid_o = delay_vtx_valid_q[XchgDelay-1];
+  assign vtx_crossing_o = delay_vtx_crossing_q[XchgDelay-1];
+  assign vtx_z_o = delay_vtx_z_q[XchgDelay-1];
+  assign rx_launch_o = delay_launch_q[XchgDelay-1];
+  assign rx_ctx_o = delay_ctx_q[XchgDelay-1];
+
+  // Strap in force, taken when the timer synchronizes. No crossing is in flight then.
+  halo_src_t src_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) src_q <= '0;
+    else if (sync_launch_i) src_q <= strap_q;
+  end
+
+  assign halo_src_o = sync_launch_i ? strap_q : src_q;
+
+  // Source select
+  lane_source_t [NumLanes-1:0] source;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    assign source[lane] = lane_source(lane, src_q);
+
+    always_comb begin
+      if (source[lane].take) begin
+        lane_valid_o[lane] = in_valid_q[source[lane].stream];
+        lane_sof_o[lane]   = in_sof_q[source[lane].stream];
+        lane_data_o[lane]  = in_data_q[source[lane].stream];
+      end else begin
+        lane_valid_o[lane] = delay_valid_q[XchgDelay-1][lane];
+        lane_sof_o[lane]   = delay_sof_q[XchgDelay-1][lane];
+        lane_data_o[lane]  = delay_data_q[XchgDelay-1][lane];
+      end
+    end
+  end
+
+  // Words as the ports and the receiver see them, for the assertions
+  localparam int unsigned LinkAge = XchgDelay + 1;
+
+  logic [NumLanes-1:0][WordW-1:0] link_word;
+  logic [NumLanes-1:0][WordW-1:0] seen_word;
+  logic [NumXchgStreams-1:0][WordW-1:0] in_word;
+  logic [NumXchgStreams-1:0][WordW-1:0] out_word;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_word
+    assign link_word[lane] = word_of(lane_valid_i[lane], lane_sof_i[lane], lane_data_i[lane]);
+    assign seen_word[lane] = word_of(lane_valid_o[lane], lane_sof_o[lane], lane_data_o[lane]);
+
+    // A lane sees its in-stream one cycle after the port, or its link three cycles after
+    for (genvar option = 0; option < 3; option++) begin : g_option
+      localparam int unsigned Stream = option_stream(lane, option);
+
+      if (has_option(lane, option)) begin : g_stream
+        logic take;
+        assign take = source[lane].take && source[lane].stream == StreamW'(Stream);
+        `TSK_ASSERT(a_lane_from_stream,
+                    $past(rst_ni) && take |-> seen_word[lane] == $past(in_word[Stream]))
+      end
+    end
+
+    `TSK_ASSERT(a_lane_from_link,
+                rst_ni [* LinkAge + 1] ##0 !source[lane].take |-> seen_word[lane] == $past(
+                    link_word[lane], LinkAge
+                ))
+  end
+
+  // Each out-stream word is the link word of two cycles earlier
+  for (genvar stream = 0; stream < NumXchgStreams; stream++) begin : g_stream_word
+    localparam int unsigned Lane = out_stream_lane(stream);
+
+    assign in_word[stream] = word_of(xchg_valid_i[stream], xchg_sof_i[stream], xchg_data_i[stream]);
+    assign out_word[stream] = word_of(
+        xchg_valid_o[stream], xchg_sof_o[stream], xchg_data_o[stream]
+    );
+
+    `TSK_ASSERT(a_forward,
+                rst_ni [* XchgDelay + 1] |-> out_word[stream] == $past(link_word[Lane], 2))
+  end
+
+  `TSK_ASSERT(a_src_at_sync, src_q != $past(src_q) |-> $past(sync_launch_i))
+  `TSK_ASSERT(a_launch_delay, rx_launch_o == $past(launch_i, XchgDelay))
+  `TSK_ASSERT_KNOWN(a_out_valid_known, xchg_valid_o)
+  `TSK_ASSERT_KNOWN(a_lane_valid_known, lane_valid_o)
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/xchg/tsk_xchg_pkg.sv
+rtl/xchg/tsk_xchg.sv
