@@ -145,6 +145,8 @@ module tsk_top
   logic [ZW-1:0] vtx_z;
   logic rx_launch;
   ctx_t rx_launch_ctx;
+  logic rx_spy_arm;
+  logic rx_spy_play;
 
   tsk_xchg u_xchg (
       .clk_i         (clk_i),
@@ -167,6 +169,10 @@ module tsk_top
       .sync_launch_i (sync_launch),
       .rx_launch_o   (rx_launch),
       .rx_ctx_o      (rx_launch_ctx),
+      .spy_arm_i     (spy_arm),
+      .spy_play_i    (spy_play),
+      .rx_spy_arm_o  (rx_spy_arm),
+      .rx_spy_play_o (rx_spy_play),
       .lane_valid_o  (lane_valid),
       .lane_sof_o    (lane_sof),
       .lane_data_o   (lane_data),
@@ -463,8 +469,8 @@ module tsk_top
       .flag_i         (flag_event),
       .flag_ctx_i     (flag_ctx),
       .snap_release_i (snap_release),
-      .spy_arm_i      (spy_arm),
-      .spy_play_i     (spy_play),
+      .spy_arm_i      (rx_spy_arm),
+      .spy_play_i     (rx_spy_play),
       .spy_capturing_o(spy_capturing),
       .spy_playing_o  (spy_playing),
       .spy_done_o     (spy_done),

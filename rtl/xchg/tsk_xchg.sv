@@ -4,8 +4,8 @@
 // neighbours need as halo one cycle later, so an out-stream carries the link word of two
 // cycles earlier. Each halo lane then takes a registered in-stream or its own link delayed by
 // two more cycles, so a word reaches the receiver at the same time through either path. The
-// vertex and the launch context are delayed by the same two cycles, which keeps every
-// arrival window of the receiver and the spy at its place for link lanes.
+// vertex, the launch context and the spy commands are delayed by the same two cycles, which
+// keeps every arrival window of the receiver and the spy at its place for link lanes.
 module tsk_xchg
   import tsk_pkg::*;
   import tsk_xchg_pkg::*;
@@ -40,6 +40,11 @@ module tsk_xchg
     input  logic sync_launch_i,
     output logic rx_launch_o,
     output ctx_t rx_ctx_o,
+
+    input  logic spy_arm_i,
+    input  logic spy_play_i,
+    output logic rx_spy_arm_o,
+    output logic rx_spy_play_o,
 
     output logic [NumLanes-1:0]       lane_valid_o,
     output logic [NumLanes-1:0]       lane_sof_o,
@@ -126,6 +131,8 @@ module tsk_xchg
   logic [XchgDelay-1:0][ZW-1:0] delay_vtx_z_q;
   logic [XchgDelay-1:0] delay_launch_q;
   ctx_t [XchgDelay-1:0] delay_ctx_q;
+  logic [XchgDelay-1:0] delay_spy_arm_q;
+  logic [XchgDelay-1:0] delay_spy_play_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,11 +140,15 @@ module tsk_xchg
       delay_sof_q <= '0;
       delay_vtx_valid_q <= '0;
       delay_launch_q <= '0;
+      delay_spy_arm_q <= '0;
+      delay_spy_play_q <= '0;
     end else begin
       delay_valid_q <= {delay_valid_q[XchgDelay-2:0], link_valid_q};
       delay_sof_q <= {delay_sof_q[XchgDelay-2:0], link_sof_q};
       delay_vtx_valid_q <= {delay_vtx_valid_q[XchgDelay-2:0], vtx_valid_q};
       delay_launch_q <= {delay_launch_q[XchgDelay-2:0], launch_i};
+      delay_spy_arm_q <= {delay_spy_arm_q[XchgDelay-2:0], spy_arm_i};
+      delay_spy_play_q <= {delay_spy_play_q[XchgDelay-2:0], spy_play_i};
     end
   end
 
@@ -153,6 +164,8 @@ module tsk_xchg
   assign vtx_z_o = delay_vtx_z_q[XchgDelay-1];
   assign rx_launch_o = delay_launch_q[XchgDelay-1];
   assign rx_ctx_o = delay_ctx_q[XchgDelay-1];
+  assign rx_spy_arm_o = delay_spy_arm_q[XchgDelay-1];
+  assign rx_spy_play_o = delay_spy_play_q[XchgDelay-1];
 
   // Strap in force, taken when the timer synchronizes. No crossing is in flight then.
   halo_src_t src_q;
