@@ -253,7 +253,9 @@ below is two later (see Halo exchange). A header that arrives in cycles ``T_N`` 
 ``T_N + 8`` belongs to crossing N. A header in
 ``T_N + 9`` or ``T_N + 10`` falls in no window, and its frame is charged to crossing N + 1
 with a window error. Headers are ignored, with no error, while the block is not
-synchronized or is waiting after a resync.
+synchronized. After a resync a header is still taken in the window of the last crossing
+launched before it (up to ``T_N + 8``), because that crossing completes, and later headers
+are ignored with no error until the next synchronization.
 
 A frame charged to crossing N is bad when any of these holds. Each condition has an error
 kind, numbered as in the error-kind field of the output frame.
