@@ -184,14 +184,15 @@ module tsk_xchg
     assign source[lane] = lane_source(lane, src_q);
 
     always_comb begin
-      if (source[lane].take) begin
-        lane_valid_o[lane] = in_valid_q[source[lane].stream];
-        lane_sof_o[lane]   = in_sof_q[source[lane].stream];
-        lane_data_o[lane]  = in_data_q[source[lane].stream];
-      end else begin
-        lane_valid_o[lane] = delay_valid_q[XchgDelay-1][lane];
-        lane_sof_o[lane]   = delay_sof_q[XchgDelay-1][lane];
-        lane_data_o[lane]  = delay_data_q[XchgDelay-1][lane];
+      lane_valid_o[lane] = delay_valid_q[XchgDelay-1][lane];
+      lane_sof_o[lane]   = delay_sof_q[XchgDelay-1][lane];
+      lane_data_o[lane]  = delay_data_q[XchgDelay-1][lane];
+      for (int unsigned option = 0; option < NumOptions; option++) begin
+        if (source[lane].option[option]) begin
+          lane_valid_o[lane] = in_valid_q[option_stream(lane, option)];
+          lane_sof_o[lane]   = in_sof_q[option_stream(lane, option)];
+          lane_data_o[lane]  = in_data_q[option_stream(lane, option)];
+        end
       end
     end
   end
@@ -209,12 +210,12 @@ module tsk_xchg
     assign seen_word[lane] = word_of(lane_valid_o[lane], lane_sof_o[lane], lane_data_o[lane]);
 
     // A lane sees its in-stream one cycle after the port, or its link three cycles after
-    for (genvar option = 0; option < 3; option++) begin : g_option
+    for (genvar option = 0; option < NumOptions; option++) begin : g_option
       localparam int unsigned Stream = option_stream(lane, option);
 
       if (has_option(lane, option)) begin : g_stream
         logic take;
-        assign take = source[lane].take && source[lane].stream == StreamW'(Stream);
+        assign take = source[lane].option[option];
         `TSK_ASSERT(a_lane_from_stream,
                     $past(rst_ni) && take |-> seen_word[lane] == $past(in_word[Stream]))
       end

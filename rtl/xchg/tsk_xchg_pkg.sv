@@ -13,10 +13,14 @@ package tsk_xchg_pkg;
     return valid ? {1'b1, sof, data} : '0;
   endfunction
 
-  // Source of one lane: an in-stream, or the link when take is low
+  // Source of one lane: an in-stream, or the link when take is low. The option bit that is set
+  // names the candidate taken, so the select needs no variable index.
+  localparam int unsigned NumOptions = 3;
+
   typedef struct packed {
     logic take;
     logic [StreamW-1:0] stream;
+    logic [NumOptions-1:0] option;
   } lane_source_t;
 
   function automatic int unsigned stream_dir(input int unsigned stream);
@@ -91,12 +95,12 @@ package tsk_xchg_pkg;
   function automatic lane_source_t lane_source(input int unsigned lane, input halo_src_t src);
     lane_source_t source;
     source = '0;
-    if (phi_edge(lane) && eta_edge(lane) && src[stream_dir(diag_stream(lane))]) begin
-      source = '{take: 1'b1, stream: StreamW'(diag_stream(lane))};
-    end else if (phi_edge(lane) && src[stream_dir(phi_stream(lane))]) begin
-      source = '{take: 1'b1, stream: StreamW'(phi_stream(lane))};
-    end else if (eta_edge(lane) && src[stream_dir(eta_stream(lane))]) begin
-      source = '{take: 1'b1, stream: StreamW'(eta_stream(lane))};
+    for (int unsigned option = NumOptions; option > 0; option--) begin
+      if (has_option(lane, option - 1) && src[stream_dir(option_stream(lane, option-1))]) begin
+        source.take   = 1'b1;
+        source.stream = StreamW'(option_stream(lane, option - 1));
+        source.option = NumOptions'(1) << (option - 1);
+      end
     end
     return source;
   endfunction
