@@ -1030,8 +1030,11 @@ not even the window error of a header that arrived in ``T_{-1} + 9`` or ``T_{-1}
 lane whose frame for the last live crossing is cut therefore has no complete frame for that
 crossing, which is a missing frame (kind 5). The lane is masked for that crossing, and the
 health loaded before crossing 0 then replaces the sticky bit it set. After the playback the lanes are idle until ``PLAY`` is written with
-0, and then take live input from the next frame boundary. The spy memory is accessible over
-APB only while neither capture nor playback is running. Otherwise the access ends with
+0, and then take live input from the next frame boundary. The spy works in the lanes' own
+cycles, so at the ports a capture or playback runs from ``T_0 + 2`` to
+``T_0 + 11·SPY_DEPTH + 9``, and ``STATUS.7``, ``STATUS.8``, ``ERR.5`` and the clearing of ARM and
+PLAY follow that span. The spy memory is accessible over APB only while neither capture nor
+playback is running. Otherwise the access ends with
 PSLVERR.
 
 Wait states and errors
