@@ -1089,6 +1089,9 @@ accepted, as stated above. "The same cycle" in the table below is the completing
      - the request is taken at the next crossing-0 launch
    * - ``ARM`` and ``PLAY`` in one write
      - PSLVERR, neither acts
+   * - ``PLAY`` written with 0 after a playback, and a header on a lane in the same cycle
+     - the lane takes that frame live (on an exchange lane, a header two cycles later at the
+       in-stream port)
    * - ``RESYNC`` and an armed ``COMMIT``
      - the commit stays armed and flips the bank at the first crossing 0 after the resync
    * - ``COMMIT`` and a crossing-0 launch in the same cycle
