@@ -46,6 +46,7 @@ module tb_ctrl_bench
     logic spy_capturing;
     logic spy_playing;
     logic spy_done;
+    halo_src_t halo_src;
   } drive_t;
 
   drive_t drv = '0;
@@ -69,6 +70,8 @@ module tb_ctrl_bench
   logic bc0_port = 1'b0;
   logic bc0_q;
   logic launch;
+  logic sync_launch;
+  halo_src_t halo_src;
   ctx_t ctx;
   cfg_t [1:0] cfg;
   logic [RecoverW-1:0] recover_count;
@@ -96,6 +99,7 @@ module tb_ctrl_bench
   assign spy_capturing = in.spy_capturing;
   assign spy_playing = in.spy_playing;
   assign spy_done = in.spy_done;
+  assign halo_src = in.halo_src;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) bc0_q <= 1'b0;
@@ -121,6 +125,8 @@ module tb_ctrl_bench
       .bc0_i          (bc0_q),
       .launch_o       (launch),
       .ctx_o          (ctx),
+      .sync_launch_o  (sync_launch),
+      .halo_src_i     (halo_src),
       .cfg_o          (cfg),
       .recover_count_o(recover_count),
       .lut_req_o      (lut_req),
@@ -193,6 +199,7 @@ module tb_ctrl_bench
 
   // Expectations for the next cycle
   bit exp_launch;
+  bit exp_sync;
   ctx_t exp_ctx;
   bit exp_release;
 
@@ -233,6 +240,7 @@ module tb_ctrl_bench
     end
     m_err_late.delete();
     exp_launch  = 1'b0;
+    exp_sync    = 1'b0;
     exp_release = 1'b0;
   endfunction
 
@@ -261,7 +269,9 @@ module tb_ctrl_bench
       RegCtrl: return {30'd0, m_resync, m_commit};
       RegStatus: begin
         return {
-          23'd0,
+          8'd0,
+          halo_src,
+          7'd0,
           spy_playing,
           spy_capturing,
           m_snap == SnapHeld,
@@ -443,6 +453,7 @@ module tb_ctrl_bench
     end
 
     exp_launch = go;
+    exp_sync   = sync;
     if (!go) return;
     exp_ctx = '0;
     exp_ctx.xing = xing[11:0];
@@ -532,6 +543,8 @@ module tb_ctrl_bench
       // Launch and outputs owed from the last cycle
       if (launch === exp_launch) passed++;
       else fail($sformatf("launch_o %b, expected %b", launch, exp_launch));
+      if (sync_launch === exp_sync) passed++;
+      else fail($sformatf("sync_launch_o %b, expected %b", sync_launch, exp_sync));
       if (exp_launch && launch) begin
         if (ctx == exp_ctx) passed++;
         else fail($sformatf("ctx_o %p, expected %p", ctx, exp_ctx));

@@ -4,7 +4,7 @@ package tb_ctrl_ref_pkg;
   import tsk_pkg::*;
 
   localparam int unsigned IdValue = 32'h5453_4B31;
-  localparam int unsigned VersionValue = 32'h0001_0000;
+  localparam int unsigned VersionValue = 32'h0001_0001;
   localparam int ResetOrbitLen = 3564;
   localparam int ResetRecoverCount = 16;
   localparam int OrbitLenMin = 32;
@@ -265,7 +265,7 @@ package tb_ctrl_ref_pkg;
       383,
       1023,
       32'h5453_4B31,
-      32'h0001_0000,
+      32'h0001_0001,
       3564,
       16,
       4096,

@@ -357,6 +357,13 @@ task automatic test_errors();
   expect_read(AddrStatus, 32'h100, "STATUS.8 while playing");
   drv.spy_playing = 1'b0;
 
+  // The strap in force passes through to STATUS
+  drv.halo_src = 8'hA5;
+  expect_read(AddrStatus, 32'hA5_0000, "STATUS.HALO_SRC 0xa5");
+  drv.halo_src = 8'h5A;
+  expect_read(AddrStatus, 32'h5A_0000, "STATUS.HALO_SRC 0x5a");
+  drv.halo_src = 8'h00;
+
   // ARM and PLAY in one write
   expect_error(1'b1, AddrSpyCtrl, 32'h3, 4'hF, "ARM and PLAY in one write");
   expect_read(AddrSpyCtrl, 0, "neither ARM nor PLAY acted");
