@@ -32,6 +32,16 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
 export CORE_UTILIZATION = 40
+
+# tsk_jettime_edge registers the moment rows on their way through, so it has about 20,000 port
+# bits on 19,000 cells. At 40 % its die edge holds 7,652 pins on M4 and M5. A die large enough
+# for that many pins on two layers gave the clock tree 370 ps of latency, more hold than its
+# repair could buy at the inputs, so its pins also take M6 and M7 and the die grows less.
+ifeq ($(DESIGN_NAME),tsk_jettime_edge)
+export CORE_UTILIZATION = 12
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60

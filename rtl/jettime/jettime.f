@@ -7,4 +7,5 @@ rtl/jettime/tsk_jettime_strip.sv
 rtl/jettime/tsk_jettime_eta.sv
 rtl/jettime/tsk_jettime_seeds.sv
 rtl/jettime/tsk_jettime_lane.sv
+rtl/jettime/tsk_jettime_edge.sv
 rtl/jettime/tsk_jettime.sv

@@ -3,7 +3,8 @@
 // The moment beats go through phi strip sums and eta accumulators, and the three rows each
 // beat finishes are captured at the crossing's seeds, one entry per 2 x 2 block. Two lanes
 // take alternate crossings, hold the captured sums until the ranks are in and send the
-// winners one per cycle through their dividers.
+// winners one per cycle through their dividers. The unit's own logic sits in tsk_jettime_edge,
+// so this module only connects the stages.
 module tsk_jettime
   import tsk_pkg::*;
   import tsk_jettime_pkg::*;
@@ -17,13 +18,13 @@ module tsk_jettime
     input logic            mom_valid_i,
     input logic      [2:0] mom_group_i,
     input mom_rows_t       mom_rows_i,
-    // Only the sequence number and the bank are read from the moment and candidate context
-    // verilator lint_off UNUSEDSIGNAL
     input ctx_t            mom_ctx_i,
 
     input logic                      cand_valid_i,
     input logic  [              2:0] cand_group_i,
     input cand_t [SlotsPerGroup-1:0] cand_i,
+    // Only the sequence number is read from the candidate context
+    // verilator lint_off UNUSEDSIGNAL
     input ctx_t                      cand_ctx_i,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -41,35 +42,56 @@ module tsk_jettime
     output ctx_t                     tjet_ctx_o
 );
 
-  `include "tsk_assert.svh"
+  // Unit edge, lane alternation and output
+  logic edge_valid;
+  beat_t edge_beat;
+  mom_rows_t edge_rows;
+  logic [RowsPerGroup-1:0][NumBlockSums-1:0][MaxHalf-1:1] edge_term_en;
+  logic capture_valid;
+  seq_t capture_seq;
+  logic [TimeLanes-1:0] lane_capture_valid;
+  logic [TimeLanes-1:0] lane_rank_valid;
+  logic [TimeLanes-1:0] lane_start;
+  logic [TimeLanes-1:0] lane_valid;
+  logic [TimeLanes-1:0][PairW-1:0] lane_pair;
+  tjet_t [TimeLanes-1:0][JetsPerCycle-1:0] lane_jet;
+  logic [TimeLanes-1:0][RingIndexW-1:0] lane_ring;
+  logic ring_re;
+  logic [RingIndexW-1:0] ring_raddr;
+  logic [$bits(ctx_t)+SeedCountW-1:0] ring_rdata;
 
-  // Moment beats at the unit edge. The crossing's bank picks its window here, a cycle ahead of
-  // the strips, and the window is decoded into term enables, so no window sum sees the bank
-  // select or the decode. Each block sum reads its own copy of the enables.
-  win_e mom_window;
-  logic edge_valid_q;
-  beat_t edge_beat_q;
-  mom_rows_t edge_rows_q;
-  (* keep *) logic [RowsPerGroup-1:0][NumBlockSums-1:0][MaxHalf-1:1] edge_term_en_q;
-
-  assign mom_window = cfg_i[mom_ctx_i.bank].window;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) edge_valid_q <= 1'b0;
-    else edge_valid_q <= mom_valid_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    edge_beat_q <= '{group: mom_group_i, window: mom_window, seq: mom_ctx_i.seq};
-    edge_rows_q <= mom_rows_i;
-    for (int unsigned i = 0; i < RowsPerGroup; i++) begin
-      for (int unsigned x = 0; x < NumBlockSums; x++) begin
-        for (int unsigned k = 1; k < MaxHalf; k++) begin
-          edge_term_en_q[i][x][k] <= k < win_half(mom_window);
-        end
-      end
-    end
-  end
+  tsk_jettime_edge u_edge (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .mom_valid_i         (mom_valid_i),
+      .mom_group_i         (mom_group_i),
+      .mom_rows_i          (mom_rows_i),
+      .mom_ctx_i           (mom_ctx_i),
+      .cfg_i               (cfg_i),
+      .capture_valid_i     (capture_valid),
+      .capture_seq_i       (capture_seq),
+      .rank_valid_i        (rank_valid_i),
+      .rank_ctx_i          (rank_ctx_i),
+      .edge_valid_o        (edge_valid),
+      .edge_beat_o         (edge_beat),
+      .edge_rows_o         (edge_rows),
+      .edge_term_en_o      (edge_term_en),
+      .lane_capture_valid_o(lane_capture_valid),
+      .lane_rank_valid_o   (lane_rank_valid),
+      .lane_start_i        (lane_start),
+      .lane_valid_i        (lane_valid),
+      .lane_pair_i         (lane_pair),
+      .lane_jet_i          (lane_jet),
+      .lane_ring_i         (lane_ring),
+      .ring_re_o           (ring_re),
+      .ring_raddr_o        (ring_raddr),
+      .ring_rdata_i        (ring_rdata),
+      .tjet_valid_o        (tjet_valid_o),
+      .tjet_pair_o         (tjet_pair_o),
+      .tjet_o              (tjet_o),
+      .seed_count_o        (seed_count_o),
+      .tjet_ctx_o          (tjet_ctx_o)
+  );
 
   // Strips
   logic strip_valid;
@@ -80,10 +102,10 @@ module tsk_jettime
   tsk_jettime_strip u_strip (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .valid_i     (edge_valid_q),
-      .beat_i      (edge_beat_q),
-      .rows_i      (edge_rows_q),
-      .term_en_i   (edge_term_en_q),
+      .valid_i     (edge_valid),
+      .beat_i      (edge_beat),
+      .rows_i      (edge_rows),
+      .term_en_i   (edge_term_en),
       .valid_o     (strip_valid),
       .beat_o      (strip_beat),
       .strip_o     (strip),
@@ -93,9 +115,7 @@ module tsk_jettime
   // Eta sums and seed pick
   row_index_t [RowsPerGroup-1:0] done_row;
   logic [RowsPerGroup-1:0][CoreSize-1:0] done_seeds;
-  logic capture_valid;
   logic capture_last;
-  seq_t capture_seq;
   row_index_t [RowsPerGroup-1:0] capture_row;
   logic [RowsPerGroup-1:0][BlockCols-1:0] capture_we;
   capture_entry_t [RowsPerGroup-1:0][BlockCols-1:0] capture_entry;
@@ -131,12 +151,6 @@ module tsk_jettime
   );
 
   // Crossing context of the ranks, kept until the crossing's last beat leaves
-  logic ring_re;
-  logic [RingIndexW-1:0] ring_raddr;
-  logic [$bits(ctx_t)+SeedCountW-1:0] ring_rdata;
-  ctx_t out_ctx;
-  logic [SeedCountW-1:0] out_seed_count;
-
   tsk_ram_1r1w #(
       .Words(RingDepth),
       .Width($bits(ctx_t) + SeedCountW)
@@ -150,26 +164,18 @@ module tsk_jettime
       .rdata_o(ring_rdata)
   );
 
-  assign {out_ctx, out_seed_count} = ring_rdata;
-
   // Lanes
-  logic [TimeLanes-1:0] lane_start;
-  logic [TimeLanes-1:0] lane_valid;
-  logic [TimeLanes-1:0][PairW-1:0] lane_pair;
-  tjet_t [TimeLanes-1:0][JetsPerCycle-1:0] lane_jet;
-  logic [TimeLanes-1:0][RingIndexW-1:0] lane_ring;
-
   for (genvar l = 0; l < TimeLanes; l++) begin : g_lane
     tsk_jettime_lane u_lane (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .capture_valid_i(capture_valid && (capture_seq[0] == l[0])),
+        .capture_valid_i(lane_capture_valid[l]),
         .capture_last_i (capture_last),
         .capture_seq_i  (capture_seq),
         .capture_row_i  (capture_row),
         .capture_we_i   (capture_we),
         .capture_entry_i(capture_entry),
-        .rank_valid_i   (rank_valid_i && (rank_ctx_i.seq[0] == l[0])),
+        .rank_valid_i   (lane_rank_valid[l]),
         .rank_i         (rank_i),
         .rank_seq_i     (rank_ctx_i.seq),
         .out_start_o    (lane_start[l]),
@@ -179,78 +185,5 @@ module tsk_jettime
         .out_ring_o     (lane_ring[l])
     );
   end
-
-  assign ring_re = |lane_start;
-  assign ring_raddr = lane_start[1] ? lane_ring[1] : lane_ring[0];
-
-  // Crossings between their ranks and their first timed-jet beat
-  logic [RingIndexW:0] ring_fill_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ring_fill_q <= '0;
-    else ring_fill_q <= ring_fill_q + (RingIndexW + 1)'(rank_valid_i) - (RingIndexW + 1)'(ring_re);
-  end
-
-  `TSK_ASSERT_NEVER(a_ring_overflow,
-                    rank_valid_i && !ring_re && (ring_fill_q == (RingIndexW + 1)'(RingDepth)))
-  `TSK_ASSERT_NEVER(a_ring_underflow, ring_re && !rank_valid_i && (ring_fill_q == '0))
-
-  // Output
-  logic out_lane;
-  logic tjet_valid_q;
-  logic [2:0] tjet_pair_q;
-  tjet_t [JetsPerCycle-1:0] tjet_q;
-  logic [SeedCountW-1:0] seed_count_q;
-  ctx_t tjet_ctx_q;
-
-  assign out_lane = lane_valid[1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) tjet_valid_q <= 1'b0;
-    else tjet_valid_q <= |lane_valid;
-  end
-
-  always_ff @(posedge clk_i) begin
-    tjet_pair_q  <= lane_pair[out_lane];
-    tjet_q       <= lane_jet[out_lane];
-    seed_count_q <= out_seed_count;
-    tjet_ctx_q   <= out_ctx;
-  end
-
-  assign tjet_valid_o = tjet_valid_q;
-  assign tjet_pair_o  = tjet_pair_q;
-  assign tjet_o       = tjet_q;
-  assign seed_count_o = seed_count_q;
-  assign tjet_ctx_o   = tjet_ctx_q;
-
-  // Stream order
-  logic mom_seen_q;
-  logic rank_seen_q;
-  seq_t mom_seq_q;
-  seq_t rank_seq_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mom_seen_q  <= 1'b0;
-      rank_seen_q <= 1'b0;
-    end else begin
-      if (mom_valid_i) mom_seen_q <= 1'b1;
-      if (rank_valid_i) rank_seen_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mom_valid_i) mom_seq_q <= mom_ctx_i.seq;
-    if (rank_valid_i) rank_seq_q <= rank_ctx_i.seq;
-  end
-
-  `TSK_ASSERT(a_mom_first, mom_valid_i && !$past(mom_valid_i) |-> mom_group_i == '0)
-  `TSK_ASSERT(a_mom_same_seq, mom_valid_i && (mom_group_i != '0) |-> mom_ctx_i.seq == mom_seq_q)
-  `TSK_ASSERT(
-      a_mom_seq_order,
-      mom_valid_i && (mom_group_i == '0) && mom_seen_q |-> mom_ctx_i.seq == mom_seq_q + 1'b1)
-  `TSK_ASSERT(a_rank_seq_order, rank_valid_i && rank_seen_q |-> rank_ctx_i.seq == rank_seq_q + 1'b1)
-  `TSK_ASSERT_NEVER(a_lanes_overlap, &lane_valid)
-  `TSK_ASSERT_NEVER(a_ring_overlap, &lane_start)
 
 endmodule

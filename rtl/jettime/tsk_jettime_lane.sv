@@ -160,7 +160,9 @@ module tsk_jettime_lane
   logic [ColW-2:0] core_col;
   logic [BankIndexW-1:0] read_bank;
 
-  assign read_rank = active_q[count_q];
+  // count_q rests at NumJets once the reads end, past the last rank. That read gives zero
+  // rather than x, so the netlist can be proved equal to the RTL in every state.
+  assign read_rank = (count_q <= JetIndexW'(LastJet)) ? active_q[count_q] : '0;
   assign core_row  = (RowW - 1)'(read_rank.eta - RowW'(CoreLo));
   assign core_col  = (ColW - 1)'(read_rank.phi - ColW'(CoreLo));
   assign read_bank = {core_row[1], core_col[3:1]};
