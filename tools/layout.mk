@@ -4,13 +4,19 @@ PNR_DIR := $(BUILD)/pnr
 PNR_MAX_CELLS := 40000
 PNR_CORES := 3
 
-# The layout tops: name, module, file list and the module's parameters
+# The layout tops: name, module, file list and the module's parameters. A cell_limit:N word
+# among the parameters is the top's own cell limit, and never reaches synthesis or the
+# equivalence check.
 PNR_TABLE := syn/layout_tops.txt
 PNR_UNITS := $(shell awk '$$1 !~ /^(#|$$)/ {print $$1}' $(PNR_TABLE))
 pnr_row = $(shell awk -v name=$(1) '$$1 == name {print; exit}' $(PNR_TABLE))
 pnr_module = $(word 2,$(call pnr_row,$(1)))
 pnr_list = $(word 3,$(call pnr_row,$(1)))
-pnr_params = $(wordlist 4,99,$(call pnr_row,$(1)))
+pnr_fields = $(wordlist 4,99,$(call pnr_row,$(1)))
+pnr_params = $(filter-out cell_limit:%,$(call pnr_fields,$(1)))
+pnr_limit_words = $(filter cell_limit:%,$(call pnr_fields,$(1)))
+pnr_limit = $(strip $(if $(call pnr_limit_words,$(1)), \
+  $(patsubst cell_limit:%,%,$(call pnr_limit_words,$(1))),$(PNR_MAX_CELLS)))
 
 # Each top is synthesized alone at the slow corner, with the RAMs left to their Liberty models
 pnr_synth_cmd = mkdir -p $(PNR_DIR)/$(1)/synth \
@@ -37,16 +43,22 @@ pnr_checks = $(PNR_DIR)/$(1)/flow/reports/asap7/$(call pnr_module,$(1))/base/6_r
   $(PNR_DIR)/$(1)/flow/logs/asap7/$(call pnr_module,$(1))/base/5_2_route.log
 
 # One line per top in result: passed or failed, then the figures. Every top of the table must
-# fit the flow, so one past PNR_MAX_CELLS fails.
+# fit the flow, so one past its limit fails. A limit of the row's own is taken only for a top
+# built at full size, and must be one number.
 $(PNR_DIR)/%/result:
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
+	limit='$(call pnr_limit,$*)'; \
+	if [ -n "$(call pnr_limit_words,$*)" ] && [ -n "$(call pnr_params,$*)" ]; then \
+	  echo "failed cell_limit with parameters" >$@; exit 1; fi; \
+	case $$limit in ''|*[!0-9]*) echo "failed cell_limit not a number" >$@; exit 1;; esac; \
 	if ! ( $(call pnr_synth_cmd,$*) ); then \
 	  echo "failed synthesis" >$@; exit 1; fi; \
 	cells=$$($(call pnr_cells,$*)); \
 	if [ -z "$$cells" ]; then echo "failed no cell count" >$@; exit 1; fi; \
-	if [ $$cells -gt $(PNR_MAX_CELLS) ]; then echo "failed synth_cells $$cells over_limit 1" >$@; exit 1; fi; \
-	echo "pnr: $* has $$cells cells, layout log in $(PNR_DIR)/$*/flow.log"; \
+	if [ $$cells -gt $$limit ]; then \
+	  echo "failed synth_cells $$cells over_limit 1 cell_limit $$limit" >$@; exit 1; fi; \
+	echo "pnr: $* has $$cells cells (limit $$limit), layout log in $(PNR_DIR)/$*/flow.log"; \
 	( $(call pnr_cmd,$*) ) && flow=passed || flow=failed; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if syn/check_route.sh $(call pnr_checks,$*) >$@.checks && [ $$flow = passed ]; then \
