@@ -38,8 +38,10 @@ module tsk_ram_1r1w #(
       if (we_i) mem_q[waddr_i] <= wdata_i;
     end
 
+    // A read past the end returns zero rather than x, so the netlist can be proved equal to
+    // the RTL at every address of a depth that is not a power of two
     always_ff @(posedge clk_i) begin
-      if (re_i) rdata_q <= mem_q[raddr_i];
+      if (re_i) rdata_q <= (32'(raddr_i) < Words) ? mem_q[raddr_i] : '0;
     end
 
     assign rdata_o = rdata_q;

@@ -36,9 +36,10 @@ module tsk_ram_sp #(
       if (req_i && we_i) mem_q[addr_i] <= wdata_i;
     end
 
-    // Read data register has no reset, as in a macro
+    // Read data register has no reset, as in a macro. A read past the end returns zero rather
+    // than x, so the netlist can be proved equal to the RTL at every address.
     always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) rdata_q <= mem_q[addr_i];
+      if (req_i && !we_i) rdata_q <= (32'(addr_i) < Words) ? mem_q[addr_i] : '0;
     end
 
     assign rdata_o = rdata_q;

@@ -2,15 +2,17 @@
 module tb_ram;
 
   localparam int unsigned Cycles = 3000;
-  localparam int unsigned NumSp = 2;
-  localparam int unsigned NumDual = 5;
+  localparam int unsigned NumSp = 3;
+  localparam int unsigned NumDual = 7;
 
   // Flop and macro sizes of each wrapper. The register-file sizes cover four and sixteen
   // macros deep, words over two and three macros, and a single tile of fewer than 64 rows.
-  localparam int unsigned SpWords[NumSp] = '{128, 8192};
-  localparam int unsigned SpWidth[NumSp] = '{13, 16};
-  localparam int unsigned DualWords[NumDual] = '{64, 256, 1024, 128, 32};
-  localparam int unsigned DualWidth[NumDual] = '{24, 24, 12, 70, 142};
+  // The flop arrays of 100, 15 and 3 words leave addresses past their end, which must read
+  // as zero.
+  localparam int unsigned SpWords[NumSp] = '{128, 8192, 100};
+  localparam int unsigned SpWidth[NumSp] = '{13, 16, 11};
+  localparam int unsigned DualWords[NumDual] = '{64, 256, 1024, 128, 32, 15, 3};
+  localparam int unsigned DualWidth[NumDual] = '{24, 24, 12, 70, 142, 32, 32};
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -18,6 +20,7 @@ module tb_ram;
   int unsigned passed[NumSp+NumDual];
   int unsigned failed[NumSp+NumDual];
   bit done[NumSp+NumDual];
+  int unsigned past_end_turn;
 
   for (genvar i = 0; i < NumSp; i++) begin : g_sp
     localparam int unsigned Words = SpWords[i];
@@ -81,6 +84,31 @@ module tb_ram;
       @(negedge clk);
       req = 1'b0;
       done[i] = 1'b1;
+
+      // Reads past the end, with the range assertion held off from a cycle before the first
+      // to a cycle after the last, since every attempt looks one cycle ahead. The wrappers
+      // take turns once every random run is over, because Verilator applies $assertoff to
+      // every assertion rather than the one named.
+      wait (done.and() && past_end_turn == i);
+      if (Words < 2 ** AddrW) begin
+        $assertoff(0, u_dut.a_addr_range);
+        repeat (2) @(negedge clk);
+        for (int unsigned address = Words; address < 2 ** AddrW; address++) begin
+          req  = 1'b1;
+          we   = 1'b0;
+          addr = AddrW'(address);
+          @(negedge clk);
+          req = 1'b0;
+          if (rdata === '0) passed[i]++;
+          else begin
+            failed[i]++;
+            $error("sp %0dx%0d: read %h past the end at %0d", Words, Width, rdata, address);
+          end
+        end
+        repeat (2) @(negedge clk);
+        $asserton(0, u_dut.a_addr_range);
+      end
+      past_end_turn++;
     end
   end
 
@@ -164,6 +192,27 @@ module tb_ram;
       we = 1'b0;
       re = 1'b0;
       done[Index] = 1'b1;
+
+      // Reads past the end, as for the single-port wrapper
+      wait (done.and() && past_end_turn == Index);
+      if (Words < 2 ** AddrW) begin
+        $assertoff(0, u_dut.a_raddr_range);
+        repeat (2) @(negedge clk);
+        for (int unsigned address = Words; address < 2 ** AddrW; address++) begin
+          re = 1'b1;
+          raddr = AddrW'(address);
+          @(negedge clk);
+          re = 1'b0;
+          if (rdata === '0) passed[Index]++;
+          else begin
+            failed[Index]++;
+            $error("1r1w %0dx%0d: read %h past the end at %0d", Words, Width, rdata, address);
+          end
+        end
+        repeat (2) @(negedge clk);
+        $asserton(0, u_dut.a_raddr_range);
+      end
+      past_end_turn++;
     end
   end
 
@@ -171,7 +220,7 @@ module tb_ram;
     int unsigned total_passed;
     int unsigned total_failed;
 
-    wait (done.and());
+    wait (past_end_turn == NumSp + NumDual);
     foreach (passed[i]) begin
       total_passed += passed[i];
       total_failed += failed[i];
