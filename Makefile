@@ -182,7 +182,7 @@ pnr:
 # Mutants of the units in dv/mutants/units.txt, each on its own copy of rtl/
 mutants:
 	$(call need,$(SIM_TOOL_$(SIM)) timeout)
-	@dv/mutants/run.sh $$(grep -Ev '^[[:space:]]*(#|$$)' dv/mutants/units.txt)
+	@BUILD=$(BUILD) dv/mutants/run.sh $$(grep -Ev '^[[:space:]]*(#|$$)' dv/mutants/units.txt)
 
 # Proofs, one .sby per property group, every task of each must pass
 FORMAL_JOBS := $(sort $(notdir $(wildcard dv/formal/*.sby)))

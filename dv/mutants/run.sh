@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
-# Mutant runs on copies of the RTL: run.sh --all, or run.sh UNIT...
+# Mutant runs on copies of the RTL, under $BUILD/mutants: run.sh --all, or run.sh UNIT...
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 export ROOT=$PWD
-export WORK=build/mutants
+export WORK=${BUILD:-build}/mutants
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-300}
 export KILLED='[0-9]+ passed, [1-9][0-9]* failed|(assertion|elaboration check) [a-z0-9_]+ failed'
 KILLED+='| is unknown|watchdog'
@@ -26,7 +26,7 @@ run_job() {
   local entry
   for entry in * dv/*; do
     case $entry in
-      rtl | dv | build | dv/unit) ;;
+      rtl | dv | build | "${WORK%%/*}" | dv/unit) ;;
       *) ln -s "$ROOT/$entry" "$dir/$entry" ;;
     esac
   done
@@ -56,9 +56,11 @@ run_job() {
     mv "$dir/mutated.sv" "$dir/$file"
   fi
 
-  local target=$'.SECONDEXPANSION:\nmutant: $$(RESULTS)/unit/'"$name.result"
-  make --no-print-directory -C "$dir" -f "$ROOT/Makefile" BUILD=out TEST_TIMEOUT="$MUTANT_TIMEOUT" \
-    --eval "$target" mutant >"$dir/make.log" 2>&1 || true
+  # The goal goes in a makefile of its own rather than --eval, which MAKEFLAGS would hand on
+  # to the make that Verilator runs for its C++ build
+  printf '.SECONDEXPANSION:\nmutant: $$(RESULTS)/unit/%s.result\n' "$name" >"$dir/mutant.mk"
+  make --no-print-directory -C "$dir" -f "$ROOT/Makefile" -f mutant.mk BUILD=out \
+    TEST_TIMEOUT="$MUTANT_TIMEOUT" mutant >"$dir/make.log" 2>&1 || true
   local result log verdict seconds
   result=$(compgen -G "$dir/out/test/*/unit/$name.result" || true)
   log=${result%.result}.log
