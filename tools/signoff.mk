@@ -9,9 +9,6 @@ SIGNOFF_JOBS ?= 3
 SIGNOFF_THREADS ?= 1
 EQUIV_WALL ?= 1200
 
-# An x of the RTL must be matched whatever it holds (free), or may stand for any value (dont_care)
-EQUIV_X ?= free
-
 # Physical-only cells are found by their LEF, which gives them supply pins alone
 SIGNOFF_LEFS := $(wildcard $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_*.lef) \
   $(addprefix $(FLOW_HOME)/platforms/asap7/lef/,$(addsuffix .lef,$(MACROS)))
@@ -20,7 +17,7 @@ SIGNOFF_LEFS := $(wildcard $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_
 # $(5) its parameters
 equiv_layout_cmd = SIGNOFF_STD_LIBS="$(SLOW_LIBS)" SIGNOFF_MACRO_LIBS="$(MACRO_LIBS)" \
   SIGNOFF_DONT_USE="$(DONT_USE)" SIGNOFF_SDC=syn/constraints.sdc SIGNOFF_LEFS="$(SIGNOFF_LEFS)" \
-  SIGNOFF_THREADS=$(SIGNOFF_THREADS) SIGNOFF_WALL=$(EQUIV_WALL) SIGNOFF_X=$(EQUIV_X) \
+  SIGNOFF_THREADS=$(SIGNOFF_THREADS) SIGNOFF_WALL=$(EQUIV_WALL) \
   tools/signoff_equiv.sh $(1) $(2) $(SIGNOFF)/equiv/$(1) $(3) $(4) $(5)
 
 # The top netlist of make synth, built again in the sign-off folder

@@ -156,7 +156,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${quoted_libs%, }]
 mode: replace
-golden_x: $SIGNOFF_X
+golden_x: free
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
@@ -173,9 +173,8 @@ rc=0
   || rc=$?
 equiv_s=$(($(date +%s) - start))
 grep -o 'Verdict: .*' "$dir/eqcheck.out" >"$dir/claim.txt" || true
-# Under dont_care an x of the RTL lets any value pass, which is a weaker claim than the target's
 case $rc in
-  0) if [ "$SIGNOFF_X" = free ]; then verdict passed 0; else verdict "passed-x-$SIGNOFF_X" 0; fi ;;
+  0) verdict passed 0 ;;
   1) verdict not-equivalent 1 ;;
   2) verdict no-answer 2 ;;
   124) verdict timed-out 124 ;;
