@@ -97,10 +97,12 @@ module tsk_xchg
   end
 
   // Out-streams. The valid and start bits have no asynchronous reset, so a neighbour's
-  // inputs change only on clock edges, even while our reset falls between two of them.
-  logic [NumXchgStreams-1:0] out_valid_q;
-  logic [NumXchgStreams-1:0] out_sof_q;
-  logic [NumXchgStreams-1:0][31:0] out_data_q;
+  // inputs change only on clock edges, even while our reset falls between two of them. The
+  // registers are kept apart from the link delay, which holds the same words, so that each
+  // can be placed at its own port.
+  (* keep *) logic [NumXchgStreams-1:0] out_valid_q;
+  (* keep *) logic [NumXchgStreams-1:0] out_sof_q;
+  (* keep *) logic [NumXchgStreams-1:0][31:0] out_data_q;
 
   for (genvar stream = 0; stream < NumXchgStreams; stream++) begin : g_out
     localparam int unsigned Lane = out_stream_lane(stream);
