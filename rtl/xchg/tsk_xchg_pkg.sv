@@ -2,7 +2,6 @@
 package tsk_xchg_pkg;
   import tsk_pkg::*;
 
-  localparam int unsigned StreamW = $clog2(NumXchgStreams);
   localparam int unsigned DiagStreams = NumXchgStreams - 4 * SideStreams;
 
   // A lane word with its flags, the data counting only while valid
@@ -19,7 +18,6 @@ package tsk_xchg_pkg;
 
   typedef struct packed {
     logic take;
-    logic [StreamW-1:0] stream;
     logic [NumOptions-1:0] option;
   } lane_source_t;
 
@@ -98,7 +96,6 @@ package tsk_xchg_pkg;
     for (int unsigned option = NumOptions; option > 0; option--) begin
       if (has_option(lane, option - 1) && src[stream_dir(option_stream(lane, option-1))]) begin
         source.take   = 1'b1;
-        source.stream = StreamW'(option_stream(lane, option - 1));
         source.option = NumOptions'(1) << (option - 1);
       end
     end
