@@ -53,9 +53,10 @@ Drawing the lines
 -----------------
 
 ``dv/mutants/draw.py`` collects candidate lines from the files in each unit's file list
-(``rtl/<unit>/*.f``) for rx, tcorr, weight, acc, jetfind, sort_out, jettime, classify, monitor
-and ctrl. The unit of a row is the name of its file list, so ``rtl/sort_out`` gives the units
-sort and out, and the test is that unit's own testbench ``unit/<unit>``. Every unit has one.
+(``rtl/<unit>/*.f``) for rx, tcorr, weight, acc, jetfind, sort_out, jettime, classify, monitor,
+ctrl and xchg. The unit of a row is the name of its file list, so ``rtl/sort_out`` gives the
+units sort and out, and the test is that unit's own testbench ``unit/<unit>``. Every unit has
+one.
 
 Comments, declarations, port and parameter lists, instance connections, macro calls, the
 ``ifndef SYNTHESIS`` blocks and lines that name ``clk_i`` or ``rst_ni`` are left out. A line is a
@@ -108,6 +109,20 @@ The table is committed before any run and is never redrawn. A row leaves it only
 mutant does not build or its line is gone. Running ``draw.py`` again then appends new rows,
 with new ids, until each kind has 15 again, and it never changes the rows already there.
 
+A unit that came after the first draw, such as the halo exchange (xchg), gets rows of its own
+and stays out of the 15 of each kind. It is named in ``OWN_DRAW`` in ``draw.py`` and drawn
+with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --unit xchg --count 6
+
+which takes candidates from that unit's file lists only, shuffles them with a seed that adds
+the unit's name to the fixed one, and appends rows until the unit has half the count of each
+kind (here three control and three datapath rows). The operators and the rules for control
+and datapath lines are those of the main draw. A second run with the same count adds nothing,
+and a larger count only appends, so the rows already there never change.
+
 Equivalent mutants and waivers
 ------------------------------
 
@@ -126,7 +141,10 @@ The table below is the last run of ``make mutants`` (``dv/mutants/run.sh`` on th
 ``dv/mutants/units.txt``), with all eight unit tests involved passing on the unchanged RTL.
 Lines are given as drawn, and most have moved since. Of the 30 mutants 28 were killed, and the
 two survivors are equivalent and waived. Rows 3, 13, 16 and 26 of the first draw left the table
-because their lines were rewritten, and a second draw added rows 31 to 34.
+because their lines were rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are
+the halo exchange's own draw, of which row 39 left with its line. The six rows were run on
+their own with ``dv/mutants/run.sh xchg``, with ``unit/xchg`` passing on the unchanged RTL, and
+all six were killed.
 
 .. list-table::
    :header-rows: 1
@@ -349,6 +367,48 @@ because their lines were rewritten, and a second draw added rows 31 to 34.
      - ``lane_sof_o   = '0;``
      - ``lane_sof_o   = '1;``
      - killed
+   * - 35
+     - control
+     - unit/xchg
+     - ``xchg/tsk_xchg_pkg.sv:74``
+     - ``return lane / LaneBlockCols == 0 || lane / LaneBlockCols == LaneBlockRows - 1;``
+     - ``return lane / LaneBlockCols == 0 && lane / LaneBlockCols == LaneBlockRows - 1;``
+     - killed
+   * - 36
+     - control
+     - unit/xchg
+     - ``xchg/tsk_xchg_pkg.sv:58``
+     - ``return lane / LaneBlockCols == 0 ? 2 * SideStreams + col : 3 * SideStreams + col;``
+     - ``return lane / LaneBlockCols == 0 ? 3 * SideStreams + col : 2 * SideStreams + col;``
+     - killed
+   * - 37
+     - control
+     - unit/xchg
+     - ``xchg/tsk_xchg.sv:139``
+     - ``delay_valid_q <= '0;``
+     - ``delay_valid_q <= '1;``
+     - killed
+   * - 38
+     - datapath
+     - unit/xchg
+     - ``xchg/tsk_xchg_pkg.sv:66``
+     - ``return 4 * SideStreams + 2 * high_eta + high_phi;``
+     - ``return 5 * SideStreams + 2 * high_eta + high_phi;``
+     - killed
+   * - 40
+     - datapath
+     - unit/xchg
+     - ``xchg/tsk_xchg_pkg.sv:97``
+     - ``source = '0;``
+     - ``source = '1;``
+     - killed
+   * - 41
+     - datapath
+     - unit/xchg
+     - ``xchg/tsk_xchg_pkg.sv:99``
+     - ``source.option = NumOptions'(1) << (option - 1);``
+     - ``source.option = NumOptions'(1) << (option + 1);``
+     - killed
 
 Mutant 7 sets ``w1_valid_q`` to one at reset in the histogram slice. For one cycle after reset
 ``r3_fwd2_q`` can then pick the forwarded word, and the wrong sum moves on through ``w1_data_q``
@@ -358,3 +418,7 @@ kill the mutant.
 
 Mutant 28 changes the default write address of the output frame RAM from 0 to 127. The default
 only applies while ``ram_we`` is low, and the RAM takes no address then, so no frame changes.
+
+Row 39 was drawn on the ``stream`` field of a lane's select, which no output used. The field
+was then removed from the RTL, so the row left the table with its line, and a further draw
+for the unit added row 41.

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Draw mutant lines from the units' RTL and append them to mutants.tsv."""
+import argparse
 import hashlib
 import re
 import subprocess
@@ -8,7 +9,9 @@ import tempfile
 import zlib
 from pathlib import Path
 
-UNITS = "rx tcorr weight acc jetfind sort_out jettime classify monitor ctrl".split()
+UNITS = "rx tcorr weight acc jetfind sort_out jettime classify monitor ctrl xchg".split()
+# Units that came after the first draw get rows of their own with --unit, outside PER_KIND
+OWN_DRAW = {"xchg"}
 PER_KIND = 15
 SEED = b"torsk-l1t mutants"
 TABLE = Path("dv/mutants/mutants.tsv")
@@ -194,24 +197,42 @@ def shuffled(lines, source):
 
 
 def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", choices=sorted(OWN_DRAW),
+                        help="draw for this unit alone, with a seed of its own")
+    parser.add_argument("--count", type=int, default=0,
+                        help="rows the unit should have, half control and half datapath")
+    args = parser.parse_args()
+    if args.unit and (args.count <= 0 or args.count % 2):
+        parser.error("--unit needs an even --count")
+
     rows = []
     if TABLE.exists():
         rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
     taken = {(row[2], row[5]) for row in rows}
+
+    # A unit draw only sees its own lines and rows, the main draw leaves those units out
+    if args.unit:
+        dirs, seed, per_kind = [args.unit], SEED + b" " + args.unit.encode(), args.count // 2
+        counted = [row for row in rows if Path(row[2]).parts[1] == args.unit]
+    else:
+        dirs, seed, per_kind = [u for u in UNITS if u not in OWN_DRAW], SEED, PER_KIND
+        counted = [row for row in rows if Path(row[2]).parts[1] not in OWN_DRAW]
+
     pool = {"control": [], "datapath": []}
-    for unit_dir in UNITS:
+    for unit_dir in dirs:
         for unit, file, number, code in candidates(Path("rtl") / unit_dir):
             if mutate(file, code) and (file, code) not in taken:
                 pool[kind_of(code)].append(f"{unit}\t{file}\t{number}\t{code}")
 
     with tempfile.NamedTemporaryFile() as source:
-        source.write(b"".join(hashlib.sha256(SEED + bytes([i % 256, i // 256])).digest()
+        source.write(b"".join(hashlib.sha256(seed + bytes([i % 256, i // 256])).digest()
                               for i in range(4096)))
         source.flush()
         next_id = max((int(row[0]) for row in rows), default=0) + 1
         for kind in ("control", "datapath"):
-            have = sum(row[4] == kind for row in rows)
-            for entry in shuffled(pool[kind], source.name)[:max(PER_KIND - have, 0)]:
+            have = sum(row[4] == kind for row in counted)
+            for entry in shuffled(pool[kind], source.name)[:max(per_kind - have, 0)]:
                 unit, file, number, code = entry.split("\t")
                 op, new = mutate(file, code)
                 rows.append([str(next_id), unit, file, number, kind, code, new, f"unit/{unit}"])
