@@ -176,6 +176,14 @@ practical length.
 Every one of the 24 cover points was hit. The fewest hits were 4 for ``c_playback``, 11 for
 ``c_seeds_twelve``, 23 for ``c_resync`` and 36 for ``c_apb_write_held``.
 
+The 17 cover points of the halo exchange came after that run. They take each lane's source
+from the strap in force by the rule of the interface specification, so the cover file needs
+nothing from the exchange's package, which the builds of the other units do not compile. The
+16 corner points are bound into ``tsk_xchg``, and ``unit/xchg`` alone hits each of them at
+least 122 times. The point ``c_skew_8_exchange`` is bound into ``tsk_top``, because it needs
+the receiver's window phase as well, so only the top-level tests can reach it. In a coverage
+build of the top, ``top/halo_skew`` alone hits it 151 times.
+
 In that run ``make coverage`` ran beside ``make test`` on an 8-core machine, and the whole of
 ``.ci/run`` took 21 minutes. The longest path of the coverage run is the build of the
 instrumented top model followed by the longest top-level test, ``commit_sweep``.

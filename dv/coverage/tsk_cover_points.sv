@@ -51,6 +51,118 @@ bind tsk_rx tsk_cover_rx u_cover (
     .vtx_taken_i  (vtx_taken_o)
 );
 
+// Halo exchange. The sources follow the strap in force by the rule of the specification, so
+// these modules need nothing from the exchange's own package, which the other units' builds
+// do not compile.
+module tsk_cover_xchg
+  import tsk_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic      [NumLanes-1:0] header_i,
+    input halo_src_t                strap_i
+);
+
+  // One-hot source of a corner: diagonal, φ side, η side, link
+  function automatic logic [3:0] corner_source(input logic diagonal, input logic phi,
+                                               input logic eta);
+    if (diagonal) return 4'b0001;
+    if (phi) return 4'b0010;
+    if (eta) return 4'b0100;
+    return 4'b1000;
+  endfunction
+
+  logic [3:0] lane0;
+  logic [3:0] lane5;
+  logic [3:0] lane30;
+  logic [3:0] lane35;
+
+  assign lane0  = header_i[0] ? corner_source(strap_i[4], strap_i[0], strap_i[2]) : '0;
+  assign lane5  = header_i[5] ? corner_source(strap_i[5], strap_i[1], strap_i[2]) : '0;
+  assign lane30 = header_i[30] ? corner_source(strap_i[6], strap_i[0], strap_i[3]) : '0;
+  assign lane35 = header_i[35] ? corner_source(strap_i[7], strap_i[1], strap_i[3]) : '0;
+
+  // A header on each corner from each of its sources
+  `TSK_COVER_POINT(c_lane0_diagonal, lane0[0])
+  `TSK_COVER_POINT(c_lane0_phi, lane0[1])
+  `TSK_COVER_POINT(c_lane0_eta, lane0[2])
+  `TSK_COVER_POINT(c_lane0_link, lane0[3])
+  `TSK_COVER_POINT(c_lane5_diagonal, lane5[0])
+  `TSK_COVER_POINT(c_lane5_phi, lane5[1])
+  `TSK_COVER_POINT(c_lane5_eta, lane5[2])
+  `TSK_COVER_POINT(c_lane5_link, lane5[3])
+  `TSK_COVER_POINT(c_lane30_diagonal, lane30[0])
+  `TSK_COVER_POINT(c_lane30_phi, lane30[1])
+  `TSK_COVER_POINT(c_lane30_eta, lane30[2])
+  `TSK_COVER_POINT(c_lane30_link, lane30[3])
+  `TSK_COVER_POINT(c_lane35_diagonal, lane35[0])
+  `TSK_COVER_POINT(c_lane35_phi, lane35[1])
+  `TSK_COVER_POINT(c_lane35_eta, lane35[2])
+  `TSK_COVER_POINT(c_lane35_link, lane35[3])
+
+endmodule
+
+bind tsk_xchg tsk_cover_xchg u_cover (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .header_i(lane_valid_o & lane_sof_o),
+    .strap_i (src_q)
+);
+
+// Receiver and halo exchange together
+module tsk_cover_top
+  import tsk_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic      [NumLanes-1:0] header_i,
+    input halo_src_t                strap_i,
+    input logic                     launch_i,
+    input logic                     active_i,
+    input logic      [  PhaseW-1:0] phase_i
+);
+
+  // Strap bits that move a lane onto an in-stream
+  function automatic halo_src_t lane_directions(input int unsigned lane);
+    halo_src_t directions;
+    directions = '0;
+    directions[0] = lane % 6 == 0;
+    directions[1] = lane % 6 == 5;
+    directions[2] = lane < 6;
+    directions[3] = lane >= 30;
+    directions[4] = lane == 0;
+    directions[5] = lane == 5;
+    directions[6] = lane == 30;
+    directions[7] = lane == 35;
+    return directions;
+  endfunction
+
+  logic [NumLanes-1:0] on_stream;
+  logic last_phase;
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      on_stream[lane] = (strap_i & lane_directions(lane)) != '0;
+    end
+  end
+
+  assign last_phase = !launch_i && active_i && phase_i == PhaseW'(MaxSkew);
+
+  // A header from an in-stream in the last phase of its window
+  `TSK_COVER_POINT(c_skew_8_exchange, last_phase && (header_i & on_stream) != '0)
+
+endmodule
+
+bind tsk_top tsk_cover_top u_cover (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_n),
+    .header_i(rx_valid & rx_sof),
+    .strap_i (u_xchg.src_q),
+    .launch_i(u_rx.launch_i),
+    .active_i(u_rx.active_q),
+    .phase_i (u_rx.phase_q)
+);
+
 // Time correction
 module tsk_cover_tcorr (
     input logic clk_i,
