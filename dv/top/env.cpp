@@ -116,6 +116,50 @@ void LaneDriver::drive(int64_t cycle, PortsIn& in, Rng& rng) {
   }
 }
 
+void StreamDriver::schedule(const LaneFrame& f, Rng& rng) {
+  int64_t at = f.launch + f.skew + 2;
+  for (int i = 0; i < f.length; ++i) {
+    words_[f.stream][at] = {i == 0, i < kWords ? f.words[i] : rng.bits()};
+    ++at;
+    if (i < int(f.pauses.size())) at += f.pauses[i];
+  }
+}
+
+void StreamDriver::clear() {
+  for (auto& w : words_) w.clear();
+}
+
+void StreamDriver::drive(int64_t cycle, PortsIn& in, Rng& rng) {
+  in.xchg_valid = in.xchg_sof = 0;
+  for (int stream = 0; stream < kStreams; ++stream) {
+    auto& queue = words_[stream];
+    while (!queue.empty() && queue.begin()->first < cycle) queue.erase(queue.begin());
+    bool valid = false, sof = !quiet_idle && rng.chance(0.5);
+    uint32_t data = quiet_idle ? 0 : rng.bits();
+    if (!queue.empty() && queue.begin()->first == cycle) {
+      valid = true;
+      sof = queue.begin()->second.first;
+      data = queue.begin()->second.second;
+      queue.erase(queue.begin());
+    }
+    if (noise >> stream & 1) {
+      valid = rng.chance(0.7);
+      sof = rng.chance(0.2);
+      data = rng.bits();
+    }
+    if (stuck[stream] == Stuck::kGarbage) {
+      valid = true;
+      sof = false;
+      data = rng.bits();
+    } else if (stuck[stream] == Stuck::kLow) {
+      valid = false;
+    }
+    if (valid) in.xchg_valid |= 1u << stream;
+    if (sof) in.xchg_sof |= 1u << stream;
+    in.xchg_data[stream] = data;
+  }
+}
+
 void VertexDriver::drive(int64_t cycle, PortsIn& in, Rng& rng) {
   while (!at.empty() && at.begin()->first < cycle) at.erase(at.begin());
   auto hit = at.find(cycle);
@@ -139,6 +183,7 @@ Env::Env(const std::string& test, uint64_t seed, int64_t max_cycles)
   Rng config_rng(seed ^ 0x5A5A);
   loaded[0] = loaded[1] = make_bank(config_rng, defaults);
   for (int lane = 0; lane < kLanes; ++lane) skew[lane] = rng.uniform(0, 8);
+  stream_rng_ = Rng(seed ^ 0x7E57);
   // A falling rst_ni at time zero gives the simulator the edge that applies the asynchronous
   // reset, as the pin would in silicon
   dut_->clk_i = 0;
@@ -157,12 +202,13 @@ void Env::clear_hooks() {
   on_launch = nullptr;
   on_frame = nullptr;
   edit_vertex = nullptr;
+  edit_inputs = nullptr;
 }
 
 void Env::fail(const std::string& text) {
   ++failures_;
   if (printed_ < 40) {
-    std::printf("ERROR %s\n", text.c_str());
+    std::printf("ERROR %s%s\n", label.c_str(), text.c_str());
     ++printed_;
   } else if (printed_ == 40) {
     std::printf("ERROR further errors not printed\n");
@@ -208,6 +254,8 @@ void Env::step() {
     gen_bank = bank;
     Event ev = generate_event(rng, loaded[bank], events);
     if (edit_event) edit_event(ev, crossing);
+    // A synchronizing launch takes the strap on the pins
+    const uint32_t strap = model.synced() ? model.halo() : halo_src & 0xFF;
     for (int lane = 0; lane < kLanes; ++lane) {
       LaneFrame f;
       f.lane = lane;
@@ -215,8 +263,33 @@ void Env::step() {
       f.launch = cycle;
       f.words = build_frame(ev, lane, crossing);
       f.skew = skew[lane];
+      f.stream = halo_source(lane, strap);
       if (edit_frame) edit_frame(f);
-      if (f.send) lanes.schedule(f, rng);
+      if (!f.send) continue;
+      if (f.stream < 0) {
+        lanes.schedule(f, rng);
+        continue;
+      }
+      streams.schedule(f, rng);
+      if (!decoy_links) continue;
+      LaneFrame decoy = f;
+      decoy.pauses.clear();
+      decoy.length = kWords;
+      decoy.skew = stream_rng_.uniform(0, 8);
+      switch (crossing % 3) {
+        case 0:
+          decoy.words[0] ^= 1u << 24;
+          break;
+        case 1:
+          decoy.words[0] |= 7u << 12;
+          decoy.words = seal_frame(decoy.words);
+          break;
+        default:
+          decoy.words[0] = (decoy.words[0] & ~0xFFFu) | ((crossing + 7) & 0xFFF);
+          decoy.words = seal_frame(decoy.words);
+          break;
+      }
+      lanes.schedule(decoy, stream_rng_);
     }
     int64_t at = cycle + rng.uniform(0, 10);
     uint32_t number = crossing, z = uint32_t(ev.z) & 0xFFF;
@@ -245,6 +318,19 @@ void Env::step() {
   lanes.drive(cycle, in, rng);
   vertex.drive(cycle, in, rng);
   apb.drive(in, rng);
+  in.halo_src = halo_src & 0xFF;
+  streams.noise = 0;
+  if (stream_noise) {
+    uint32_t used = 0;
+    for (int lane = 0; lane < kLanes; ++lane)
+      for (uint32_t strap : {model.halo(), halo_src & 0xFF}) {
+        const int stream = halo_source(lane, strap);
+        if (stream >= 0) used |= 1u << stream;
+      }
+    streams.noise = ~used & ((1u << kStreams) - 1);
+  }
+  streams.drive(cycle, in, stream_rng_);
+  if (edit_inputs) edit_inputs(in);
 
   // Inputs settle with the clock low, then the rising edge
   dut_->rst_ni = in.rst_n;
@@ -255,6 +341,10 @@ void Env::step() {
   dut_->vtx_valid_i = in.vtx_valid;
   dut_->vtx_crossing_i = in.vtx_crossing;
   dut_->vtx_z_i = in.vtx_z;
+  dut_->halo_src_i = in.halo_src;
+  dut_->xchg_valid_i = in.xchg_valid;
+  dut_->xchg_sof_i = in.xchg_sof;
+  for (int stream = 0; stream < kStreams; ++stream) dut_->xchg_data_i[stream] = in.xchg_data[stream];
   dut_->psel_i = in.psel;
   dut_->penable_i = in.penable;
   dut_->pwrite_i = in.pwrite;
@@ -265,6 +355,18 @@ void Env::step() {
   dut_->clk_i = 0;
   dut_->eval();
   context_->timeInc(1);
+
+  // Out-streams hold between edges, whatever rst_ni and the inputs do
+  if (cycle > 1) {
+    const XchgOut held = xchg_out();
+    uint32_t moved = (held.valid ^ xchg_last_.valid) | (held.sof ^ xchg_last_.sof);
+    for (int stream = 0; stream < kStreams; ++stream)
+      if ((xchg_last_.valid >> stream & 1) && held.data[stream] != xchg_last_.data[stream])
+        moved |= 1u << stream;
+    if (moved)
+      fail("cycle " + std::to_string(cycle) + ": out-streams " + hex(moved) +
+           " changed between rising edges");
+  }
 
   ApbOut apb_out;
   // Before the first clock edge the block still holds its random initial state, because the
@@ -288,6 +390,7 @@ void Env::step() {
   model.step(in, apb_out);
   apb.observe(cycle, apb_out);
   check_output();
+  check_xchg(in);
 
   irq_seen_.push_back({cycle, bool(dut_->irq_o), model.active()});
   if (irq_seen_.size() > 6) {
@@ -317,19 +420,98 @@ bool Env::run_until(const std::function<bool()>& done, int64_t limit, const std:
 }
 
 void Env::reset(int low_cycles) {
-  rst_n_ = false;
-  in_reset = true;
+  set_reset(true);
+  run(low_cycles);
+  set_reset(false);
+}
+
+void Env::set_reset(bool low) {
+  rst_n_ = !low;
+  in_reset = low;
+  if (!low) return;
   apb.abort();
   lanes.clear();
   vertex.at.clear();
   bc0_cycles_.clear();
+  streams.clear();
   dut_->rst_ni = 0;
   dut_->eval();
   word_ = -1;
   for (Bank& b : loaded) b.reset_registers();
-  run(low_cycles);
-  rst_n_ = true;
-  in_reset = false;
+}
+
+// An out-stream in cycle k carries its lane's link input of cycle k - 2, and is low unless the
+// block sampled inputs at both edges k - 2 and k - 1
+void Env::check_xchg(const PortsIn& in) {
+  released_edges_ = in.rst_n ? released_edges_ + 1 : 0;
+  Sampled now;
+  now.valid = in.lane_valid;
+  now.sof = in.lane_sof;
+  now.data = in.lane_data;
+  now.active = model.active();
+  if (!in.rst_n)
+    now.state = kXchgReset;
+  else if (released_edges_ < 3)
+    now.state = kXchgRelease;
+  else if (released_edges_ == 3)
+    now.state = kXchgFirst;
+  else if (model.spy_playing())
+    now.state = kXchgPlayback;
+  else if (model.spy_capturing())
+    now.state = kXchgCapture;
+  else if (model.synced())
+    now.state = kXchgSync;
+  else if (model.waiting())
+    now.state = kXchgWait;
+  else
+    now.state = kXchgUnsync;
+  sampled_.push_back(now);
+  const XchgOut seen = xchg_out();
+  xchg_last_ = seen;
+  if (sampled_.size() < 3) return;
+  sampled_.pop_front();
+
+  const Sampled& source = sampled_[0];
+  const bool forward = source.active && sampled_[1].active;
+  uint32_t wrong = 0;
+  int words = 0;
+  bool offered = false;
+  for (int stream = 0; stream < kStreams; ++stream) {
+    const int lane = out_stream_lane(stream);
+    const bool valid = source.valid >> lane & 1, sof = source.sof >> lane & 1;
+    offered |= valid;
+    const bool expect_valid = forward && valid, expect_sof = forward && sof;
+    if (bool(seen.valid >> stream & 1) != expect_valid ||
+        bool(seen.sof >> stream & 1) != expect_sof)
+      wrong |= 1u << stream;
+    else if (expect_valid && seen.data[stream] != source.data[lane])
+      wrong |= 1u << stream;
+    if (expect_valid) ++words;
+  }
+  xchg_words += words;
+  if (source.state == kXchgReset || source.state == kXchgRelease) {
+    if (offered) ++xchg_checked[source.state];
+  } else if (words) {
+    ++xchg_checked[source.state];
+  }
+  if (wrong) {
+    const int stream = __builtin_ctz(wrong);
+    const int lane = out_stream_lane(stream);
+    fail("cycle " + std::to_string(cycle + 1) + ": out-streams " + hex(wrong) + " differ, stream " +
+         std::to_string(stream) + " valid " + std::to_string(seen.valid >> stream & 1) + " sof " +
+         std::to_string(seen.sof >> stream & 1) + " data " + hex(seen.data[stream]) +
+         ", expected lane " + std::to_string(lane) + " of cycle " + std::to_string(cycle - 1) +
+         (forward ? "" : " blocked") + " valid " + std::to_string(source.valid >> lane & 1) +
+         " sof " + std::to_string(source.sof >> lane & 1) + " data " + hex(source.data[lane]));
+  }
+}
+
+XchgOut Env::xchg_out() const {
+  XchgOut out;
+  out.valid = dut_->xchg_valid_o;
+  out.sof = dut_->xchg_sof_o;
+  for (int stream = 0; stream < kStreams; ++stream) out.data[stream] = dut_->xchg_data_o[stream];
+  return out;
 }
 
 std::shared_ptr<ApbTxn> Env::apb_post(bool write, uint32_t addr, uint32_t data, uint32_t strb,

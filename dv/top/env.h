@@ -70,6 +70,7 @@ struct LaneFrame {
   bool send = true;
   int length = 11;           // words sent; more than 11 sends extra words
   std::vector<int> pauses;   // idle cycles after each word, indexed by word
+  int stream = -1;           // in-stream that carries the frame instead of the link
 };
 
 enum class Stuck { kNone, kGarbage, kLow };
@@ -88,6 +89,25 @@ class LaneDriver {
   std::array<std::map<int64_t, std::pair<bool, uint32_t>>, kLanes> words_;
 };
 
+// The neighbours' side of the in-streams. A frame is sent two cycles after its lane would
+// send it, so that it counts as a lane word at the lane's own skew.
+class StreamDriver {
+ public:
+  void schedule(const LaneFrame& frame, Rng& rng);
+  void drive(int64_t cycle, PortsIn& in, Rng& rng);
+  void clear();
+  std::array<Stuck, kStreams> stuck{};
+  uint32_t noise = 0;   // streams with random valid words
+  bool quiet_idle = false;
+
+ private:
+  std::array<std::map<int64_t, std::pair<bool, uint32_t>>, kStreams> words_;
+};
+
+// Out-stream checks by the state of the block when the lane words were sampled
+enum XchgState { kXchgReset, kXchgRelease, kXchgFirst, kXchgUnsync, kXchgSync, kXchgWait,
+                 kXchgCapture, kXchgPlayback, kXchgStates };
+
 struct VertexDriver {
   std::map<int64_t, std::pair<uint32_t, uint32_t>> at;  // cycle to crossing and z
   void drive(int64_t cycle, PortsIn& in, Rng& rng);
@@ -103,6 +123,10 @@ class Env {
   void run(int64_t cycles);
   bool run_until(const std::function<bool()>& done, int64_t limit, const std::string& what);
   void reset(int low_cycles = 5);
+  // Reset without running, for harnesses that clock several blocks together. The level is
+  // applied with the clock low before the next rising edge.
+  void set_reset(bool low);
+  XchgOut xchg_out() const;
 
   // APB
   std::shared_ptr<ApbTxn> apb_post(bool write, uint32_t addr, uint32_t data = 0,
@@ -131,6 +155,8 @@ class Env {
   std::function<bool(int64_t launch, uint32_t crossing, int64_t& cycle, uint32_t& number,
                      uint32_t& z)>
       edit_vertex;
+  // Last word on the inputs of a cycle, after every driver, such as a neighbour's streams
+  std::function<void(PortsIn&)> edit_inputs;
 
   void check(bool ok, const std::string& what);
   void clear_hooks();
@@ -139,6 +165,7 @@ class Env {
   Model model;
   Rng rng;
   LaneDriver lanes;
+  StreamDriver streams;
   VertexDriver vertex;
   ApbDriver apb;
   EventSettings events;
@@ -156,6 +183,15 @@ class Env {
   std::set<int64_t> latencies;
   bool in_reset = false;
   bool phantom_traffic = false;
+  std::string label;  // prefix of this block's error lines, for harnesses with several
+
+  // Halo exchange stimulus. Frames of a lane taken from an in-stream go on that stream, and
+  // with decoy_links its link carries a frame with an error that must be ignored.
+  uint32_t halo_src = 0;
+  bool decoy_links = true;
+  bool stream_noise = true;
+  uint64_t xchg_words = 0;  // valid out-stream words compared
+  std::array<uint64_t, kXchgStates> xchg_checked{};  // cycles with a forwarded or blocked word
 
  private:
   void check_output();
@@ -164,6 +200,7 @@ class Env {
   void physics_checks(const OutFrame& expect, const std::array<Frame, kOutLanes>& seen);
   void fail(const std::string& text);
   void check_assertions();
+  void check_xchg(const PortsIn& in);
 
   std::string test_;
   int assertion_cycles_ = 0;
@@ -186,6 +223,18 @@ class Env {
   int64_t frame_start_ = 0;
   std::array<Frame, kOutLanes> frame_{};
   std::deque<std::tuple<int64_t, bool, bool>> irq_seen_;
+
+  // Link inputs of the last two edges and whether the block sampled them
+  struct Sampled {
+    uint64_t valid = 0, sof = 0;
+    std::array<uint32_t, kLanes> data{};
+    bool active = false;
+    XchgState state = kXchgReset;
+  };
+  std::deque<Sampled> sampled_;
+  XchgOut xchg_last_{};
+  int64_t released_edges_ = 0;
+  Rng stream_rng_{1};
 };
 
 }  // namespace tsk

@@ -20,6 +20,39 @@ bool in_range(uint32_t paddr, uint32_t base, uint32_t entries, uint32_t stride =
 
 }  // namespace
 
+int halo_source(int lane, uint32_t strap) {
+  struct Corner {
+    int lane, diagonal, diagonal_stream, phi, phi_stream, eta, eta_stream;
+  };
+  static const Corner corners[] = {
+      {0, 4, 24, 0, 0, 2, 12}, {5, 5, 25, 1, 6, 2, 17},
+      {30, 6, 26, 0, 5, 3, 18}, {35, 7, 27, 1, 11, 3, 23},
+  };
+  auto set = [strap](int direction) { return (strap >> direction & 1) != 0; };
+  for (const Corner& c : corners) {
+    if (c.lane != lane) continue;
+    if (set(c.diagonal)) return c.diagonal_stream;
+    if (set(c.phi)) return c.phi_stream;
+    if (set(c.eta)) return c.eta_stream;
+    return -1;
+  }
+  const int row = lane / 6, col = lane % 6;
+  if (col == 0) return set(0) ? row : -1;
+  if (col == 5) return set(1) ? 6 + row : -1;
+  if (row == 0) return set(2) ? 12 + col : -1;
+  if (row == 5) return set(3) ? 18 + col : -1;
+  return -1;
+}
+
+int out_stream_lane(int stream) {
+  static const int diagonals[] = {7, 10, 25, 28};
+  if (stream < 6) return 6 * stream + 1;
+  if (stream < 12) return 6 * (stream - 6) + 4;
+  if (stream < 18) return 6 + stream - 12;
+  if (stream < 24) return 24 + stream - 18;
+  return diagonals[stream - 24];
+}
+
 Model::Model(int out_latency, int spy_depth)
     : latency_(out_latency), spy_depth_(spy_depth) {
   spy_data.assign(kLanes * 512, 0);
@@ -63,7 +96,12 @@ void Model::reset_state() {
   capture_start_ = play_start_ = -1;
   capture_seq_ = play_seq_ = ~uint64_t(0);
   live_blocked_ = false;
+  capture_taken_ = play_taken_ = unblock_pending_ = false;
   wait_boundary_ = {};
+  halo_ = 0;
+  ticks_.clear();
+  now_ = {};
+  next_tick_ = {};
   access_ = {};
   read_checks_.clear();
 }
@@ -115,22 +153,16 @@ void Model::launch(uint32_t crossing) {
   }
 
   const uint64_t seq = seq_++;
+  next_tick_.launched = true;
   if (crossing == 0 && spy_depth_ > 0) {
-    if ((spy_ctrl_ & 1) && capture_start_ < 0) {
-      capture_start_ = k;
-      capture_seq_ = seq;
+    if ((spy_ctrl_ & 1) && !capture_taken_) {
+      capture_taken_ = true;
+      next_tick_.capture = true;
     }
-    if ((spy_ctrl_ & 2) && play_start_ < 0) {
-      // Each lane starts the playback with no frame open, and a frame cut by the switch
-      // takes back what its header charged, such as the window error of a header in T_{-1} + 9
-      play_start_ = k;
-      play_seq_ = seq;
-      for (int lane = 0; lane < kLanes; ++lane) {
-        Rx& rx = rx_[lane];
-        if (rx.open && rx.charged) cross(rx.seq).lanes[lane] = rx.before;
-        rx.open = false;
-        rx.long_watch = false;
-      }
+    if ((spy_ctrl_ & 2) && !play_taken_) {
+      play_taken_ = true;
+      play_port_seq_ = seq;
+      next_tick_.play = true;
     }
   }
   Cross& c = cross(seq);
@@ -139,22 +171,21 @@ void Model::launch(uint32_t crossing) {
   c.crossing = crossing;
   c.orbit = orbit_;
   c.bank = active_bank_;
-  if (playing() && seq - play_seq_ < uint64_t(spy_depth_)) {
-    const uint32_t v = spy_vtx[seq - play_seq_];
+  if (play_taken_ && seq - play_port_seq_ < uint64_t(spy_depth_)) {
+    const uint32_t v = spy_vtx[seq - play_port_seq_];
     c.vtx_taken = v >> 12 & 1;
     c.z = sign_extend(v, 12);
   }
   last_launch_ = k;
   last_crossing_ = crossing;
   ++launch_count_;
-  readouts_.push_back({k + kReadout, seq});
   next_launch_ = k + 11;
   next_crossing_ = (crossing + 1) % orbit_len_active_;
 }
 
 void Model::charge_error(uint64_t seq, int lane, int kind) {
   if (!readouts_.empty() && seq < readouts_.front().second) return;
-  if (readouts_.empty() && seq < seq_) return;
+  if (readouts_.empty() && seq < now_.seq) return;
   cross(seq).lanes[lane].kinds |= 1u << kind;
 }
 
@@ -163,7 +194,8 @@ void Model::finish_frame(int lane) {
   rx.open = false;
   if (!rx.charged) return;
   const bool read_out =
-      (!readouts_.empty() && rx.seq < readouts_.front().second) || (readouts_.empty() && rx.seq < seq_);
+      (!readouts_.empty() && rx.seq < readouts_.front().second) ||
+      (readouts_.empty() && rx.seq < now_.seq);
   if (read_out) return;
   LaneCross& lc = cross(rx.seq).lanes[lane];
   ++lc.complete;
@@ -187,13 +219,15 @@ void Model::receive(int lane, bool sof, uint32_t data) {
     if (rx.open && rx.charged) charge_error(rx.seq, lane, 2);
     rx.open = false;
     rx.long_watch = false;
-    if (state_ != State::kSync) return;
+    const int64_t d = now_.cycle - now_.last_launch;
+    // After a resync the last launched crossing still takes the headers of its own window
+    if (now_.state == State::kUnsync) return;
+    if (now_.state == State::kWait && d > 8) return;
 
-    const int64_t d = cycle_ - last_launch_;
-    const uint64_t current = seq_ - 1;
+    const uint64_t current = now_.seq - 1;
     const bool window = d > 8;
     const uint64_t seq = window ? current + 1 : current;
-    const uint32_t number = window ? next_crossing_ : last_crossing_;
+    const uint32_t number = window ? now_.next_crossing : now_.last_crossing;
     auto found = cross_.find(seq);
     rx.before = found == cross_.end() ? LaneCross{} : found->second.lanes[lane];
     rx.open = true;
@@ -406,7 +440,7 @@ uint32_t Model::read_register(uint32_t paddr) const {
     case kId:
       return 0x54534B31;
     case kVersion:
-      return 0x00010000;
+      return 0x00010001;
     case kCtrl:
       return uint32_t(commit_armed_) | (uint32_t(state_ == State::kWait) << 1);
     case kStatus:
@@ -414,7 +448,7 @@ uint32_t Model::read_register(uint32_t paddr) const {
              (uint32_t(active_bank_) << 2) | (uint32_t(state_ == State::kWait) << 3) |
              (uint32_t(hold() || (state_ == State::kWait && cycle_ < drain_cycle())) << 4) |
              (uint32_t(snap_armed_ || snap_pending_) << 5) | (uint32_t(snap_held_) << 6) |
-             (uint32_t(capturing()) << 7) | (uint32_t(playing()) << 8);
+             (uint32_t(capturing()) << 7) | (uint32_t(playing()) << 8) | (halo_ << 16);
     case kErr:
       return err_;
     case kIrqEn:
@@ -527,10 +561,7 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
       return;
     case kSpyCtrl:
       spy_ctrl_ = data & 3;
-      if (live_blocked_ && !(data & 2)) {
-        live_blocked_ = false;
-        wait_boundary_.fill(true);
-      }
+      if (!(data & 2)) unblock_pending_ = true;
       return;
     default:
       break;
@@ -776,7 +807,7 @@ void Model::flush_checks(bool final_pass) {
 
 void Model::spy_lanes(PortsIn& in) {
   if (capturing()) {
-    const int64_t i = cycle_ - capture_start_;
+    const int64_t i = now_.cycle - capture_start_;
     for (int lane = 0; lane < kLanes; ++lane) {
       spy_data[512 * lane + i] = in.lane_data[lane];
       spy_flags[512 * lane + i] = uint32_t(in.lane_valid >> lane & 1) |
@@ -784,7 +815,7 @@ void Model::spy_lanes(PortsIn& in) {
     }
   }
   if (playing()) {
-    const int64_t i = cycle_ - play_start_;
+    const int64_t i = now_.cycle - play_start_;
     in.lane_valid = in.lane_sof = 0;
     for (int lane = 0; lane < kLanes; ++lane) {
       const uint32_t flags = spy_flags[512 * lane + i];
@@ -796,11 +827,12 @@ void Model::spy_lanes(PortsIn& in) {
     return;
   }
   if (play_start_ >= 0) {
-    if (live_blocked_ || (spy_ctrl_ & 2)) {
+    if (live_blocked_ || now_.play_bit) {
       in.lane_valid = 0;
       return;
     }
     play_start_ = -1;
+    play_taken_ = false;
     play_seq_ = ~uint64_t(0);
   }
   for (int lane = 0; lane < kLanes; ++lane) {
@@ -809,6 +841,80 @@ void Model::spy_lanes(PortsIn& in) {
       wait_boundary_[lane] = false;
     else
       in.lane_valid &= ~(uint64_t(1) << lane);
+  }
+}
+
+void Model::receive_cycle(const Tick& tick, const PortsIn& in) {
+  now_ = tick;
+  if (tick.unblock && live_blocked_) {
+    live_blocked_ = false;
+    wait_boundary_.fill(true);
+  }
+  if (tick.launched) {
+    const uint64_t seq = tick.seq - 1;
+    readouts_.push_back({tick.cycle + kReadout, seq});
+    if (tick.capture) {
+      capture_start_ = tick.cycle;
+      capture_seq_ = seq;
+    }
+    if (tick.play) {
+      // Each lane starts the playback with no frame open, and a frame cut by the switch
+      // takes back what its header charged, such as the window error of a header in T_{-1} + 9
+      play_start_ = tick.cycle;
+      play_seq_ = seq;
+      for (int lane = 0; lane < kLanes; ++lane) {
+        Rx& rx = rx_[lane];
+        if (rx.open && rx.charged) cross(rx.seq).lanes[lane] = rx.before;
+        rx.open = false;
+        rx.long_watch = false;
+      }
+    }
+  }
+
+  // Source select, with the in-streams of this port cycle as the lanes of two cycles ago
+  PortsIn lanes = tick.in;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    const int stream = halo_source(lane, tick.halo);
+    if (stream < 0) continue;
+    const uint64_t bit = uint64_t(1) << lane;
+    lanes.lane_valid = (lanes.lane_valid & ~bit) | (uint64_t(in.xchg_valid >> stream & 1) << lane);
+    lanes.lane_sof = (lanes.lane_sof & ~bit) | (uint64_t(in.xchg_sof >> stream & 1) << lane);
+    lanes.lane_data[lane] = in.xchg_data[stream];
+  }
+  if (spy_depth_ > 0) spy_lanes(lanes);
+  for (int lane = 0; lane < kLanes; ++lane)
+    if (lanes.lane_valid >> lane & 1)
+      receive(lane, lanes.lane_sof >> lane & 1, lanes.lane_data[lane]);
+
+  // Vertex
+  if (lanes.vtx_valid && tick.state != State::kUnsync && tick.cycle - tick.last_launch <= 10 &&
+      tick.seq > 0) {
+    Cross& c = cross(tick.seq - 1);
+    if (c.launched && !c.vtx_taken && (tick.in.vtx_crossing & 0xFFF) == c.crossing) {
+      c.vtx_taken = true;
+      c.z = sign_extend(tick.in.vtx_z, 12);
+    }
+  }
+
+  // Readouts
+  while (!readouts_.empty() && readouts_.front().first == tick.cycle) {
+    const uint64_t seq = readouts_.front().second;
+    readouts_.pop_front();
+    readout(seq);
+  }
+
+  // Spy capture and playback end
+  if (capture_start_ >= 0 && tick.cycle >= capture_start_ + spy_cycles() - 1) {
+    capture_start_ = -1;
+    capture_taken_ = false;
+    spy_ctrl_ &= ~1u;
+    err_ |= 1u << 5;
+  }
+  if (play_start_ >= 0 && tick.cycle >= play_start_ + spy_cycles() - 1 && (spy_ctrl_ & 2)) {
+    spy_ctrl_ &= ~2u;
+    err_ |= 1u << 5;
+    live_blocked_ = true;
+    play_taken_ = false;
   }
 }
 
@@ -841,6 +947,7 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
   }
 
   // Timer
+  next_tick_ = {};
   int launched = -1;
   switch (state_) {
     case State::kSync:
@@ -860,45 +967,32 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
           if (rx.charged && rx.seq >= seq_) rx.charged = false;
         state_ = State::kSync;
         orbit_len_active_ = orbit_len_;
+        halo_ = in.halo_src & 0xFF;
         err_ |= 1u << 3;
         launch(0);
       }
       break;
   }
 
-  // Lanes, live or from the spy memory
-  PortsIn lanes = in;
-  if (spy_depth_ > 0) spy_lanes(lanes);
-  for (int lane = 0; lane < kLanes; ++lane)
-    if (lanes.lane_valid >> lane & 1)
-      receive(lane, lanes.lane_sof >> lane & 1, lanes.lane_data[lane]);
-
-  // Vertex
-  if (lanes.vtx_valid && state_ != State::kUnsync && cycle_ - last_launch_ <= 10 && seq_ > 0) {
-    Cross& c = cross(seq_ - 1);
-    if (c.launched && !c.vtx_taken && (in.vtx_crossing & 0xFFF) == c.crossing) {
-      c.vtx_taken = true;
-      c.z = sign_extend(in.vtx_z, 12);
-    }
-  }
-
-  // Readouts
-  while (!readouts_.empty() && readouts_.front().first == cycle_) {
-    const uint64_t seq = readouts_.front().second;
-    readouts_.pop_front();
-    readout(seq);
-  }
-
-  // Spy capture and playback end
-  if (capture_start_ >= 0 && cycle_ >= capture_start_ + spy_cycles() - 1) {
-    capture_start_ = -1;
-    spy_ctrl_ &= ~1u;
-    err_ |= 1u << 5;
-  }
-  if (play_start_ >= 0 && cycle_ >= play_start_ + spy_cycles() - 1 && (spy_ctrl_ & 2)) {
-    spy_ctrl_ &= ~2u;
-    err_ |= 1u << 5;
-    live_blocked_ = true;
+  // Receiver, two cycles behind
+  Tick& tick = next_tick_;
+  tick.cycle = cycle_;
+  tick.state = state_;
+  tick.last_launch = last_launch_;
+  tick.seq = seq_;
+  tick.last_crossing = last_crossing_;
+  tick.next_crossing = next_crossing_;
+  tick.unblock = unblock_pending_;
+  tick.play_bit = (spy_ctrl_ & 2) != 0;
+  tick.halo = halo_;
+  tick.in = in;
+  unblock_pending_ = false;
+  ticks_.push_back(tick);
+  while (!ticks_.empty() && ticks_.front().cycle < cycle_ - 2) ticks_.pop_front();
+  if (!ticks_.empty() && ticks_.front().cycle == cycle_ - 2) {
+    const Tick behind = ticks_.front();
+    ticks_.pop_front();
+    receive_cycle(behind, in);
   }
 
   // Snapshot held once its last count is in
@@ -912,6 +1006,13 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
   if (completing) apb_complete(apb);
   else if (in.psel && in.penable && !access_.active)
     fail("access phase without a setup phase");
+
+  // Clearing PLAY acts in its own cycle, so a header in that lane cycle is taken live
+  if (unblock_pending_ && !ticks_.empty() && ticks_.back().cycle == cycle_) {
+    ticks_.back().unblock = true;
+    ticks_.back().play_bit = false;
+    unblock_pending_ = false;
+  }
 
   sample_volatile();
   flush_checks(false);

@@ -17,6 +17,8 @@ constexpr int kRows = 24;
 constexpr int kCols = 24;
 constexpr int kWords = 11;
 constexpr int kMaxJets = 12;
+constexpr int kStreams = 28;  // exchange streams each way
+constexpr int kHaloDirs = 8;
 
 constexpr int kOffsetEntries = 4608;
 constexpr int kWalkEntries = 1024;
@@ -114,6 +116,11 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
                     const std::array<Frame, kLanes>& frames, uint32_t zbin);
 uint32_t z_bin(const Bank& bank, int32_t z);
 
+// Halo exchange routing: the in-stream a lane takes under a strap (-1 for its link), and the
+// lane an out-stream carries
+int halo_source(int lane, uint32_t strap);
+int out_stream_lane(int stream);
+
 // Inputs sampled at one rising edge
 struct PortsIn {
   bool rst_n = false;
@@ -122,8 +129,17 @@ struct PortsIn {
   std::array<uint32_t, kLanes> lane_data{};
   bool vtx_valid = false;
   uint32_t vtx_crossing = 0, vtx_z = 0;
+  uint32_t halo_src = 0;
+  uint32_t xchg_valid = 0, xchg_sof = 0;
+  std::array<uint32_t, kStreams> xchg_data{};
   bool psel = false, penable = false, pwrite = false;
   uint32_t paddr = 0, pwdata = 0, pstrb = 0, pprot = 0;
+};
+
+// Out-streams as they stand between two edges
+struct XchgOut {
+  uint32_t valid = 0, sof = 0;
+  std::array<uint32_t, kStreams> data{};
 };
 
 // APB outputs as the master samples them at that edge
@@ -162,7 +178,9 @@ class Model {
  public:
   Model(int out_latency, int spy_depth);
 
-  // Readout cycle of crossing N relative to T_N
+  // Readout of crossing N relative to T_N, in lane cycles. The receiver sees a link word two
+  // port cycles after it arrives and an in-stream word as it arrives, so that an in-stream
+  // word of port cycle c counts as a lane word of cycle c - 2.
   static constexpr int kReadout = 19;
 
   // Crossing number launched at the next edge given its bc0 input, or -1
@@ -187,6 +205,7 @@ class Model {
 
   int64_t cycle() const { return cycle_; }
   bool active() const { return active_; }
+  uint32_t halo() const { return halo_; }
   bool synced() const { return state_ == State::kSync; }
   bool waiting() const { return state_ == State::kWait; }
   int64_t last_launch() const { return last_launch_; }
@@ -207,6 +226,8 @@ class Model {
   const std::map<uint32_t, MonCounts>& monitor() const { return mon_; }
   uint64_t apb_completed() const { return apb_completed_; }
   bool spy_running() const { return capturing() || playing(); }
+  bool spy_capturing() const { return capturing(); }
+  bool spy_playing() const { return playing(); }
 
   // Errors seen by lane and kind, summed over all crossings
   std::array<std::array<uint64_t, 6>, kLanes> lane_kind_total{};
@@ -259,8 +280,21 @@ class Model {
     uint32_t paddr, value;
   };
 
+  // Port state after the timer of one cycle, for the receiver two cycles later
+  struct Tick {
+    int64_t cycle = -1;
+    State state = State::kUnsync;
+    int64_t last_launch = -1000000;
+    uint64_t seq = 0;
+    uint32_t last_crossing = 0, next_crossing = 0;
+    bool launched = false, capture = false, play = false, unblock = false, play_bit = false;
+    uint32_t halo = 0;
+    PortsIn in;
+  };
+
   void reset_state();
   void launch(uint32_t crossing);
+  void receive_cycle(const Tick& tick, const PortsIn& in);
   void receive(int lane, bool sof, uint32_t data);
   void charge_error(uint64_t seq, int lane, int kind);
   void finish_frame(int lane);
@@ -280,6 +314,10 @@ class Model {
   int64_t cycle_ = 0;
   int release_ = 0;
   bool active_ = false;
+  uint32_t halo_ = 0;
+  std::deque<Tick> ticks_;
+  Tick now_;  // the receiver's cycle
+  Tick next_tick_;
 
   State state_ = State::kUnsync;
   int64_t next_launch_ = -1;
@@ -316,12 +354,17 @@ class Model {
   int64_t capture_start_ = -1, play_start_ = -1;
   uint64_t capture_seq_ = ~uint64_t(0), play_seq_ = ~uint64_t(0);
   bool live_blocked_ = false;
+  bool capture_taken_ = false, play_taken_ = false, unblock_pending_ = false;
+  uint64_t play_port_seq_ = 0;
   std::array<bool, kLanes> wait_boundary_{};
   std::array<bool, kLanes> saved_sticky_{};
   std::array<uint32_t, kLanes> saved_count_{};
   int spy_cycles() const { return 11 * spy_depth_ + 8; }
-  bool capturing() const { return capture_start_ >= 0 && cycle_ < capture_start_ + spy_cycles(); }
-  bool playing() const { return play_start_ >= 0 && cycle_ < play_start_ + spy_cycles(); }
+  // The spy runs in the receiver's cycles, two behind the ports
+  bool capturing() const {
+    return capture_start_ >= 0 && cycle_ - 2 < capture_start_ + spy_cycles();
+  }
+  bool playing() const { return play_start_ >= 0 && cycle_ - 2 < play_start_ + spy_cycles(); }
   void spy_lanes(PortsIn& in);
 
   Access access_;

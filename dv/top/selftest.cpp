@@ -3,6 +3,7 @@
 #include <map>
 #include <cstdio>
 #include <string>
+#include <vector>
 
 #include "gen.h"
 #include "model.h"
@@ -262,8 +263,95 @@ static void check_receiver() {
   expect((out[2].words[0][0] >> 23 & 1) == 1, "error flag");
 }
 
+// Halo routing against the specification's tables, and in-stream timing in the model
+static void check_exchange() {
+  const std::vector<std::vector<int>> lanes_of = {
+      {0, 6, 12, 18, 24, 30}, {5, 11, 17, 23, 29, 35}, {0, 1, 2, 3, 4, 5},
+      {30, 31, 32, 33, 34, 35}, {0}, {5}, {30}, {35}};
+  for (int dir = 0; dir < kHaloDirs; ++dir) {
+    std::vector<int> taken;
+    for (int lane = 0; lane < kLanes; ++lane)
+      if (halo_source(lane, 1u << dir) >= 0) taken.push_back(lane);
+    expect(taken == lanes_of[dir], "lanes of strap bit " + std::to_string(dir));
+  }
+  const int carried[kStreams] = {1,  7,  13, 19, 25, 31, 4,  10, 16, 22, 28, 34, 6,  7,
+                                 8,  9,  10, 11, 24, 25, 26, 27, 28, 29, 7,  10, 25, 28};
+  for (int stream = 0; stream < kStreams; ++stream)
+    expect(out_stream_lane(stream) == carried[stream],
+           "lane of out-stream " + std::to_string(stream));
+  expect(halo_source(0, 0xFF) == 24 && halo_source(0, 0x0F) == 0 &&
+             halo_source(0, 0x0C) == 12 && halo_source(0, 0xEA) == -1,
+         "corner 0 order");
+  expect(halo_source(35, 0x80) == 27 && halo_source(35, 0x0A) == 11 &&
+             halo_source(35, 0x08) == 23 && halo_source(35, 0x75) == -1,
+         "corner 35 order");
+
+  // Lane 0 from stream 24 and lane 1 on its link, both at skews 0, 8, 8 and then 9, with a
+  // CRC error on frame 6 of lane 0 and a bad frame on the link of lane 0 every crossing
+  Model m(240, 32);
+  std::map<int64_t, std::pair<int, uint32_t>> stream_words, link0, link1;
+  const int64_t t0 = 3;
+  for (uint32_t n = 0; n < 8; ++n) {
+    Frame f{};
+    f[0] = n;
+    f[1] = 0x2AA * (n + 1);
+    f = seal_frame(f);
+    Frame bad = f;
+    bad[0] ^= 1u << 24;
+    Frame g = f;
+    if (n == 6) g[0] ^= 1u << 24;
+    const int skew = n == 0 ? 0 : n < 3 ? 8 : 9;
+    for (int i = 0; i < kWords; ++i) {
+      stream_words[t0 + 11 * n + 2 + skew + i] = {i == 0 ? 2 : 1, g[i]};
+      link0[t0 + 11 * n + i] = {i == 0 ? 2 : 1, bad[i]};
+      link1[t0 + 11 * n + skew + i] = {i == 0 ? 2 : 1, f[i]};
+    }
+  }
+  std::vector<OutFrame> out;
+  for (int64_t k = 1; k < 400; ++k) {
+    PortsIn in;
+    in.rst_n = true;
+    in.bc0 = k == t0;
+    in.halo_src = k == t0 ? 0x10 : 0x01;
+    auto put = [&](const std::map<int64_t, std::pair<int, uint32_t>>& words, int lane) {
+      auto hit = words.find(k);
+      if (hit == words.end()) return;
+      in.lane_valid |= uint64_t(1) << lane;
+      if (hit->second.first == 2) in.lane_sof |= uint64_t(1) << lane;
+      in.lane_data[lane] = hit->second.second;
+    };
+    put(link0, 0);
+    put(link1, 1);
+    auto hit = stream_words.find(k);
+    if (hit != stream_words.end()) {
+      in.xchg_valid = 1u << 24;
+      in.xchg_sof = hit->second.first == 2 ? 1u << 24 : 0;
+      in.xchg_data[24] = hit->second.second;
+    }
+    m.step(in, ApbOut{});
+    while (!m.expected.empty()) {
+      out.push_back(m.expected.front());
+      m.expected.pop_front();
+    }
+  }
+  expect(m.errors.empty(), "no model complaint with exchange");
+  expect(m.halo() == 0x10, "strap taken at the synchronizing bc0");
+  expect(out.size() >= 8, "frames with exchange");
+  if (out.size() < 8) return;
+  const uint32_t late = (1u << 3) | (1u << 4);
+  const uint32_t want[8] = {0, 0, 0, 1u << 5, late, late, late, late | 1u << 0};
+  for (int n = 0; n < 8; ++n) {
+    expect(out[n].kinds[0] == want[n], "lane 0 kinds of crossing " + std::to_string(n) + ": " +
+                                            std::to_string(out[n].kinds[0]));
+    expect(out[n].kinds[1] == (want[n] & ~1u), "lane 1 kinds of crossing " + std::to_string(n) +
+                                                   ": " + std::to_string(out[n].kinds[1]));
+  }
+  expect(!out[1].masked[0] && !out[2].masked[0] && out[3].masked[0], "lane 0 masks");
+}
+
 int main() {
   check_receiver();
+  check_exchange();
   check_crc();
   check_timing();
   check_physics();
