@@ -19,6 +19,10 @@ Invariants checked on every top-level test
   smallest and largest corrected time of the timed cells in its window.
 * No two reported seeds lie within one window of each other.
 * Every APB response, wait state and ``irq_o`` matches the model.
+* Every out-stream carries its lane's link input of two cycles before, in every state of the
+  block, and is low from the first edge in reset until the inputs of the first sampled cycle
+  arrive. It holds between rising edges. Unless a test sets the strap, every in-stream carries
+  random words that the block must ignore.
 
 Unit testbenches
 ----------------
@@ -67,6 +71,11 @@ Unit testbenches
        mid-traffic, resync with its drain and 352-cycle rules, snapshot hold and release
    * - ``unit/ram``
      - RAM wrappers in flop and macro sizes against a reference array
+   * - ``unit/xchg``
+     - all 28 out-streams against the link two cycles earlier, the source of all 36 lanes
+       for every one of the 256 straps, a strap that changes without a sync, a sync in the
+       first cycle after reset, reset falling at six points within a cycle, the vertex
+       delayed as the links, and the launch, context and spy commands by two cycles
 
 Top-level tests
 ---------------
@@ -79,7 +88,8 @@ Top-level tests
      - cases
    * - ``model_selftest``
      - the model's CRC against a table version and its arithmetic at the specification's
-       examples, without the RTL
+       examples, and its halo routing against the specification's tables, with an exchange
+       lane and a link lane at the same skews giving the same error kinds, without the RTL
    * - ``traffic``
      - 2,000 back-to-back crossings from the toy generator at a pile-up of 120, with 95 % of
        the lanes carrying five cell records, random skew, vertices and delayed jets
@@ -130,12 +140,142 @@ Top-level tests
        the last live crossing), the sticky bits and the playback orbit's lane error counts
        must stay clear. The same headers on live lanes, which do charge crossing 0, serve as
        a control
+   * - ``halo_source``
+     - fourteen straps in turn, each taken at a resync: every direction alone, every
+       diagonal alone, and straps that give each corner its diagonal, φ side, η side and
+       link. The selected source carries the frame, every other in-stream random words, and
+       the link of an exchanged lane a frame with a CRC, count or crossing error. No lane may
+       be masked and no error kind seen, and ``STATUS.HALO_SRC`` must show the strap
+   * - ``halo_forward``
+     - random link words in reset, during the release, in the first cycles after it, while
+       unsynchronized and while waiting after a resync, then traffic, capture, playback and
+       a reset at a random phase, with the strap pins changing. The out-stream check must
+       have compared words in each of these states, and the test prints how many
+   * - ``halo_skew``
+     - skew 0, 8, 9 and 10 on two link lanes and two exchange lanes each. Only the lanes at
+       skew 9 and 10 are masked, with crossing and window errors on every crossing after the
+       first, which sees them missing
+   * - ``halo_lane_errors``
+     - a CRC error and a count error on exchange lanes, an in-stream stuck with valid high
+       and one stuck low for ten crossings. Each crossing must mask exactly the lanes that
+       the rule of RECOVER_COUNT gives, flag the frame and show the expected error kind
+   * - ``halo_neighbour_reset``
+     - the φ+ in-streams go silent in the middle of a frame and come back in the middle of
+       another, 30 crossings later. Their six lanes must be missing and masked from the cut
+       frame on, and used again 16 clean crossings after the first whole frame
+   * - ``halo_strap_change``
+     - the strap pins change around the synchronizing ``bc0_i`` and while synchronized.
+       ``STATUS.HALO_SRC`` must read 0 before the first synchronization, the pins' value of
+       the ``bc0_i`` cycle in every read with SYNC high and the old strap in every read with
+       it low, also while waiting after a resync, and 0 after reset. Traffic routed by the
+       strap in force must stay clean, while the streams that the pins would select stay
+       idle. The resync completes at launch + 5, so the lanes at skew 6 to 8 must miss that
+       crossing (headers are ignored while waiting) and recover after the synchronization
+   * - ``halo_playback``
+     - capture of an orbit with every exchange lane at skew 8 (in-stream headers in
+       ``T_N + 10``), the header of a corner lane found at word 8 of the spy memory, and a
+       playback over live in-streams with CRC errors. The playback's frames must equal the
+       capture's word for word. PLAY is then cleared at launch + 1, so the lanes at skew 0
+       and 1 must miss that crossing and stay masked one crossing longer than the others
    * - ``accept`` (``make accept``)
      - 20,000 back-to-back crossings with five cell records on all 36 lanes and a pile-up
        drawn for each crossing from 0 to 200 interactions, 200 included. The run prints its
        settings and figures, and fails unless every output word equals the model's, every
        crossing gives its frame, one latency of at most 264 cycles holds on every crossing
        and every jet time lies within one output LSB of the double-precision model
+
+Chip-level tests
+----------------
+
+A chip carries four blocks in a 2 × 2 arrangement, and the chip tests run them together in
+the top harness. Each block has its own RTL instance, model, drivers and checkers, as in the
+top-level tests, and the four are clocked in lockstep and share ``bc0_i``. Before every
+rising edge we read the out-streams of each block and drive them onto the in-streams of its
+neighbours, each direction onto the opposite one, stream for stream. In-streams that face
+the edge of the chip carry random words, which the strap must keep out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 20 50
+
+   * - block
+     - chip rows
+     - chip columns
+     - ``halo_src_i``
+   * - A
+     - 0 to 23
+     - 0 to 23
+     - 0x8A (φ+, η+, η+φ+)
+   * - B
+     - 0 to 23
+     - 16 to 39
+     - 0x49 (φ−, η+, η+φ−)
+   * - C
+     - 16 to 39
+     - 0 to 23
+     - 0x26 (φ+, η−, η−φ+)
+   * - D
+     - 16 to 39
+     - 16 to 39
+     - 0x15 (φ−, η−, η−φ−)
+
+One generator covers the 40 × 40 towers of the chip, so a jet near an inner boundary is seen
+by every block whose region it reaches. Pile-up and jet rates are given per region, as in the
+top-level tests, and scaled to the chip's area. Each of the 100 blocks of 4 × 4 towers enters
+the chip on exactly one link. The harness finds that link from the source-select rule, and
+fails when a block has no link or two, or when an exchange lane does not lead to the link of
+its own block. It also compares the rule with the model's routing for all 256 straps. Cells
+are timed through the calibration of the block that owns the link. The OFFSET and PATH
+tables of the four blocks are filled from one chip calibration, by chip channel and chip row,
+so a shared cell corrects to the same time in every block. A link that a block has replaced
+by an in-stream carries frames it must ignore, drawn from a wrong CRC, a wrong crossing,
+random words, no frame, a long or short frame and a header outside the window.
+
+A full LUT load takes about 94,000 cycles per block, which is too slow for four blocks in the
+simulator. The tests below other than ``chip_accept`` therefore put every cell on depth 0,
+with its energy on a grid of 64, and load only the 1,856 LUT entries that such cells use.
+``chip_accept`` loads every entry and draws cells freely.
+
+Besides the invariants of the top-level tests, which hold on each block, every chip test
+checks that the tower energies each model worked on equal the chip's event on every
+unmasked lane. A stream joined to the wrong lane fails this check even though the block and
+its model agree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - cases
+   * - ``chip_traffic``
+     - 1,000 crossings with jets centred in chip rows or columns 16 to 23, so that window
+       sums and pile-up use exchanged towers. Every block must show its strap in
+       ``STATUS.HALO_SRC``, mask no lane, and report a jet whose window holds exchanged
+       towers in at least one crossing in ten. The test prints how many jets did
+   * - ``chip_reset_one``
+     - one block, drawn from the seed, is reset for 60 to 100 cycles from a random phase of
+       crossing 10, with ``rst_ni`` falling between edges, at ORBIT_LEN 64 and RECOVER_COUNT
+       12. Its links keep running. Each neighbour must mask every lane it takes from that
+       block, and no other, from the fall until RECOVER_COUNT crossings after the first
+       crossing whose words were all lost, and use them again from RECOVER_COUNT crossings
+       after the first crossing forwarded whole. The block must read ``STATUS.HALO_SRC`` = 0
+       before its next ``bc0_i``, launch crossing 0 at that ``bc0_i`` with its strap in
+       force, and mask no lane afterwards
+   * - ``chip_shared_link_crc``
+     - a CRC error on lane 4 of A, which B takes as its lane 0. Both blocks must set the
+       error flag on all four output lanes of that crossing, with the lane masked and the
+       CRC kind, and keep the lane masked for the next 16 crossings. Every other crossing,
+       and every crossing of C and D, must show no flag, mask or error kind
+   * - ``chip_accept`` (``make accept``)
+     - 20,000 back-to-back crossings with five cell records on all 100 links and a pile-up
+       drawn for each crossing from 0 to 200 interactions per region. The run prints its
+       settings and the figures of each block, and fails unless every output word of the
+       four blocks equals its model's, every crossing gives its frame, one latency of at
+       most 264 cycles holds on every crossing, no lane is masked and every jet time lies
+       within one output LSB of the double-precision model
+
+Every block writes the same coverage file when the harness ends, so ``make coverage``
+counts the chip tests through block A only.
 
 Cover points
 ------------
@@ -207,3 +347,11 @@ of its module.
    * - ``c_playback``
      - ``tsk_mon_spy``
      - the last word of a playback run
+   * - ``c_lane0_diagonal`` to ``c_lane35_link``
+     - ``tsk_xchg``
+     - a header on each corner lane (0, 5, 30 and 35) from each of its sources: the
+       diagonal, the φ side, the η side and its own link (16 points)
+   * - ``c_skew_8_exchange``
+     - ``tsk_top``
+     - a header from an in-stream reaching the receiver in the last phase of its window
+       (skew 8 on an exchange lane)

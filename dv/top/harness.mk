@@ -7,7 +7,7 @@ VERILATE_verilator := verilator
 VERILATE ?= $(or $(VERILATE_$(SIM)),verilator)
 
 TOP_MODEL_SOURCES := $(addprefix $(TOP_DIR)/,model.cpp physics.cpp gen.cpp)
-TOP_SOURCES := $(addprefix $(TOP_DIR)/,main.cpp env.cpp tests.cpp) $(TOP_MODEL_SOURCES)
+TOP_SOURCES := $(addprefix $(TOP_DIR)/,main.cpp env.cpp tests.cpp chip.cpp) $(TOP_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h)
 TOP_RTL_FILES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh rtl/common/sim/*.sv)
 
@@ -46,10 +46,13 @@ $(BUILD)/test/$(SIM)/top/model_selftest.result: $(TOP_SELFTEST_BIN)
 
 top-harness: $(TOP_HARNESS_BIN)
 
-# Long run outside CI: 20,000 back-to-back crossings with every lane full
+# Long runs outside CI: 20,000 back-to-back crossings with every lane full, on one block and
+# on the four blocks of a chip
 accept: $(TOP_HARNESS_BIN)
 	@$(TOP_HARNESS_BIN) --test accept --seed 20000 | tee $(TOP_BUILD)/accept.log | \
 	  grep -E '^(measured latency|latency L|accept:|ERROR)'
+	@$(TOP_HARNESS_BIN) --test chip_accept --seed 20000 | tee $(TOP_BUILD)/chip_accept.log | \
+	  grep -E '^(chip_accept|ERROR)'
 
 # Traffic at the smallest OUT_LATENCY that elaboration accepts, the pipeline depth
 depth:

@@ -4,6 +4,7 @@
 #include <exception>
 #include <string>
 
+#include "chip.h"
 #include "tests.h"
 #include "verilated.h"
 
@@ -17,6 +18,7 @@ int main(int argc, char** argv) {
       seed = std::strtoull(argv[++i], nullptr, 0);
     } else if (!std::strcmp(argv[i], "--list")) {
       for (const auto& t : tsk::test_cases()) std::printf("%s\n", t.name.c_str());
+      for (const auto& t : tsk::chip_test_cases()) std::printf("%s\n", t.name.c_str());
       return 0;
     }
   }
@@ -24,6 +26,9 @@ int main(int argc, char** argv) {
   const tsk::TestCase* test = nullptr;
   for (const auto& t : tsk::test_cases())
     if (t.name == name) test = &t;
+  // Chip tests clock four blocks of their own
+  for (const auto& t : tsk::chip_test_cases())
+    if (!test && t.name == name) return tsk::run_chip_test(t, seed);
   if (!test) {
     std::printf("unknown test '%s'\n%s: 0 passed, 1 failed\n", name.c_str(), name.c_str());
     return 1;
