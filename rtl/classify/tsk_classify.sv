@@ -51,14 +51,15 @@ module tsk_classify
   // and the bin is ORed in without a carry.
   `TSK_ASSERT_INIT(a_bank_offset_aligned, ThrEntries % (2 ** EtBinW) == 0)
 
-  // Stage 1: edge compares, fraction product and row base
+  // Stage 1: edge compares, fraction and row base
   logic s1_valid_q;
   logic [2:0] s1_pair_q;
   ctx_t s1_ctx_q;
   logic [SeedCountW-1:0] s1_seed_q;
   tjet_t [JetsPerCycle-1:0] s1_jet_q;
   logic [JetsPerCycle-1:0][NumEtEdges-1:0] s1_ge_q;
-  logic [JetsPerCycle-1:0][ProdW-1:0] s1_prod_q;
+  // One copy of FRAC_MIN per jet, each feeding only its own product
+  logic [JetsPerCycle-1:0][FracW-1:0] s1_frac_q;
   thr_addr_t [JetsPerCycle-1:0] s1_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -73,7 +74,7 @@ module tsk_classify
       s1_seed_q <= seed_count_i;
       s1_jet_q  <= tjet_i;
       for (int j = 0; j < JetsPerCycle; j++) begin
-        s1_prod_q[j] <= ProdW'(cfg_i[tjet_ctx_i.bank].frac_min) * ProdW'(tjet_i[j].e);
+        s1_frac_q[j] <= cfg_i[tjet_ctx_i.bank].frac_min;
         for (int i = 0; i < NumEtEdges; i++) begin
           s1_ge_q[j][i] <= tjet_i[j].et >= cfg_i[tjet_ctx_i.bank].et_edge[i];
         end
@@ -82,7 +83,7 @@ module tsk_classify
     end
   end
 
-  // Stage 2: bin, fraction test and table address
+  // Stage 2: bin, fraction product and test, table address
   logic s2_valid_q;
   logic [2:0] s2_pair_q;
   ctx_t s2_ctx_q;
@@ -96,11 +97,13 @@ module tsk_classify
   always_comb begin
     for (int j = 0; j < JetsPerCycle; j++) begin
       logic [EtBinW-1:0] bin;
+      logic [ProdW-1:0] prod;
       logic frac_ok;
 
       bin = '0;
       for (int i = 0; i < NumEtEdges; i++) bin += EtBinW'(s1_ge_q[j][i]);
-      frac_ok = ProdW'({s1_jet_q[j].e_timed, 8'b0}) >= s1_prod_q[j];
+      prod = ProdW'(s1_frac_q[j]) * ProdW'(s1_jet_q[j].e);
+      frac_ok = ProdW'({s1_jet_q[j].e_timed, 8'b0}) >= prod;
 
       s1_fjet[j] = '0;
       if (s1_jet_q[j].valid) begin
