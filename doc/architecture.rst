@@ -16,9 +16,14 @@ unit picks its slots and copies by the sequence number.
 
 ::
 
+   in-streams  +------+ out-streams
+   ----------->| xchg |------------>
+   lanes ----->|      |-----+
+               +------+     | source select, links and launch two cycles later
+                            v
                +--------+   cells (18 slices x 11 slots)   +-------+   +--------+   +-----+
-   lanes ----->|  rx    |--------------------------------->| tcorr |-->| weight |-->| acc |
-   (spy mux)   |        |                                   +-------+   +--------+   +-----+
+   (spy mux)-->|  rx    |--------------------------------->| tcorr |-->| weight |-->| acc |
+               |        |                                   +-------+   +--------+   +-----+
                |        |   ET rows (8 beats)  +---------+   candidates   |  moment rows
                |        |--------------------->| jetfind |------+---------+--------+
                +--------+                      +---------+      |                  v
@@ -33,45 +38,66 @@ unit picks its slots and copies by the sequence number.
                                                                    |
                                                               4 output lanes
 
-The top registers every input once and every output once. A header that the lane sends at
-port cycle ``T_N + s`` therefore reaches the receiver in the launch cycle plus ``s``, and the
-output unit starts a frame ``OUT_LATENCY − 2`` cycles after the launch.
+The top registers every input once and every output once. The exchange unit then holds
+every link two more cycles, the time a neighbour's forwarded word takes to reach us, and
+hands the receiver and the spy a copy of the launch delayed by the same two cycles. A
+header that a link sends at port cycle ``T_N + s`` therefore reaches the receiver ``s``
+cycles after the receiver's own launch, whichever path it took, and the output unit starts
+a frame ``OUT_LATENCY − 2`` cycles after the timer's launch.
 
 Crossing schedule
 -----------------
 
-Cycle numbers below count from the launch of crossing N inside the block.
+Cycle numbers below count from the timer's launch of crossing N inside the block.
 
 .. list-table::
    :header-rows: 1
 
    * - cycle
      - event
-   * - 0 to 8
-     - headers arrive (skew 0 to 8), last words by 18
-   * - 19
+   * - 2
+     - the receiver and the spy see the launch
+   * - 2 to 10
+     - headers arrive (skew 0 to 8), last words by 20
+   * - 21
      - readout of all 36 deskew slots, lane health update
-   * - 20
+   * - 22
      - cell slot 0, ET row group 0 and the error event leave the receiver
-   * - 35
+   * - 37
      - first candidate beat from the jet finder
-   * - 42
+   * - 44
      - first moment beat from the accumulator
-   * - 47
+   * - 49
      - rank beat from the sorter
-   * - 121
+   * - 123
      - first timed-jet pair from jet timing
-   * - 125, 131
+   * - 127, 133
      - first flagged pair and the summary from the classifier
    * - ``OUT_LATENCY − 2``
      - first word of the frame leaves the output unit
 
-The pipeline depth at the ports is therefore 135 cycles, and the output unit needs its data
+The pipeline depth at the ports is therefore 137 cycles, and the output unit needs its data
 two cycles before the frame starts. ``OUT_LATENCY`` is 240 by default, which leaves room for
 more pipelining without a change in the frame timing.
 
 Units
 -----
+
+Halo exchange (xchg)
+~~~~~~~~~~~~~~~~~~~~
+
+The exchange unit is the block's input stage. It registers the links, the vertex port, the
+strap and the 28 in-streams, and forwards the 28 lanes that the neighbours need from the
+link registers through one more register, so an out-stream carries the link word of two
+cycles earlier. The out-stream valid and start bits clear on the synchronized reset at a
+clock edge and have no asynchronous reset, because a neighbour samples them and must never
+see them change between edges. The links then pass two delay registers, which line them up
+with the in-stream registers, and each halo lane picks its source from the strap in force
+(a side stream, or for a corner the diagonal, then the φ side, then the η side, then the
+link). The strap is taken when the timer synchronizes, when no crossing is in flight. The
+vertex and the launch with its context go through the same two delay registers, so the
+receiver and the spy keep their old arrival windows for link lanes. There is no arithmetic
+here, only about 2,000 flops of registers and 2,450 of link delay.
 
 Lane receiver (rx)
 ~~~~~~~~~~~~~~~~~~
@@ -79,10 +105,10 @@ Lane receiver (rx)
 Each lane has a three-slot deskew buffer. A header is charged to the crossing whose arrival
 window holds it, and the frame goes into the slot given by that crossing's sequence number
 modulo 3. The CRC, count, length, crossing-number and window checks run while the words
-are written. At cycle 19 every lane's slot for crossing N is read and cleared together, the
+are written. At cycle 21 every lane's slot for crossing N is read and cleared together, the
 health state is updated, and the masked lanes are zeroed. Cells then leave as 18 slice
 streams of 11 slots and the ET map as 8 beats of three rows. The vertex port is watched for
-the crossing's own number in cycles 0 to 10, and its z bin is found from the 15 edges of
+the crossing's own number in cycles 2 to 12, and its z bin is found from the 15 edges of
 the crossing's bank.
 
 Time correction, weighting and accumulation
@@ -136,8 +162,9 @@ Monitor
 Every event stream (cells, lane errors, jet flags) rotates its counters on the
 first-of-orbit mark of its own crossings and freezes on the snapshot mark, so a snapshot
 always holds one whole orbit. Each slice has three histogram banks (live, snapshot,
-clearing) with forwarding across every increment in flight. The input spy sits in front of
-the receiver and records or replays the raw lane words.
+clearing) with forwarding across every increment in flight. The input spy sits between the
+source select and the receiver and records or replays the lane words the receiver sees, so
+a playback needs no neighbour. The out-streams keep forwarding the live links.
 
 Control
 ~~~~~~~

@@ -132,3 +132,56 @@ The reviewers also worked these cases through the plan and found that they hold:
 both ends of the range, exactly one seed on a plateau, two commits in consecutive orbits at
 ORBIT_LEN 32 with L = 264, a window-size change at the same boundary as a lane error, and
 the slot budgets of the slices, dividers and accumulator copies.
+
+Halo exchange
+-------------
+
+The plan for halo exchange was reviewed the same way, with the requirements, the whole plan
+and the interface and architecture documents of release 1.0, by a reviewer who had no part
+in it. A, B, C and D are the instances of a 2 × 2 chip: A at low η and low φ, B its φ+
+neighbour, C its η+ neighbour and D the diagonal. Every fault was fixed in the plan before
+the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - X1
+     - The source select was a register reset to all links and applied at synchronization.
+       B, reset alone, synchronizes on the next bc0 before software can write, so its nine
+       inner halo lanes read links that the chip no longer has. They are missing on every
+       crossing, every frame is flagged, a jet at A's edge is reported twice, and recovery
+       needs a write and a resync.
+     - high
+     - The source is a strap input, taken at synchronization and shown in STATUS.
+     - ``top/chip_reset_one``, ``top/halo_strap_change``
+   * - X2
+     - Only the readout moved two cycles later. With the two-cycle link delay a header at
+       skew 8 lands in the old gap (a window error on a lane within its skew), skew 9 is
+       reported as a crossing error, and the spy misses the last two words of a skew-8
+       frame, so playback differs.
+     - medium
+     - The whole receive side (windows, gap, the unsynchronized rule, slot choice, readout,
+       health) and the spy's spans run on the launch delayed by two cycles.
+     - ``top/halo_skew``, ``top/halo_playback``
+   * - X3
+     - Only core lanes were forwarded, so an outer-edge halo block that two instances need
+       (A's lane 4 is B's lane 0) still came in on two links, 108 links for the 100 blocks
+       of a 2 × 2 chip.
+     - medium
+     - Side streams carry a whole block column or row, and a corner takes the diagonal,
+       then the φ side, then the η side, then its link. Each instance of a 2 × 2 chip has
+       25 links.
+     - ``top/chip_traffic`` (the generator's check that each block is on one link), ``top/halo_source``, ``top/chip_shared_link_crc``
+   * - X4
+     - A neighbour's asynchronous reset dropped its out-stream valid between clock edges,
+       so the live instance's input register could go metastable.
+     - medium
+     - The out-stream valid and start bits are cleared synchronously from the synchronized
+       reset, with no asynchronous reset. Power isolation is the chip's.
+     - ``unit/xchg`` (reset falling at six points within a cycle, out-streams unchanged until the next edge), ``top/chip_reset_one``

@@ -7,9 +7,10 @@ layout flow takes, so we lay it out in pieces. Each piece is a layout top, a row
 most 40,000 cells is a layout top of its own. A larger unit is laid out through its
 sub-modules and through a reduced-size build of the unit that keeps its own logic live. Every
 top goes through the same flow settings (``syn/config.mk``) and the same constraints
-(``syn/constraints.sdc``) on ASAP7, and only the design name and the parameters change. The
-flow is the stock OpenROAD-flow-scripts, with the router running every stage after
-synthesis. Which tool runs each step is given in Team tools, section Steps.
+(``syn/constraints.sdc``) on ASAP7, and only the design name and the parameters change,
+apart from the few exceptions given below for ``tsk_jettime_edge``, ``tsk_xchg`` and the
+jet-timing lane. The flow is the stock OpenROAD-flow-scripts, with the router running every
+stage after synthesis. Which tool runs each step is given in Team tools, section Steps.
 
 Running the layout
 ------------------
@@ -21,7 +22,7 @@ reports are in ``build/pnr/<top>/flow/reports/asap7/<module>/base/``, and the ta
 with one line per top. A top fails the target unless all of the following hold after
 routing:
 
-* it has at most 40,000 cells after synthesis
+* it has at most 40,000 cells after synthesis, or the limit of its own row
 * every net is routed (``design_is_routed``)
 * the detailed router leaves no violation, both in its DRC report and in the last
   violation count of its log, and the two agree
@@ -46,13 +47,15 @@ them with its macro placer. The netlist goes to the flow as ``SYNTH_NETLIST_FILE
    * - setting
      - value
    * - core utilization
-     - 40 %, square core, 2 um margin
+     - 40 %, square core, 2 um margin (12 % for ``tsk_jettime_edge``)
    * - placement density
      - 0.60
    * - macro halo
      - 2 um
    * - pin placement
      - every routing track (``-min_distance 1 -min_distance_in_tracks``)
+   * - pin layers
+     - M4 and M5, and M6 and M7 as well for ``tsk_jettime_edge``
    * - corners
      - WC (SS cells, 0.63 V, 100 C) and BC (FF cells, 0.77 V, 25 C)
    * - hold repair margin
@@ -71,6 +74,12 @@ top has thousands of ports on a small die. ``acc_lane`` has 4,136 pins, and
 ``jetfind_seed`` 6,086, and with the flow's default spacing their dies had room for 3,240
 and 3,980.
 
+``tsk_jettime_edge`` registers the 8,928 bits of the moment rows on their way to the strips,
+so it has 20,049 port bits on 19,077 cells. At 40 % its die edge holds only 7,652 pins on M4
+and M5. On a die large enough for all of them on those two layers (4 %), the clock tree
+reached 370 ps and hold repair stopped at its buffer cap with -295.6 ps of hold. This top
+therefore gets 12 % and pins on M6 and M7 as well, which keeps the die smaller.
+
 The constraints hold for the top and for every layout top, whose ports are named alike.
 
 .. list-table::
@@ -84,12 +93,31 @@ The constraints hold for the top and for every layout top, whose ports are named
      - 1,000 ps max, 100 ps min
    * - output delay, every output
      - 1,000 ps max, 100 ps min
+   * - input and output delay of the exchange streams (``xchg_*_i``, ``xchg_*_o``)
+     - 1,770 ps max, 100 ps min
+   * - port clock of ``tsk_jettime_edge`` and ``tsk_xchg``
+     - ``clk_ports``, a copy of ``clk_i`` 150 ps late, 40 ps uncertainty
    * - input drive and output load
      - ``BUFx2_ASAP7_75t_R``, 2 fF
 
 At the top, ``rst_ni`` only clears the reset synchronizer, so its paths are false there.
 A layout top takes its reset from that synchronizer, so there ``rst_ni`` is timed like any
 other input, including the recovery and removal checks of the registers it clears.
+
+The exchange streams run from a register of one instance to a register of its neighbour on
+the chip, with no register between them. Each block keeps 500 ps of the cycle at its end of
+the path, and the wiring between the instances gets the rest.
+
+``tsk_jettime_edge`` and ``tsk_xchg`` register thousands of input bits straight from their
+ports (about 9,000 and 2,300), and their clock trees are deep, 250 ps at WC in the edge top
+and 165 ps in the exchange. Timed against ``clk_i``, every input bit of the edge top needed
+about 185 ps of hold buffers, far more than hold repair may insert. Even with the settings
+above it stopped at its buffer cap with -180.1 ps of hold. In the design these bits come
+from registers on the same clock tree, so the ports of both tops are timed against
+``clk_ports``, whose 150 ps is about the 143 ps in which the edge top's tree reaches its
+registers at BC. With 130 ps the repair again ran out of buffers. A path from port to port
+keeps its 230 ps budget, because both of its ends move together. The tightest setup path of
+the edge top is such a path, from ``lane_start_i[1]`` to ``ring_raddr_o[2]``.
 
 Layout tops
 -----------
@@ -105,13 +133,20 @@ where hold repair at a port would undo setup. In the top these paths start and e
 registers of the neighbouring units. The wrappers are linted and format-checked with the RTL
 (``make lint``), but no test runs a reduced-size build.
 
+A row built at full size can carry a cell limit of its own, as a ``cell_limit:N`` word
+after its file list. The word reaches neither synthesis nor the equivalence check, and a row
+that has both the word and parameters fails. Only the jet-timing lane has one. It holds a
+calculation of about 40,000 cells and some 46,000 cells of its own, 85,943 in all, and no
+parameter makes it smaller, so it is laid out whole under a limit of 90,000. Every other top
+keeps the limit of 40,000.
+
 .. list-table::
    :header-rows: 1
 
    * - top
      - module and parameters
      - contents
-   * - ``classify``, ``ctrl``, ``out``, ``sort``
+   * - ``classify``, ``ctrl``, ``xchg``, ``out``, ``sort``
      - the unit
      - the whole unit
    * - ``tcorr``
@@ -151,6 +186,14 @@ registers of the neighbouring units. The wrappers are linted and format-checked 
      - ``tsk_jettime_calc``
      - the time and spread calculation of one jet lane, with both dividers and the square
        root
+   * - ``jettime_edge``
+     - ``tsk_jettime_edge``
+     - the unit-level logic of jet timing: the edge registers of the moment beats with the
+       window decode and term enables, the choice of lane by the low sequence bit, the ring
+       read at the start of a crossing's pair beats and the output registers
+   * - ``jettime_lane``
+     - ``tsk_jettime_lane``, ``cell_limit:90000``
+     - one jet-timing lane with its calculation
    * - ``mon_slice``, ``mon_hist``, ``mon_spy``, ``mon_small``
      - see Layout of the monitor
      - every module of the monitor
@@ -158,28 +201,33 @@ registers of the neighbouring units. The wrappers are linted and format-checked 
 Outside every layout
 --------------------
 
-Three modules lie in no layout top. The jet-timing lane (``tsk_jettime_lane``) holds a
-calculation of about 40,000 cells and some 46,000 of its own, and the unit top
-``tsk_jettime`` holds the lanes, so neither comes under 40,000 cells at any size its
-parameters give. A wrapper that tied the moments to zero no longer shrinks them, because the
-calculation's kept registers stay live. The top level ``tsk_top`` and its reset synchronizer
-are not laid out either. Their own logic is the bc0 register, the input stage and the
-wiring between the units. What the reduced-size builds leave out is the full width of the
-unit-level logic: the read-out of accumulator lanes 1 to 35, the health of receiver lanes 4
-to 35, weighting slices 4 to 17 with the 18-way table fan-out, jet-finder columns 8 to 23,
-jet-timing columns 2 to 15, and the monitor's lanes past the second.
+Only the top level lies in no layout top. That is ``tsk_top`` with its reset synchronizer,
+whose own logic is the bc0 register, the output registers and the wiring between the units.
+The input stage now sits in the exchange unit, which is laid out whole. The jet-timing unit
+top ``tsk_jettime`` holds only instances and wiring, since its own logic moved to
+``tsk_jettime_edge``. Of its instances, only the ring of crossing contexts, a flop RAM of
+eight words, is in no layout top. The strip and eta sums are laid out only at ``Cols=2``.
+What the reduced-size builds leave out is the full width of the unit-level logic: the
+read-out of accumulator lanes 1 to 35, the health of receiver lanes 4 to 35, weighting slices
+4 to 17 with the 18-way table fan-out, jet-finder columns 8 to 23, jet-timing columns 2 to
+15, and the monitor's lanes past the second.
 
 Results
 -------
 
-The figures below come from one run of ``make -j3 pnr``, which took 27 minutes with three
-tops at a time, except those of ``tcorr``, ``rx_lane`` and ``rx_small``. The receiver
-changed after that run and ``tcorr`` moved to its wrapper, so these three were laid out again
-with ``make -j3 pnr LAYOUT_TOPS="tcorr rx_lane rx_small"`` on the final RTL. Cells after
-layout include the buffers, clock tree and hold buffers that the flow adds, and leave out
-fillers, decaps and taps. The area counts the RAM macros, and the utilization is that area
-over the core area. Slacks are the worst of each corner, in ps, and a positive number is
-met. The time is that of the whole top, synthesis included.
+The table has one row for each of the 29 tops of ``syn/layout_tops.txt``. Most figures come
+from one run of ``make -j3 pnr``, which took 27 minutes with three tops at a time. Eight tops
+were laid out later with ``make pnr`` and ``LAYOUT_TOPS`` naming them. ``tcorr`` was laid out
+again when it moved to its wrapper, ``rx_lane`` and ``rx_small`` when the RAM wrappers began
+to read zero past their end, and ``classify`` and ``ctrl`` when their RTL changed (``make pnr
+LAYOUT_TOPS="xchg classify"`` and ``make pnr LAYOUT_TOPS=ctrl``). ``xchg``, ``jettime_edge``
+and ``jettime_lane`` are new. ``jettime_lane`` ran on four cores (``PNR_CORES=4``). Synthesis
+of the other 21 tops from the final RTL, with the settings of ``make pnr``, gives their
+netlists unchanged byte for byte, so their layouts and figures stand. Cells after layout
+include the buffers, clock tree and hold buffers that the flow adds, and leave out fillers,
+decaps and taps. The area counts the RAM macros, and the utilization is that area over the
+core area. Slacks are the worst of each corner, in ps, and a positive number is met. The time
+is that of the whole top, synthesis included.
 
 .. list-table::
    :header-rows: 1
@@ -198,30 +246,43 @@ met. The time is that of the whole top, synthesis included.
      - time (s)
      - verdict
    * - ``classify``
-     - 5,179
-     - 12,133
-     - 5,860
-     - 44.8 %
-     - 118.5
-     - 331.0
-     - 39.0
-     - 820.9
-     - 16.9
+     - 5,418
+     - 11,649
+     - 5,812
+     - 44.2 %
+     - 118.8
+     - 116.1
+     - 23.7
+     - 706.2
+     - 16.3
      - 0
-     - 169
+     - 96
      - passed
    * - ``ctrl``
-     - 5,687
-     - 8,795
-     - 1,156
-     - 50.9 %
-     - 51.9
-     - 58.4
-     - 51.4
-     - 146.0
-     - 17.4
+     - 5,722
+     - 8,818
+     - 1,154
+     - 50.8 %
+     - 52.0
+     - 60.7
+     - 43.5
+     - 141.8
+     - 17.6
      - 0
-     - 137
+     - 106
+     - passed
+   * - ``xchg``
+     - 11,454
+     - 22,193
+     - 3,001
+     - 59.2 %
+     - 75.4
+     - 82.4
+     - 27.9
+     - 157.4
+     - 18.5
+     - 0
+     - 95
      - passed
    * - ``out``
      - 12,786
@@ -263,17 +324,17 @@ met. The time is that of the whole top, synthesis included.
      - 368
      - passed
    * - ``rx_lane``
-     - 4,578
-     - 6,601
-     - 828
-     - 50.7 %
-     - 44.6
-     - 27.8
-     - 32.8
-     - 128.0
-     - 18.5
+     - 4,629
+     - 6,610
+     - 835
+     - 50.1 %
+     - 44.9
+     - 25.2
+     - 35.4
+     - 129.5
+     - 18.8
      - 0
-     - 133
+     - 91
      - passed
    * - ``rx_vtx``
      - 505
@@ -315,17 +376,17 @@ met. The time is that of the whole top, synthesis included.
      - 118
      - passed
    * - ``rx_small``
-     - 20,925
-     - 31,737
-     - 4,070
-     - 51.1 %
-     - 93.4
-     - 334.0
-     - 34.6
-     - 811.7
-     - 18.0
+     - 21,041
+     - 33,015
+     - 4,177
+     - 52.4 %
+     - 93.5
+     - 289.3
+     - 42.9
+     - 799.2
+     - 17.0
      - 0
-     - 215
+     - 138
      - passed
    * - ``weight_slice``
      - 2,822
@@ -482,6 +543,32 @@ met. The time is that of the whole top, synthesis included.
      - 16.9
      - 0
      - 182
+     - passed
+   * - ``jettime_edge``
+     - 19,077
+     - 68,995
+     - 7,310
+     - 27.6 %
+     - 167.0
+     - 109.3
+     - 67.8
+     - 171.5
+     - 93.6
+     - 0
+     - 258
+     - passed
+   * - ``jettime_lane``
+     - 85,943
+     - 161,053
+     - 19,507
+     - 59.9 %
+     - 184.6
+     - 455.6
+     - 61.7
+     - 863.4
+     - 10.8
+     - 0
+     - 424
      - passed
    * - ``mon_slice``
      - 1,980
@@ -680,10 +767,8 @@ timing model makes the check refuse the netlist.
 
 The RTL and the netlist are compared on the one clock ``clk_i`` with registers that need
 not pair one to one, and every power-up state of the netlist must act as some power-up
-state of the RTL. An x in the RTL must be matched whatever value it stands for. With
-``EQUIV_X=dont_care`` an x may stand for any value instead, and a pass is then written as
-``passed-x-dont_care``, which does not pass the target. The RAM macros are black boxes
-compared at their pins.
+state of the RTL. An x in the RTL must be matched whatever value it stands for. The RAM
+macros are black boxes compared at their pins.
 
 Only a proof passes. A difference, no answer within the budget of 1,200 s
 (``EQUIV_WALL``), a time-out, a missing layout, netlist or source file, a failed synthesis
@@ -695,7 +780,7 @@ dropped and the times. The checker's own words are in Team tools, section Sign-o
 
 The table gives the layouts of the Results section, checked in place with ``make equiv
 PNR_DIR=<folder>/pnr`` on the final RTL, three tops at a time on one thread each. The rows
-of ``tcorr``, ``rx_lane`` and ``rx_small`` come from their second layout folder. Cells of
+of the eight tops laid out again come from their own layout folders. Cells of
 synthesis are those of the rerun, and routed cells count every instance of the final
 netlist. No physical-only cell was found in any final netlist. Times are wall times on a
 shared machine.
@@ -711,15 +796,21 @@ shared machine.
      - result
    * - ``classify``
      - ``tsk_classify``
-     - 5,179
-     - 12,133
-     - 24
+     - 5,418
+     - 11,649
+     - 9
      - proved
    * - ``ctrl``
      - ``tsk_ctrl``
-     - 5,687
-     - 8,795
-     - 31
+     - 5,722
+     - 8,818
+     - 17
+     - proved
+   * - ``xchg``
+     - ``tsk_xchg``
+     - 11,454
+     - 22,193
+     - 10
      - proved
    * - ``out``
      - ``tsk_out``
@@ -741,10 +832,10 @@ shared machine.
      - proved
    * - ``rx_lane``
      - ``tsk_rx_lane``
-     - 4,578
-     - 6,601
-     - 77
-     - no answer, proved with x as any value (9 s)
+     - 4,629
+     - 6,610
+     - 8
+     - proved
    * - ``rx_vtx``
      - ``tsk_rx_vtx``
      - 505
@@ -765,10 +856,10 @@ shared machine.
      - proved
    * - ``rx_small``
      - ``tsk_rx_layout``, ``BuiltLanes=4``
-     - 20,925
-     - 31,737
-     - 1002
-     - no answer, proved with x as any value (40 s)
+     - 21,041
+     - 33,015
+     - 45
+     - proved
    * - ``weight_slice``
      - ``tsk_weight_slice``
      - 2,822
@@ -841,6 +932,18 @@ shared machine.
      - 62,011
      - 83
      - proved
+   * - ``jettime_edge``
+     - ``tsk_jettime_edge``
+     - 19,077
+     - 68,995
+     - 16
+     - proved
+   * - ``jettime_lane``
+     - ``tsk_jettime_lane``
+     - 85,943
+     - 161,053
+     - 100
+     - proved
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
      - 1,980
@@ -867,17 +970,15 @@ shared machine.
      - proved
 
 Every proof above holds on the routed netlist as a whole, macros at their pins. The
-receiver's lane cannot be proved in full as it stands. Both ``rx_lane`` and ``rx_small``
-end without an answer, and so did earlier runs with the reset held for two cycles first.
-Both trip on the x of the one-read-one-write RAM built of flops, whose read passes the end
-of its array at depths of 15 and 3 words (``rtl/common/tsk_ram_1r1w.sv``). In
-``tsk_rx_lane`` the read addresses are ports, so an address past the end is a legal input
-and the RTL returns x there, while the netlist returns some value. In ``rx_small`` the
-addresses come from the receiver's own logic, and no proof was found there either. With
-``EQUIV_X=dont_care`` both layouts were proved, so the netlists agree with the RTL wherever
-the RTL gives a value. A read that is defined for every address, or arrays of a
-power-of-two depth, would let the full claim hold. The assertions of the RAM wrapper check
-in every simulation that no read passes the end.
+receiver's tops and the jet-timing lane first ended without an answer, each for an x that the
+RTL gave where the netlist gives some value. The one-read-one-write RAM built of flops
+(``rtl/common/tsk_ram_1r1w.sv``) read past the end of its array at the receiver's depths of
+15 and 3 words. In ``tsk_rx_lane`` the read addresses are ports, so an address past the end
+is a legal input. In the lane of jet timing, ``count_q`` rests past the last rank after the
+reads, where ``active_q[count_q]`` was x, and the check gave no answer in 952 s and 1,297 s
+although the layout routed clean. Both flop RAM wrappers and the lane now read zero there,
+so the RTL gives a value at every address and each of these tops is proved in full. The
+assertions of the RAM wrappers still report a read past the end in simulation.
 
 To see that the check fails where it should, we ran it on altered copies of the
 ``classify`` layout, each through ``make equiv LAYOUT_TOPS=classify PNR_DIR=<copy>``.
