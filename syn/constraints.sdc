@@ -20,7 +20,7 @@ set port_clock clk_i
 # come from registers on the same clock tree, so here the ports are timed against a copy of
 # the clock 150 ps late, about the 143 ps in which this top's tree reaches its registers at
 # BC. With 130 ps the repair again ran out of buffers. tsk_xchg registers its 2,300 input
-# bits straight from its ports too, its tree is 165 ps deep at WC, and it takes the same copy.
+# bits straight from its ports too, its tree is 195 ps deep at WC, and it takes the same copy.
 if {[current_design] in {tsk_jettime_edge tsk_xchg}} {
   create_clock -name clk_ports -period $clock_period
   set_clock_latency -source 150 [get_clocks clk_ports]
