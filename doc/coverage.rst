@@ -117,8 +117,8 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on a clean
-clone, over the 12 unit testbenches and 27 top-level tests. Every test passed, and the run
-passed.
+clone, over the 13 unit testbenches and 39 top-level tests, three of them on a chip of four
+blocks. Every test passed, and the run passed.
 
 .. list-table::
    :header-rows: 1
@@ -128,28 +128,28 @@ passed.
      - line points
      - branch points
    * - ``rtl/acc``
-     - 100% (24/24)
+     - 100% (27/27)
      - 100% (34/34)
    * - ``rtl/classify``
      - 100% (25/25)
      - 100% (40/40)
    * - ``rtl/common``
-     - 100% (11/11)
-     - 100% (14/14)
+     - 100% (13/13)
+     - 100% (20/20)
    * - ``rtl/ctrl``
-     - 100% (65/65)
+     - 100% (67/67)
      - 99.4% (165/166)
    * - ``rtl/jetfind``
      - 100% (71/71)
      - 100% (48/48)
    * - ``rtl/jettime``
-     - 100% (88/88)
-     - 100% (106/106)
+     - 100% (89/89)
+     - 100% (108/108)
    * - ``rtl/monitor``
-     - 100% (93/93)
+     - 100% (98/98)
      - 99.4% (157/158)
    * - ``rtl/rx``
-     - 100% (49/49)
+     - 100% (52/52)
      - 100% (96/96)
    * - ``rtl/sort_out``
      - 100% (109/109)
@@ -158,14 +158,17 @@ passed.
      - 100% (27/27)
      - 100% (48/48)
    * - ``rtl/top``
-     - 100% (7/7)
+     - 100% (6/6)
      - 100% (4/4)
    * - ``rtl/weight``
-     - 100% (22/22)
+     - 100% (24/24)
      - 100% (46/46)
+   * - ``rtl/xchg``
+     - 100% (10/10)
+     - 100% (12/12)
    * - total
-     - 100% (591/591)
-     - 99.8% (884/886)
+     - 100% (618/618)
+     - 99.8% (904/906)
 
 Two branch points were never hit, and both are kept in the figures because they are real
 logic. They are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits (``skipped_inc`` in
@@ -173,20 +176,18 @@ logic. They are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits (
 24 bits (``read_sum`` in ``tsk_mon_hist``). Neither count can be reached in a simulation of
 practical length.
 
-Every one of the 24 cover points was hit. The fewest hits were 4 for ``c_playback``, 11 for
-``c_seeds_twelve``, 23 for ``c_resync`` and 36 for ``c_apb_write_held``.
+Every one of the 41 cover points was hit. The 17 points of the halo exchange take each
+lane's source from the strap in force by the rule of the interface specification, so the
+cover file needs nothing from the exchange's package, which the builds of the other units do
+not compile. The 16 corner points are bound into ``tsk_xchg``. The point
+``c_skew_8_exchange`` is bound into ``tsk_top``, because it needs the receiver's window phase
+as well, so only the top-level tests can reach it. In the chip-level tests all four blocks
+write the same coverage file and the first block's counts are the ones kept, so the other
+three blocks of those tests are not counted.
 
-The 17 cover points of the halo exchange came after that run. They take each lane's source
-from the strap in force by the rule of the interface specification, so the cover file needs
-nothing from the exchange's package, which the builds of the other units do not compile. The
-16 corner points are bound into ``tsk_xchg``, and ``unit/xchg`` alone hits each of them at
-least 122 times. The point ``c_skew_8_exchange`` is bound into ``tsk_top``, because it needs
-the receiver's window phase as well, so only the top-level tests can reach it. In a coverage
-build of the top, ``top/halo_skew`` alone hits it 151 times.
-
-In that run ``make coverage`` ran beside ``make test`` on an 8-core machine, and the whole of
-``.ci/run`` took 21 minutes. The longest path of the coverage run is the build of the
-instrumented top model followed by the longest top-level test, ``commit_sweep``.
+In that run ``make coverage`` ran beside ``make test`` on an 8-core machine that was also
+running synthesis and layouts, and the whole of ``.ci/run`` took 35 minutes. The coverage
+tests took 28 minutes of it.
 
 What is not measured
 --------------------
