@@ -79,80 +79,28 @@ module tb_xchg;
       .halo_src_o    (halo_src_shown)
   );
 
-  // Exchange tables. Streams run φ−, φ+, η−, η+ with six each, then the four diagonals.
+  // Exchange tables of the interface specification, shared with the proof, with Link where a
+  // lane reads no stream
 
-  function automatic int stream_direction(int stream);
-    return stream < 24 ? stream / 6 : stream - 20;
+  function automatic int from_ref(int unsigned stream);
+    return stream == tsk_xchg_ref_pkg::NoStream ? Link : int'(stream);
   endfunction
 
   function automatic int out_stream_lane(int stream);
-    int k;
-    int direction;
-    k = stream % 6;
-    direction = stream_direction(stream);
-    case (direction)
-      0: return 6 * k + 1;
-      1: return 6 * k + 4;
-      2: return 6 + k;
-      3: return 24 + k;
-      4: return 7;
-      5: return 10;
-      6: return 25;
-      default: return 28;
-    endcase
-  endfunction
-
-  function automatic int in_stream_lane(int stream);
-    int k;
-    int direction;
-    k = stream % 6;
-    direction = stream_direction(stream);
-    case (direction)
-      0: return 6 * k;
-      1: return 6 * k + 5;
-      2: return k;
-      3: return 30 + k;
-      4: return 0;
-      5: return 5;
-      6: return 30;
-      default: return 35;
-    endcase
-  endfunction
-
-  // Corner sources in order: diagonal, φ side, η side
-  function automatic int corner_stream(int lane, int order);
-    int table_row[3];
-    case (lane)
-      0: table_row = '{24, 0, 12};
-      5: table_row = '{25, 6, 17};
-      30: table_row = '{26, 5, 18};
-      35: table_row = '{27, 11, 23};
-      default: return Link;
-    endcase
-    return table_row[order];
+    return int'(tsk_xchg_ref_pkg::ref_out_lane(stream));
   endfunction
 
   function automatic bit is_corner(int lane);
     return lane inside {0, 5, 30, 35};
   endfunction
 
-  // Candidate streams of a lane, Link where it has fewer
+  // Candidate streams of a lane in the order it tries them, Link where it has fewer
   function automatic int candidate(int lane, int order);
-    if (is_corner(lane)) return corner_stream(lane, order);
-    if (order != 0) return Link;
-    for (int stream = 0; stream < 24; stream++) begin
-      if (in_stream_lane(stream) == lane) return stream;
-    end
-    return Link;
+    return from_ref(tsk_xchg_ref_pkg::ref_candidate(lane, order));
   endfunction
 
   function automatic int lane_source(int lane, halo_src_t strap);
-    for (int order = 0; order < 3; order++) begin
-      if (candidate(lane, order) != Link && strap[stream_direction(candidate(lane, order))]) begin
-        return candidate(lane, order);
-      end
-    end
-    return Link;
+    return from_ref(tsk_xchg_ref_pkg::ref_source(lane, strap));
   endfunction
 
   // Inputs as sampled at each edge, and the strap model after it
@@ -436,7 +384,7 @@ module tb_xchg;
   function automatic void check_tables();
     int sides;
     bit order_ok;
-    report(out_stream_lane(6) == 4 && in_stream_lane(0) == 0, "out-stream 6 carries lane 4");
+    report(out_stream_lane(6) == 4 && candidate(0, 1) == 0, "out-stream 6 carries lane 4");
     order_ok = lane_source(0, 8'h07) == 0 && lane_source(0, 8'h1F) == 24;
     order_ok &= lane_source(35, 8'h08) == 23 && lane_source(35, 8'h00) == Link;
     report(order_ok, "corner order");
