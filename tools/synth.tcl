@@ -56,6 +56,55 @@ report_worst_slack -max > $out/slack.rpt
 report_worst_slack -min >> $out/slack.rpt
 report_tns -max >> $out/slack.rpt
 report_checks -path_delay min_max > $out/paths.rpt
+report_checks -group_path_count 10 -format end > $out/endpoints.rpt
+report_checks -group_path_count 10 > $out/paths10.rpt
+
+# Nets of more than 32 loads on a path with less than 100 ps of slack, largest first. Each
+# endpoint below that slack shows its worst path, whose lines give the fan-out of every net.
+report_checks -slack_max 100 -group_path_count 1000000 > $out/near_paths.rpt
+set handle [open $out/near_paths.rpt]
+set lines [split [read $handle] "\n"]
+close $handle
+set endpoints 0
+set loads [dict create]
+set path_nets {}
+foreach line $lines {
+  if {[string match "Endpoint *" $line]} {
+    incr endpoints
+    set path_nets {}
+    set stages 0
+    set start ?
+  } elseif {[regexp {^Startpoint ([^,[:space:]]+)} $line -> start]} {
+    continue
+  } elseif {[regexp {^\s+[-0-9.]+\s+[-0-9.]+ [\^v]\s+([0-9]+)\s+.*\s(\S+)$} $line -> fanout net]} {
+    incr stages
+    if {$fanout > 32} {
+      lappend path_nets [list $net $fanout]
+    }
+  } elseif {[regexp {^\s+([-0-9.]+)\s+slack} $line -> slack]} {
+    if {$stages == 0} {
+      error "fan-out report: no stage parsed on the path to endpoint $endpoints"
+    }
+    foreach entry $path_nets {
+      lassign $entry net fanout
+      if {![dict exists $loads $net] || [lindex [dict get $loads $net] 1] > $slack} {
+        dict set loads $net [list $fanout $slack $start]
+      }
+    }
+  }
+}
+set rows {}
+dict for {net entry} $loads {
+  lappend rows [list $net {*}$entry]
+}
+set handle [open $out/fanout.rpt w]
+puts $handle "endpoints below 100 ps of slack: $endpoints"
+puts $handle "nets over 32 loads on their paths: [llength $rows]"
+puts $handle "loads, worst slack (ps), net, start of that path"
+foreach row [lsort -integer -decreasing -index 1 $rows] {
+  puts $handle [format "%6d %10.1f %s from %s" {*}[lrange $row 1 2] [lindex $row 0] [lindex $row 3]]
+}
+close $handle
 
 # Cells by instance of the top, from the flat netlist. A register or macro counts under the
 # instance that its name begins with, and a gate under the first instance, in name order,
