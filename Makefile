@@ -168,7 +168,8 @@ synth:
 	$(call need,$(SYNTH_TOOL))
 	@mkdir -p $(BUILD)/synth
 	$(synth_cmd) 2>&1 | tee $(BUILD)/synth/synth.log
-	@cat $(BUILD)/synth/area.rpt $(BUILD)/synth/slack.rpt
+	@cat $(BUILD)/synth/area.rpt $(BUILD)/synth/slack.rpt $(BUILD)/synth/endpoints.rpt
+	@head -12 $(BUILD)/synth/fanout.rpt
 
 # Every layout top of syn/layout_tops.txt is synthesized and laid out on its own, or only the
 # ones LAYOUT_TOPS names
