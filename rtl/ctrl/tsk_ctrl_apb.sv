@@ -1,11 +1,11 @@
 // APB4 slave and LUT bus master
 //
-// Every access is decoded and checked in its setup phase, where its bank is also fixed. A local
-// register answers in the next cycle with no wait state, and a LUT window becomes one request on
-// the LUT bus that completes when the owning unit acknowledges. A write to a banked register or
-// LUT during a hold waits with pready low until the hold has ended. The sequence takes its hold
-// or LUT state from the registered checks in the first access cycle, which keeps the full
-// address decode out of the state register.
+// Every access is decoded and checked in its setup phase into registers, where its bank is also
+// fixed, and its access phase works from those registers alone. A local register answers in the
+// first access cycle with no wait state, with pready and pslverr taken from the registered checks
+// through a few gates. A LUT window becomes one request on the LUT bus, issued at the end of the
+// setup phase, that completes when the owning unit acknowledges, and a write to a banked register
+// or LUT during a hold waits with pready low until the hold has ended.
 module tsk_ctrl_apb
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -51,22 +51,10 @@ module tsk_ctrl_apb
     StLut
   } state_e;
 
-  typedef struct packed {
-    logic lut;
-    logic banked;
-    reg_e regsel;
-    logic [EdgeW-1:0] edge_index;
-    logic write;
-    logic [31:0] wdata;
-    bank_sel_e bank;
-  } access_t;
-
   state_e state_q, state_d;
   state_e state;
   logic   setup_q;
-  logic   setup_error_q;
-  logic   held_q;
-  access_t access_q, access_d;
+  apb_access_t access_q, access_d;
   lut_req_t lut_req_q, lut_req_d;
   logic [TimeoutW-1:0] wait_q, wait_d;
   logic pready_q, pready_d;
@@ -93,30 +81,22 @@ module tsk_ctrl_apb
   `TSK_ASSERT_INIT(a_edge_windows_aligned, AddrZEdge[5:0] == '0 && AddrEtEdge[5:0] == '0)
   `TSK_ASSERT_INIT(a_edge_windows_fit, NumZEdges <= 2 ** EdgeW && NumEtEdges <= 2 ** EdgeW)
 
-  // Checks
-  logic value_error;
-  logic setup_error;
+  // Setup checks. The value check of a register write is left to the access phase, where it
+  // takes the registered select and data.
+  logic unmapped;
+  logic denied;
   logic held;
+  logic lut_go;
 
-  always_comb begin
-    value_error = 1'b0;
-    if (!addr_decode.lut) begin
-      case (addr_decode.regsel)
-        RegOrbitLen: value_error = pwdata_i[XingW-1:0] < XingW'(MinOrbitLen);
-        RegRecoverCount: value_error = pwdata_i[RecoverW-1:0] == '0;
-        RegFracMin: value_error = pwdata_i[FracW-1:0] > FracW'(MaxFracMin);
-        RegSpyCtrl: value_error = &pwdata_i[1:0];
-        default: ;
-      endcase
-    end
-  end
-
-  assign setup_error = paddr_i[1:0] != 2'b00 || !addr_decode.hit ||
-      (pwrite_i && (pstrb_i != 4'hF || addr_decode.read_only || value_error)) ||
+  assign unmapped = paddr_i[1:0] != 2'b00 || !addr_decode.hit;
+  assign denied = (pwrite_i && (pstrb_i != 4'hF || addr_decode.read_only)) ||
       (addr_decode.snapshot && !snap_held_i) || (addr_decode.spy_memory && spy_busy_i);
 
   // A write accepted in the swap cycle goes to the old shadow bank and is not held
   assign held = pwrite_i && addr_decode.banked && hold_i && hold_next_i;
+
+  // A LUT window has no value check, so its request can leave on the setup checks alone
+  assign lut_go = addr_decode.lut && !unmapped && !denied && !held;
 
   // Bank fixed at acceptance
   bank_sel_e shadow;
@@ -130,11 +110,32 @@ module tsk_ctrl_apb
     else bank = shadow;
   end
 
-  // State in the first access cycle, from the checks of the setup phase
+  // Access phase checks, from the registered decode alone
+  logic value_error;
+  logic access_error;
+  logic first_done;
+
+  always_comb begin
+    value_error = 1'b0;
+    if (access_q.write && !access_q.lut) begin
+      case (access_q.regsel)
+        RegOrbitLen: value_error = access_q.wdata[XingW-1:0] < XingW'(MinOrbitLen);
+        RegRecoverCount: value_error = access_q.wdata[RecoverW-1:0] == '0;
+        RegFracMin: value_error = access_q.wdata[FracW-1:0] > FracW'(MaxFracMin);
+        RegSpyCtrl: value_error = &access_q.wdata[1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  assign access_error = access_q.unmapped || access_q.denied || value_error;
+  assign first_done   = setup_q && (access_error || !(access_q.held || access_q.lut));
+
+  // State in the first access cycle
   always_comb begin
     state = state_q;
-    if (setup_q && !setup_error_q) begin
-      if (held_q) state = StHold;
+    if (setup_q && !access_error) begin
+      if (access_q.held) state = StHold;
       else if (access_q.lut) state = StLut;
     end
   end
@@ -151,6 +152,9 @@ module tsk_ctrl_apb
     case (state)
       StIdle: begin
         if (start) begin
+          access_d.unmapped = unmapped;
+          access_d.denied = denied;
+          access_d.held = held;
           access_d.lut = addr_decode.lut;
           access_d.banked = addr_decode.banked;
           access_d.regsel = addr_decode.regsel;
@@ -158,21 +162,12 @@ module tsk_ctrl_apb
           access_d.write = pwrite_i;
           access_d.wdata = pwdata_i;
           access_d.bank = bank;
-          lut_req_d.valid = 1'b0;
+          lut_req_d.valid = lut_go;
           lut_req_d.write = pwrite_i;
           lut_req_d.id = addr_decode.lut_id;
           lut_req_d.bank = bank;
           lut_req_d.index = addr_decode.index;
           lut_req_d.wdata = pwdata_i;
-
-          if (setup_error) begin
-            pready_d  = 1'b1;
-            pslverr_d = 1'b1;
-          end else if (!held && addr_decode.lut) begin
-            lut_req_d.valid = 1'b1;
-          end else if (!held) begin
-            pready_d = 1'b1;
-          end
         end
       end
 
@@ -202,8 +197,8 @@ module tsk_ctrl_apb
     endcase
   end
 
-  // Read data. A local read is one that the sequence above completes in its setup phase
-  // without an error, which for a read leaves the snapshot check alone.
+  // Read data, taken in the setup phase. A local read is one that completes in its first access
+  // cycle without an error, which for a read leaves the snapshot check alone.
   assign local_read = start && !pwrite_i && (|read_sel_o) &&
       !((read_sel_o[RegSnapOrbit] || read_sel_o[RegSnapSkipped]) && !snap_held_i);
   assign lut_read_done = state == StLut && !access_q.write && lut_rsp_i.ack && !lut_rsp_i.err;
@@ -218,8 +213,6 @@ module tsk_ctrl_apb
     if (!rst_ni) begin
       state_q <= StIdle;
       setup_q <= 1'b0;
-      setup_error_q <= 1'b0;
-      held_q <= 1'b0;
       access_q <= '0;
       lut_req_q <= '0;
       wait_q <= '0;
@@ -229,8 +222,6 @@ module tsk_ctrl_apb
     end else begin
       state_q <= state_d;
       setup_q <= start;
-      setup_error_q <= setup_error;
-      held_q <= held;
       access_q <= access_d;
       lut_req_q <= lut_req_d;
       wait_q <= wait_d;
@@ -240,16 +231,16 @@ module tsk_ctrl_apb
     end
   end
 
-  assign pready_o  = pready_q;
-  assign pslverr_o = pready_q && pslverr_q;
+  assign pready_o  = pready_q || first_done;
+  assign pslverr_o = (pready_q && pslverr_q) || (setup_q && access_error);
   assign prdata_o  = prdata_q;
   assign lut_req_o = lut_req_q;
-  assign error_o   = pready_q && pslverr_q;
+  assign error_o   = pslverr_o;
 
   // Register write at completion
   always_comb begin
     write_o = '0;
-    write_o.valid = pready_q && !pslverr_q && access_q.write && !access_q.lut;
+    write_o.valid = pready_o && !pslverr_o && access_q.write && !access_q.lut;
     write_o.regsel = access_q.regsel;
     write_o.edge_index = access_q.edge_index;
     write_o.data = access_q.wdata;
@@ -264,8 +255,8 @@ module tsk_ctrl_apb
               psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(pwrite_i)
               && $stable(paddr_i) && $stable(pwdata_i) && $stable(pstrb_i))
   `TSK_ASSERT(a_error_data_zero, pslverr_o |-> prdata_o == '0)
-  `TSK_ASSERT(a_local_read, start && !pwrite_i |-> local_read == (!setup_error && !addr_decode.lut))
   `TSK_ASSERT(a_hold_only_banked_writes, state == StHold |-> access_q.write && access_q.banked)
+  `TSK_ASSERT(a_first_done_alone, setup_q |-> !pready_q)
   `TSK_ASSERT_KNOWN(a_pready_known, pready_o)
   `TSK_ASSERT_KNOWN(a_pslverr_known, pslverr_o)
 
@@ -279,6 +270,31 @@ module tsk_ctrl_apb
       read_edge_o == addr_decode.edge_index;
 
   `TSK_ASSERT(a_read_select, local_read |-> read_sel_o == expected_read_sel && edge_index_ok)
+
+  // The read taken in the setup phase is exactly the one that completes without an error
+  logic first_read;
+
+  assign first_read = !access_error && !access_q.lut;
+
+  `TSK_ASSERT(a_local_read, setup_q && !access_q.write |-> $past(local_read) == first_read)
+
+  // Until it completes, an access phase holds the address of its own setup phase, so the
+  // registered decode equals a decode of the address on the bus
+  logic waiting;
+  logic decode_same;
+  logic lut_same;
+
+  assign waiting = setup_q || state_q != StIdle;
+  assign decode_same = access_q.lut == addr_decode.lut && access_q.banked == addr_decode.banked &&
+      access_q.regsel == addr_decode.regsel && access_q.edge_index == addr_decode.edge_index &&
+      access_q.unmapped == (paddr_i[1:0] != 2'b00 || !addr_decode.hit) &&
+      access_q.write == pwrite_i;
+  assign lut_same = lut_req_o.id == addr_decode.lut_id && lut_req_o.index == addr_decode.index &&
+      lut_req_o.write == pwrite_i;
+
+  `TSK_ASSERT(a_access_of_setup, setup_q |-> psel_i && penable_i && $stable({paddr_i, pwrite_i}))
+  `TSK_ASSERT(a_decode_of_access, waiting |-> decode_same)
+  `TSK_ASSERT(a_lut_request_of_access, lut_req_o.valid |-> lut_same)
 `endif
 
   // LUT bus

@@ -171,6 +171,20 @@ package tsk_ctrl_pkg;
     logic spy_memory;
   } decode_t;
 
+  // An APB access as its setup phase decoded and checked it
+  typedef struct packed {
+    logic unmapped;
+    logic denied;
+    logic held;
+    logic lut;
+    logic banked;
+    reg_e regsel;
+    logic [EdgeW-1:0] edge_index;
+    logic write;
+    logic [31:0] wdata;
+    bank_sel_e bank;
+  } apb_access_t;
+
   // A register write at its completion, with the bank fixed at its setup phase
   typedef struct packed {
     logic valid;
