@@ -164,6 +164,95 @@ task automatic test_reset_in_traffic();
   check(launch_log.size() == log_size, "no launch after reset before a bc0");
 endtask
 
+// Resets the block and returns the first cycle it serves, where the next access is set up
+task automatic reset_block(output int first);
+  @(negedge clk);
+  drv.rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+  first = now() + 1;
+  drv.rst_n = 1'b1;
+endtask
+
+// Write, LUT write and refused write set up in the first cycle after reset, each read back at once
+task automatic test_first_cycle_write();
+  int first;
+  int write_done;
+
+  section("write in the first cycle after reset, then a read of it at once");
+  reset_block(first);
+  write_reg(AddrIrqEn, 32'h2D);
+  check(last_result.setup == first && last_result.done == first + 1 && !last_result.error,
+        $sformatf(
+        "IRQ_EN write set up at %0d done at %0d, reset left at %0d",
+        last_result.setup,
+        last_result.done,
+        first
+        ));
+  expect_read(AddrIrqEn, 32'h2D, "IRQ_EN read at once after a first-cycle write");
+  check(last_result.setup == first + 2 && last_result.done == first + 3,
+        "read set up in the cycle after the write completed");
+
+  reset_block(first);
+  write_reg(BaseWeight + 4 * 9, 32'h1234_BEEF);
+  check(
+      last_result.setup == first && !last_result.error && lut_log.size() > 0 &&
+            lut_log[$].req.write && lut_log[$].req.id == LutWeight && lut_log[$].req.index == 9 &&
+            lut_log[$].req.bank == BankSelBoth,
+      "WEIGHT write set up in the first cycle after reset goes to both banks");
+  write_done = last_result.done;
+  expect_read(BaseWeight + 4 * 9, 32'h0000_BEEF, "WEIGHT entry read at once after its write");
+  check(last_result.setup == write_done + 1, "WEIGHT read set up as the write completed");
+
+  reset_block(first);
+  expect_error(1'b1, AddrId, 32'h1, 4'hF, "ID write in the first cycle after reset");
+  check(last_result.setup == first && last_result.done == first + 1,
+        "refused write in the first cycle after reset ends at once");
+  expect_read(AddrErr, 32'h10, "ERR.4 read at once after the refused write");
+  expect_read(AddrId, IdValue, "ID after the refused write");
+endtask
+
+// Reset right after a setup phase, and in the wait of a LUT read, then an access in the first
+// cycle after it. Nothing decoded before the reset may answer that access.
+task automatic test_reset_after_setup();
+  int first;
+  logic [31:0] data;
+  bit error;
+  bit aborted;
+
+  section("reset after a setup phase leaves no decode behind");
+  fork
+    apb(1'b1, 20'h00034, 32'h1, 4'hF, data, error, aborted);
+    begin
+      @(negedge clk);
+      drv.rst_n = 1'b0;
+    end
+  join
+  check(aborted, "refused write cut by reset");
+  repeat (3) @(negedge clk);
+  first = now() + 1;
+  drv.rst_n = 1'b1;
+  expect_read(AddrId, IdValue, "ID read set up in the first cycle after reset");
+  check(last_result.setup == first && last_result.done == first + 1,
+        "ID read after a reset that cut a refused write is done at once");
+
+  rsp_silent = 1'b1;
+  fork
+    apb(1'b0, BaseWeight + 4 * 3, 32'h0, 4'h0, data, error, aborted);
+    begin
+      repeat (3) @(negedge clk);
+      drv.rst_n = 1'b0;
+    end
+  join
+  rsp_silent = 1'b0;
+  check(aborted, "LUT read cut by reset in its wait");
+  repeat (3) @(negedge clk);
+  first = now() + 1;
+  drv.rst_n = 1'b1;
+  expect_read(AddrVersion, VersionValue, "VERSION read set up in the first cycle after reset");
+  check(last_result.setup == first && last_result.done == first + 1,
+        "VERSION read after a reset that cut a LUT read is done at once");
+endtask
+
 task automatic test_reset_values();
   section("reset values");
   expect_read(AddrId, IdValue, "ID");
@@ -372,6 +461,74 @@ task automatic test_errors();
 
   expect_read(AddrErr, 32'h10, "ERR.4 after the refused accesses");
   clear_err();
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Back-to-back accesses
+// ---------------------------------------------------------------------------------------------
+
+int unsigned psel_low_cycles = 0;
+always @(negedge clk) if (rst_n && !psel) psel_low_cycles++;
+
+// The access just done was set up in the cycle after `done`, and a register access takes no
+// wait state
+task automatic check_follows(inout int done, input bit register_access, input string what);
+  check(last_result.setup == done + 1, $sformatf(
+        "%s set up at %0d, previous access done at %0d", what, last_result.setup, done));
+  if (register_access) begin
+    check(last_result.done == last_result.setup + 1, $sformatf(
+          "%s set up at %0d done at %0d", what, last_result.setup, last_result.done));
+  end
+  done = last_result.done;
+endtask
+
+// Each setup phase follows the completing cycle of the access before it, with psel held high
+task automatic test_back_to_back();
+  int done;
+  int unsigned low_before;
+
+  section("back-to-back accesses with psel held high");
+  clear_err();
+  low_before = psel_low_cycles;
+  done = last_result.done;
+
+  write_reg(AddrIrqEn, 32'h15);
+  check_follows(done, 1'b1, "IRQ_EN write");
+  expect_read(AddrIrqEn, 32'h15, "IRQ_EN read at once after its write");
+  check_follows(done, 1'b1, "IRQ_EN read");
+  expect_read(AddrId, IdValue, "ID");
+  check_follows(done, 1'b1, "ID read");
+  expect_error(1'b0, 20'h00034, 0, 4'h0, "unmapped read between register reads");
+  check_follows(done, 1'b1, "unmapped read");
+  expect_error(1'b1, AddrOrbitLen, 31, 4'hF, "ORBIT_LEN of 31 between register reads");
+  check_follows(done, 1'b1, "refused ORBIT_LEN write");
+  expect_read(AddrOrbitLen, TestOrbitLen, "ORBIT_LEN read at once after a refused write");
+  check_follows(done, 1'b1, "ORBIT_LEN read");
+
+  write_reg(AddrSeedThr, 32'h0000_01A5);
+  check_follows(done, 1'b1, "SEED_THR write");
+  expect_read(AddrSeedThr, 32'h1A5, "SEED_THR read at once after its write");
+  check_follows(done, 1'b1, "SEED_THR read");
+
+  write_reg(BaseWeight + 4 * 11, 32'h1234_5678);
+  check_follows(done, 1'b0, "WEIGHT write");
+  expect_read(BaseWeight + 4 * 11, 32'h5678, "WEIGHT read at once after its write");
+  check_follows(done, 1'b0, "WEIGHT read");
+  expect_read(AddrVersion, VersionValue, "VERSION at once after a LUT read");
+  check_follows(done, 1'b1, "VERSION read");
+  expect_error(1'b1, AddrId, 32'h1, 4'hF, "ID write after a register read");
+  check_follows(done, 1'b1, "refused ID write");
+  expect_read(AddrErr, 32'h10, "ERR.4 read at once after the refused accesses");
+  check_follows(done, 1'b1, "ERR read");
+  write_reg(AddrErr, 32'h3F);
+  check_follows(done, 1'b1, "ERR clear");
+  expect_read(AddrErr, 0, "ERR read at once after its clear");
+  check_follows(done, 1'b1, "ERR read after the clear");
+  write_reg(AddrIrqEn, 32'h0);
+  check_follows(done, 1'b1, "IRQ_EN write back to 0");
+
+  check(psel_low_cycles == low_before, $sformatf(
+        "psel low in %0d cycles of the sequence", psel_low_cycles - low_before));
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -1143,10 +1300,13 @@ endtask
 initial begin
   void'($urandom(Seed));
   test_first_cycle();
+  test_first_cycle_write();
+  test_reset_after_setup();
   test_reset_in_traffic();
   test_reset_values();
   test_register_kinds();
   test_errors();
+  test_back_to_back();
   test_unsynced_writes();
   test_sync_and_commit();
   test_swap_timing();
