@@ -170,8 +170,12 @@ Control
 ~~~~~~~
 
 The control unit holds the crossing timer, both configuration banks and the APB slave.
-Accesses to the LUT, histogram and spy windows become requests on one LUT bus, which the
-owning unit serves in a cycle without a datapath read. The write hold after a swap and the
+The slave decodes and checks every access in its setup phase into registers, and the access
+phase works from those registers alone. A register access therefore completes with no wait
+state while ``pready_o`` and ``pslverr_o`` come from a few gates after those registers, not
+from the address port. Accesses to the LUT, histogram and spy windows become requests on one
+LUT bus, issued at the end of the setup phase, which the owning unit serves in a cycle
+without a datapath read. The write hold after a swap and the
 waits after a resync are counted from the launches, using ``OUT_LATENCY``.
 
 Memories
