@@ -43,6 +43,7 @@ module tsk_out
   localparam int unsigned PosW = $clog2(RowsPerSlot);
   localparam int unsigned InfoPos = RowsPerSlot - 1;
   localparam int unsigned JetBits = $bits(fjet_t);
+  localparam int unsigned WordsPerJet = 3;
   localparam int unsigned RowBits = OutLanes * JetBits;
   localparam int unsigned LastPair = PairsPerCrossing - 1;
   localparam int unsigned LastWord = WordsPerFrame - 1;
@@ -154,12 +155,18 @@ module tsk_out
   logic [SeedCountW-1:0] seed_q;
   slot_t summary_slot;
 
+  // The CRC trees take their own copies of each valid bit, one per word of the jet, because
+  // the bit gates every bit of its words there and would otherwise drive about 80 loads.
+  (* keep *) logic [NumJets-1:0][WordsPerJet-1:0] crc_valid_q;
+
   always_ff @(posedge clk_i) begin
     if (fjet_valid_i) begin
       for (int p = 0; p < PairsPerCrossing; p++) begin
         if (fjet_pair_i == 3'(p)) begin
-          jets_q[2*p]   <= fjet_i[0];
+          jets_q[2*p] <= fjet_i[0];
           jets_q[2*p+1] <= fjet_i[1];
+          crc_valid_q[2*p] <= {WordsPerJet{fjet_i[0].valid}};
+          crc_valid_q[2*p+1] <= {WordsPerJet{fjet_i[1].valid}};
         end
       end
       ctx_q  <= fjet_ctx_i;
@@ -195,6 +202,8 @@ module tsk_out
   always_comb begin
     logic err;
     logic [MsgBits-1:0] msg;
+    int unsigned jet_index;
+    fjet_t crc_jet;
 
     info_new = '0;
     info_new.ctx = ctx_q;
@@ -208,8 +217,10 @@ module tsk_out
       msg[MsgBits-1-:HeaderBits] =
           header_low(err, 2'(k), info_new.jet_count, ctx_q.bank, ctx_q.first, ctx_q.xing);
       for (int w = 1; w < WordsPerFrame - 1; w++) begin
-        msg[MsgBits-HeaderBits-32*(w-1)-1-:32] =
-            jet_word(jets_q[JetsPerOutLane*k+(w-1)/3], 2'((w - 1) % 3));
+        jet_index = JetsPerOutLane * k + (w - 1) / WordsPerJet;
+        crc_jet = jets_q[jet_index];
+        crc_jet.valid = crc_valid_q[jet_index][(w-1)%WordsPerJet];
+        msg[MsgBits-HeaderBits-32*(w-1)-1-:32] = jet_word(crc_jet, 2'((w - 1) % WordsPerJet));
       end
       msg[31:0] = last_word(2'(k), ctx_q.lane_mask, ctx_q.err, ctx_q.vtx_valid, ctx_q.zbin,
                             summary_q, seed_q);
