@@ -111,6 +111,30 @@ Top-level tests
      - bc0 and an APB access in the first cycle after reset
    * - ``apb_access``
      - every PSLVERR case and back-to-back and spaced LUT accesses
+   * - ``apb_back_to_back``
+     - accesses with PSEL held high, each setup phase in the cycle after the previous access
+       completes. Reads and writes of plain registers, banked registers and LUT entries are
+       mixed under traffic, with accesses ending with PSLVERR next to good ones and ERR.4 read
+       between them. The PSLVERR cases are those of the specification other than a spy memory
+       access during a capture or playback. A banked write that completes in a swap cycle and
+       a LUT write accepted in the cycle before a swap must land in the bank that was the
+       shadow bank. Writes after a swap must be held with ``pready_o`` low until the old
+       bank's last frame has been sent (``OUT_LATENCY`` cycles after the swap), with
+       ``STATUS.HOLD`` high before them and low after. Register accesses take no wait state,
+       whether they end with PSLVERR or not, and every other access completes within 32 cycles
+       of its setup phase or of the end of its hold
+   * - ``apb_after_reset``
+     - a read, a register write, a banked write, a LUT write, a LUT read and an access ending
+       with PSLVERR, each with its setup phase at edge 3 after reset and followed back to back
+       by reads of reset values and of the data written. Reset also falls between the setup
+       and access edges of a register write and of a LUT read, in the wait states of a LUT
+       read, and during held writes to a LUT entry and to ``SEED_THR``. The held LUT write must
+       not land
+   * - ``apb_write_read``
+     - a write followed at once by a read of the same location, some after a second write, for
+       every read-write register, the first, last and four random entries of each LUT, and
+       spy memory words, before synchronization and under traffic. Each read must return the
+       field of the last write with the other bits 0
    * - ``lane_errors``, ``skew``, ``stuck_orbit``
      - every error kind with masks and recovery, skew limits, a lane stuck past an orbit
    * - ``commit_sweep``

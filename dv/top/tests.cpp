@@ -4,6 +4,9 @@
 #include <chrono>
 #include <cstdio>
 #include <map>
+#include <memory>
+#include <string>
+#include <vector>
 
 namespace tsk {
 
@@ -1740,6 +1743,685 @@ void test_halo_playback(Env& env) {
   env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0, "live lanes recovered");
 }
 
+// Back-to-back APB bursts
+
+enum class Wait { kNone, kBounded, kHeld };
+
+struct BurstAccess {
+  bool write = false;
+  uint32_t addr = 0, data = 0, strb = 0xF;
+  bool error = false;
+  Wait wait = Wait::kNone;
+  int64_t hold_end = 0;  // first cycle in which a held write may complete
+  bool compare = false;
+  uint32_t expect = 0, mask = ~0u;
+  std::shared_ptr<ApbTxn> txn;
+};
+
+struct BurstStats {
+  uint64_t accesses = 0, bursts = 0, errors = 0, waited = 0, held = 0;
+  int64_t most_waits = 0;
+  int64_t held_low = INT64_MAX, held_high = INT64_MIN;  // completion relative to the hold end
+};
+
+bool in_table(uint32_t a, uint32_t base, uint32_t entries) {
+  return a >= base && a < base + 4 * entries && !(a & 3);
+}
+
+bool is_register(uint32_t a) {
+  if (a & 3) return false;
+  return a <= kOrbitLenActive || (a >= kWindow && a <= kHistShift) || in_table(a, kZEdge, 15) ||
+         in_table(a, kEtEdge, 15) || a == kMonCtrl || a == kSpyCtrl;
+}
+
+// Field of a read-write location, as the register tables give it
+uint32_t field_mask(uint32_t a) {
+  switch (a) {
+    case kIrqEn:
+      return 0x3F;
+    case kOrbitLen:
+    case kRecover:
+    case kEMin:
+      return 0xFFF;
+    case kWindow:
+      return 0x3;
+    case kSeedThr:
+      return 0x3FF;
+    case kPuEn:
+      return 0x1;
+    case kT0:
+      return 0xFFFF;
+    case kTMax:
+      return 0x1FFF;
+    case kFracMin:
+      return 0x1FF;
+    case kHistShift:
+      return 0x7;
+    default:
+      break;
+  }
+  if (in_table(a, kZEdge, 15)) return 0xFFF;
+  if (in_table(a, kEtEdge, 15)) return 0x1FFFF;
+  if (in_table(a, kOffset, kOffsetEntries) || in_table(a, kWeight, kWeightEntries)) return 0xFFFF;
+  if (in_table(a, kWalk, kWalkEntries) || in_table(a, kPath, kPathEntries)) return 0x1FFF;
+  if (in_table(a, kThrDelayed, kThrEntries) || in_table(a, kThrEarly, kThrEntries)) return 0x3FFFF;
+  if (a >= kSpyData && a < kSpyVtx) return (a & 4) ? 0x3 : 0xFFFFFFFF;
+  if (a >= kSpyVtx) return 0x1FFF;
+  return 0;
+}
+
+// The field of a bank that a banked register or LUT entry holds
+uint32_t* bank_field(Bank& b, uint32_t a) {
+  switch (a) {
+    case kWindow:
+      return &b.window;
+    case kSeedThr:
+      return &b.seed_thr;
+    case kPuEn:
+      return &b.pu_en;
+    case kT0:
+      return &b.t0;
+    case kEMin:
+      return &b.e_min;
+    case kTMax:
+      return &b.t_max;
+    case kFracMin:
+      return &b.frac_min;
+    case kHistShift:
+      return &b.hist_shift;
+    default:
+      break;
+  }
+  if (in_table(a, kZEdge, 15)) return &b.z_edge[(a - kZEdge) / 4];
+  if (in_table(a, kEtEdge, 15)) return &b.et_edge[(a - kEtEdge) / 4];
+  if (in_table(a, kOffset, kOffsetEntries)) return &b.offset[(a - kOffset) / 4];
+  if (in_table(a, kWalk, kWalkEntries)) return &b.walk[(a - kWalk) / 4];
+  if (in_table(a, kPath, kPathEntries)) return &b.path[(a - kPath) / 4];
+  if (in_table(a, kWeight, kWeightEntries)) return &b.weight[(a - kWeight) / 4];
+  if (in_table(a, kThrDelayed, kThrEntries)) return &b.thr_delayed[(a - kThrDelayed) / 4];
+  if (in_table(a, kThrEarly, kThrEntries)) return &b.thr_early[(a - kThrEarly) / 4];
+  return nullptr;
+}
+
+// A random location of a banked table, one of the six LUTs or one of the edge registers
+uint32_t random_banked(Rng& rng, bool lut) {
+  switch (rng.uniform(0, lut ? 5 : 7)) {
+    case 0: return kOffset + 4 * rng.uniform(0, kOffsetEntries - 1);
+    case 1: return kWalk + 4 * rng.uniform(0, kWalkEntries - 1);
+    case 2: return kPath + 4 * rng.uniform(0, kPathEntries - 1);
+    case 3: return kWeight + 4 * rng.uniform(0, kWeightEntries - 1);
+    case 4: return kThrDelayed + 4 * rng.uniform(0, kThrEntries - 1);
+    case 5: return kThrEarly + 4 * rng.uniform(0, kThrEntries - 1);
+    case 6: return kZEdge + 4 * rng.uniform(0, 14);
+    default: return kEtEdge + 4 * rng.uniform(0, 14);
+  }
+}
+
+// Accesses posted with no idle cycle between them, so that PSEL stays high from the first
+// setup phase to the last completion
+class Burst {
+ public:
+  Burst(Env& env, BurstStats& stats) : env_(env), stats_(stats) {}
+
+  BurstAccess& read(uint32_t addr, uint32_t expect, uint32_t mask = ~0u) {
+    BurstAccess& a = add(false, addr, 0, 0xF);
+    a.compare = true;
+    a.expect = expect;
+    a.mask = mask;
+    return a;
+  }
+  BurstAccess& read_any(uint32_t addr) { return add(false, addr, 0, 0xF); }
+  BurstAccess& write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
+    return add(true, addr, data, strb);
+  }
+  BurstAccess& bad_read(uint32_t addr) {
+    BurstAccess& a = add(false, addr, 0, 0xF);
+    a.error = true;
+    return a;
+  }
+  BurstAccess& bad_write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
+    BurstAccess& a = add(true, addr, data, strb);
+    a.error = true;
+    return a;
+  }
+  BurstAccess& held_write(uint32_t addr, uint32_t data, int64_t hold_end) {
+    BurstAccess& a = add(true, addr, data, 0xF);
+    a.wait = Wait::kHeld;
+    a.hold_end = hold_end;
+    return a;
+  }
+
+  // Post every access, the first after first_idle idle cycles, and run until the last is done
+  void run(const std::string& name, int first_idle = 0, int64_t limit = 20000) {
+    name_ = name;
+    env_.check(env_.apb.idle(), name_ + ": APB queue empty before the burst");
+    for (size_t i = 0; i < steps.size(); ++i)
+      steps[i].txn = env_.apb_post(steps[i].write, steps[i].addr, steps[i].data, steps[i].strb,
+                                   i == 0 ? first_idle : 0);
+    const auto last = steps.back().txn;
+    env_.run_until([&] { return last->done; }, limit, name_);
+    check();
+  }
+
+  int64_t setup(size_t i) const { return steps[i].txn->setup; }
+  int64_t end(size_t i) const { return steps[i].txn->end; }
+
+  std::vector<BurstAccess> steps;
+  int err4 = -1;  // ERR.4 ahead of the burst, -1 when unknown
+
+ private:
+  BurstAccess& add(bool write, uint32_t addr, uint32_t data, uint32_t strb) {
+    BurstAccess a;
+    a.write = write;
+    a.addr = addr;
+    a.data = data;
+    a.strb = strb;
+    a.wait = is_register(addr) ? Wait::kNone : Wait::kBounded;
+    steps.push_back(a);
+    return steps.back();
+  }
+
+  void check() {
+    ++stats_.bursts;
+    int err4 = this->err4;
+    for (size_t i = 0; i < steps.size(); ++i) {
+      const BurstAccess& s = steps[i];
+      const ApbTxn& t = *s.txn;
+      char text[96];
+      std::snprintf(text, sizeof text, "%s: access %zu (%s %05x)", name_.c_str(), i,
+                    s.write ? "write" : "read", s.addr);
+      const std::string what = text;
+      if (!t.done) {
+        env_.check(false, what + " did not complete");
+        return;
+      }
+      ++stats_.accesses;
+      if (i > 0 && t.setup != steps[i - 1].txn->end + 1)
+        env_.check(false, what + ": setup phase in cycle " + std::to_string(t.setup) +
+                              ", the previous access completed in cycle " +
+                              std::to_string(steps[i - 1].txn->end));
+      const int64_t waits = t.end - t.setup - 1;
+      switch (s.wait) {
+        case Wait::kNone:
+          env_.check(waits == 0, what + ": " + std::to_string(waits) + " wait states");
+          break;
+        case Wait::kBounded:
+          ++stats_.waited;
+          stats_.most_waits = std::max(stats_.most_waits, waits);
+          env_.check(t.end - t.setup <= 32,
+                     what + ": completed " + std::to_string(t.end - t.setup) +
+                         " cycles after its setup phase, more than 32");
+          break;
+        case Wait::kHeld:
+          ++stats_.held;
+          stats_.held_low = std::min(stats_.held_low, t.end - s.hold_end);
+          stats_.held_high = std::max(stats_.held_high, t.end - s.hold_end);
+          env_.check(t.end >= s.hold_end,
+                     what + ": held write completed in cycle " + std::to_string(t.end) +
+                         ", before the hold ends in cycle " + std::to_string(s.hold_end));
+          env_.check(t.end - s.hold_end <= 32,
+                     what + ": held write completed " + std::to_string(t.end - s.hold_end) +
+                         " cycles after the hold ended");
+          break;
+      }
+      env_.check(t.slverr == s.error,
+                 what + ": pslverr " + std::to_string(t.slverr) + ", expected " +
+                     std::to_string(s.error));
+      if (t.slverr) ++stats_.errors;
+      if (!s.write && t.slverr) env_.check(t.rdata == 0, what + ": errored read returned data");
+      if (s.compare && !t.slverr && ((t.rdata ^ s.expect) & s.mask))
+        env_.check(false, what + ": read " + hex_of(t.rdata) + ", expected " + hex_of(s.expect) +
+                              " under mask " + hex_of(s.mask));
+      if (!s.write && s.addr == kErr && !t.slverr && err4 >= 0)
+        env_.check(int(t.rdata >> 4 & 1) == err4,
+                   what + ": ERR.4 reads " + std::to_string(t.rdata >> 4 & 1) + ", expected " +
+                       std::to_string(err4));
+      if (t.slverr)
+        err4 = 1;
+      else if (s.write && s.addr == kErr && (s.data & 0x10))
+        err4 = 0;
+    }
+  }
+
+  Env& env_;
+  BurstStats& stats_;
+  std::string name_;
+};
+
+void print_stats(const char* test, const BurstStats& s) {
+  std::printf("%s: %llu accesses in %llu bursts, %llu with PSLVERR, %llu waited (at most %lld "
+              "wait states)",
+              test, static_cast<unsigned long long>(s.accesses),
+              static_cast<unsigned long long>(s.bursts), static_cast<unsigned long long>(s.errors),
+              static_cast<unsigned long long>(s.waited), static_cast<long long>(s.most_waits));
+  if (s.held)
+    std::printf(", %llu held, completed %lld to %lld cycles after the hold end",
+                static_cast<unsigned long long>(s.held), static_cast<long long>(s.held_low),
+                static_cast<long long>(s.held_high));
+  std::printf("\n");
+}
+
+// Arm a commit just after a crossing-0 launch and return the launch that will swap the banks
+int64_t arm_commit(Env& env, BurstStats& stats, uint32_t status) {
+  env.run_until([&] { return env.model.last_x0_launch() == env.model.cycle(); },
+                11 * int64_t(env.model.orbit_len_active()) + OUT_LATENCY + 20, "crossing 0");
+  const int64_t swap = env.model.last_x0_launch() + 11 * int64_t(env.model.orbit_len_active());
+  Burst b(env, stats);
+  b.write(kCtrl, 1);
+  b.read(kCtrl, 1, 1);
+  b.read(kStatus, status | 0x2, 0x1F);
+  b.run("commit");
+  return swap;
+}
+
+void test_apb_back_to_back(Env& env) {
+  BurstStats stats;
+  Rng local(env.rng.bits());
+  bring_up(env, 32, standard_bank(env));
+  env.run(11 * 40);
+  auto shadow = [&]() -> Bank& { return env.loaded[env.model.active_bank() ^ 1]; };
+
+  // Plain registers
+  {
+    Burst b(env, stats);
+    b.write(kErr, 0x10);
+    b.read(kId, 0x54534B31);
+    b.write(kIrqEn, 0xFFFFFFD5);
+    b.read(kIrqEn, 0x15);
+    b.write(kRecover, 20);
+    b.read(kOrbitLen, 32);
+    b.read(kRecover, 20);
+    b.read(kVersion, 0x00010001);
+    b.read_any(kErr);
+    b.write(kOrbitLen, 40);
+    b.write(kIrqEn, 0);
+    b.read(kOrbitLen, 40);
+    b.read(kOrbitLenActive, 32);
+    b.read(kStatus, 1, 0x1F);
+    b.write(kOrbitLen, 32);
+    b.write(kRecover, 16);
+    b.read(kIrqEn, 0);
+    b.run("plain registers");
+  }
+
+  // PSLVERR next to good accesses
+  {
+    Burst b(env, stats);
+    const uint32_t walk = kWalk + 4 * local.uniform(0, kWalkEntries - 1);
+    b.write(kErr, 0x10);
+    b.bad_read(0x34);
+    b.read(kId, 0x54534B31);
+    b.read_any(kErr);
+    b.write(kErr, 0x10);
+    b.read_any(kErr);
+    b.write(kIrqEn, 0x3);
+    b.bad_write(kId, 1);
+    b.read(kIrqEn, 0x3);
+    b.bad_write(kIrqEn, 0x7, 0x7);
+    b.read(kIrqEn, 0x3);
+    b.write(kErr, 0x10);
+    b.bad_write(kErr, 0x10, 0x3);
+    b.read_any(kErr);
+    b.write(kErr, 0x10);
+    b.bad_read(0x2);
+    b.bad_write(kFracMin, 257);
+    b.read(kFracMin, shadow().frac_min);
+    b.bad_read(kOffset + 4 * kOffsetEntries);
+    b.read(walk, shadow().walk[(walk - kWalk) / 4]);
+    b.bad_read(kSnapOrbit);
+    b.write(kSeedThr, 5);
+    b.read(kSeedThr, 5);
+    b.bad_write(kOrbitLen, 31);
+    b.read(kOrbitLen, 32);
+    b.bad_write(kSeedThr, 6, 0xE);
+    b.read(kSeedThr, 5);
+    b.bad_read(kThrEarly + 4 * kThrEntries);
+    b.read_any(kErr);
+    b.bad_write(kRecover, 0);
+    b.write(kErr, 0x10);
+    b.read(kRecover, 16);
+    b.read_any(kErr);
+    b.bad_read(0xFFFFC);
+    b.bad_write(kSpyCtrl, 3);
+    b.read(kSpyCtrl, 0);
+    b.bad_read(kHist + 4 * 5);
+    b.read_any(kErr);
+    b.write(kErr, 0x10);
+    b.run("PSLVERR next to good accesses");
+    shadow().seed_thr = 5;
+  }
+
+  // Banked registers and LUT entries in random order, with reads of locations just written
+  for (int round = 0; round < 30; ++round) {
+    Burst b(env, stats);
+    std::map<uint32_t, uint32_t> written;
+    std::vector<uint32_t> addresses;
+    for (int i = 0; i < 12; ++i) {
+      uint32_t a = 0;
+      if (!addresses.empty() && local.chance(0.4))
+        a = addresses[local.uniform(0, int(addresses.size()) - 1)];
+      else
+        a = random_banked(local, local.chance(0.7));
+      addresses.push_back(a);
+      if (local.chance(0.5)) {
+        const uint32_t d = local.bits();
+        b.write(a, d);
+        written[a] = d & field_mask(a);
+      } else {
+        auto hit = written.find(a);
+        b.read(a, hit != written.end() ? hit->second : *bank_field(shadow(), a));
+      }
+    }
+    b.run("banked round " + std::to_string(round));
+    for (auto& [a, d] : written) *bank_field(shadow(), a) = d;
+  }
+
+  // Swaps, without traffic, so that a write that meets a swap cannot change a crossing's physics.
+  // Bank p is active at first and q is the shadow bank.
+  env.traffic(false);
+  env.run(11 * 3);
+  const uint32_t seed_thr = 0x155, t0 = 0x8123, walk_early = 0x0AAA, walk_held = 0x1555;
+  const uint32_t walk = kWalk + 4 * local.uniform(0, kWalkEntries - 1);
+  const uint32_t walk_index = (walk - kWalk) / 4;
+  const uint32_t p = uint32_t(env.model.active_bank()), q = p ^ 1;
+  Bank& bank_p = env.loaded[p];
+  Bank& bank_q = env.loaded[q];
+
+  // First swap: a SEED_THR write that completes in the swap cycle goes to q, then a held T0
+  // write goes to p
+  int64_t swap = arm_commit(env, stats, 0x1 | p << 2);
+  {
+    env.run(swap - 4 - env.cycle);
+    Burst b(env, stats);
+    b.read(kId, 0x54534B31);
+    b.write(kSeedThr, seed_thr);
+    b.read(kStatus, 0x11 | q << 2, 0x1F);
+    b.read(kSeedThr, bank_p.seed_thr);
+    b.read(kT0, bank_p.t0);
+    b.write(kIrqEn, 0x10);
+    b.read(walk, bank_p.walk[walk_index]);
+    b.held_write(kT0, t0, swap + OUT_LATENCY);
+    b.read(kT0, t0);
+    b.read(kStatus, 0x01 | q << 2, 0x1F);
+    b.read(kSeedThr, bank_p.seed_thr);
+    b.read(kIrqEn, 0x10);
+    b.write(kIrqEn, 0);
+    b.run("first swap", 0, OUT_LATENCY + 400);
+    env.check(b.setup(1) == swap - 1 && b.end(1) == swap,
+              "SEED_THR write completes in the swap cycle " + std::to_string(swap));
+    bank_q.seed_thr = seed_thr;
+    bank_p.t0 = t0;
+  }
+
+  // Second swap: a WALK write accepted in the cycle before it goes to p, then a held one to q
+  swap = arm_commit(env, stats, 0x1 | q << 2);
+  {
+    env.run(swap - 4 - env.cycle);
+    Burst b(env, stats);
+    b.read(kId, 0x54534B31);
+    b.write(walk, walk_early);
+    b.read(walk, bank_q.walk[walk_index]);
+    b.read(kStatus, 0x11 | p << 2, 0x1F);
+    b.read(kSeedThr, seed_thr);
+    b.held_write(walk, walk_held, swap + OUT_LATENCY);
+    b.read(walk, walk_held);
+    b.read(kStatus, 0x01 | p << 2, 0x1F);
+    b.run("second swap", 0, OUT_LATENCY + 400);
+    env.check(b.setup(1) == swap - 1, "WALK write accepted in the cycle before the swap");
+    bank_p.walk[walk_index] = walk_early;
+    bank_q.walk[walk_index] = walk_held;
+  }
+
+  // Third swap brings p back as the shadow bank
+  swap = arm_commit(env, stats, 0x1 | p << 2);
+  {
+    env.run(swap + 1 - env.cycle);
+    Burst b(env, stats);
+    b.read(kStatus, 0x11 | q << 2, 0x1F);
+    b.read(walk, walk_early);
+    b.read(kT0, t0);
+    b.read(kSeedThr, bank_p.seed_thr);
+    b.run("third swap", 0, OUT_LATENCY + 400);
+  }
+
+  // Traffic again, on the bank the swaps left active
+  env.traffic(true);
+  env.run(OUT_LATENCY + 11 * 20);
+  for (int round = 0; round < 10; ++round) {
+    Burst b(env, stats);
+    b.write(kErr, 0x10);
+    for (int i = 0; i < 8; ++i) {
+      const uint32_t a = random_banked(local, true);
+      const uint32_t d = local.bits();
+      b.write(a, d);
+      b.read(a, d & field_mask(a));
+      *bank_field(shadow(), a) = d & field_mask(a);
+      if (local.chance(0.3)) b.bad_read(a + 2);
+      if (local.chance(0.3)) b.read_any(kErr);
+    }
+    b.read_any(kErr);
+    b.run("traffic round " + std::to_string(round));
+  }
+  print_stats("apb_back_to_back", stats);
+}
+
+void test_apb_after_reset(Env& env) {
+  BurstStats stats;
+  Rng local(env.rng.bits());
+  const uint32_t offset = kOffset + 4 * local.uniform(0, kOffsetEntries - 1);
+  const uint32_t weight = kWeight + 4 * local.uniform(0, kWeightEntries - 1);
+  const uint32_t offset_value = local.bits() & 0xFFFF, weight_value = local.bits() & 0xFFFF;
+
+  // Run a burst whose first setup phase is edge 3, counting the first rising edge with rst_ni
+  // high as edge 1. ERR reads 0 after reset.
+  auto from_edge_3 = [&](Burst& b, const std::string& name) {
+    const int64_t edge_3 = env.cycle + 3;
+    b.err4 = 0;
+    b.run(name, 2);
+    env.check(b.setup(0) == edge_3, name + ": first setup phase in cycle " +
+                                        std::to_string(b.setup(0)) + ", edge 3 is cycle " +
+                                        std::to_string(edge_3));
+  };
+
+  env.reset();
+  {
+    Burst b(env, stats);
+    b.read(kId, 0x54534B31);
+    b.write(kIrqEn, 0x2A);
+    b.read(kIrqEn, 0x2A);
+    b.read(kStatus, 0);
+    b.read(kTMax, 4096);
+    b.write(offset, offset_value);
+    b.read(offset, offset_value);
+    b.bad_read(0x34);
+    b.read_any(kErr);
+    b.write(kErr, 0x10);
+    b.read_any(kErr);
+    from_edge_3(b, "read at edge 3");
+  }
+
+  env.reset(1);
+  {
+    Burst b(env, stats);
+    b.write(kIrqEn, 0x15);
+    b.read(kIrqEn, 0x15);
+    b.read(kOrbitLen, 3564);
+    b.read(offset, offset_value);
+    from_edge_3(b, "register write at edge 3");
+  }
+
+  env.reset(3);
+  {
+    Burst b(env, stats);
+    b.write(kTMax, 100);
+    b.read(kTMax, 100);
+    b.read(kSeedThr, 0);
+    b.read(kIrqEn, 0);
+    from_edge_3(b, "banked write at edge 3");
+  }
+
+  env.reset();
+  {
+    Burst b(env, stats);
+    b.write(weight, weight_value);
+    b.read(weight, weight_value);
+    b.read(offset, offset_value);
+    b.read(kTMax, 4096);
+    from_edge_3(b, "LUT write at edge 3");
+  }
+
+  env.reset();
+  {
+    Burst b(env, stats);
+    b.read(offset, offset_value);
+    b.read(weight, weight_value);
+    from_edge_3(b, "LUT read at edge 3");
+  }
+
+  env.reset();
+  {
+    Burst b(env, stats);
+    b.bad_write(kId, 1);
+    b.read_any(kErr);
+    b.read(kId, 0x54534B31);
+    from_edge_3(b, "PSLVERR at edge 3");
+  }
+
+  // Reset falling between the setup edge and the access edge
+  for (uint32_t a : {uint32_t(kIrqEn), offset}) {
+    env.apb_write(kIrqEn, 0x3F);
+    auto cut = env.apb_post(a == kIrqEn, a, 0x3F, 0xF, 0);
+    env.run_until([&] { return cut->setup != 0; }, 20, "setup phase");
+    env.reset(2);
+    Burst b(env, stats);
+    b.read(kIrqEn, 0);
+    b.read(offset, offset_value);
+    from_edge_3(b, "after reset in the access phase of " + hex_of(a));
+  }
+
+  // Reset in the wait states of a LUT read, which may also complete with none
+  bool cut = false;
+  for (int attempt = 0; attempt < 20 && !cut; ++attempt) {
+    auto read = env.apb_post(false, offset, 0, 0xF, 0);
+    env.run_until([&] { return read->setup != 0; }, 20, "setup phase");
+    env.run(1);
+    if (read->done) continue;
+    cut = true;
+    env.reset(2);
+  }
+  env.check(cut, "a LUT read with a wait state to cut by reset");
+  {
+    Burst b(env, stats);
+    b.read(offset, offset_value);
+    b.write(offset, offset_value ^ 1);
+    b.read(offset, offset_value ^ 1);
+    b.write(offset, offset_value);
+    from_edge_3(b, "after reset in the wait states of a LUT read");
+  }
+
+  // Reset during held writes, the first at a random point of the hold and the second just
+  // before its end
+  const uint32_t other = (offset_value ^ 0x5A5A) & 0xFFFF;
+  for (int round = 0; round < 2; ++round) {
+    env.run(2);
+    env.apb_write(kOrbitLen, 32);
+    env.bc0_at(env.cycle + 5);
+    env.run_until([&] { return env.model.synced(); }, 100, "synchronization");
+    const int64_t swap = arm_commit(env, stats, 0x1);
+    env.run(swap + 1 - env.cycle);
+    const uint32_t a = round == 0 ? offset : uint32_t(kSeedThr);
+    auto held = env.apb_post(true, a, other, 0xF, 0);
+    const int64_t fall =
+        round == 0 ? swap + local.uniform(20, OUT_LATENCY - 20) : swap + OUT_LATENCY - 2;
+    env.run(fall - env.cycle);
+    env.check(held->setup == swap + 2 && !held->done,
+              "write to " + hex_of(a) + " held when reset falls in cycle " + std::to_string(fall));
+    env.reset(round == 0 ? 4 : 1);
+    Burst b(env, stats);
+    b.read(offset, offset_value);
+    b.read(kSeedThr, 0);
+    b.read(kStatus, 0);
+    b.write(a, other);
+    b.read(a, other & field_mask(a));
+    b.read(kOrbitLen, 3564);
+    from_edge_3(b, "after reset in a held write to " + hex_of(a));
+    env.apb_write(offset, offset_value);
+  }
+  print_stats("apb_after_reset", stats);
+}
+
+void test_apb_write_read(Env& env) {
+  BurstStats stats;
+  Rng local(env.rng.bits());
+  auto value_for = [&](uint32_t a) -> uint32_t {
+    switch (a) {
+      case kOrbitLen:
+        return uint32_t(local.uniform(32, 4095));
+      case kRecover:
+        return uint32_t(local.uniform(1, 4095));
+      case kFracMin:
+        return uint32_t(local.uniform(0, 256));
+      default:
+        return local.bits();
+    }
+  };
+
+  // Every read-write register, the first, last and four random entries of each LUT, and spy
+  // memory words
+  std::vector<uint32_t> addresses = {kIrqEn, kOrbitLen, kRecover, kWindow,  kSeedThr, kPuEn,
+                                     kT0,    kEMin,     kTMax,    kFracMin, kHistShift};
+  for (int i = 0; i < 15; ++i) {
+    addresses.push_back(kZEdge + 4 * i);
+    addresses.push_back(kEtEdge + 4 * i);
+  }
+  const std::pair<uint32_t, int> tables[] = {
+      {kOffset, kOffsetEntries}, {kWalk, kWalkEntries},       {kPath, kPathEntries},
+      {kWeight, kWeightEntries}, {kThrDelayed, kThrEntries}, {kThrEarly, kThrEntries}};
+  for (const auto& [base, entries] : tables) {
+    addresses.push_back(base);
+    addresses.push_back(base + 4 * (entries - 1));
+    for (int i = 0; i < 4; ++i) addresses.push_back(base + 4 * local.uniform(1, entries - 2));
+  }
+  for (int i = 0; i < 2; ++i) {
+    const uint32_t word = kSpyData + 8 * (512 * local.uniform(0, kLanes - 1) +
+                                          local.uniform(0, 11 * SPY_DEPTH + 7));
+    addresses.push_back(word);
+    addresses.push_back(word + 4);
+    addresses.push_back(kSpyVtx + 4 * local.uniform(0, SPY_DEPTH - 1));
+  }
+
+  auto pairs = [&](const std::string& name) {
+    for (int pass = 0; pass < 2; ++pass) {
+      for (size_t i = addresses.size(); i > 1; --i)
+        std::swap(addresses[i - 1], addresses[local.uniform(0, int(i) - 1)]);
+      Burst b(env, stats);
+      for (uint32_t a : addresses) {
+        uint32_t d = value_for(a);
+        if (local.chance(0.25)) {
+          b.write(a, d);
+          d = value_for(a);
+        }
+        b.write(a, d);
+        b.read(a, d & field_mask(a));
+        if (local.chance(0.25)) b.read(a, d & field_mask(a));
+      }
+      b.run(name + " pass " + std::to_string(pass), 0, 60000);
+    }
+  };
+
+  // Before synchronization, writes go to both banks
+  env.reset();
+  env.run(2);
+  pairs("not synchronized");
+
+  // Synchronized with traffic, writes and reads address the shadow bank while the datapath reads
+  // the active one
+  bring_up(env, 32, standard_bank(env));
+  env.run(11 * 40);
+  pairs("synchronized");
+  print_stats("apb_write_read", stats);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& test_cases() {
@@ -1780,6 +2462,9 @@ const std::vector<TestCase>& test_cases() {
       {"halo_neighbour_reset", 200000, test_halo_neighbour_reset},
       {"halo_strap_change", 200000, test_halo_strap_change},
       {"halo_playback", 300000, test_halo_playback},
+      {"apb_back_to_back", 300000, test_apb_back_to_back},
+      {"apb_after_reset", 30000, test_apb_after_reset},
+      {"apb_write_read", 300000, test_apb_write_read},
   };
   return cases;
 }
