@@ -69,31 +69,27 @@ void ApbDriver::observe(int64_t cycle, const ApbOut& out) {
 
 // Lanes and vertex
 
-void LaneDriver::put(int lane, int64_t cycle, bool sof, uint32_t data) {
-  words_[lane][cycle] = {sof, data};
-}
-
-void LaneDriver::schedule(const LaneFrame& f, Rng& rng) {
-  int64_t at = f.launch + f.skew;
+template <int kCount, typename Mask>
+void LinkDriver<kCount, Mask>::schedule(const LaneFrame& f, Rng& rng) {
+  auto& queue = words_[f.*link_];
+  int64_t at = f.launch + f.skew + delay_;
   for (int i = 0; i < f.length; ++i) {
-    put(f.lane, at, i == 0, i < kWords ? f.words[i] : rng.bits());
+    queue[at] = {i == 0, i < kWords ? f.words[i] : rng.bits()};
     ++at;
     if (i < int(f.pauses.size())) at += f.pauses[i];
   }
 }
 
-int64_t LaneDriver::last_cycle(int lane) const {
-  return words_[lane].empty() ? -1 : words_[lane].rbegin()->first;
-}
-
-void LaneDriver::clear() {
+template <int kCount, typename Mask>
+void LinkDriver<kCount, Mask>::clear() {
   for (auto& w : words_) w.clear();
 }
 
-void LaneDriver::drive(int64_t cycle, PortsIn& in, Rng& rng) {
-  in.lane_valid = in.lane_sof = 0;
-  for (int lane = 0; lane < kLanes; ++lane) {
-    auto& queue = words_[lane];
+template <int kCount, typename Mask>
+void LinkDriver<kCount, Mask>::drive(int64_t cycle, PortsIn& in, Rng& rng) {
+  in.*valid_ = in.*sof_ = 0;
+  for (int link = 0; link < kCount; ++link) {
+    auto& queue = words_[link];
     while (!queue.empty() && queue.begin()->first < cycle) queue.erase(queue.begin());
     bool valid = false, sof = !quiet_idle && rng.chance(0.5);
     uint32_t data = quiet_idle ? 0 : rng.bits();
@@ -103,62 +99,26 @@ void LaneDriver::drive(int64_t cycle, PortsIn& in, Rng& rng) {
       data = queue.begin()->second.second;
       queue.erase(queue.begin());
     }
-    if (stuck[lane] == Stuck::kGarbage) {
-      valid = true;
-      sof = false;
-      data = rng.bits();
-    } else if (stuck[lane] == Stuck::kLow) {
-      valid = false;
-    }
-    if (valid) in.lane_valid |= uint64_t(1) << lane;
-    if (sof) in.lane_sof |= uint64_t(1) << lane;
-    in.lane_data[lane] = data;
-  }
-}
-
-void StreamDriver::schedule(const LaneFrame& f, Rng& rng) {
-  int64_t at = f.launch + f.skew + 2;
-  for (int i = 0; i < f.length; ++i) {
-    words_[f.stream][at] = {i == 0, i < kWords ? f.words[i] : rng.bits()};
-    ++at;
-    if (i < int(f.pauses.size())) at += f.pauses[i];
-  }
-}
-
-void StreamDriver::clear() {
-  for (auto& w : words_) w.clear();
-}
-
-void StreamDriver::drive(int64_t cycle, PortsIn& in, Rng& rng) {
-  in.xchg_valid = in.xchg_sof = 0;
-  for (int stream = 0; stream < kStreams; ++stream) {
-    auto& queue = words_[stream];
-    while (!queue.empty() && queue.begin()->first < cycle) queue.erase(queue.begin());
-    bool valid = false, sof = !quiet_idle && rng.chance(0.5);
-    uint32_t data = quiet_idle ? 0 : rng.bits();
-    if (!queue.empty() && queue.begin()->first == cycle) {
-      valid = true;
-      sof = queue.begin()->second.first;
-      data = queue.begin()->second.second;
-      queue.erase(queue.begin());
-    }
-    if (noise >> stream & 1) {
+    if (noise >> link & 1) {
       valid = rng.chance(0.7);
       sof = rng.chance(0.2);
       data = rng.bits();
     }
-    if (stuck[stream] == Stuck::kGarbage) {
+    if (stuck[link] == Stuck::kGarbage) {
       valid = true;
       sof = false;
       data = rng.bits();
-    } else if (stuck[stream] == Stuck::kLow) {
+    } else if (stuck[link] == Stuck::kLow) {
       valid = false;
     }
-    if (valid) in.xchg_valid |= 1u << stream;
-    if (sof) in.xchg_sof |= 1u << stream;
-    in.xchg_data[stream] = data;
+    if (valid) in.*valid_ |= Mask(1) << link;
+    if (sof) in.*sof_ |= Mask(1) << link;
+    (in.*data_)[link] = data;
   }
 }
+
+template class LinkDriver<kLanes, uint64_t>;
+template class LinkDriver<kStreams, uint32_t>;
 
 void VertexDriver::drive(int64_t cycle, PortsIn& in, Rng& rng) {
   while (!at.empty() && at.begin()->first < cycle) at.erase(at.begin());

@@ -75,34 +75,33 @@ struct LaneFrame {
 
 enum class Stuck { kNone, kGarbage, kLow };
 
-class LaneDriver {
+// Frames on a group of links, the 36 lane inputs or the 28 in-streams. A frame goes on the
+// link that its field names, delay cycles after its launch and skew.
+template <int kCount, typename Mask>
+class LinkDriver {
  public:
-  void schedule(const LaneFrame& frame, Rng& rng);
-  void put(int lane, int64_t cycle, bool sof, uint32_t data);
-  void drive(int64_t cycle, PortsIn& in, Rng& rng);
-  void clear();
-  int64_t last_cycle(int lane) const;
-  std::array<Stuck, kLanes> stuck{};
-  bool quiet_idle = false;
-
- private:
-  std::array<std::map<int64_t, std::pair<bool, uint32_t>>, kLanes> words_;
-};
-
-// The neighbours' side of the in-streams. A frame is sent two cycles after its lane would
-// send it, so that it counts as a lane word at the lane's own skew.
-class StreamDriver {
- public:
+  using Data = std::array<uint32_t, kCount>;
+  LinkDriver(Mask PortsIn::*valid, Mask PortsIn::*sof, Data PortsIn::*data, int LaneFrame::*link,
+             int delay)
+      : valid_(valid), sof_(sof), data_(data), link_(link), delay_(delay) {}
   void schedule(const LaneFrame& frame, Rng& rng);
   void drive(int64_t cycle, PortsIn& in, Rng& rng);
   void clear();
-  std::array<Stuck, kStreams> stuck{};
-  uint32_t noise = 0;   // streams with random valid words
+  std::array<Stuck, kCount> stuck{};
+  Mask noise = 0;  // links with random valid words
   bool quiet_idle = false;
 
  private:
-  std::array<std::map<int64_t, std::pair<bool, uint32_t>>, kStreams> words_;
+  Mask PortsIn::*valid_;
+  Mask PortsIn::*sof_;
+  Data PortsIn::*data_;
+  int LaneFrame::*link_;
+  int delay_;
+  std::array<std::map<int64_t, std::pair<bool, uint32_t>>, kCount> words_;
 };
+
+using LaneDriver = LinkDriver<kLanes, uint64_t>;
+using StreamDriver = LinkDriver<kStreams, uint32_t>;
 
 // Out-stream checks by the state of the block when the lane words were sampled
 enum XchgState { kXchgReset, kXchgRelease, kXchgFirst, kXchgUnsync, kXchgSync, kXchgWait,
@@ -164,8 +163,12 @@ class Env {
 
   Model model;
   Rng rng;
-  LaneDriver lanes;
-  StreamDriver streams;
+  LaneDriver lanes{&PortsIn::lane_valid, &PortsIn::lane_sof, &PortsIn::lane_data,
+                   &LaneFrame::lane, 0};
+  // The neighbours' side of the in-streams. A frame is sent two cycles after its lane would
+  // send it, so that it counts as a lane word at the lane's own skew.
+  StreamDriver streams{&PortsIn::xchg_valid, &PortsIn::xchg_sof, &PortsIn::xchg_data,
+                       &LaneFrame::stream, 2};
   VertexDriver vertex;
   ApbDriver apb;
   EventSettings events;
