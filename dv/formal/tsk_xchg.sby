@@ -7,7 +7,8 @@ smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --top tsk_xchg_formal -I . \
-  tsk_pkg.sv tsk_xchg_pkg.sv tsk_xchg.sv tsk_xchg_ref_pkg.sv tsk_xchg_formal.sv
+  tsk_pkg.sv tsk_xchg_pkg.sv tsk_xchg.sv tsk_xchg_ref_pkg.sv tsk_formal_xchg_history.sv \
+  tsk_xchg_formal.sv
 prep -top tsk_xchg_formal
 
 [files]
@@ -16,4 +17,5 @@ prep -top tsk_xchg_formal
 ../../rtl/xchg/tsk_xchg_pkg.sv
 ../../rtl/xchg/tsk_xchg.sv
 tsk_xchg_ref_pkg.sv
+tsk_formal_xchg_history.sv
 tsk_xchg_formal.sv

@@ -15,8 +15,6 @@ module tsk_xchg_formal
     input logic                                 sync_launch_i
 );
 
-  localparam int unsigned WordW = 34;
-
   logic [NumXchgStreams-1:0] out_valid;
   logic [NumXchgStreams-1:0] out_sof;
   logic [NumXchgStreams-1:0][31:0] out_data;
@@ -74,29 +72,31 @@ module tsk_xchg_formal
 
   always_ff @(posedge clk_i) ran_q <= {ran_q[1:0], rst_ni};
 
-  // Words at the ports, the link ones kept for three cycles and the in-stream ones for one
-  logic [NumLanes-1:0][WordW-1:0] link_word;
-  logic [NumLanes-1:0][WordW-1:0] seen_word;
-  logic [NumXchgStreams-1:0][WordW-1:0] in_word;
-  logic [NumXchgStreams-1:0][WordW-1:0] out_word;
-  logic [2:0][NumLanes-1:0][WordW-1:0] link_q;
-  logic [NumXchgStreams-1:0][WordW-1:0] in_q;
+  // Port words, the link ones kept for three cycles and the in-stream ones for one
+  port_word_t [2:0][NumLanes-1:0] link_past;
+  port_word_t [NumXchgStreams-1:0] in_past;
+  port_word_t [NumXchgStreams-1:0] out_word;
+  port_word_t [NumLanes-1:0] seen_word;
 
-  always_comb begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      link_word[lane] = {lane_valid_i[lane], lane_sof_i[lane], lane_data_i[lane]};
-      seen_word[lane] = {seen_valid[lane], seen_sof[lane], seen_data[lane]};
-    end
-    for (int stream = 0; stream < NumXchgStreams; stream++) begin
-      in_word[stream]  = {xchg_valid_i[stream], xchg_sof_i[stream], xchg_data_i[stream]};
-      out_word[stream] = {out_valid[stream], out_sof[stream], out_data[stream]};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    link_q <= {link_q[1:0], link_word};
-    in_q   <= in_word;
-  end
+  tsk_formal_xchg_history u_history (
+      .clk_i       (clk_i),
+      .lane_valid_i(lane_valid_i),
+      .lane_sof_i  (lane_sof_i),
+      .lane_data_i (lane_data_i),
+      .xchg_valid_i(xchg_valid_i),
+      .xchg_sof_i  (xchg_sof_i),
+      .xchg_data_i (xchg_data_i),
+      .out_valid_i (out_valid),
+      .out_sof_i   (out_sof),
+      .out_data_i  (out_data),
+      .seen_valid_i(seen_valid),
+      .seen_sof_i  (seen_sof),
+      .seen_data_i (seen_data),
+      .link_past_o (link_past),
+      .in_past_o   (in_past),
+      .out_word_o  (out_word),
+      .seen_word_o (seen_word)
+  );
 
   // Strap held for one cycle, and the strap in force taken from it at a sync
   halo_src_t held_q;
@@ -126,7 +126,7 @@ module tsk_xchg_formal
     localparam int unsigned Lane = ref_out_lane(stream);
 
     always_comb begin
-      if (rst_ni && ran_q[1:0] == '1) assert (out_word[stream] == link_q[1][Lane]);
+      if (rst_ni && ran_q[1:0] == '1) assert (out_word[stream] == link_past[1][Lane]);
     end
   end
 
@@ -139,7 +139,7 @@ module tsk_xchg_formal
       if (Stream != NoStream) begin : g_candidate
         always_comb begin
           if (rst_ni && ran_q[0] && ref_source(lane, in_force_q) == Stream) begin
-            assert (seen_word[lane] == in_q[Stream]);
+            assert (seen_word[lane] == in_past[Stream]);
           end
         end
       end
@@ -147,7 +147,7 @@ module tsk_xchg_formal
 
     always_comb begin
       if (rst_ni && ran_q == '1 && ref_source(lane, in_force_q) == NoStream) begin
-        assert (seen_word[lane] == link_q[2][lane]);
+        assert (seen_word[lane] == link_past[2][lane]);
       end
     end
   end

@@ -22,8 +22,6 @@ module tsk_xchg_props
     input halo_src_t                            halo_src_o
 );
 
-  localparam int unsigned WordW = 34;
-
   // Strap held for one cycle, and the strap in force taken from it at a sync
   halo_src_t held_q;
   halo_src_t in_force_q;
@@ -43,29 +41,31 @@ module tsk_xchg_props
       halo_src_o == (sync_launch_i ? held_q : in_force_q))
   else $error("[%m] assertion %s failed", "a_halo_src");
 
-  // Words at the ports, the link ones kept for three cycles and the in-stream ones for one
-  logic [NumLanes-1:0][WordW-1:0] link_word;
-  logic [NumLanes-1:0][WordW-1:0] seen_word;
-  logic [NumXchgStreams-1:0][WordW-1:0] in_word;
-  logic [NumXchgStreams-1:0][WordW-1:0] out_word;
-  logic [2:0][NumLanes-1:0][WordW-1:0] link_q;
-  logic [NumXchgStreams-1:0][WordW-1:0] in_q;
+  // Port words, the link ones kept for three cycles and the in-stream ones for one
+  port_word_t [2:0][NumLanes-1:0] link_past;
+  port_word_t [NumXchgStreams-1:0] in_past;
+  port_word_t [NumXchgStreams-1:0] out_word;
+  port_word_t [NumLanes-1:0] seen_word;
 
-  always_comb begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      link_word[lane] = {lane_valid_i[lane], lane_sof_i[lane], lane_data_i[lane]};
-      seen_word[lane] = {lane_valid_o[lane], lane_sof_o[lane], lane_data_o[lane]};
-    end
-    for (int stream = 0; stream < NumXchgStreams; stream++) begin
-      in_word[stream]  = {xchg_valid_i[stream], xchg_sof_i[stream], xchg_data_i[stream]};
-      out_word[stream] = {xchg_valid_o[stream], xchg_sof_o[stream], xchg_data_o[stream]};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    link_q <= {link_q[1:0], link_word};
-    in_q   <= in_word;
-  end
+  tsk_formal_xchg_history u_history (
+      .clk_i       (clk_i),
+      .lane_valid_i(lane_valid_i),
+      .lane_sof_i  (lane_sof_i),
+      .lane_data_i (lane_data_i),
+      .xchg_valid_i(xchg_valid_i),
+      .xchg_sof_i  (xchg_sof_i),
+      .xchg_data_i (xchg_data_i),
+      .out_valid_i (xchg_valid_o),
+      .out_sof_i   (xchg_sof_o),
+      .out_data_i  (xchg_data_o),
+      .seen_valid_i(lane_valid_o),
+      .seen_sof_i  (lane_sof_o),
+      .seen_data_i (lane_data_o),
+      .link_past_o (link_past),
+      .in_past_o   (in_past),
+      .out_word_o  (out_word),
+      .seen_word_o (seen_word)
+  );
 
   // Each out-stream carries its lane's link word of two cycles before
   for (genvar stream = 0; stream < NumXchgStreams; stream++) begin : g_stream
@@ -73,7 +73,7 @@ module tsk_xchg_props
 
     a_out_link :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rst_ni [* 3] |-> out_word[stream] == link_q[1][Lane])
+        rst_ni [* 3] |-> out_word[stream] == link_past[1][Lane])
     else $error("[%m] assertion %s failed", "a_out_link");
   end
 
@@ -94,14 +94,14 @@ module tsk_xchg_props
       if (Stream != NoStream) begin : g_candidate
         a_lane_stream :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            rst_ni [* 2] ##0 source == 5'(Stream) |-> seen_word[lane] == in_q[Stream])
+            rst_ni [* 2] ##0 source == 5'(Stream) |-> seen_word[lane] == in_past[Stream])
         else $error("[%m] assertion %s failed", "a_lane_stream");
       end
     end
 
     a_lane_link :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rst_ni [* 4] ##0 !on_stream |-> seen_word[lane] == link_q[2][lane])
+        rst_ni [* 4] ##0 !on_stream |-> seen_word[lane] == link_past[2][lane])
     else $error("[%m] assertion %s failed", "a_lane_link");
 
     // Each halo lane must have been checked on a stream, and each lane on its link

@@ -4,6 +4,13 @@ package tsk_xchg_ref_pkg;
   // A lane that takes no stream reads its link
   localparam int unsigned NoStream = 31;
 
+  // A word is compared in full, also while valid is low
+  typedef struct packed {
+    logic        valid;
+    logic        sof;
+    logic [31:0] data;
+  } port_word_t;
+
   // Streams run φ−, φ+, η−, η+ with six each, then η−φ−, η−φ+, η+φ−, η+φ+
   function automatic int unsigned ref_direction(input int unsigned stream);
     return stream < 24 ? stream / 6 : stream - 20;
