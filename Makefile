@@ -219,7 +219,14 @@ COV_UNIT_CFLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 COV_TOP_CFLAGS := -CFLAGS -O1
 COV_TOP_BIN := $(COV)/top/build/Vtsk_top
 COV_TOP_TESTS := $(filter-out model_selftest,$(TOP_TESTS))
-COV_DATA := $(foreach test,$(COV_TOP_TESTS),$(COV)/top/$(test)/coverage.dat) \
+
+# A chip test runs four blocks, and each writes a file named after it
+COV_CHIP_TESTS := $(filter chip_%,$(COV_TOP_TESTS))
+COV_BLOCKS := A B C D
+COV_DATA := $(foreach test,$(filter-out $(COV_CHIP_TESTS),$(COV_TOP_TESTS)), \
+    $(COV)/top/$(test)/coverage.dat) \
+  $(foreach test,$(COV_CHIP_TESTS),$(foreach block,$(COV_BLOCKS), \
+    $(COV)/top/$(test)/coverage_$(block).dat)) \
   $(foreach test,$(UNIT_TESTS),$(COV)/unit/$(test)/coverage.dat)
 
 .PHONY: coverage
@@ -228,7 +235,7 @@ coverage:
 	$(call need,verilator verilator_coverage timeout)
 	@rm -rf $(COV_DATA) $(COV)/report
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(NPROC) $(COV_DATA) || true; \
+	$(MAKE) --no-print-directory -s -k -j$(NPROC) $(COV_DATA) || true; \
 	echo "coverage: tests took $$(( $$(date +%s) - start )) s"
 	@dv/coverage/report.sh $(COV) $(COV_TARGET) $(COV_DATA)
 
@@ -255,12 +262,18 @@ $(COV_TOP_BIN): $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL_FILES) dv/coverage/tsk_c
 	  || { tail -40 $(@D)/build.log; echo "coverage: top harness did not build"; exit 1; }; \
 	echo "top build $$(( $$(date +%s) - start )) s" >$(@D)/time
 
-$(COV)/top/%/coverage.dat: $(COV_TOP_BIN)
-	@mkdir -p $(@D)
-	@start=$$(date +%s); \
+cov_top_run = @mkdir -p $(@D); \
+	start=$$(date +%s); \
 	cd $(@D) && { timeout $(TEST_TIMEOUT) $(abspath $(COV_TOP_BIN)) --test $* \
 	  --seed $(call top_seed,$*) >run.log 2>&1 || true; }; \
 	echo "top/$* run $$(( $$(date +%s) - start )) s" >time
+
+$(COV)/top/%/coverage.dat: $(COV_TOP_BIN)
+	$(cov_top_run)
+
+# One run makes the files of all four blocks
+$(foreach block,$(COV_BLOCKS),$(COV)/top/%/coverage_$(block).dat): $(COV_TOP_BIN)
+	$(cov_top_run)
 
 # Sign-off: the routed netlist of every layout top against the RTL of its module at its
 # parameters, and the top netlist from unknown values. PNR_DIR may name the layout folder of

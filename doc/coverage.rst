@@ -5,7 +5,8 @@ We measure line and branch coverage of the RTL with Verilator over every unit te
 every top-level test, and count the cover points of the test plan in the same runs. The tests
 are built a second time with ``--coverage-line`` and ``--coverage-user`` under
 ``$(BUILD)/cov/``, so the builds of ``make test`` are left alone, and each test writes its own
-``coverage.dat``. The data of all tests is then merged with ``verilator_coverage``.
+coverage data. A chip-level test writes one file for each of its four blocks. The data of all
+tests and blocks is then merged with ``verilator_coverage``.
 
 Verilator counts two kinds of points in procedural code, and we report both as it reports them.
 A line point is a block of statements that run together, so one point can stand for several
@@ -27,7 +28,8 @@ The tests are the testbenches under ``dv/unit/`` with ``SEED`` (1 by default), a
 ``dv/top/tests.txt`` with the seed given there. The model self-test of that list runs without the
 RTL and is skipped. A test that fails still counts, and the report names it, because
 ``make test`` is the place that judges the tests. A test that leaves no coverage data, which is
-what a crash or a run past ``TEST_TIMEOUT`` does, fails the run.
+what a crash or a run past ``TEST_TIMEOUT`` does, fails the run, and so does a chip-level test
+that leaves out the file of any of its blocks.
 
 The unit models are compiled without optimization, because the unit tests run for seconds and
 the instrumented models are large. The top model is compiled at ``-O1`` to shorten its build,
@@ -70,8 +72,13 @@ when any instance in any test reaches it. Only points in files under ``rtl/`` ar
 
 The top harness owns its ``VerilatedContext`` and never writes coverage, and it reads no
 plusargs. For the coverage build we bind ``dv/coverage/tsk_cov_write.sv`` into ``tsk_top``. Its
-final block writes the context's counters to ``coverage.dat`` in the working folder, and every
-top test runs in a folder of its own.
+final block writes the context's counters to the file that the harness names, in the working
+folder, and every top test runs in a folder of its own. A block-level test writes
+``coverage.dat``. A chip-level test runs four models, each with a context of its own, and the
+harness names their files after the blocks (``coverage_A.dat`` to ``coverage_D.dat``). The
+Makefile takes the tests whose names begin with ``chip_`` as chip-level tests and expects the
+four files from them, and ``coverage.dat`` from every other test, so a test in the wrong group
+fails the run on a missing file. Every block is merged like a test of its own.
 
 Cover points
 ------------
@@ -181,13 +188,18 @@ lane's source from the strap in force by the rule of the interface specification
 cover file needs nothing from the exchange's package, which the builds of the other units do
 not compile. The 16 corner points are bound into ``tsk_xchg``. The point
 ``c_skew_8_exchange`` is bound into ``tsk_top``, because it needs the receiver's window phase
-as well, so only the top-level tests can reach it. In the chip-level tests all four blocks
-write the same coverage file and the first block's counts are the ones kept, so the other
-three blocks of those tests are not counted.
+as well, so only the top-level tests can reach it.
 
 In that run ``make coverage`` ran beside ``make test`` on an 8-core machine that was also
 running synthesis and layouts, and the whole of ``.ci/run`` took 35 minutes. The coverage
 tests took 28 minutes of it.
+
+The chip-level tests of that run counted only their first block, because all four blocks
+wrote the same coverage file. Each block now writes a file of its own. A later
+``make coverage`` that merged every block of the three chip-level tests gave the same line and
+branch figures and hit every cover point. The other three blocks add hits, most of all to the corner
+points of the exchange. In that run ``c_lane0_eta`` has 1392 hits, against 248 from the first
+blocks alone, and ``c_skew_8_exchange`` has 3780 against 1438.
 
 What is not measured
 --------------------

@@ -11,15 +11,18 @@ exclusions=dv/coverage/exclusions
 pass_line='^[A-Za-z0-9_]*:? *[0-9]+ passed, 0 failed'
 mkdir -p "$report"
 
-# Every test must have left its data
+# Every test, and every block of a chip test, must have left its data
 missing=0
+declare -A judged
 for data in "$@"; do
+  folder=$(dirname "$data")
   if [[ ! -s $data ]]; then
-    echo "coverage: no data in $data, log in $(dirname "$data")/run.log" >&2
+    echo "coverage: no data in $data, log in $folder/run.log" >&2
     missing=1
-  elif ! grep -Eq "$pass_line" "$(dirname "$data")/run.log"; then
-    echo "coverage: counted, but the test failed: $(dirname "$data")/run.log"
+  elif [[ -z ${judged[$folder]:-} ]] && ! grep -Eq "$pass_line" "$folder/run.log"; then
+    echo "coverage: counted, but the test failed: $folder/run.log"
   fi
+  judged[$folder]=1
 done
 ((missing == 0)) || exit 1
 

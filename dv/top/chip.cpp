@@ -96,6 +96,7 @@ Chip::Chip(const std::string& test, uint64_t seed, int64_t max_cycles)
     in.strap = layout[i].strap;
     env[i] = std::make_unique<Env>(test + "/" + in.name, (seed << 2) + uint64_t(i), max_cycles);
     env[i]->label = std::string(1, in.name) + ": ";
+    env[i]->coverage_file(std::string("coverage_") + in.name + ".dat");
   }
   for (Instance& in : inst) {
     for (int d = 0; d < kHaloDirs; ++d) {

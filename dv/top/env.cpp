@@ -155,6 +155,14 @@ Env::Env(const std::string& test, uint64_t seed, int64_t max_cycles)
 
 Env::~Env() { dut_->final(); }
 
+void Env::coverage_file(const std::string& name) {
+#if VM_COVERAGE
+  context_->coverageFilename(name);
+#else
+  (void)name;
+#endif
+}
+
 // A test's hooks may capture its locals, so none may run once the test has returned
 void Env::clear_hooks() {
   edit_frame = nullptr;

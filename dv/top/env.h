@@ -126,6 +126,8 @@ class Env {
   // applied with the clock low before the next rising edge.
   void set_reset(bool low);
   XchgOut xchg_out() const;
+  // File that a coverage build writes this block's counters to, in the working folder
+  void coverage_file(const std::string& name);
 
   // APB
   std::shared_ptr<ApbTxn> apb_post(bool write, uint32_t addr, uint32_t data = 0,
