@@ -52,8 +52,9 @@ module tsk_jettime_eta
       if (u <= RowsPerGroup + 1) begin : g_prev
         assign prev = held_q[u+RowsPerGroup][c];
       end else if (u + RowsPerGroup <= LastPos) begin : g_prev_near
-        assign prev = window_ctl_i[c].reach[RowsPerGroup][u-RowsPerGroup] ?
-            held_q[u+RowsPerGroup][c] : '0;
+        assign prev = mom_gate(
+            window_ctl_i[c].reach[RowsPerGroup][u-RowsPerGroup], held_q[u+RowsPerGroup][c]
+        );
       end else begin : g_fresh
         assign prev = '0;
       end
@@ -64,7 +65,7 @@ module tsk_jettime_eta
         if (Dist <= 1) begin : g_next
           assign term[i] = strip_i[i][c];
         end else if (Dist <= MaxHalf) begin : g_near
-          assign term[i] = window_ctl_i[c].reach[i][Dist] ? strip_i[i][c] : '0;
+          assign term[i] = mom_gate(window_ctl_i[c].reach[i][Dist], strip_i[i][c]);
         end else begin : g_far
           assign term[i] = '0;
         end
@@ -88,7 +89,7 @@ module tsk_jettime_eta
 
   for (genvar s = 0; s < RowsPerGroup; s++) begin : g_done
     for (genvar c = 0; c < Cols; c++) begin : g_col
-      assign done[s][c] = mom_pick(
+      assign done[s][c] = done_pick(
           window_ctl_i[c].done[s], sums[s+3][c], sums[s+2][c], sums[s+1][c], sums[s][c]
       );
     end

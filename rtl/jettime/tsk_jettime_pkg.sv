@@ -59,12 +59,24 @@ package tsk_jettime_pkg;
     seq_t seq;
   } beat_t;
 
+  // Every window select gates whole moment words and is registered once per slice of the
+  // word, which holds a copy to about 28 gate loads. The done selects also steer the seed pick
+  // and take twice as many slices.
+  localparam int unsigned MomW = $bits(jet_mom_t);
+  localparam int unsigned MomSlices = 5;
+  localparam int unsigned DoneSlices = 2 * MomSlices;
+  localparam int unsigned MomSliceW = (MomW + MomSlices - 1) / MomSlices;
+  localparam int unsigned DoneSliceW = (MomW + DoneSlices - 1) / DoneSlices;
+
+  typedef logic [MomSlices-1:0] mom_en_t;
+  typedef logic [DoneSlices-1:0] done_en_t;
+
   // Window decode of a strip beat for one core column. An eta term of beat row j at a distance
   // of d rows is taken when reach[j][d] is set, with j = RowsPerGroup for the sum carried
   // down, and done[s] picks the row finished in place s by a one-hot select.
   typedef struct packed {
-    logic [RowsPerGroup:0][MaxHalf:2] reach;
-    logic [RowsPerGroup-1:0][3:0] done;
+    mom_en_t [RowsPerGroup:0][MaxHalf:2] reach;
+    done_en_t [RowsPerGroup-1:0][3:0] done;
   } window_ctl_t;
 
   // Captured window sums of one seed, with its place in the block and a crossing tag
@@ -98,11 +110,37 @@ package tsk_jettime_pkg;
     return w;
   endfunction
 
+  // Mask of a moment word that repeats enable s over bits s * width to (s + 1) * width - 1
+  function automatic logic [MomW-1:0] slice_mask(input done_en_t en, input int unsigned width);
+    logic [MomW-1:0] mask;
+    mask = '0;
+    for (int unsigned s = 0; s < DoneSlices; s++) begin
+      for (int unsigned b = s * width; b < (s + 1) * width && b < MomW; b++) begin
+        mask[b] = en[s];
+      end
+    end
+    return mask;
+  endfunction
+
+  // A moment word, each slice zero where its copy of the enable is clear
+  function automatic jet_mom_t mom_gate(input mom_en_t en, input jet_mom_t m);
+    return m & slice_mask(DoneSlices'(en), MomSliceW);
+  endfunction
+
+  function automatic jet_mom_t done_gate(input done_en_t en, input jet_mom_t m);
+    return m & slice_mask(en, DoneSliceW);
+  endfunction
+
   // One of four moment sums by a one-hot select, as an AND-OR
-  function automatic jet_mom_t mom_pick(input logic [3:0] sel, input jet_mom_t a, input jet_mom_t b,
-                                        input jet_mom_t c, input jet_mom_t d);
-    return ({$bits(jet_mom_t) {sel[0]}} & a) | ({$bits(jet_mom_t) {sel[1]}} & b) |
-        ({$bits(jet_mom_t) {sel[2]}} & c) | ({$bits(jet_mom_t) {sel[3]}} & d);
+  function automatic jet_mom_t mom_pick(input mom_en_t [3:0] sel, input jet_mom_t a,
+                                        input jet_mom_t b, input jet_mom_t c, input jet_mom_t d);
+    return mom_gate(sel[0], a) | mom_gate(sel[1], b) | mom_gate(sel[2], c) | mom_gate(sel[3], d);
+  endfunction
+
+  function automatic jet_mom_t done_pick(input done_en_t [3:0] sel, input jet_mom_t a,
+                                         input jet_mom_t b, input jet_mom_t c, input jet_mom_t d);
+    return done_gate(sel[0], a) | done_gate(sel[1], b) | done_gate(sel[2], c) |
+        done_gate(sel[3], d);
   endfunction
 
 endpackage

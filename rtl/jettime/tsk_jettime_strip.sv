@@ -16,7 +16,7 @@ module tsk_jettime_strip
     input beat_t                                                  beat_i,
     input tower_mom_t [RowsPerGroup-1:0][CoreLo+Cols+MaxHalf-1:0] rows_i,
 
-    input logic [RowsPerGroup-1:0][CoreLo+Cols:0][MaxHalf-1:1] term_en_i,
+    input mom_en_t [RowsPerGroup-1:0][CoreLo+Cols:0][MaxHalf-1:1] term_en_i,
 
     output logic                                     valid_o,
     output beat_t                                    beat_o,
@@ -43,7 +43,7 @@ module tsk_jettime_strip
       assign term[0] = widen(rows_i[i][x]);
 
       for (genvar k = 1; k < MaxHalf; k++) begin : g_term
-        assign term[k] = term_en_i[i][x][k] ? widen(rows_i[i][x+k]) : '0;
+        assign term[k] = mom_gate(term_en_i[i][x][k], widen(rows_i[i][x+k]));
       end
 
       jet_mom_t sum;
@@ -64,10 +64,15 @@ module tsk_jettime_strip
   always_ff @(posedge clk_i) block_beat_q <= beat_i;
 
   // The strip select drives every bit of the left operand, so it is registered once per
-  // core column and kept apart to hold each copy's fanout to one strip.
-  (* keep *) logic [RowsPerGroup-1:0][Cols-1:0][MaxHalf-1:0] left_q;
+  // strip and word slice and kept apart to hold each copy's fanout to one slice.
+  mom_en_t [MaxHalf-1:0] half_en;
+  (* keep *) mom_en_t [RowsPerGroup-1:0][Cols-1:0][MaxHalf-1:0] left_q;
 
-  always_ff @(posedge clk_i) left_q <= {(RowsPerGroup * Cols) {half_sel}};
+  for (genvar k = 0; k < MaxHalf; k++) begin : g_half_en
+    assign half_en[k] = {MomSlices{half_sel[k]}};
+  end
+
+  always_ff @(posedge clk_i) left_q <= {(RowsPerGroup * Cols) {half_en}};
 
   // Strips
   logic strip_valid_q;
@@ -96,19 +101,27 @@ module tsk_jettime_strip
 
   always_ff @(posedge clk_i) strip_beat_q <= block_beat_q;
 
-  // The eta sums take their window decode from registers, one copy per core column, so that
-  // no sum waits for the decode
+  // The eta sums take their window decode from registers, one copy per core column, row and
+  // word slice, so that no sum waits for the decode. Each column decodes its own copy of the
+  // window to keep the decode nets short.
+  (* keep *) win_e [Cols-1:0] block_window_q;
   (* keep *) window_ctl_t [Cols-1:0] window_ctl_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < Cols; c++) block_window_q[c] <= beat_i.window;
+  end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < Cols; c++) begin
       for (int unsigned j = 0; j <= RowsPerGroup; j++) begin
         for (int unsigned d = 2; d <= MaxHalf; d++) begin
-          window_ctl_q[c].reach[j][d] <= win_half(block_beat_q.window) >= d;
+          window_ctl_q[c].reach[j][d] <= {MomSlices{win_half(block_window_q[c]) >= d}};
         end
       end
       for (int unsigned r = 0; r < RowsPerGroup; r++) begin
-        window_ctl_q[c].done[r] <= 4'(1) << block_beat_q.window;
+        for (int unsigned k = 0; k < 4; k++) begin
+          window_ctl_q[c].done[r][k] <= {DoneSlices{block_window_q[c] == win_e'(k)}};
+        end
       end
     end
   end
