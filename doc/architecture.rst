@@ -139,16 +139,18 @@ Jet timing
 
 The moment rows pass through the same kind of strip and eta sums. The crossing's bank picks
 its window as the moment beat enters the unit, and the window is decoded into registers
-there, a cycle ahead of the strips, so no window sum waits for the bank select. Every
-decoded select gates a whole moment word, and it is kept in one register per slice of the
-word (28 bits, or 14 for the selects of finished rows), which holds each copy to about 30
-gate loads. Because seeds are at least two towers apart, every 2 × 2 block of core towers
-holds at most one seed, so the window sums are captured into 64 entries per crossing through
-a 4-to-1 pick. Two lanes take alternate crossings. Each lane has its capture buffers, a time
-divider (one quotient bit per stage), the exact ``V = S0·S2 − S1²`` from 16 × 16 products
-that are formed in 8 × 8 pieces from their own copies of the factors and joined a stage
-later, a spread divider of 33 stages and a 16-stage integer square root. The results leave
-as six pairs.
+there, a cycle ahead of the strips, so no window sum waits for the bank select. The strip
+selects and the eta window decode each gate a whole moment word, so they are kept in one
+register per slice of the word (28 bits, or 14 for the selects of finished rows), which
+holds each copy to about 30 gate loads. The term enables of the unit edge keep one copy per
+block sum, because more registers there deepened the clock tree of the edge's layout past
+what hold repair can buy at its inputs. Because seeds are at least two towers apart, every
+2 × 2 block of core towers holds at most one seed, so the window sums are captured into 64
+entries per crossing through a 4-to-1 pick. Two lanes take alternate crossings. Each lane
+has its capture buffers, a time divider (one quotient bit per stage), the exact
+``V = S0·S2 − S1²`` from 16 × 16 products that are formed in 8 × 8 pieces from their own
+copies of the factors and joined a stage later, a spread divider of 33 stages and a 16-stage
+integer square root. The results leave as six pairs.
 
 Classifier and output
 ~~~~~~~~~~~~~~~~~~~~~

@@ -46,7 +46,7 @@ module tsk_jettime
   logic edge_valid;
   beat_t edge_beat;
   mom_rows_t edge_rows;
-  mom_en_t [RowsPerGroup-1:0][NumBlockSums-1:0][MaxHalf-1:1] edge_term_en;
+  logic [RowsPerGroup-1:0][NumBlockSums-1:0][MaxHalf-1:1] edge_term_en;
   logic capture_valid;
   seq_t capture_seq;
   logic [TimeLanes-1:0] lane_capture_valid;

@@ -32,7 +32,7 @@ module tsk_jettime_edge
     output logic edge_valid_o,
     output beat_t edge_beat_o,
     output mom_rows_t edge_rows_o,
-    output mom_en_t [RowsPerGroup-1:0][NumBlockSums-1:0][MaxHalf-1:1] edge_term_en_o,
+    output logic [RowsPerGroup-1:0][NumBlockSums-1:0][MaxHalf-1:1] edge_term_en_o,
 
     output logic [TimeLanes-1:0] lane_capture_valid_o,
     output logic [TimeLanes-1:0] lane_rank_valid_o,
@@ -58,13 +58,14 @@ module tsk_jettime_edge
 
   // Moment beats at the unit edge. The crossing's bank picks its window here, a cycle ahead of
   // the strips, and the window is decoded into term enables, so no window sum sees the bank
-  // select or the decode. Each block sum reads its own copy of the enables, one per slice of
-  // the moment word.
+  // select or the decode. Each block sum reads its own copy of the enables. Unlike the strip
+  // selects, these copies are not split by word slice, because the extra registers deepened
+  // the clock tree of this top past what hold repair can buy at its inputs.
   win_e mom_window;
   logic edge_valid_q;
   beat_t edge_beat_q;
   mom_rows_t edge_rows_q;
-  (* keep *) mom_en_t [RowsPerGroup-1:0][NumBlockSums-1:0][MaxHalf-1:1] edge_term_en_q;
+  (* keep *) logic [RowsPerGroup-1:0][NumBlockSums-1:0][MaxHalf-1:1] edge_term_en_q;
 
   assign mom_window = cfg_i[mom_ctx_i.bank].window;
 
@@ -79,7 +80,7 @@ module tsk_jettime_edge
     for (int unsigned i = 0; i < RowsPerGroup; i++) begin
       for (int unsigned x = 0; x < NumBlockSums; x++) begin
         for (int unsigned k = 1; k < MaxHalf; k++) begin
-          edge_term_en_q[i][x][k] <= {MomSlices{k < win_half(mom_window)}};
+          edge_term_en_q[i][x][k] <= k < win_half(mom_window);
         end
       end
     end

@@ -16,7 +16,7 @@ module tsk_jettime_strip
     input beat_t                                                  beat_i,
     input tower_mom_t [RowsPerGroup-1:0][CoreLo+Cols+MaxHalf-1:0] rows_i,
 
-    input mom_en_t [RowsPerGroup-1:0][CoreLo+Cols:0][MaxHalf-1:1] term_en_i,
+    input logic [RowsPerGroup-1:0][CoreLo+Cols:0][MaxHalf-1:1] term_en_i,
 
     output logic                                     valid_o,
     output beat_t                                    beat_o,
@@ -43,7 +43,7 @@ module tsk_jettime_strip
       assign term[0] = widen(rows_i[i][x]);
 
       for (genvar k = 1; k < MaxHalf; k++) begin : g_term
-        assign term[k] = mom_gate(term_en_i[i][x][k], widen(rows_i[i][x+k]));
+        assign term[k] = term_en_i[i][x][k] ? widen(rows_i[i][x+k]) : '0;
       end
 
       jet_mom_t sum;
