@@ -58,7 +58,9 @@ module tsk_jettime_edge
 
   // Moment beats at the unit edge. The crossing's bank picks its window here, a cycle ahead of
   // the strips, and the window is decoded into term enables, so no window sum sees the bank
-  // select or the decode. Each block sum reads its own copy of the enables.
+  // select or the decode. Each block sum reads its own copy of the enables. Unlike the strip
+  // selects, these copies are not split by word slice, because the extra registers deepened
+  // the clock tree of this top past what hold repair can buy at its inputs.
   win_e mom_window;
   logic edge_valid_q;
   beat_t edge_beat_q;
