@@ -83,32 +83,33 @@ module tsk_classify
     end
   end
 
-  // Stage 2: bin, fraction product and test, table address
+  // Stage 2: bin, fraction product, table address. The product is compared on the way into
+  // stage 3, which only needs the timed bit with the thresholds.
   logic s2_valid_q;
   logic [2:0] s2_pair_q;
   ctx_t s2_ctx_q;
   logic [SeedCountW-1:0] s2_seed_q;
   fjet_t [JetsPerCycle-1:0] s2_jet_q;
   thr_addr_t [JetsPerCycle-1:0] s2_addr_q;
+  logic [JetsPerCycle-1:0][ProdW-1:0] s2_prod_q;
+  logic [JetsPerCycle-1:0][ProdW-1:0] s2_scaled_q;
+  logic [JetsPerCycle-1:0] s2_may_time_q;
 
   fjet_t [JetsPerCycle-1:0] s1_fjet;
   thr_addr_t [JetsPerCycle-1:0] s1_addr;
+  logic [JetsPerCycle-1:0][ProdW-1:0] s1_prod;
 
   always_comb begin
     for (int j = 0; j < JetsPerCycle; j++) begin
       logic [EtBinW-1:0] bin;
-      logic [ProdW-1:0] prod;
-      logic frac_ok;
 
       bin = '0;
       for (int i = 0; i < NumEtEdges; i++) bin += EtBinW'(s1_ge_q[j][i]);
-      prod = ProdW'(s1_frac_q[j]) * ProdW'(s1_jet_q[j].e);
-      frac_ok = ProdW'({s1_jet_q[j].e_timed, 8'b0}) >= prod;
+      s1_prod[j] = ProdW'(s1_frac_q[j]) * ProdW'(s1_jet_q[j].e);
 
       s1_fjet[j] = '0;
       if (s1_jet_q[j].valid) begin
         s1_fjet[j].valid = 1'b1;
-        s1_fjet[j].timed = s1_jet_q[j].s0_pos && (s1_jet_q[j].e != '0) && frac_ok;
         s1_fjet[j].et_bin = bin;
         s1_fjet[j].et = s1_jet_q[j].et;
         s1_fjet[j].eta = s1_jet_q[j].eta;
@@ -132,6 +133,11 @@ module tsk_classify
       s2_seed_q <= s1_seed_q;
       s2_jet_q  <= s1_fjet;
       s2_addr_q <= s1_addr;
+      for (int j = 0; j < JetsPerCycle; j++) begin
+        s2_prod_q[j] <= s1_prod[j];
+        s2_scaled_q[j] <= ProdW'({s1_jet_q[j].e_timed, 8'b0});
+        s2_may_time_q[j] <= s1_jet_q[j].valid && s1_jet_q[j].s0_pos && (s1_jet_q[j].e != '0);
+      end
     end
   end
 
@@ -230,6 +236,9 @@ module tsk_classify
       s3_ctx_q  <= s2_ctx_q;
       s3_seed_q <= s2_seed_q;
       s3_jet_q  <= s2_jet_q;
+      for (int j = 0; j < JetsPerCycle; j++) begin
+        s3_jet_q[j].timed <= s2_may_time_q[j] && (s2_scaled_q[j] >= s2_prod_q[j]);
+      end
     end
   end
 
