@@ -62,6 +62,14 @@ this document, including ``T_N`` and the latency, follows this rule.
      - 12
      - in
      - vertex z, two's complement, 1 mm per LSB (−2,048 to +2,047 mm)
+   * - ``vtx_t_valid_i``
+     - 1
+     - in
+     - vertex time valid, the timing detector measured a time for this vertex
+   * - ``vtx_t_i``
+     - 12
+     - in
+     - vertex time, two's complement, 10 ps per LSB (the cell time's LSB)
    * - ``halo_src_i``
      - 8
      - in
@@ -471,6 +479,30 @@ A vertex is taken for crossing N when ``vtx_valid_i`` is high in one of cycles `
 ``T_N + 10`` with ``vtx_crossing_i`` equal to N. The first such vertex is used and later ones
 for the same crossing are ignored. A crossing with no vertex uses z = 0.
 
+The vertex word also carries the collision time that a timing detector measured for the
+crossing: ``vtx_t_valid_i`` and ``vtx_t_i`` are sampled in the same cycle as ``vtx_valid_i``
+and belong to that word. The time of crossing N is always that of the vertex taken for N.
+A later vertex for the same crossing, even one with a valid time when the taken one has
+none, changes nothing, and the time inputs are ignored in every cycle in which
+``vtx_valid_i`` is low.
+
+Event time
+~~~~~~~~~~
+
+Time correction subtracts the event time ``E`` of the crossing. With ``t_v`` the vertex
+time of the taken vertex (``vtx_t_i`` as a signed number)::
+
+    E = VTX_T_OFFSET[bank] + t_v    if VTX_TIME_EN[bank] = 1, a vertex was taken and
+                                    its vtx_t_valid_i was 1
+    E = T0[bank]                    otherwise
+
+``E`` is 17 bits signed and cannot overflow (−34,816 to 34,814). ``VTX_T_OFFSET`` places
+the detector's time scale on the calorimeter's. A crossing whose ``E`` comes from the vertex
+has the "event time from vertex" bit set in its output frame and is counted in
+``SNAP_VTXTIME``. A crossing without a vertex uses z = 0 and T0, and a vertex without a valid
+time uses its own z bin and T0. Both parameters reset to 0, so after reset every crossing
+subtracts T0 as a block without vertex time does.
+
 The z bin is the number of the 15 edges ``Z_EDGE0`` to ``Z_EDGE14`` of the crossing's bank
 that are at or below z (signed compare), so it is 0 to 15 and the edges need not be sorted.
 
@@ -489,8 +521,21 @@ For a valid cell record of lane ``l`` with tower ``t``, depth ``d``, energy ``E`
     offset = OFFSET[bank][128·l + 8·t + d]        signed 16 bits
     walk   = WALK[bank][E >> 2]                   signed 13 bits
     flight = PATH[bank][128·r + 16·d + zb]        unsigned 13 bits
-    x      = traw − offset − walk − T0[bank] − flight
+    x      = traw − offset − walk − E − flight
     t      = min(max(x, −4096), 4095)             signed 13 bits
+
+``E`` is the crossing's event time (see Event time under Vertex), which is ``T0[bank]`` when
+the crossing does not take its time from the vertex. ``x`` needs 18 bits and is saturated
+once, so no term ever wraps. Two examples at the extremes, with offset, walk and flight 0:
+
+* ``VTX_T_OFFSET`` = 32,767 and ``vtx_t_i`` = 2,047 give ``E`` = 34,814. A cell with
+  ``traw`` = 4,095 gives x = −30,719 and t = −4,096. A 16-bit sum would have wrapped ``E``
+  to −30,722 and given t = 4,095.
+* ``VTX_T_OFFSET`` = −32,768 and ``vtx_t_i`` = −2,048 give ``E`` = −34,816. A cell with
+  ``traw`` = 0 gives x = 34,816 and t = 4,095.
+
+In the middle of the range, ``VTX_T_OFFSET`` = 100 and ``vtx_t_i`` = −25 give ``E`` = 75, and a
+cell with ``traw`` = 1,000, offset 20, walk 5 and flight 300 gives t = 600.
 
 Weighting and cuts
 ~~~~~~~~~~~~~~~~~~
@@ -684,9 +729,9 @@ Output lane k (0 to 3) carries jets of ranks ``3k``, ``3k + 1`` and ``3k + 2`` i
      - 31:0
      - lane mask, input lanes 31 to 0 (1 is masked)
    * - 2
-     - 3:0, 9:4, 10, 14:11
+     - 3:0, 9:4, 10, 14:11, 15
      - lane mask for lanes 35 to 32, error kinds seen on any lane for this crossing (bit
-       4 + kind), vertex taken, z bin (bits 31:15 reserved)
+       4 + kind), vertex taken, z bin, event time from vertex (bits 31:16 reserved)
    * - 3
      - 6:0, 10:7
      - number of seeds found (0 to 64), prompt count (bits 31:11 reserved)
@@ -746,7 +791,7 @@ Control and status
    * - 0x00004
      - VERSION
      - RO
-     - 0x00010001
+     - 0x00010002
      - major 31:16, minor 15:0
    * - 0x00008
      - CTRL
@@ -853,6 +898,14 @@ Both banks reset to the value shown.
      - HIST_SHIFT
      - 0
      - 2:0, histogram bin width is 2^HIST_SHIFT time LSB
+   * - 0x00120
+     - VTX_TIME_EN
+     - 0
+     - 0, take the event time from the vertex time (see Event time)
+   * - 0x00124
+     - VTX_T_OFFSET
+     - 0
+     - 15:0, signed, added to the vertex time, in time LSB
    * - 0x00140 + 4i
      - Z_EDGE\ *i*, i = 0 to 14
      - 0
@@ -956,6 +1009,10 @@ Monitor
      - SNAP_ERRXING
      - RO
      - crossings with the error flag in the orbit
+   * - 0x30020
+     - SNAP_VTXTIME
+     - RO
+     - crossings whose event time came from the vertex in the orbit
    * - 0x30100 + 4·(8·l + k)
      - SNAP_LANEERR
      - RO
@@ -1011,13 +1068,17 @@ Spy and playback
    * - 0xB0000 + 4·n
      - SPY_VTX
      - RW
-     - 12 taken, 11:0 z, for crossing n (0 to ``SPY_DEPTH − 1``)
+     - 11:0 z, 12 taken, 24:13 vertex time, 25 time valid, for crossing n (0 to
+       ``SPY_DEPTH − 1``)
 
 A capture records every lane's valid, start of frame and data as the receiver sees them,
 after the source select and in the lane's own cycles (an exchange lane's in-stream two
 cycles later at the ports), cycle for cycle, for ``11·SPY_DEPTH + 8`` cycles from the
 launch of crossing 0, and the vertex taken (or not) for
-crossings 0 to ``SPY_DEPTH − 1``. It also saves every lane's sticky bit and recovery count
+crossings 0 to ``SPY_DEPTH − 1``. The ``SPY_VTX`` entry of a crossing holds the taken
+vertex's z, its time and its time-valid bit, with the taken bit set. Its time field is 0
+when the time-valid bit is 0, whatever ``vtx_t_i`` held, and the whole entry is 0 when no
+vertex was taken. It also saves every lane's sticky bit and recovery count
 as they stand after the readout of the last crossing before that crossing 0 and before the
 readout of crossing 0.
 
@@ -1029,8 +1090,14 @@ dropped with no error, and the cut frame leaves nothing in the crossing it was c
 not even the window error of a header that arrived in ``T_{-1} + 9`` or ``T_{-1} + 10``. A
 lane whose frame for the last live crossing is cut therefore has no complete frame for that
 crossing, which is a missing frame (kind 5). The lane is masked for that crossing, and the
-health loaded before crossing 0 then replaces the sticky bit it set. After the playback the lanes are idle until ``PLAY`` is written with
-0, and then take live input from the next frame boundary. The spy works in the lanes' own
+health loaded before crossing 0 then replaces the sticky bit it set. A played-back crossing n (below ``SPY_DEPTH``) sees the recorded entry as one vertex
+word for crossing n at its launch, time and time-valid bit included, and no live vertex.
+After the playback the lanes are idle until ``PLAY`` is written with
+0, and then take live input from the next frame boundary. The vertex port stays live
+during that hold, so a crossing of the hold takes a live vertex and its time as usual,
+while every lane is missing: its output frame carries the error flag and, when its event
+time came from the vertex, the "event time from vertex" bit, and it is counted in
+``SNAP_ERRXING`` and in ``SNAP_VTXTIME``. The spy works in the lanes' own
 cycles, so at the ports a capture or playback runs from ``T_0 + 2`` to
 ``T_0 + 11·SPY_DEPTH + 9``, and ``STATUS.7``, ``STATUS.8``, ``ERR.5`` and the clearing of ARM and
 PLAY follow that span. The spy memory is accessible over APB only while neither capture nor
