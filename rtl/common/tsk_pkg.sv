@@ -60,6 +60,8 @@ package tsk_pkg;
   localparam int unsigned WalkW = 13;
   localparam int unsigned FlightW = 13;
   localparam int unsigned T0W = 16;
+  localparam int unsigned VtxTimeW = 12;
+  localparam int unsigned EventTimeW = T0W + 1;
   localparam int unsigned TSumW = 18;
   localparam int unsigned ZW = 12;
   localparam int unsigned ZBinW = 4;
@@ -152,6 +154,8 @@ package tsk_pkg;
   typedef logic [TowerEtW-1:0] tower_et_t;
   typedef logic signed [TCorrW-1:0] tcorr_t;
   typedef logic [ZBinW-1:0] zbin_t;
+  typedef logic signed [VtxTimeW-1:0] vtx_time_t;
+  typedef logic signed [EventTimeW-1:0] event_time_t;
   typedef logic [RowW-1:0] row_t;
   typedef logic [ColW-1:0] col_t;
 
@@ -167,6 +171,7 @@ package tsk_pkg;
     lane_err_t err;
     logic vtx_valid;
     zbin_t zbin;
+    logic time_from_vtx;
   } ctx_t;
 
   // Banked physics parameters
@@ -186,6 +191,8 @@ package tsk_pkg;
     logic [TCorrW-1:0] t_max;
     logic [FracW-1:0] frac_min;
     logic [HistShiftW-1:0] hist_shift;
+    logic vtx_time_en;
+    logic signed [T0W-1:0] vtx_t_offset;
     logic [NumZEdges-1:0][ZW-1:0] z_edge;
     logic [NumEtEdges-1:0][JetEtW-1:0] et_edge;
   } cfg_t;
@@ -235,6 +242,7 @@ package tsk_pkg;
   // Per-crossing flag events, output to the monitor
   typedef struct packed {
     logic err_flag;
+    logic time_from_vtx;
     logic [JetCountW-1:0] n_prompt;
     logic [JetCountW-1:0] n_delayed;
     logic [JetCountW-1:0] n_early;
