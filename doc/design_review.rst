@@ -185,3 +185,59 @@ the RTL.
      - The out-stream valid and start bits are cleared synchronously from the synchronized
        reset, with no asynchronous reset. Power isolation is the chip's.
      - ``unit/xchg`` (reset falling at six points within a cycle, out-streams unchanged until the next edge), ``top/chip_reset_one``
+
+Vertex time
+-----------
+
+The plan for vertex time was reviewed the same way, with the requirements, the whole plan
+and the interface specification and RTL of release 1.1, by a reviewer who had no part in
+it. No serious fault was found. The four points below fell short of a fault, and the
+specification now states each of them so that the model and the RTL agree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V1
+     - The plan did not say which registers the two new inputs pass. If they skip the input
+       register or the exchange unit's two-cycle delay that the vertex word takes, the time
+       lands a cycle away from its ``vtx_valid_i``.
+     - low
+     - The time and its valid bit take the same registers and delay as the vertex word.
+     - ``top/vtx_time_window``, a different time in every cycle of the window
+   * - V2
+     - The spy's vertex entry is read over APB, and the plan did not give its contents when
+       no vertex was taken or its time was not valid.
+     - low
+     - The time and its valid bit are 0 in both cases, and the whole entry is 0 when no
+       vertex was taken.
+     - ``top/vtx_time_spy``, capture read with crossings of each kind
+   * - V3
+     - During the hold after a playback, live vertices still reach the receiver while every
+       lane is missing, so the new output bit and counter count those crossings. The plan
+       did not say so.
+     - low
+     - Stated as the behaviour in the specification, and the model does the same.
+     - ``top/vtx_time_spy``, the counter read after the hold
+   * - V4
+     - The time is kept per deskew slot (three slots) between the end of the vertex window
+       and the readout, which the plan's cost list left out.
+     - low
+     - 3 × 13 flops per instance, added to the budget.
+     - none needed
+
+The reviewer also checked these and found that they hold: the time cannot come from another
+vertex word than the chosen one, it is ready before the readout, an event-time register per
+slice is never read by the wrong crossing where the slots of two crossings meet, the 17-bit
+event time fits the slice's 18-bit sum with its saturation unchanged, forming it is one add
+and two multiplexers in a registered cycle, bank swaps, resync, reset and a vertex in the
+first cycle after reset, the reset of one instance alone and the exchange path, the widths
+of spy capture and playback, the output bit inside the CRC, the new counter's width and
+snapshot, the pipeline depth and ``OUT_LATENCY``, and that both reset values give the
+behaviour of release 1.1.
+
