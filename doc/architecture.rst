@@ -111,13 +111,23 @@ streams of 11 slots and the ET map as 8 beats of three rows. The vertex port is 
 the crossing's own number in cycles 2 to 12, and its z bin is found from the 15 edges of
 the crossing's bank.
 
+The vertex time and its valid bit are taken with the vertex word that wins, never from
+another word, and kept beside the z bin in the crossing's slot. At the readout the receiver
+forms the event time ``E`` from the crossing's bank, ``VTX_T_OFFSET + t`` or T0, in one add
+and two multiplexers into a register, and hands it to time correction with the first cell
+slot. Only one bit, "event time from vertex", joins the crossing context, and it reaches
+output word 10 and the monitor's counter from there.
+
 Time correction, weighting and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Slice ``s`` serves lanes ``2s`` and ``2s + 1``, one cell per cycle, and slot 10 is always free
 for LUT accesses. Each slice holds its own copies of the channel offset, time walk and path
 length tables (only the entries of its lanes and rings) and of the weight table. The time
-correction is done in a width that cannot overflow and saturated once. The weighting forms
+correction is done in a width that cannot overflow and saturated once. It subtracts the
+crossing's ``E`` from one register that is loaded at the crossing's first slot. A slice
+reads it a cycle after its cell, so even a cell in slot 10 reads it before the next
+crossing loads its own, and no slice needs a copy per crossing. The weighting forms
 ``w``, ``w·t`` and ``w·t²`` with one multiply per stage. The accumulator keeps the five moments
 of every tower in two copies chosen by sequence parity, with a touched bit per tower so a
 crossing starts from zero without a clear pass, and forwards the running sum when
@@ -164,7 +174,9 @@ first-of-orbit mark of its own crossings and freezes on the snapshot mark, so a 
 always holds one whole orbit. Each slice has three histogram banks (live, snapshot,
 clearing) with forwarding across every increment in flight. The input spy sits between the
 source select and the receiver and records or replays the lane words the receiver sees, so
-a playback needs no neighbour. The out-streams keep forwarding the live links.
+a playback needs no neighbour. Its vertex memory keeps the taken vertex of each crossing with
+its time and time-valid bit, and a playback presents that entry as one vertex word at the
+crossing's launch. During the hold after a playback the vertex port stays live. The out-streams keep forwarding the live links.
 
 Control
 ~~~~~~~
