@@ -43,6 +43,8 @@ module tsk_ctrl_cfg
       RegTMax: result.t_max = data[TCorrW-1:0];
       RegFracMin: result.frac_min = data[FracW-1:0];
       RegHistShift: result.hist_shift = data[HistShiftW-1:0];
+      RegVtxTimeEn: result.vtx_time_en = data[0];
+      RegVtxTOffset: result.vtx_t_offset = data[T0W-1:0];
       RegZEdge: begin
         for (int i = 0; i < NumZEdges; i++)
         if (edge_index == EdgeW'(i)) result.z_edge[i] = data[ZW-1:0];
@@ -109,6 +111,8 @@ module tsk_ctrl_cfg
     if (read_sel_i[RegTMax]) read_data_o |= 32'(shadow.t_max);
     if (read_sel_i[RegFracMin]) read_data_o |= 32'(shadow.frac_min);
     if (read_sel_i[RegHistShift]) read_data_o |= 32'(shadow.hist_shift);
+    if (read_sel_i[RegVtxTimeEn]) read_data_o |= 32'(shadow.vtx_time_en);
+    if (read_sel_i[RegVtxTOffset]) read_data_o |= 32'($unsigned(shadow.vtx_t_offset));
     if (read_sel_i[RegZEdge]) read_data_o |= 32'(z_edge);
     if (read_sel_i[RegEtEdge]) read_data_o |= 32'(et_edge);
   end

@@ -3,7 +3,7 @@ package tsk_ctrl_pkg;
 
   import tsk_pkg::*;
 
-  localparam logic [31:0] VersionValue = 32'h0001_0001;
+  localparam logic [31:0] VersionValue = 32'h0001_0002;
   localparam int unsigned AddrW = 20;
   localparam int unsigned ErrBits = 6;
   localparam int unsigned StatusSpyPlaying = 8;
@@ -47,6 +47,8 @@ package tsk_ctrl_pkg;
   localparam logic [AddrW-1:0] AddrTMax = 20'h00114;
   localparam logic [AddrW-1:0] AddrFracMin = 20'h00118;
   localparam logic [AddrW-1:0] AddrHistShift = 20'h0011C;
+  localparam logic [AddrW-1:0] AddrVtxTimeEn = 20'h00120;
+  localparam logic [AddrW-1:0] AddrVtxTOffset = 20'h00124;
   localparam logic [AddrW-1:0] AddrZEdge = 20'h00140;
   localparam logic [AddrW-1:0] AddrEtEdge = 20'h00180;
   localparam logic [AddrW-1:0] AddrMonCtrl = 20'h30000;
@@ -69,7 +71,7 @@ package tsk_ctrl_pkg;
   localparam logic [AddrW-1:0] BaseSpy = 20'h80000;
   localparam logic [AddrW-1:0] BaseSpyVtx = 20'hB0000;
 
-  localparam int unsigned SnapCountRegs = 5;
+  localparam int unsigned SnapCountRegs = 6;
   localparam int unsigned LaneErrStride = 8;
   localparam int unsigned HistEntries = NumRows * HistBins;
   localparam int unsigned SpyWords = NumLanes * SpyLaneStride * 2;
@@ -98,6 +100,8 @@ package tsk_ctrl_pkg;
     RegTMax,
     RegFracMin,
     RegHistShift,
+    RegVtxTimeEn,
+    RegVtxTOffset,
     RegZEdge,
     RegEtEdge,
     RegMonCtrl,
@@ -149,6 +153,8 @@ package tsk_ctrl_pkg;
       RegTMax: '{AddrTMax, 1, Banked},
       RegFracMin: '{AddrFracMin, 1, Banked},
       RegHistShift: '{AddrHistShift, 1, Banked},
+      RegVtxTimeEn: '{AddrVtxTimeEn, 1, Banked},
+      RegVtxTOffset: '{AddrVtxTOffset, 1, Banked},
       RegZEdge: '{AddrZEdge, NumZEdges, Banked},
       RegEtEdge: '{AddrEtEdge, NumEtEdges, Banked},
       RegMonCtrl: '{AddrMonCtrl, 1, Plain},
