@@ -134,15 +134,15 @@ module tsk_out
     return word;
   endfunction
 
-  function automatic logic [31:0] last_word(input logic [1:0] lane, input lane_mask_t lane_mask,
-                                            input lane_err_t err, input logic vtx_valid,
-                                            input zbin_t zbin, input summary_t summary,
-                                            input logic [SeedCountW-1:0] seed_count);
+  function automatic logic [31:0] last_word(
+      input logic [1:0] lane, input lane_mask_t lane_mask, input lane_err_t err,
+      input logic vtx_valid, input zbin_t zbin, input logic time_from_vtx, input summary_t summary,
+      input logic [SeedCountW-1:0] seed_count);
     logic [31:0] word;
     case (lane)
       2'd0: word = {summary.n_delayed, summary.n_early, 3'b000, summary.ht_delayed};
       2'd1: word = lane_mask[31:0];
-      2'd2: word = {17'b0, zbin, vtx_valid, err, lane_mask[NumLanes-1:32]};
+      2'd2: word = {16'b0, time_from_vtx, zbin, vtx_valid, err, lane_mask[NumLanes-1:32]};
       default: word = {21'b0, summary.n_prompt, seed_count};
     endcase
     return word;
@@ -211,8 +211,16 @@ module tsk_out
         msg[MsgBits-HeaderBits-32*(w-1)-1-:32] =
             jet_word(jets_q[JetsPerOutLane*k+(w-1)/3], 2'((w - 1) % 3));
       end
-      msg[31:0] = last_word(2'(k), ctx_q.lane_mask, ctx_q.err, ctx_q.vtx_valid, ctx_q.zbin,
-                            summary_q, seed_q);
+      msg[31:0] = last_word(
+        2'(k),
+        ctx_q.lane_mask,
+        ctx_q.err,
+        ctx_q.vtx_valid,
+        ctx_q.zbin,
+        ctx_q.time_from_vtx,
+        summary_q,
+        seed_q
+      );
       info_new.crc[k] = frame_crc(msg);
     end
   end
@@ -279,7 +287,11 @@ module tsk_out
   // The receiver fills the rest of the context after the launch
   logic unused_launch_ctx;
   assign unused_launch_ctx = ^{
-    launch_ctx_i.lane_mask, launch_ctx_i.err, launch_ctx_i.vtx_valid, launch_ctx_i.zbin
+    launch_ctx_i.lane_mask,
+    launch_ctx_i.err,
+    launch_ctx_i.vtx_valid,
+    launch_ctx_i.zbin,
+    launch_ctx_i.time_from_vtx
   };
 
   always_comb begin
@@ -498,6 +510,7 @@ module tsk_out
             info_q.ctx.err,
             info_q.ctx.vtx_valid,
             info_q.ctx.zbin,
+            info_q.ctx.time_from_vtx,
             info_q.summary,
             info_q.seed_count
           );
@@ -523,6 +536,7 @@ module tsk_out
       if (frame_ok) begin
         flag_ctx_q <= info_rd.ctx;
         flag_q.err_flag <= info_rd.ctx.lane_mask != '0;
+        flag_q.time_from_vtx <= info_rd.ctx.time_from_vtx;
         flag_q.n_prompt <= info_rd.summary.n_prompt;
         flag_q.n_delayed <= info_rd.summary.n_delayed;
         flag_q.n_early <= info_rd.summary.n_early;
