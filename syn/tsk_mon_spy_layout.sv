@@ -15,26 +15,32 @@ module tsk_mon_spy_layout
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [BuiltLanes-1:0]       lane_valid_i,
-    input logic [BuiltLanes-1:0]       lane_sof_i,
-    input logic [BuiltLanes-1:0][31:0] lane_data_i,
-    input logic                        vtx_valid_i,
-    input logic [     XingW-1:0]       vtx_crossing_i,
-    input logic [        ZW-1:0]       vtx_z_i,
+    input logic      [BuiltLanes-1:0]       lane_valid_i,
+    input logic      [BuiltLanes-1:0]       lane_sof_i,
+    input logic      [BuiltLanes-1:0][31:0] lane_data_i,
+    input logic                             vtx_valid_i,
+    input logic      [     XingW-1:0]       vtx_crossing_i,
+    input logic      [        ZW-1:0]       vtx_z_i,
+    input logic                             vtx_t_valid_i,
+    input vtx_time_t                        vtx_t_i,
 
-    output logic [BuiltLanes-1:0]       lane_valid_o,
-    output logic [BuiltLanes-1:0]       lane_sof_o,
-    output logic [BuiltLanes-1:0][31:0] lane_data_o,
-    output logic                        lane_reset_o,
-    output logic                        vtx_valid_o,
-    output logic [     XingW-1:0]       vtx_crossing_o,
-    output logic [        ZW-1:0]       vtx_z_o,
+    output logic      [BuiltLanes-1:0]       lane_valid_o,
+    output logic      [BuiltLanes-1:0]       lane_sof_o,
+    output logic      [BuiltLanes-1:0][31:0] lane_data_o,
+    output logic                             lane_reset_o,
+    output logic                             vtx_valid_o,
+    output logic      [     XingW-1:0]       vtx_crossing_o,
+    output logic      [        ZW-1:0]       vtx_z_o,
+    output logic                             vtx_t_valid_o,
+    output vtx_time_t                        vtx_t_o,
 
-    input logic           launch_i,
-    input xing_t          launch_xing_i,
-    input logic           vtx_done_i,
-    input logic           vtx_taken_i,
-    input logic  [ZW-1:0] vtx_taken_z_i,
+    input logic               launch_i,
+    input xing_t              launch_xing_i,
+    input logic               vtx_done_i,
+    input logic               vtx_taken_i,
+    input logic      [ZW-1:0] vtx_taken_z_i,
+    input logic               vtx_taken_t_valid_i,
+    input vtx_time_t          vtx_taken_t_i,
 
     input  logic [BuiltLanes-1:0]               health_sticky_i,
     input  logic [BuiltLanes-1:0][RecoverW-1:0] health_count_i,
@@ -64,11 +70,15 @@ module tsk_mon_spy_layout
   logic vtx_valid_q;
   logic [XingW-1:0] vtx_crossing_q;
   logic [ZW-1:0] vtx_z_q;
+  logic vtx_t_valid_q;
+  vtx_time_t vtx_t_q;
   logic launch_q;
   xing_t launch_xing_q;
   logic vtx_done_q;
   logic vtx_taken_q;
   logic [ZW-1:0] vtx_taken_z_q;
+  logic vtx_taken_t_valid_q;
+  vtx_time_t vtx_taken_t_q;
   logic [BuiltLanes-1:0] health_sticky_q;
   logic [BuiltLanes-1:0][RecoverW-1:0] health_count_q;
   logic health_save_q;
@@ -81,6 +91,7 @@ module tsk_mon_spy_layout
       lane_valid_q <= '0;
       lane_sof_q <= '0;
       vtx_valid_q <= 1'b0;
+      vtx_t_valid_q <= 1'b0;
       launch_q <= 1'b0;
       vtx_done_q <= 1'b0;
       health_save_q <= 1'b0;
@@ -91,6 +102,7 @@ module tsk_mon_spy_layout
       lane_valid_q <= lane_valid_i;
       lane_sof_q <= lane_sof_i;
       vtx_valid_q <= vtx_valid_i;
+      vtx_t_valid_q <= vtx_t_valid_i;
       launch_q <= launch_i;
       vtx_done_q <= vtx_done_i;
       health_save_q <= health_save_i;
@@ -104,9 +116,12 @@ module tsk_mon_spy_layout
     lane_data_q <= lane_data_i;
     vtx_crossing_q <= vtx_crossing_i;
     vtx_z_q <= vtx_z_i;
+    vtx_t_q <= vtx_t_i;
     launch_xing_q <= launch_xing_i;
     vtx_taken_q <= vtx_taken_i;
     vtx_taken_z_q <= vtx_taken_z_i;
+    vtx_taken_t_valid_q <= vtx_taken_t_valid_i;
+    vtx_taken_t_q <= vtx_taken_t_i;
     health_sticky_q <= health_sticky_i;
     health_count_q <= health_count_i;
   end
@@ -136,37 +151,43 @@ module tsk_mon_spy_layout
   tsk_mon_spy #(
       .SpyDepth(SpyDepth)
   ) u_spy (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .lane_valid_i   (lane_valid),
-      .lane_sof_i     (lane_sof),
-      .lane_data_i    (lane_data),
-      .vtx_valid_i    (vtx_valid_q),
-      .vtx_crossing_i (vtx_crossing_q),
-      .vtx_z_i        (vtx_z_q),
-      .lane_valid_o   (lane_valid_out),
-      .lane_sof_o     (lane_sof_out),
-      .lane_data_o    (lane_data_out),
-      .lane_reset_o   (lane_reset_o),
-      .vtx_valid_o    (vtx_valid_o),
-      .vtx_crossing_o (vtx_crossing_o),
-      .vtx_z_o        (vtx_z_o),
-      .launch_i       (launch_q),
-      .launch_xing_i  (launch_xing_q),
-      .vtx_done_i     (vtx_done_q),
-      .vtx_taken_i    (vtx_taken_q),
-      .vtx_taken_z_i  (vtx_taken_z_q),
-      .health_i       (health),
-      .health_save_i  (health_save_q),
-      .health_load_o  (health_load_o),
-      .health_o       (health_out),
-      .spy_arm_i      (spy_arm_q),
-      .spy_play_i     (spy_play_q),
-      .spy_capturing_o(spy_capturing_o),
-      .spy_playing_o  (spy_playing_o),
-      .spy_done_o     (spy_done_o),
-      .lut_req_i      (lut_req_q),
-      .lut_rsp_o      (lut_rsp_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lane_valid_i       (lane_valid),
+      .lane_sof_i         (lane_sof),
+      .lane_data_i        (lane_data),
+      .vtx_valid_i        (vtx_valid_q),
+      .vtx_crossing_i     (vtx_crossing_q),
+      .vtx_z_i            (vtx_z_q),
+      .vtx_t_valid_i      (vtx_t_valid_q),
+      .vtx_t_i            (vtx_t_q),
+      .lane_valid_o       (lane_valid_out),
+      .lane_sof_o         (lane_sof_out),
+      .lane_data_o        (lane_data_out),
+      .lane_reset_o       (lane_reset_o),
+      .vtx_valid_o        (vtx_valid_o),
+      .vtx_crossing_o     (vtx_crossing_o),
+      .vtx_z_o            (vtx_z_o),
+      .vtx_t_valid_o      (vtx_t_valid_o),
+      .vtx_t_o            (vtx_t_o),
+      .launch_i           (launch_q),
+      .launch_xing_i      (launch_xing_q),
+      .vtx_done_i         (vtx_done_q),
+      .vtx_taken_i        (vtx_taken_q),
+      .vtx_taken_z_i      (vtx_taken_z_q),
+      .vtx_taken_t_valid_i(vtx_taken_t_valid_q),
+      .vtx_taken_t_i      (vtx_taken_t_q),
+      .health_i           (health),
+      .health_save_i      (health_save_q),
+      .health_load_o      (health_load_o),
+      .health_o           (health_out),
+      .spy_arm_i          (spy_arm_q),
+      .spy_play_i         (spy_play_q),
+      .spy_capturing_o    (spy_capturing_o),
+      .spy_playing_o      (spy_playing_o),
+      .spy_done_o         (spy_done_o),
+      .lut_req_i          (lut_req_q),
+      .lut_rsp_o          (lut_rsp_o)
   );
 
   assign lane_valid_o = lane_valid_out[BuiltLanes-1:0];

@@ -18,27 +18,33 @@ module tsk_monitor_layout
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [BuiltLanes-1:0]       lane_valid_i,
-    input logic [BuiltLanes-1:0]       lane_sof_i,
-    input logic [BuiltLanes-1:0][31:0] lane_data_i,
-    input logic                        vtx_valid_i,
-    input logic [     XingW-1:0]       vtx_crossing_i,
-    input logic [        ZW-1:0]       vtx_z_i,
+    input logic      [BuiltLanes-1:0]       lane_valid_i,
+    input logic      [BuiltLanes-1:0]       lane_sof_i,
+    input logic      [BuiltLanes-1:0][31:0] lane_data_i,
+    input logic                             vtx_valid_i,
+    input logic      [     XingW-1:0]       vtx_crossing_i,
+    input logic      [        ZW-1:0]       vtx_z_i,
+    input logic                             vtx_t_valid_i,
+    input vtx_time_t                        vtx_t_i,
 
-    output logic [BuiltLanes-1:0]       lane_valid_o,
-    output logic [BuiltLanes-1:0]       lane_sof_o,
-    output logic [BuiltLanes-1:0][31:0] lane_data_o,
-    output logic                        lane_reset_o,
-    output logic                        vtx_valid_o,
-    output logic [     XingW-1:0]       vtx_crossing_o,
-    output logic [        ZW-1:0]       vtx_z_o,
+    output logic      [BuiltLanes-1:0]       lane_valid_o,
+    output logic      [BuiltLanes-1:0]       lane_sof_o,
+    output logic      [BuiltLanes-1:0][31:0] lane_data_o,
+    output logic                             lane_reset_o,
+    output logic                             vtx_valid_o,
+    output logic      [     XingW-1:0]       vtx_crossing_o,
+    output logic      [        ZW-1:0]       vtx_z_o,
+    output logic                             vtx_t_valid_o,
+    output vtx_time_t                        vtx_t_o,
 
     input logic launch_i,
     input ctx_t launch_ctx_i,
 
-    input logic          vtx_done_i,
-    input logic          vtx_taken_i,
-    input logic [ZW-1:0] vtx_taken_z_i,
+    input logic               vtx_done_i,
+    input logic               vtx_taken_i,
+    input logic      [ZW-1:0] vtx_taken_z_i,
+    input logic               vtx_taken_t_valid_i,
+    input vtx_time_t          vtx_taken_t_i,
 
     input  logic [BuiltLanes-1:0]               health_sticky_i,
     input  logic [BuiltLanes-1:0][RecoverW-1:0] health_count_i,
@@ -84,11 +90,15 @@ module tsk_monitor_layout
   logic vtx_valid_q;
   logic [XingW-1:0] vtx_crossing_q;
   logic [ZW-1:0] vtx_z_q;
+  logic vtx_t_valid_q;
+  vtx_time_t vtx_t_q;
   logic launch_q;
   ctx_t launch_ctx_q;
   logic vtx_done_q;
   logic vtx_taken_q;
   logic [ZW-1:0] vtx_taken_z_q;
+  logic vtx_taken_t_valid_q;
+  vtx_time_t vtx_taken_t_q;
   logic [BuiltLanes-1:0] health_sticky_q;
   logic [BuiltLanes-1:0][RecoverW-1:0] health_count_q;
   logic health_save_q;
@@ -112,6 +122,7 @@ module tsk_monitor_layout
       lane_valid_q <= '0;
       lane_sof_q <= '0;
       vtx_valid_q <= 1'b0;
+      vtx_t_valid_q <= 1'b0;
       launch_q <= 1'b0;
       vtx_done_q <= 1'b0;
       health_save_q <= 1'b0;
@@ -126,6 +137,7 @@ module tsk_monitor_layout
       lane_valid_q <= lane_valid_i;
       lane_sof_q <= lane_sof_i;
       vtx_valid_q <= vtx_valid_i;
+      vtx_t_valid_q <= vtx_t_valid_i;
       launch_q <= launch_i;
       vtx_done_q <= vtx_done_i;
       health_save_q <= health_save_i;
@@ -143,9 +155,12 @@ module tsk_monitor_layout
     lane_data_q <= lane_data_i;
     vtx_crossing_q <= vtx_crossing_i;
     vtx_z_q <= vtx_z_i;
+    vtx_t_q <= vtx_t_i;
     launch_ctx_q <= launch_ctx_i;
     vtx_taken_q <= vtx_taken_i;
     vtx_taken_z_q <= vtx_taken_z_i;
+    vtx_taken_t_valid_q <= vtx_taken_t_valid_i;
+    vtx_taken_t_q <= vtx_taken_t_i;
     health_sticky_q <= health_sticky_i;
     health_count_q <= health_count_i;
     corr_q <= corr_i;
@@ -189,48 +204,54 @@ module tsk_monitor_layout
       .SpyDepth  (SpyDepth),
       .BuiltLanes(BuiltLanes)
   ) u_monitor (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .lane_valid_i   (lane_valid),
-      .lane_sof_i     (lane_sof),
-      .lane_data_i    (lane_data),
-      .vtx_valid_i    (vtx_valid_q),
-      .vtx_crossing_i (vtx_crossing_q),
-      .vtx_z_i        (vtx_z_q),
-      .lane_valid_o   (lane_valid_out),
-      .lane_sof_o     (lane_sof_out),
-      .lane_data_o    (lane_data_out),
-      .lane_reset_o   (lane_reset_o),
-      .vtx_valid_o    (vtx_valid_o),
-      .vtx_crossing_o (vtx_crossing_o),
-      .vtx_z_o        (vtx_z_o),
-      .launch_i       (launch_q),
-      .launch_ctx_i   (launch_ctx_q),
-      .vtx_done_i     (vtx_done_q),
-      .vtx_taken_i    (vtx_taken_q),
-      .vtx_taken_z_i  (vtx_taken_z_q),
-      .health_i       (health),
-      .health_save_i  (health_save_q),
-      .health_load_o  (health_load_o),
-      .health_o       (health_out),
-      .corr_i         (corr),
-      .corr_start_i   (corr_start_q),
-      .corr_ctx_i     (corr_ctx_q),
-      .cfg_i          (cfg_q),
-      .err_valid_i    (err_valid_q),
-      .err_ctx_i      (err_ctx_q),
-      .err_i          (err),
-      .flag_valid_i   (flag_valid_q),
-      .flag_i         (flag_q),
-      .flag_ctx_i     (flag_ctx_q),
-      .snap_release_i (snap_release_q),
-      .spy_arm_i      (spy_arm_q),
-      .spy_play_i     (spy_play_q),
-      .spy_capturing_o(spy_capturing_o),
-      .spy_playing_o  (spy_playing_o),
-      .spy_done_o     (spy_done_o),
-      .lut_req_i      (lut_req_q),
-      .lut_rsp_o      (lut_rsp_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lane_valid_i       (lane_valid),
+      .lane_sof_i         (lane_sof),
+      .lane_data_i        (lane_data),
+      .vtx_valid_i        (vtx_valid_q),
+      .vtx_crossing_i     (vtx_crossing_q),
+      .vtx_z_i            (vtx_z_q),
+      .vtx_t_valid_i      (vtx_t_valid_q),
+      .vtx_t_i            (vtx_t_q),
+      .lane_valid_o       (lane_valid_out),
+      .lane_sof_o         (lane_sof_out),
+      .lane_data_o        (lane_data_out),
+      .lane_reset_o       (lane_reset_o),
+      .vtx_valid_o        (vtx_valid_o),
+      .vtx_crossing_o     (vtx_crossing_o),
+      .vtx_z_o            (vtx_z_o),
+      .vtx_t_valid_o      (vtx_t_valid_o),
+      .vtx_t_o            (vtx_t_o),
+      .launch_i           (launch_q),
+      .launch_ctx_i       (launch_ctx_q),
+      .vtx_done_i         (vtx_done_q),
+      .vtx_taken_i        (vtx_taken_q),
+      .vtx_taken_z_i      (vtx_taken_z_q),
+      .vtx_taken_t_valid_i(vtx_taken_t_valid_q),
+      .vtx_taken_t_i      (vtx_taken_t_q),
+      .health_i           (health),
+      .health_save_i      (health_save_q),
+      .health_load_o      (health_load_o),
+      .health_o           (health_out),
+      .corr_i             (corr),
+      .corr_start_i       (corr_start_q),
+      .corr_ctx_i         (corr_ctx_q),
+      .cfg_i              (cfg_q),
+      .err_valid_i        (err_valid_q),
+      .err_ctx_i          (err_ctx_q),
+      .err_i              (err),
+      .flag_valid_i       (flag_valid_q),
+      .flag_i             (flag_q),
+      .flag_ctx_i         (flag_ctx_q),
+      .snap_release_i     (snap_release_q),
+      .spy_arm_i          (spy_arm_q),
+      .spy_play_i         (spy_play_q),
+      .spy_capturing_o    (spy_capturing_o),
+      .spy_playing_o      (spy_playing_o),
+      .spy_done_o         (spy_done_o),
+      .lut_req_i          (lut_req_q),
+      .lut_rsp_o          (lut_rsp_o)
   );
 
   assign lane_valid_o = lane_valid_out[BuiltLanes-1:0];

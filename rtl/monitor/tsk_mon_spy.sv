@@ -18,26 +18,32 @@ module tsk_mon_spy
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [NumLanes-1:0]       lane_valid_i,
-    input logic [NumLanes-1:0]       lane_sof_i,
-    input logic [NumLanes-1:0][31:0] lane_data_i,
-    input logic                      vtx_valid_i,
-    input logic [   XingW-1:0]       vtx_crossing_i,
-    input logic [      ZW-1:0]       vtx_z_i,
+    input logic      [NumLanes-1:0]       lane_valid_i,
+    input logic      [NumLanes-1:0]       lane_sof_i,
+    input logic      [NumLanes-1:0][31:0] lane_data_i,
+    input logic                           vtx_valid_i,
+    input logic      [   XingW-1:0]       vtx_crossing_i,
+    input logic      [      ZW-1:0]       vtx_z_i,
+    input logic                           vtx_t_valid_i,
+    input vtx_time_t                      vtx_t_i,
 
-    output logic [NumLanes-1:0]       lane_valid_o,
-    output logic [NumLanes-1:0]       lane_sof_o,
-    output logic [NumLanes-1:0][31:0] lane_data_o,
-    output logic                      lane_reset_o,
-    output logic                      vtx_valid_o,
-    output logic [   XingW-1:0]       vtx_crossing_o,
-    output logic [      ZW-1:0]       vtx_z_o,
+    output logic      [NumLanes-1:0]       lane_valid_o,
+    output logic      [NumLanes-1:0]       lane_sof_o,
+    output logic      [NumLanes-1:0][31:0] lane_data_o,
+    output logic                           lane_reset_o,
+    output logic                           vtx_valid_o,
+    output logic      [   XingW-1:0]       vtx_crossing_o,
+    output logic      [      ZW-1:0]       vtx_z_o,
+    output logic                           vtx_t_valid_o,
+    output vtx_time_t                      vtx_t_o,
 
-    input logic           launch_i,
-    input xing_t          launch_xing_i,
-    input logic           vtx_done_i,
-    input logic           vtx_taken_i,
-    input logic  [ZW-1:0] vtx_taken_z_i,
+    input logic               launch_i,
+    input xing_t              launch_xing_i,
+    input logic               vtx_done_i,
+    input logic               vtx_taken_i,
+    input logic      [ZW-1:0] vtx_taken_z_i,
+    input logic               vtx_taken_t_valid_i,
+    input vtx_time_t          vtx_taken_t_i,
 
     input  health_t health_i,
     input  logic    health_save_i,
@@ -59,7 +65,10 @@ module tsk_mon_spy
   localparam int unsigned SpyWords = WordsPerFrame * SpyDepth + 8;
   localparam int unsigned AddrW = $clog2(SpyWords);
   localparam int unsigned WordW = 34;
-  localparam int unsigned VtxW = ZW + 1;
+  localparam int unsigned VtxTakenBit = ZW;
+  localparam int unsigned VtxTimeLsb = ZW + 1;
+  localparam int unsigned VtxTimeValidBit = VtxTimeLsb + VtxTimeW;
+  localparam int unsigned VtxW = VtxTimeValidBit + 1;
   localparam int unsigned VtxAddrW = (SpyDepth > 1) ? $clog2(SpyDepth) : 1;
   localparam int unsigned CountW = AddrW + 1;
   localparam int unsigned VtxFirst = 10;
@@ -339,10 +348,10 @@ module tsk_mon_spy
 
   always_comb begin
     vtx_addr  = '0;
-    vtx_wdata = {lut_req_i.wdata[ZW], lut_req_i.wdata[ZW-1:0]};
+    vtx_wdata = lut_req_i.wdata[VtxW-1:0];
     if (vtx_capture) begin
       vtx_addr  = vtx_count_q[VtxAddrW-1:0];
-      vtx_wdata = {vtx_taken_i, vtx_taken_z_i};
+      vtx_wdata = {vtx_taken_t_valid_i, vtx_taken_t_i, vtx_taken_i, vtx_taken_z_i};
     end else if (vtx_play_read) begin
       vtx_addr = VtxAddrW'(play_xing_q + xing_t'(1));
     end else if (vtx_lut) begin
@@ -401,6 +410,8 @@ module tsk_mon_spy
     vtx_valid_o = vtx_valid_i;
     vtx_crossing_o = vtx_crossing_i;
     vtx_z_o = vtx_z_i;
+    vtx_t_valid_o = vtx_t_valid_i;
+    vtx_t_o = vtx_t_i;
     if (play_start || state_q == SpyPlay) begin
       for (int l = 0; l < NumLanes; l++) begin
         lane_sof_o[l]   = play_word[l][WordW-1];
@@ -410,9 +421,13 @@ module tsk_mon_spy
       vtx_valid_o = 1'b0;
       vtx_crossing_o = play_start ? '0 : play_xing_q;
       vtx_z_o = '0;
+      vtx_t_valid_o = 1'b0;
+      vtx_t_o = '0;
       if (play_vtx && (play_start || 32'(play_xing_q) < SpyDepth)) begin
-        vtx_valid_o = play_vtx_word[ZW];
+        vtx_valid_o = play_vtx_word[VtxTakenBit];
         vtx_z_o = play_vtx_word[ZW-1:0];
+        vtx_t_valid_o = play_vtx_word[VtxTimeValidBit];
+        vtx_t_o = play_vtx_word[VtxTimeLsb+:VtxTimeW];
       end
     end else if (hold) begin
       lane_valid_o = '0;
@@ -510,6 +525,8 @@ module tsk_mon_spy
   `TSK_ASSERT(a_preload_ready, play_start |-> word0_valid_q)
   `TSK_ASSERT_NEVER(a_port_clash, lut_port && (capture_write || play_read))
   `TSK_ASSERT(a_play_launch, state_q == SpyPlay && launch_i |-> phase_q == '0)
+  `TSK_ASSERT(a_vtx_time_zero, vtx_capture && !vtx_taken_t_valid_i |-> vtx_taken_t_i == '0)
+  `TSK_ASSERT(a_vtx_time_taken, vtx_capture && !vtx_taken_i |-> !vtx_taken_t_valid_i)
   `TSK_ASSERT(a_ack_pulse, lut_rsp_q.ack |=> !lut_rsp_q.ack)
   // verilator lint_on SYNCASYNCNET
 

@@ -16,27 +16,33 @@ module tsk_monitor
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [NumLanes-1:0]       lane_valid_i,
-    input logic [NumLanes-1:0]       lane_sof_i,
-    input logic [NumLanes-1:0][31:0] lane_data_i,
-    input logic                      vtx_valid_i,
-    input logic [   XingW-1:0]       vtx_crossing_i,
-    input logic [      ZW-1:0]       vtx_z_i,
+    input logic      [NumLanes-1:0]       lane_valid_i,
+    input logic      [NumLanes-1:0]       lane_sof_i,
+    input logic      [NumLanes-1:0][31:0] lane_data_i,
+    input logic                           vtx_valid_i,
+    input logic      [   XingW-1:0]       vtx_crossing_i,
+    input logic      [      ZW-1:0]       vtx_z_i,
+    input logic                           vtx_t_valid_i,
+    input vtx_time_t                      vtx_t_i,
 
-    output logic [NumLanes-1:0]       lane_valid_o,
-    output logic [NumLanes-1:0]       lane_sof_o,
-    output logic [NumLanes-1:0][31:0] lane_data_o,
-    output logic                      lane_reset_o,
-    output logic                      vtx_valid_o,
-    output logic [   XingW-1:0]       vtx_crossing_o,
-    output logic [      ZW-1:0]       vtx_z_o,
+    output logic      [NumLanes-1:0]       lane_valid_o,
+    output logic      [NumLanes-1:0]       lane_sof_o,
+    output logic      [NumLanes-1:0][31:0] lane_data_o,
+    output logic                           lane_reset_o,
+    output logic                           vtx_valid_o,
+    output logic      [   XingW-1:0]       vtx_crossing_o,
+    output logic      [      ZW-1:0]       vtx_z_o,
+    output logic                           vtx_t_valid_o,
+    output vtx_time_t                      vtx_t_o,
 
     input logic launch_i,
     input ctx_t launch_ctx_i,
 
-    input logic          vtx_done_i,
-    input logic          vtx_taken_i,
-    input logic [ZW-1:0] vtx_taken_z_i,
+    input logic               vtx_done_i,
+    input logic               vtx_taken_i,
+    input logic      [ZW-1:0] vtx_taken_z_i,
+    input logic               vtx_taken_t_valid_i,
+    input vtx_time_t          vtx_taken_t_i,
 
     input  health_t health_i,
     input  logic    health_save_i,
@@ -72,7 +78,7 @@ module tsk_monitor
   `include "tsk_assert.svh"
 
   localparam int unsigned CountW = 16;
-  localparam int unsigned FlagCounts = 5;
+  localparam int unsigned FlagCounts = 6;
   localparam int unsigned FirstFlagIndex = 3;
   localparam int unsigned FirstLaneIndex = 64;
   localparam int unsigned KindsPerLane = 8;
@@ -84,13 +90,14 @@ module tsk_monitor
 
   typedef logic [CountW-1:0] count_t;
 
-  // Index order of SNAP_CROSSINGS to SNAP_ERRXING
+  // Index order of SNAP_CROSSINGS to SNAP_VTXTIME
   typedef enum logic [2:0] {
     CntCrossings,
     CntPrompt,
     CntDelayed,
     CntEarly,
-    CntErrXing
+    CntErrXing,
+    CntVtxTime
   } flag_count_e;
 
   // Flag event counters
@@ -111,6 +118,7 @@ module tsk_monitor
       flag_live_q[CntDelayed] <= flag_base[CntDelayed] + count_t'(flag_i.n_delayed);
       flag_live_q[CntEarly] <= flag_base[CntEarly] + count_t'(flag_i.n_early);
       flag_live_q[CntErrXing] <= flag_base[CntErrXing] + count_t'(flag_i.err_flag);
+      flag_live_q[CntVtxTime] <= flag_base[CntVtxTime] + count_t'(flag_i.time_from_vtx);
     end
   end
 
@@ -163,37 +171,43 @@ module tsk_monitor
   tsk_mon_spy #(
       .SpyDepth(SpyDepth)
   ) u_spy (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .lane_valid_i   (lane_valid_i),
-      .lane_sof_i     (lane_sof_i),
-      .lane_data_i    (lane_data_i),
-      .vtx_valid_i    (vtx_valid_i),
-      .vtx_crossing_i (vtx_crossing_i),
-      .vtx_z_i        (vtx_z_i),
-      .lane_valid_o   (lane_valid_o),
-      .lane_sof_o     (lane_sof_o),
-      .lane_data_o    (lane_data_o),
-      .lane_reset_o   (lane_reset_o),
-      .vtx_valid_o    (vtx_valid_o),
-      .vtx_crossing_o (vtx_crossing_o),
-      .vtx_z_o        (vtx_z_o),
-      .launch_i       (launch_i),
-      .launch_xing_i  (launch_ctx_i.xing),
-      .vtx_done_i     (vtx_done_i),
-      .vtx_taken_i    (vtx_taken_i),
-      .vtx_taken_z_i  (vtx_taken_z_i),
-      .health_i       (health_i),
-      .health_save_i  (health_save_i),
-      .health_load_o  (health_load_o),
-      .health_o       (health_o),
-      .spy_arm_i      (spy_arm_i),
-      .spy_play_i     (spy_play_i),
-      .spy_capturing_o(spy_capturing_o),
-      .spy_playing_o  (spy_playing_o),
-      .spy_done_o     (spy_done_o),
-      .lut_req_i      (lut_req_i),
-      .lut_rsp_o      (lut_rsp_spy)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lane_valid_i       (lane_valid_i),
+      .lane_sof_i         (lane_sof_i),
+      .lane_data_i        (lane_data_i),
+      .vtx_valid_i        (vtx_valid_i),
+      .vtx_crossing_i     (vtx_crossing_i),
+      .vtx_z_i            (vtx_z_i),
+      .vtx_t_valid_i      (vtx_t_valid_i),
+      .vtx_t_i            (vtx_t_i),
+      .lane_valid_o       (lane_valid_o),
+      .lane_sof_o         (lane_sof_o),
+      .lane_data_o        (lane_data_o),
+      .lane_reset_o       (lane_reset_o),
+      .vtx_valid_o        (vtx_valid_o),
+      .vtx_crossing_o     (vtx_crossing_o),
+      .vtx_z_o            (vtx_z_o),
+      .vtx_t_valid_o      (vtx_t_valid_o),
+      .vtx_t_o            (vtx_t_o),
+      .launch_i           (launch_i),
+      .launch_xing_i      (launch_ctx_i.xing),
+      .vtx_done_i         (vtx_done_i),
+      .vtx_taken_i        (vtx_taken_i),
+      .vtx_taken_z_i      (vtx_taken_z_i),
+      .vtx_taken_t_valid_i(vtx_taken_t_valid_i),
+      .vtx_taken_t_i      (vtx_taken_t_i),
+      .health_i           (health_i),
+      .health_save_i      (health_save_i),
+      .health_load_o      (health_load_o),
+      .health_o           (health_o),
+      .spy_arm_i          (spy_arm_i),
+      .spy_play_i         (spy_play_i),
+      .spy_capturing_o    (spy_capturing_o),
+      .spy_playing_o      (spy_playing_o),
+      .spy_done_o         (spy_done_o),
+      .lut_req_i          (lut_req_i),
+      .lut_rsp_o          (lut_rsp_spy)
   );
 
   // LUT reads of the snapshot counters and histograms
@@ -331,6 +345,7 @@ module tsk_monitor
     launch_ctx_i.err,
     launch_ctx_i.vtx_valid,
     launch_ctx_i.zbin,
+    launch_ctx_i.time_from_vtx,
     corr_ctx_i.xing,
     corr_ctx_i.seq,
     corr_ctx_i.seq_mod3,
@@ -339,6 +354,7 @@ module tsk_monitor
     corr_ctx_i.err,
     corr_ctx_i.vtx_valid,
     corr_ctx_i.zbin,
+    corr_ctx_i.time_from_vtx,
     err_ctx_i.xing,
     err_ctx_i.seq,
     err_ctx_i.seq_mod3,
@@ -347,6 +363,7 @@ module tsk_monitor
     err_ctx_i.err,
     err_ctx_i.vtx_valid,
     err_ctx_i.zbin,
+    err_ctx_i.time_from_vtx,
     flag_ctx_i.xing,
     flag_ctx_i.seq,
     flag_ctx_i.seq_mod3,
@@ -354,7 +371,8 @@ module tsk_monitor
     flag_ctx_i.lane_mask,
     flag_ctx_i.err,
     flag_ctx_i.vtx_valid,
-    flag_ctx_i.zbin
+    flag_ctx_i.zbin,
+    flag_ctx_i.time_from_vtx
   };
 
   // Snapshot copies stay frozen while held. Verilator takes the disable condition of an
