@@ -320,6 +320,8 @@ module tb_ctrl_bench
     c.t_max = m_cfg[bank][5][12:0];
     c.frac_min = m_cfg[bank][6][8:0];
     c.hist_shift = m_cfg[bank][7][2:0];
+    c.vtx_time_en = m_cfg[bank][ParamVtxTimeEn][0];
+    c.vtx_t_offset = m_cfg[bank][ParamVtxTOffset][15:0];
     for (int i = 0; i < 15; i++) begin
       c.z_edge[i]  = m_cfg[bank][ParamZEdge0+i][11:0];
       c.et_edge[i] = m_cfg[bank][ParamEtEdge0+i][16:0];

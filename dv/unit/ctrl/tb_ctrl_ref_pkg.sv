@@ -4,7 +4,7 @@ package tb_ctrl_ref_pkg;
   import tsk_pkg::*;
 
   localparam int unsigned IdValue = 32'h5453_4B31;
-  localparam int unsigned VersionValue = 32'h0001_0001;
+  localparam int unsigned VersionValue = 32'h0001_0002;
   localparam int ResetOrbitLen = 3564;
   localparam int ResetRecoverCount = 16;
   localparam int OrbitLenMin = 32;
@@ -53,14 +53,16 @@ package tb_ctrl_ref_pkg;
     int index;
   } ref_map_t;
 
-  // Banked parameters in address order: eight scalars, then the z and ET edges
-  localparam int NumScalars = 8;
+  // Banked parameters in address order: ten scalars, then the z and ET edges
+  localparam int NumScalars = 10;
   localparam int NumParams = NumScalars + 2 * 15;
   localparam int ParamFracMin = 6;
   localparam int ParamTMax = 5;
-  localparam int ParamZEdge0 = 8;
-  localparam int ParamEtEdge0 = 23;
-  localparam int ScalarBits[NumScalars] = '{2, 10, 1, 16, 12, 13, 9, 3};
+  localparam int ParamVtxTimeEn = 8;
+  localparam int ParamVtxTOffset = 9;
+  localparam int ParamZEdge0 = 10;
+  localparam int ParamEtEdge0 = 25;
+  localparam int ScalarBits[NumScalars] = '{2, 10, 1, 16, 12, 13, 9, 3, 1, 16};
 
   function automatic int param_bits(int param);
     if (param < NumScalars) return ScalarBits[param];
@@ -91,7 +93,7 @@ package tb_ctrl_ref_pkg;
       LutMon: return index >= 64 ? 32'h0000_FFFF : 32'hFFFF_FFFF;
       LutHist: return 32'h00FF_FFFF;
       LutSpy: return index % 2 == 1 ? 32'h0000_0003 : 32'hFFFF_FFFF;
-      LutSpyVtx: return 32'h0000_1FFF;
+      LutSpyVtx: return 32'h03FF_FFFF;
       LutSpyHealth: return index == 0 ? 32'hFFFF_FFFF : 32'h0000_000F;
       default: return 0;
     endcase
@@ -163,8 +165,8 @@ package tb_ctrl_ref_pkg;
     if (word >= 32'h24800 && word < 32'h24800 + 4 * 384)
       return lut_window(LutThrEarly, word, 32'h24800);
 
-    // Snapshot counters: SNAP_CROSSINGS to SNAP_ERRXING, then 36 lanes of 6 error kinds
-    if ((word >= 32'h3000C && word <= 32'h3001C) ||
+    // Snapshot counters: SNAP_CROSSINGS to SNAP_VTXTIME, then 36 lanes of 6 error kinds
+    if ((word >= 32'h3000C && word <= 32'h30020) ||
         (word >= 32'h30100 && word < 32'h30100 + 4 * 8 * 36 && ((word - 32'h30100) / 4) % 8 < 6)) begin
       m = lut_window(LutMon, word, 32'h30000);
       m.read_only = 1'b1;
@@ -209,7 +211,7 @@ package tb_ctrl_ref_pkg;
   endfunction
 
   // Register header values, as the specification gives them, in the order of tb_ctrl_regs.c
-  localparam int HeaderItems = 87;
+  localparam int HeaderItems = 96;
   localparam int unsigned HeaderExpected[HeaderItems] = '{
       32'h00000,
       32'h00004,
@@ -232,6 +234,8 @@ package tb_ctrl_ref_pkg;
       32'h00114,
       32'h00118,
       32'h0011C,
+      32'h00120,
+      32'h00124,
       32'h00178,
       32'h001B8,
       32'h10000,
@@ -251,6 +255,7 @@ package tb_ctrl_ref_pkg;
       32'h30008,
       32'h3000C,
       32'h3001C,
+      32'h30020,
       32'h30574,
       32'h417FC,
       32'h50000,
@@ -265,7 +270,7 @@ package tb_ctrl_ref_pkg;
       383,
       1023,
       32'h5453_4B31,
-      32'h0001_0001,
+      32'h0001_0002,
       3564,
       16,
       4096,
@@ -284,6 +289,8 @@ package tb_ctrl_ref_pkg;
       32'h1FFF,
       32'h1FF,
       32'h7,
+      32'h1,
+      32'hFFFF,
       32'hFFF,
       32'h1_FFFF,
       32'hFFFF,
@@ -296,6 +303,10 @@ package tb_ctrl_ref_pkg;
       32'hFF_FFFF,
       32'h3,
       32'h1FFF,
+      32'h01FF_E000,
+      13,
+      32'h0200_0000,
+      25,
       32'h3,
       32'h3
   };

@@ -17,10 +17,13 @@ localparam logic [19:0] AddrSeedThr = 20'h00104;
 localparam logic [19:0] AddrT0 = 20'h0010C;
 localparam logic [19:0] AddrEMin = 20'h00110;
 localparam logic [19:0] AddrFracMin = 20'h00118;
+localparam logic [19:0] AddrVtxTimeEn = 20'h00120;
+localparam logic [19:0] AddrVtxTOffset = 20'h00124;
 localparam logic [19:0] AddrMonCtrl = 20'h30000;
 localparam logic [19:0] AddrSnapOrbit = 20'h30004;
 localparam logic [19:0] AddrSnapSkipped = 20'h30008;
 localparam logic [19:0] AddrSnapCrossings = 20'h3000C;
+localparam logic [19:0] AddrSnapVtxTime = 20'h30020;
 localparam logic [19:0] AddrSpyCtrl = 20'h50000;
 localparam logic [19:0] BaseWeight = 20'h20000;
 
@@ -243,6 +246,15 @@ task automatic test_register_kinds();
   expect_read(AddrT0, 32'h8001, "T0 reads 16 bits, not sign-extended");
   settle();
   check(cfg[0].t0 == 16'h8001 && cfg[1].t0 == 16'h8001, "T0 written to both banks");
+  write_reg(AddrVtxTOffset, 32'hFFFF_8002);
+  expect_read(AddrVtxTOffset, 32'h8002, "VTX_T_OFFSET reads 16 bits, not sign-extended");
+  write_reg(AddrVtxTimeEn, 32'hFFFF_FFFF);
+  expect_read(AddrVtxTimeEn, 32'h1, "VTX_TIME_EN keeps bit 0");
+  settle();
+  check(
+      cfg[0].vtx_t_offset == -16'sd32766 && cfg[1].vtx_t_offset == -16'sd32766 &&
+        cfg[0].vtx_time_en && cfg[1].vtx_time_en,
+      "VTX_T_OFFSET and VTX_TIME_EN in both banks");
   write_reg(AddrFracMin, 256);
   expect_read(AddrFracMin, 256, "FRAC_MIN at its maximum");
 endtask
@@ -268,7 +280,7 @@ task automatic test_errors();
   unmapped = '{
       20'h00034,
       20'h000FC,
-      20'h00120,
+      20'h00128,
       20'h0013C,
       20'h0017C,
       20'h001BC,
@@ -281,7 +293,7 @@ task automatic test_errors();
       20'h24600,
       20'h24E00,
       20'h25000,
-      20'h30020,
+      20'h30024,
       20'h300FC,
       20'h30118,
       20'h3011C,
@@ -319,6 +331,7 @@ task automatic test_errors();
       AddrSnapOrbit,
       AddrSnapSkipped,
       AddrSnapCrossings,
+      AddrSnapVtxTime,
       20'h30100,
       20'h40000
   };
@@ -341,6 +354,7 @@ task automatic test_errors();
   expect_error(1'b0, AddrSnapOrbit, 0, 4'h0, "SNAP_ORBIT without snapshot");
   expect_error(1'b0, AddrSnapSkipped, 0, 4'h0, "SNAP_SKIPPED without snapshot");
   expect_error(1'b0, AddrSnapCrossings, 0, 4'h0, "SNAP_CROSSINGS without snapshot");
+  expect_error(1'b0, AddrSnapVtxTime, 0, 4'h0, "SNAP_VTXTIME without snapshot");
   expect_error(1'b0, 20'h30100 + 4 * (8 * 35 + 5), 0, 4'h0, "SNAP_LANEERR without snapshot");
   expect_error(1'b0, 20'h40000 + 4 * (64 * 23 + 63), 0, 4'h0, "HIST without snapshot");
 
@@ -648,6 +662,8 @@ task automatic test_snapshot();
   expect_read(AddrSnapOrbit, ended, "SNAP_ORBIT is the orbit that ended");
   expect_read(AddrSnapSkipped, 0, "SNAP_SKIPPED starts at 0");
   read_reg(AddrSnapCrossings, data);
+  read_reg(AddrSnapVtxTime, data);
+  check(lut_log[$].req.id == LutMon && lut_log[$].req.index == 8, "SNAP_VTXTIME read forwarded");
   read_reg(20'h30100 + 4 * (8 * 35 + 5), data);
   read_reg(20'h40000 + 4 * (64 * 23 + 63), data);
   read_reg(20'h40000, data);
@@ -657,7 +673,7 @@ task automatic test_snapshot();
   expect_error(1'b0, 20'h30118, 0, 4'h0, "SNAP_LANEERR error kind 6");
   expect_error(1'b0, 20'h3011C, 0, 4'h0, "SNAP_LANEERR error kind 7");
   expect_error(1'b0, 20'h30580, 0, 4'h0, "SNAP_LANEERR lane 36");
-  expect_error(1'b0, 20'h30020, 0, 4'h0, "past SNAP_ERRXING");
+  expect_error(1'b0, 20'h30024, 0, 4'h0, "past SNAP_VTXTIME");
   expect_error(1'b0, 20'h41800, 0, 4'h0, "HIST ring 24");
   clear_err();
 

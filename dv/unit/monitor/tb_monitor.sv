@@ -16,6 +16,7 @@ module tb_monitor;
   localparam int unsigned Snapshots = 6;
   localparam int unsigned WatchdogCycles = 200_000;
   localparam int unsigned LutTimeout = 32;
+  localparam int unsigned SpyVtxW = 26;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -27,6 +28,8 @@ module tb_monitor;
   logic vtx_valid = 1'b0;
   logic [XingW-1:0] vtx_crossing = '0;
   logic [ZW-1:0] vtx_z = '0;
+  logic vtx_t_valid = 1'b0;
+  vtx_time_t vtx_t = '0;
   logic [NumLanes-1:0] rx_valid;
   logic [NumLanes-1:0] rx_sof;
   logic [NumLanes-1:0][31:0] rx_data;
@@ -34,11 +37,15 @@ module tb_monitor;
   logic rx_vtx_valid;
   logic [XingW-1:0] rx_vtx_crossing;
   logic [ZW-1:0] rx_vtx_z;
+  logic rx_vtx_t_valid;
+  vtx_time_t rx_vtx_t;
   logic launch = 1'b0;
   ctx_t launch_ctx = '0;
   logic vtx_done = 1'b0;
   logic vtx_taken = 1'b0;
   logic [ZW-1:0] vtx_taken_z = '0;
+  logic vtx_taken_t_valid = 1'b0;
+  vtx_time_t vtx_taken_t = '0;
   health_t health = '0;
   logic health_save = 1'b0;
   logic health_load;
@@ -66,48 +73,54 @@ module tb_monitor;
       .SpyDepth  (SpyDepth),
       .OutLatency(240)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .lane_valid_i   (lane_valid),
-      .lane_sof_i     (lane_sof),
-      .lane_data_i    (lane_data),
-      .vtx_valid_i    (vtx_valid),
-      .vtx_crossing_i (vtx_crossing),
-      .vtx_z_i        (vtx_z),
-      .lane_valid_o   (rx_valid),
-      .lane_sof_o     (rx_sof),
-      .lane_data_o    (rx_data),
-      .lane_reset_o   (rx_lane_reset),
-      .vtx_valid_o    (rx_vtx_valid),
-      .vtx_crossing_o (rx_vtx_crossing),
-      .vtx_z_o        (rx_vtx_z),
-      .launch_i       (launch),
-      .launch_ctx_i   (launch_ctx),
-      .vtx_done_i     (vtx_done),
-      .vtx_taken_i    (vtx_taken),
-      .vtx_taken_z_i  (vtx_taken_z),
-      .health_i       (health),
-      .health_save_i  (health_save),
-      .health_load_o  (health_load),
-      .health_o       (health_restore),
-      .corr_i         (corr),
-      .corr_start_i   (corr_start),
-      .corr_ctx_i     (corr_ctx),
-      .cfg_i          (cfg),
-      .err_valid_i    (err_valid),
-      .err_ctx_i      (err_ctx),
-      .err_i          (err),
-      .flag_valid_i   (flag_valid),
-      .flag_i         (flag),
-      .flag_ctx_i     (flag_ctx),
-      .snap_release_i (snap_release),
-      .spy_arm_i      (spy_arm),
-      .spy_play_i     (spy_play),
-      .spy_capturing_o(spy_capturing),
-      .spy_playing_o  (spy_playing),
-      .spy_done_o     (spy_done),
-      .lut_req_i      (lut_req),
-      .lut_rsp_o      (lut_rsp)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .lane_valid_i       (lane_valid),
+      .lane_sof_i         (lane_sof),
+      .lane_data_i        (lane_data),
+      .vtx_valid_i        (vtx_valid),
+      .vtx_crossing_i     (vtx_crossing),
+      .vtx_z_i            (vtx_z),
+      .vtx_t_valid_i      (vtx_t_valid),
+      .vtx_t_i            (vtx_t),
+      .lane_valid_o       (rx_valid),
+      .lane_sof_o         (rx_sof),
+      .lane_data_o        (rx_data),
+      .lane_reset_o       (rx_lane_reset),
+      .vtx_valid_o        (rx_vtx_valid),
+      .vtx_crossing_o     (rx_vtx_crossing),
+      .vtx_z_o            (rx_vtx_z),
+      .vtx_t_valid_o      (rx_vtx_t_valid),
+      .vtx_t_o            (rx_vtx_t),
+      .launch_i           (launch),
+      .launch_ctx_i       (launch_ctx),
+      .vtx_done_i         (vtx_done),
+      .vtx_taken_i        (vtx_taken),
+      .vtx_taken_z_i      (vtx_taken_z),
+      .vtx_taken_t_valid_i(vtx_taken_t_valid),
+      .vtx_taken_t_i      (vtx_taken_t),
+      .health_i           (health),
+      .health_save_i      (health_save),
+      .health_load_o      (health_load),
+      .health_o           (health_restore),
+      .corr_i             (corr),
+      .corr_start_i       (corr_start),
+      .corr_ctx_i         (corr_ctx),
+      .cfg_i              (cfg),
+      .err_valid_i        (err_valid),
+      .err_ctx_i          (err_ctx),
+      .err_i              (err),
+      .flag_valid_i       (flag_valid),
+      .flag_i             (flag),
+      .flag_ctx_i         (flag_ctx),
+      .snap_release_i     (snap_release),
+      .spy_arm_i          (spy_arm),
+      .spy_play_i         (spy_play),
+      .spy_capturing_o    (spy_capturing),
+      .spy_playing_o      (spy_playing),
+      .spy_done_o         (spy_done),
+      .lut_req_i          (lut_req),
+      .lut_rsp_o          (lut_rsp)
   );
 
   int unsigned passed;
@@ -154,6 +167,7 @@ module tb_monitor;
     int unsigned delayed;
     int unsigned early;
     int unsigned err_xing;
+    int unsigned vtx_time;
     int unsigned lane_err[NumLanes][NumErrKinds];
     int unsigned hist[NumRows][HistBins];
   } orbit_t;
@@ -246,6 +260,7 @@ module tb_monitor;
     f.due = cycle + longint'(FlagDelay);
     f.ctx = ctx;
     f.flag.err_flag = 1'($urandom());
+    f.flag.time_from_vtx = 1'($urandom());
     f.flag.n_prompt = JetCountW'($urandom_range(12));
     f.flag.n_delayed = JetCountW'($urandom_range(12 - int'(f.flag.n_prompt)));
     f.flag.n_early =
@@ -256,6 +271,7 @@ module tb_monitor;
     orbits[orbit].delayed += 32'(f.flag.n_delayed);
     orbits[orbit].early += 32'(f.flag.n_early);
     orbits[orbit].err_xing += 32'(f.flag.err_flag);
+    orbits[orbit].vtx_time += 32'(f.flag.time_from_vtx);
 
     // Error event
     e.due = cycle + longint'(ErrDelay);
@@ -314,7 +330,6 @@ module tb_monitor;
 
   // Spy traffic and receiver marks
   bit vtx_marks;
-  logic [ZW:0] vtx_seen[$];
   health_t health_seen[$];
   longint unsigned save_cycles[$];
 
@@ -362,7 +377,9 @@ module tb_monitor;
         if (launch_cycle_of[i] + longint'(VtxDelay) == cycle) begin
           vtx_done = 1'b1;
           vtx_taken = 1'($urandom());
-          vtx_taken_z = ZW'($urandom());
+          vtx_taken_z = vtx_taken ? ZW'($urandom()) : '0;
+          vtx_taken_t_valid = vtx_taken && $urandom_range(2) != 0;
+          vtx_taken_t = vtx_taken_t_valid ? vtx_time_t'($urandom()) : '0;
         end
       end
       foreach (zero_launches[i])
@@ -384,6 +401,8 @@ module tb_monitor;
       vtx_valid = 1'($urandom());
       vtx_crossing = XingW'($urandom());
       vtx_z = ZW'($urandom());
+      vtx_t_valid = 1'($urandom());
+      vtx_t = vtx_time_t'($urandom());
     end
   end
 
@@ -440,6 +459,7 @@ module tb_monitor;
     read_expect(LutMon, 5, ref_orbit.delayed, $sformatf("orbit %0d delayed", o));
     read_expect(LutMon, 6, ref_orbit.early, $sformatf("orbit %0d early", o));
     read_expect(LutMon, 7, ref_orbit.err_xing, $sformatf("orbit %0d error crossings", o));
+    read_expect(LutMon, 8, ref_orbit.vtx_time, $sformatf("orbit %0d vertex-time crossings", o));
   endtask
 
   task automatic check_snapshot(input int o, input orbit_t ref_orbit, input depth_e depth);
@@ -481,7 +501,7 @@ module tb_monitor;
                 "orbit %0d lane 35 kind 5 at the end", o));
 
     // Unmapped entries and writes are refused
-    lut_access(1'b0, LutMon, 8, '0, rdata, err);
+    lut_access(1'b0, LutMon, 9, '0, rdata, err);
     check(err, "read of an unmapped monitor entry not refused");
     lut_access(1'b0, LutMon, 64 + 8 * 3 + 6, '0, rdata, err);
     check(err, "read of error kind 6 not refused");
@@ -507,7 +527,7 @@ module tb_monitor;
 
   // Spy reference
   logic [33:0] spy_words[NumLanes][SpyWords];
-  logic [ZW:0] spy_vtx[SpyDepth];
+  logic [SpyVtxW-1:0] spy_vtx[SpyDepth];
   health_t spy_health;
   longint unsigned capture_start;
   int unsigned play_checked;
@@ -515,6 +535,8 @@ module tb_monitor;
 
   always @(posedge clk) if (rst_n && rx_lane_reset) lane_resets++;
   int unsigned vtx_replayed;
+  int unsigned vtx_time_captured;
+  int unsigned vtx_time_replayed;
 
   task automatic spy_test();
     logic [31:0] rdata;
@@ -546,9 +568,18 @@ module tb_monitor;
                 "lanes do not pass through during a capture");
         end
       end
+      check(
+          rx_vtx_valid == vtx_valid && rx_vtx_crossing == vtx_crossing && rx_vtx_z == vtx_z &&
+                rx_vtx_t_valid == vtx_t_valid && rx_vtx_t == vtx_t,
+          "vertex port does not pass through during a capture");
       if (vtx_done && i >= 10 && n_vtx < int'(SpyDepth) - 1) begin
         n_vtx++;
-        spy_vtx[n_vtx] = {vtx_taken, vtx_taken_z};
+        spy_vtx[n_vtx] = '0;
+        spy_vtx[n_vtx][11:0] = vtx_taken_z;
+        spy_vtx[n_vtx][12] = vtx_taken;
+        spy_vtx[n_vtx][24:13] = vtx_taken_t;
+        spy_vtx[n_vtx][25] = vtx_taken_t_valid;
+        if (vtx_taken_t_valid) vtx_time_captured++;
       end
       if (health_save && !health_taken) begin
         spy_health   = health;
@@ -558,6 +589,7 @@ module tb_monitor;
       @(posedge clk);
     end
     check(n_vtx == int'(SpyDepth) - 1 && health_taken, "capture saw too few vertices");
+    check(vtx_time_captured != 0, "capture saw no vertex with a valid time");
     spy_arm = 1'b0;
     check_spy_sticky(spy_health.sticky, "saved sticky bits after the capture");
 
@@ -588,7 +620,7 @@ module tb_monitor;
         value = $urandom();
         lut_access(1'b1, LutSpyVtx, n, value, rdata, err);
         check(!err, "spy vertex write refused");
-        spy_vtx[n] = value[ZW:0];
+        spy_vtx[n] = value[SpyVtxW-1:0];
       end
       read_expect(LutSpyVtx, n, 32'(spy_vtx[n]), $sformatf("spy vertex %0d", n));
     end
@@ -622,12 +654,14 @@ module tb_monitor;
       check(rx_lane_reset == (i == 0), $sformatf("lane reset at playback word %0d", i));
       if (i % 11 == 0 && i / 11 < int'(SpyDepth)) begin
         check(
-            rx_vtx_valid == spy_vtx[i/11][ZW] && rx_vtx_crossing == XingW'(i / 11) &&
-                  (!rx_vtx_valid || rx_vtx_z == spy_vtx[i/11][ZW-1:0]),
+            rx_vtx_valid == spy_vtx[i/11][12] && rx_vtx_crossing == XingW'(i / 11) &&
+                  (!rx_vtx_valid || (rx_vtx_z == spy_vtx[i/11][11:0] &&
+                  rx_vtx_t_valid == spy_vtx[i/11][25] && rx_vtx_t == spy_vtx[i/11][24:13])),
             $sformatf("playback vertex of crossing %0d", i / 11));
         vtx_replayed++;
+        if (rx_vtx_valid && rx_vtx_t_valid) vtx_time_replayed++;
       end else begin
-        check(!rx_vtx_valid, "vertex outside a playback launch");
+        check(!rx_vtx_valid && !rx_vtx_t_valid, "vertex outside a playback launch");
       end
       if (health_save && !health_taken) begin
         check(health_load && health_restore == spy_health, "saved health not loaded");
@@ -639,14 +673,17 @@ module tb_monitor;
       @(posedge clk);
     end
     check(health_taken, "no health load during playback");
+    check(vtx_time_replayed != 0, "playback sent no vertex with a valid time");
 
     // Idle lanes until PLAY drops, with no lane reset, so the receiver charges the idle
     // crossings as missing. The vertex port is live again.
     for (int i = 0; i < 4 * int'(CyclesPerCrossing); i++) begin
       check(rx_valid == '0 && rx_sof == '0 && rx_data == '0, "lanes not idle after playback");
       check(!rx_lane_reset, $sformatf("lane reset %0d cycles after the playback", i));
-      check(rx_vtx_valid == vtx_valid && rx_vtx_crossing == vtx_crossing && rx_vtx_z == vtx_z,
-            "vertex port not live after playback");
+      check(
+          rx_vtx_valid == vtx_valid && rx_vtx_crossing == vtx_crossing && rx_vtx_z == vtx_z &&
+                rx_vtx_t_valid == vtx_t_valid && rx_vtx_t == vtx_t,
+          "vertex port not live after playback");
       @(posedge clk);
     end
     check_spy_sticky(spy_health.sticky, "saved sticky bits after the playback");

@@ -151,6 +151,7 @@ module tb_out_harness
             f.words[k][10][9:4]   = x.ctx.err;
             f.words[k][10][10]    = x.ctx.vtx_valid;
             f.words[k][10][14:11] = x.ctx.zbin;
+            f.words[k][10][15]    = x.ctx.time_from_vtx;
           end
           default: begin
             f.words[k][10][6:0]  = x.seeds;
@@ -167,6 +168,7 @@ module tb_out_harness
       f.flag.n_prompt = x.totals.n_prompt;
       f.flag.n_delayed = x.totals.n_delayed;
       f.flag.n_early = x.totals.n_early;
+      f.flag.time_from_vtx = x.ctx.time_from_vtx;
       f.ctx = x.ctx;
     end else begin
       f.ctx = launch_ctx;
@@ -187,6 +189,7 @@ module tb_out_harness
   int unsigned empty_seen;
   int unsigned full_seen;
   int unsigned error_flag_seen;
+  int unsigned vtx_time_seen;
   int unsigned late_expected;
   int unsigned late_seen;
   int unsigned resync_seen;
@@ -267,6 +270,8 @@ module tb_out_harness
       x.ctx.err = lane_err_t'($urandom());
       x.ctx.vtx_valid = 1'($urandom());
       x.ctx.zbin = zbin_t'($urandom());
+      x.ctx.time_from_vtx = 1'($urandom());
+      if (x.ctx.time_from_vtx) vtx_time_seen++;
       case (n % 7)
         0: n_jets = 0;
         1: n_jets = NumJets;
@@ -313,8 +318,10 @@ module tb_out_harness
     while (expect_frame.size() != 0) @(negedge clk);
     repeat (30) @(negedge clk);
     check(expect_flag.size() == 0, "flag events missing at the end");
-    check(empty_seen != 0 && full_seen != 0 && error_flag_seen != 0 && resync_seen != 0,
-          "frame kinds not covered");
+    check(
+        empty_seen != 0 && full_seen != 0 && error_flag_seen != 0 && resync_seen != 0 &&
+              vtx_time_seen != 0 && vtx_time_seen != Crossings,
+        "frame kinds not covered");
     if (Late) begin
       check(late_seen == late_expected, $sformatf(
             "late frames caught %0d times, expected %0d", late_seen, late_expected));
