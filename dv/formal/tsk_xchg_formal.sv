@@ -35,6 +35,8 @@ module tsk_xchg_formal
       .vtx_valid_i   (1'b0),
       .vtx_crossing_i('0),
       .vtx_z_i       ('0),
+      .vtx_t_valid_i (1'b0),
+      .vtx_t_i       ('0),
       .halo_src_i    (halo_src_i),
       .xchg_valid_i  (xchg_valid_i),
       .xchg_sof_i    (xchg_sof_i),
@@ -57,6 +59,8 @@ module tsk_xchg_formal
       .vtx_valid_o   (),
       .vtx_crossing_o(),
       .vtx_z_o       (),
+      .vtx_t_valid_o (),
+      .vtx_t_o       (),
       .halo_src_o    (halo_src)
   );
 

@@ -17,6 +17,8 @@ module tb_gates;
   logic vtx_valid;
   logic [XingW-1:0] vtx_crossing;
   logic [ZW-1:0] vtx_z;
+  logic vtx_t_valid;
+  vtx_time_t vtx_t;
   logic [OutLanes-1:0] out_valid;
   logic [OutLanes-1:0] out_sof;
   logic [OutLanes-1:0][31:0] out_data;
@@ -45,6 +47,8 @@ module tb_gates;
       .vtx_valid_i   (vtx_valid),
       .vtx_crossing_i(vtx_crossing),
       .vtx_z_i       (vtx_z),
+      .vtx_t_valid_i (vtx_t_valid),
+      .vtx_t_i       (vtx_t),
       .out_valid_o   (out_valid),
       .out_sof_o     (out_sof),
       .out_data_o    (out_data),
@@ -83,6 +87,8 @@ module tb_gates;
     vtx_valid = 1'b0;
     vtx_crossing = '0;
     vtx_z = '0;
+    vtx_t_valid = 1'b0;
+    vtx_t = '0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;

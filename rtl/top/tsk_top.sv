@@ -21,9 +21,11 @@ module tsk_top
     input logic [NumLanes-1:0]       lane_sof_i,
     input logic [NumLanes-1:0][31:0] lane_data_i,
 
-    input logic             vtx_valid_i,
-    input logic [XingW-1:0] vtx_crossing_i,
-    input logic [   ZW-1:0] vtx_z_i,
+    input logic                  vtx_valid_i,
+    input logic      [XingW-1:0] vtx_crossing_i,
+    input logic      [   ZW-1:0] vtx_z_i,
+    input logic                  vtx_t_valid_i,
+    input vtx_time_t             vtx_t_i,
 
     input halo_src_t halo_src_i,
 
@@ -143,6 +145,8 @@ module tsk_top
   logic vtx_valid;
   logic [XingW-1:0] vtx_crossing;
   logic [ZW-1:0] vtx_z;
+  logic vtx_t_valid;
+  vtx_time_t vtx_t;
   logic rx_launch;
   ctx_t rx_launch_ctx;
   logic rx_spy_arm;
@@ -157,6 +161,8 @@ module tsk_top
       .vtx_valid_i   (vtx_valid_i),
       .vtx_crossing_i(vtx_crossing_i),
       .vtx_z_i       (vtx_z_i),
+      .vtx_t_valid_i (vtx_t_valid_i),
+      .vtx_t_i       (vtx_t_i),
       .halo_src_i    (halo_src_i),
       .xchg_valid_i  (xchg_valid_i),
       .xchg_sof_i    (xchg_sof_i),
@@ -179,6 +185,8 @@ module tsk_top
       .vtx_valid_o   (vtx_valid),
       .vtx_crossing_o(vtx_crossing),
       .vtx_z_o       (vtx_z),
+      .vtx_t_valid_o (vtx_t_valid),
+      .vtx_t_o       (vtx_t),
       .halo_src_o    (halo_src)
   );
 

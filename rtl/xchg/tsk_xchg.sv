@@ -21,9 +21,11 @@ module tsk_xchg
     input logic [NumLanes-1:0]       lane_sof_i,
     input logic [NumLanes-1:0][31:0] lane_data_i,
 
-    input logic             vtx_valid_i,
-    input logic [XingW-1:0] vtx_crossing_i,
-    input logic [   ZW-1:0] vtx_z_i,
+    input logic                  vtx_valid_i,
+    input logic      [XingW-1:0] vtx_crossing_i,
+    input logic      [   ZW-1:0] vtx_z_i,
+    input logic                  vtx_t_valid_i,
+    input vtx_time_t             vtx_t_i,
 
     input halo_src_t halo_src_i,
 
@@ -50,9 +52,11 @@ module tsk_xchg
     output logic [NumLanes-1:0]       lane_sof_o,
     output logic [NumLanes-1:0][31:0] lane_data_o,
 
-    output logic             vtx_valid_o,
-    output logic [XingW-1:0] vtx_crossing_o,
-    output logic [   ZW-1:0] vtx_z_o,
+    output logic                  vtx_valid_o,
+    output logic      [XingW-1:0] vtx_crossing_o,
+    output logic      [   ZW-1:0] vtx_z_o,
+    output logic                  vtx_t_valid_o,
+    output vtx_time_t             vtx_t_o,
 
     output halo_src_t halo_src_o
 );
@@ -66,6 +70,8 @@ module tsk_xchg
   logic vtx_valid_q;
   logic [XingW-1:0] vtx_crossing_q;
   logic [ZW-1:0] vtx_z_q;
+  logic vtx_t_valid_q;
+  vtx_time_t vtx_t_q;
   halo_src_t strap_q;
   logic [NumXchgStreams-1:0] in_valid_q;
   logic [NumXchgStreams-1:0] in_sof_q;
@@ -93,6 +99,8 @@ module tsk_xchg
     link_data_q <= lane_data_i;
     vtx_crossing_q <= vtx_crossing_i;
     vtx_z_q <= vtx_z_i;
+    vtx_t_valid_q <= vtx_t_valid_i;
+    vtx_t_q <= vtx_t_i;
     in_data_q <= xchg_data_i;
   end
 
@@ -131,6 +139,8 @@ module tsk_xchg
   logic [XchgDelay-1:0] delay_vtx_valid_q;
   logic [XchgDelay-1:0][XingW-1:0] delay_vtx_crossing_q;
   logic [XchgDelay-1:0][ZW-1:0] delay_vtx_z_q;
+  logic [XchgDelay-1:0] delay_vtx_t_valid_q;
+  vtx_time_t [XchgDelay-1:0] delay_vtx_t_q;
   logic [XchgDelay-1:0] delay_launch_q;
   ctx_t [XchgDelay-1:0] delay_ctx_q;
   logic [XchgDelay-1:0] delay_spy_arm_q;
@@ -158,12 +168,16 @@ module tsk_xchg
     delay_data_q <= {delay_data_q[XchgDelay-2:0], link_data_q};
     delay_vtx_crossing_q <= {delay_vtx_crossing_q[XchgDelay-2:0], vtx_crossing_q};
     delay_vtx_z_q <= {delay_vtx_z_q[XchgDelay-2:0], vtx_z_q};
+    delay_vtx_t_valid_q <= {delay_vtx_t_valid_q[XchgDelay-2:0], vtx_t_valid_q};
+    delay_vtx_t_q <= {delay_vtx_t_q[XchgDelay-2:0], vtx_t_q};
     delay_ctx_q <= {delay_ctx_q[XchgDelay-2:0], ctx_i};
   end
 
   assign vtx_valid_o = delay_vtx_valid_q[XchgDelay-1];
   assign vtx_crossing_o = delay_vtx_crossing_q[XchgDelay-1];
   assign vtx_z_o = delay_vtx_z_q[XchgDelay-1];
+  assign vtx_t_valid_o = delay_vtx_t_valid_q[XchgDelay-1];
+  assign vtx_t_o = delay_vtx_t_q[XchgDelay-1];
   assign rx_launch_o = delay_launch_q[XchgDelay-1];
   assign rx_ctx_o = delay_ctx_q[XchgDelay-1];
   assign rx_spy_arm_o = delay_spy_arm_q[XchgDelay-1];
@@ -244,6 +258,11 @@ module tsk_xchg
 
   `TSK_ASSERT(a_src_at_sync, src_q != $past(src_q) |-> $past(sync_launch_i))
   `TSK_ASSERT(a_launch_delay, rx_launch_o == $past(launch_i, XchgDelay))
+  `TSK_ASSERT(a_vtx_delay, rst_ni [* LinkAge + 1] |-> vtx_valid_o == $past(vtx_valid_i, LinkAge))
+  `TSK_ASSERT(
+      a_vtx_word_delay,
+      rst_ni [* LinkAge + 1] ##0 vtx_valid_o |-> {vtx_crossing_o, vtx_z_o, vtx_t_valid_o, vtx_t_o} == $past
+      ({vtx_crossing_i, vtx_z_i, vtx_t_valid_i, vtx_t_i}, LinkAge))
   `TSK_ASSERT_KNOWN(a_out_valid_known, xchg_valid_o)
   `TSK_ASSERT_KNOWN(a_lane_valid_known, lane_valid_o)
 

@@ -21,6 +21,8 @@ module tb_xchg;
   logic vtx_valid;
   logic [XingW-1:0] vtx_crossing;
   logic [ZW-1:0] vtx_z;
+  logic vtx_t_valid;
+  vtx_time_t vtx_t;
   halo_src_t halo_src;
   logic [Streams-1:0] stream_valid;
   logic [Streams-1:0] stream_sof;
@@ -43,6 +45,8 @@ module tb_xchg;
   logic seen_vtx_valid;
   logic [XingW-1:0] seen_vtx_crossing;
   logic [ZW-1:0] seen_vtx_z;
+  logic seen_vtx_t_valid;
+  vtx_time_t seen_vtx_t;
   halo_src_t halo_src_shown;
 
   tsk_xchg u_dut (
@@ -54,6 +58,8 @@ module tb_xchg;
       .vtx_valid_i   (vtx_valid),
       .vtx_crossing_i(vtx_crossing),
       .vtx_z_i       (vtx_z),
+      .vtx_t_valid_i (vtx_t_valid),
+      .vtx_t_i       (vtx_t),
       .halo_src_i    (halo_src),
       .xchg_valid_i  (stream_valid),
       .xchg_sof_i    (stream_sof),
@@ -76,6 +82,8 @@ module tb_xchg;
       .vtx_valid_o   (seen_vtx_valid),
       .vtx_crossing_o(seen_vtx_crossing),
       .vtx_z_o       (seen_vtx_z),
+      .vtx_t_valid_o (seen_vtx_t_valid),
+      .vtx_t_o       (seen_vtx_t),
       .halo_src_o    (halo_src_shown)
   );
 
@@ -115,6 +123,8 @@ module tb_xchg;
   bit vtx_valid_at[MaxEdges];
   bit [XingW-1:0] vtx_crossing_at[MaxEdges];
   bit [ZW-1:0] vtx_z_at[MaxEdges];
+  bit vtx_t_valid_at[MaxEdges];
+  bit [VtxTimeW-1:0] vtx_t_at[MaxEdges];
   bit launch_at[MaxEdges];
   bit spy_arm_at[MaxEdges];
   bit spy_play_at[MaxEdges];
@@ -128,6 +138,7 @@ module tb_xchg;
   int reports;
   int source_checks[NumLanes][4];
   int stream_lane_checks;
+  int vertex_time_checks;
 
   function automatic void record();
     int e;
@@ -143,6 +154,8 @@ module tb_xchg;
     vtx_valid_at[e] = vtx_valid;
     vtx_crossing_at[e] = vtx_crossing;
     vtx_z_at[e] = vtx_z;
+    vtx_t_valid_at[e] = vtx_t_valid;
+    vtx_t_at[e] = vtx_t;
     launch_at[e] = launch;
     spy_arm_at[e] = spy_arm;
     spy_play_at[e] = spy_play;
@@ -243,11 +256,21 @@ module tb_xchg;
       end
     end
 
-    // Vertex as the links, launch, context and spy commands two cycles late
+    // Vertex and its time as the links, launch, context and spy commands two cycles late. The
+    // time is compared in every cycle, so a time one cycle away from its word is seen.
     if (ran(e, 3)) begin
       ok = seen_vtx_valid === vtx_valid_at[e-2] && seen_vtx_crossing === vtx_crossing_at[e-2];
       ok &= seen_vtx_z === vtx_z_at[e-2];
       report(ok, $sformatf("vertex is %b %h %h", seen_vtx_valid, seen_vtx_crossing, seen_vtx_z));
+      ok = seen_vtx_t_valid === vtx_t_valid_at[e-2] && seen_vtx_t === vtx_t_at[e-2];
+      report(ok, $sformatf(
+             "vertex time is %b %h, expected %b %h",
+             seen_vtx_t_valid,
+             seen_vtx_t,
+             vtx_t_valid_at[e-2],
+             vtx_t_at[e-2]
+             ));
+      if (seen_vtx_valid && seen_vtx_t_valid) vertex_time_checks++;
     end else begin
       report(seen_vtx_valid === 1'b0, "vertex valid after reset");
     end
@@ -293,6 +316,8 @@ module tb_xchg;
     vtx_valid = $urandom_range(3) == 0;
     vtx_crossing = XingW'($urandom());
     vtx_z = ZW'($urandom());
+    vtx_t_valid = $urandom_range(1) == 0;
+    vtx_t = vtx_time_t'($urandom());
     ctx = random_ctx();
     halo_src = halo_src_t'($urandom());
 
@@ -471,6 +496,7 @@ module tb_xchg;
 
     check_source_use();
     report(stream_lane_checks != 0, "no lane checked on a stream");
+    report(vertex_time_checks != 0, "no valid vertex time checked");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_xchg: checks failed");
     $finish;
