@@ -1,8 +1,9 @@
 // Reduced-size receiver for layout, with the first lanes built and only their ports
 //
 // The receiver's own ports are far too many for the die of a reduced build, so we keep the
-// built lanes, the slices and ET columns they feed and the vertex edges of the configuration.
-// The lanes left out hold no health, and the other configuration fields are not used here.
+// built lanes, the slices and ET columns they feed, and the vertex edges and event-time fields
+// of the configuration. The lanes left out hold no health, and the other configuration fields
+// are not used here.
 module tsk_rx_layout
   import tsk_pkg::*;
 #(
@@ -18,13 +19,18 @@ module tsk_rx_layout
     input logic [BuiltLanes-1:0][31:0] lane_data_i,
     input logic                        lane_reset_i,
 
-    input logic             vtx_valid_i,
-    input logic [XingW-1:0] vtx_crossing_i,
-    input logic [   ZW-1:0] vtx_z_i,
+    input logic                  vtx_valid_i,
+    input logic      [XingW-1:0] vtx_crossing_i,
+    input logic      [   ZW-1:0] vtx_z_i,
+    input logic                  vtx_t_valid_i,
+    input vtx_time_t             vtx_t_i,
 
     input logic                                       launch_i,
     input ctx_t                                       ctx_i,
     input logic [         1:0][NumZEdges-1:0][ZW-1:0] z_edge_i,
+    input logic [         1:0]                        vtx_time_en_i,
+    input logic [         1:0][      T0W-1:0]         vtx_t_offset_i,
+    input logic [         1:0][      T0W-1:0]         t0_i,
     input logic [RecoverW-1:0]                        recover_count_i,
 
     output logic [BuiltLanes-1:0]               health_sticky_o,
@@ -37,13 +43,16 @@ module tsk_rx_layout
     output logic [BuiltLanes-1:0] lane_sticky_o,
     output logic                  lane_bad_o,
 
-    output logic          vtx_done_o,
-    output logic          vtx_taken_o,
-    output logic [ZW-1:0] vtx_taken_z_o,
+    output logic               vtx_done_o,
+    output logic               vtx_taken_o,
+    output logic      [ZW-1:0] vtx_taken_z_o,
+    output logic               vtx_taken_t_valid_o,
+    output vtx_time_t          vtx_taken_t_o,
 
     output slice_cell_t [LiveSlices-1:0] cell_o,
     output logic                         cell_start_o,
     output ctx_t                         cell_ctx_o,
+    output event_time_t                  event_time_o,
 
     output logic                                                et_valid_o,
     output logic [             2:0]                             et_group_o,
@@ -80,8 +89,12 @@ module tsk_rx_layout
     lane_data[BuiltLanes-1:0] = lane_data_i;
 
     cfg = '0;
-    cfg[0].z_edge = z_edge_i[0];
-    cfg[1].z_edge = z_edge_i[1];
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      cfg[bank].z_edge = z_edge_i[bank];
+      cfg[bank].vtx_time_en = vtx_time_en_i[bank];
+      cfg[bank].vtx_t_offset = vtx_t_offset_i[bank];
+      cfg[bank].t0 = t0_i[bank];
+    end
 
     health_load = '0;
     health_load.sticky[BuiltLanes-1:0] = health_sticky_i;
@@ -91,38 +104,43 @@ module tsk_rx_layout
   tsk_rx #(
       .BuiltLanes(BuiltLanes)
   ) u_rx (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .lane_valid_i   (lane_valid),
-      .lane_sof_i     (lane_sof),
-      .lane_data_i    (lane_data),
-      .lane_reset_i   (lane_reset_i),
-      .vtx_valid_i    (vtx_valid_i),
-      .vtx_crossing_i (vtx_crossing_i),
-      .vtx_z_i        (vtx_z_i),
-      .launch_i       (launch_i),
-      .ctx_i          (ctx_i),
-      .cfg_i          (cfg),
-      .recover_count_i(recover_count_i),
-      .health_o       (health),
-      .health_save_o  (health_save_o),
-      .health_load_i  (health_load_i),
-      .health_i       (health_load),
-      .lane_sticky_o  (lane_sticky),
-      .lane_bad_o     (lane_bad_o),
-      .vtx_done_o     (vtx_done_o),
-      .vtx_taken_o    (vtx_taken_o),
-      .vtx_taken_z_o  (vtx_taken_z_o),
-      .cell_o         (cells),
-      .cell_start_o   (cell_start_o),
-      .cell_ctx_o     (cell_ctx_o),
-      .et_valid_o     (et_valid_o),
-      .et_group_o     (et_group_o),
-      .et_rows_o      (et_rows),
-      .et_ctx_o       (et_ctx),
-      .err_valid_o    (err_valid_o),
-      .err_ctx_o      (err_ctx),
-      .err_o          (err)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lane_valid_i       (lane_valid),
+      .lane_sof_i         (lane_sof),
+      .lane_data_i        (lane_data),
+      .lane_reset_i       (lane_reset_i),
+      .vtx_valid_i        (vtx_valid_i),
+      .vtx_crossing_i     (vtx_crossing_i),
+      .vtx_z_i            (vtx_z_i),
+      .vtx_t_valid_i      (vtx_t_valid_i),
+      .vtx_t_i            (vtx_t_i),
+      .launch_i           (launch_i),
+      .ctx_i              (ctx_i),
+      .cfg_i              (cfg),
+      .recover_count_i    (recover_count_i),
+      .health_o           (health),
+      .health_save_o      (health_save_o),
+      .health_load_i      (health_load_i),
+      .health_i           (health_load),
+      .lane_sticky_o      (lane_sticky),
+      .lane_bad_o         (lane_bad_o),
+      .vtx_done_o         (vtx_done_o),
+      .vtx_taken_o        (vtx_taken_o),
+      .vtx_taken_z_o      (vtx_taken_z_o),
+      .vtx_taken_t_valid_o(vtx_taken_t_valid_o),
+      .vtx_taken_t_o      (vtx_taken_t_o),
+      .cell_o             (cells),
+      .cell_start_o       (cell_start_o),
+      .cell_ctx_o         (cell_ctx_o),
+      .event_time_o       (event_time_o),
+      .et_valid_o         (et_valid_o),
+      .et_group_o         (et_group_o),
+      .et_rows_o          (et_rows),
+      .et_ctx_o           (et_ctx),
+      .err_valid_o        (err_valid_o),
+      .err_ctx_o          (err_ctx),
+      .err_o              (err)
   );
 
   assign health_sticky_o = health.sticky[BuiltLanes-1:0];

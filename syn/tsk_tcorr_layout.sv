@@ -14,6 +14,7 @@ module tsk_tcorr_layout
     input slice_cell_t [NumSlices-1:0] cell_i,
     input logic                        cell_start_i,
     input ctx_t                        cell_ctx_i,
+    input event_time_t                 event_time_i,
 
     input cfg_t [1:0] cfg_i,
 
@@ -31,6 +32,7 @@ module tsk_tcorr_layout
   slice_cell_t [NumSlices-1:0] cell_q;
   logic cell_start_q;
   ctx_t cell_ctx_q;
+  event_time_t event_time_q;
   cfg_t [1:0] cfg_q;
   lut_req_t lut_req_q;
 
@@ -39,12 +41,14 @@ module tsk_tcorr_layout
       cell_q       <= '0;
       cell_start_q <= 1'b0;
       cell_ctx_q   <= '0;
+      event_time_q <= '0;
       cfg_q        <= '0;
       lut_req_q    <= '0;
     end else begin
       cell_q       <= cell_i;
       cell_start_q <= cell_start_i;
       cell_ctx_q   <= cell_ctx_i;
+      event_time_q <= event_time_i;
       cfg_q        <= cfg_i;
       lut_req_q    <= lut_req_i;
     end
@@ -56,6 +60,7 @@ module tsk_tcorr_layout
       .cell_i      (cell_q),
       .cell_start_i(cell_start_q),
       .cell_ctx_i  (cell_ctx_q),
+      .event_time_i(event_time_q),
       .cfg_i       (cfg_q),
       .lut_req_i   (lut_req_q),
       .lut_rsp_o   (lut_rsp_o),

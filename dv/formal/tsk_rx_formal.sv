@@ -94,6 +94,8 @@ module tsk_rx_formal
       .vtx_valid_i    (1'b0),
       .vtx_crossing_i ('0),
       .vtx_z_i        ('0),
+      .vtx_t_valid_i  (1'b0),
+      .vtx_t_i        ('0),
       .launch_i       (launch_i),
       .ctx_i          (ctx),
       .cfg_i          ('0),

@@ -3,8 +3,9 @@
 // We keep the crossing phase from the launches and charge every lane frame to a crossing by
 // the arrival window of its header, writing it into the deskew slot given by the crossing's
 // sequence number modulo 3. Each crossing is read out from all lanes 19 cycles after its
-// launch, where the lane health is updated, and leaves 20 cycles after its launch as
-// 11 cell slots, 8 ET row groups and one error event, all starting in the same cycle.
+// launch, where the lane health is updated and its event time is formed, and leaves 20 cycles
+// after its launch as 11 cell slots, 8 ET row groups and one error event, all starting in the
+// same cycle.
 module tsk_rx
   import tsk_pkg::*;
   import tsk_rx_pkg::*;
@@ -23,9 +24,11 @@ module tsk_rx
     input logic [NumLanes-1:0][31:0] lane_data_i,
     input logic                      lane_reset_i,
 
-    input logic             vtx_valid_i,
-    input logic [XingW-1:0] vtx_crossing_i,
-    input logic [   ZW-1:0] vtx_z_i,
+    input logic                  vtx_valid_i,
+    input logic      [XingW-1:0] vtx_crossing_i,
+    input logic      [   ZW-1:0] vtx_z_i,
+    input logic                  vtx_t_valid_i,
+    input vtx_time_t             vtx_t_i,
 
     input logic                launch_i,
     input ctx_t                ctx_i,
@@ -40,13 +43,16 @@ module tsk_rx
     output lane_mask_t lane_sticky_o,
     output logic       lane_bad_o,
 
-    output logic          vtx_done_o,
-    output logic          vtx_taken_o,
-    output logic [ZW-1:0] vtx_taken_z_o,
+    output logic               vtx_done_o,
+    output logic               vtx_taken_o,
+    output logic      [ZW-1:0] vtx_taken_z_o,
+    output logic               vtx_taken_t_valid_o,
+    output vtx_time_t          vtx_taken_t_o,
 
     output slice_cell_t [NumSlices-1:0] cell_o,
     output logic                        cell_start_o,
     output ctx_t                        cell_ctx_o,
+    output event_time_t                 event_time_o,
 
     output logic           et_valid_o,
     output logic     [2:0] et_group_o,
@@ -141,34 +147,43 @@ module tsk_rx
   assign z_edge[1] = cfg_i[1].z_edge;
 
   tsk_rx_vtx u_vtx (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .vtx_valid_i   (vtx_valid_i),
-      .vtx_crossing_i(vtx_crossing_i),
-      .vtx_z_i       (vtx_z_i),
-      .launch_i      (launch_i),
-      .active_i      (active_q),
-      .xing_i        (cur_xing),
-      .window_end_i  (window_end_q),
-      .bank_i        (bank_q),
-      .slot_i        (slot_q),
-      .z_edge_i      (z_edge),
-      .vtx_done_o    (vtx_done_o),
-      .vtx_taken_o   (vtx_taken_o),
-      .vtx_taken_z_o (vtx_taken_z_o),
-      .zbin_valid_o  (zbin_valid),
-      .zbin_slot_o   (zbin_slot),
-      .zbin_taken_o  (zbin_taken),
-      .zbin_o        (zbin)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .vtx_valid_i        (vtx_valid_i),
+      .vtx_crossing_i     (vtx_crossing_i),
+      .vtx_z_i            (vtx_z_i),
+      .vtx_t_valid_i      (vtx_t_valid_i),
+      .vtx_t_i            (vtx_t_i),
+      .launch_i           (launch_i),
+      .active_i           (active_q),
+      .xing_i             (cur_xing),
+      .window_end_i       (window_end_q),
+      .bank_i             (bank_q),
+      .slot_i             (slot_q),
+      .z_edge_i           (z_edge),
+      .vtx_done_o         (vtx_done_o),
+      .vtx_taken_o        (vtx_taken_o),
+      .vtx_taken_z_o      (vtx_taken_z_o),
+      .vtx_taken_t_valid_o(vtx_taken_t_valid_o),
+      .vtx_taken_t_o      (vtx_taken_t_o),
+      .zbin_valid_o       (zbin_valid),
+      .zbin_slot_o        (zbin_slot),
+      .zbin_taken_o       (zbin_taken),
+      .zbin_o             (zbin)
   );
 
-  // Crossing fields per slot
+  // Crossing fields per slot. The vertex time is kept from the end of the window, when
+  // slot_q still names the crossing of the window.
   slot_ctx_t [DeskewSlots-1:0] slot_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_ctx_q <= '0;
     end else begin
+      if (vtx_done_o) begin
+        slot_ctx_q[slot_q].vtx_t_valid <= vtx_taken_t_valid_o;
+        slot_ctx_q[slot_q].vtx_t <= vtx_taken_t_o;
+      end
       if (zbin_valid) begin
         slot_ctx_q[zbin_slot].vtx_valid <= zbin_taken;
         slot_ctx_q[zbin_slot].zbin <= zbin;
@@ -182,7 +197,9 @@ module tsk_rx
             first: ctx_i.first,
             snap: ctx_i.snap,
             vtx_valid: 1'b0,
-            zbin: '0
+            zbin: '0,
+            vtx_t_valid: 1'b0,
+            vtx_t: '0
         };
       end
     end
@@ -362,6 +379,27 @@ module tsk_rx
   assign health_o = '{sticky: sticky_q, count: recover_q};
   assign lane_sticky_o = sticky_q;
 
+  // Event time, from the vertex or T0 of the crossing's bank
+  logic time_en;
+  logic signed [T0W-1:0] time_offset;
+  logic signed [T0W-1:0] t0;
+  logic time_from_vtx;
+  event_time_t event_time;
+  event_time_t event_time_q;
+
+  assign time_en = cfg_i[fill_ctx_q.bank].vtx_time_en;
+  assign time_offset = cfg_i[fill_ctx_q.bank].vtx_t_offset;
+  assign t0 = cfg_i[fill_ctx_q.bank].t0;
+  assign time_from_vtx = time_en && fill_ctx_q.vtx_t_valid;
+  assign event_time = time_from_vtx ? EventTimeW'(time_offset) + EventTimeW'(fill_ctx_q.vtx_t) :
+      EventTimeW'(t0);
+
+  always_ff @(posedge clk_i) begin
+    if (eval) event_time_q <= event_time;
+  end
+
+  assign event_time_o = event_time_q;
+
   // Context and error event
   ctx_t ctx_q;
   lane_mask_t mask_q;
@@ -389,7 +427,8 @@ module tsk_rx
           lane_mask: mask,
           err: err_any,
           vtx_valid: fill_ctx_q.vtx_valid,
-          zbin: fill_ctx_q.zbin
+          zbin: fill_ctx_q.zbin,
+          time_from_vtx: time_from_vtx
       };
       err_o <= lane_err;
       mask_q <= mask;
@@ -552,6 +591,10 @@ module tsk_rx
   `TSK_ASSERT(a_last_slot_empty, fill_q && fill_step_q >= StepW'(CellSlots) |-> cell_valid == '0)
   `TSK_ASSERT(a_fill_known, fill_q |-> !$isunknown(cell_d))
   `TSK_ASSERT(a_ctx_out_known, cell_start_o |-> !$isunknown(cell_ctx_o))
+  `TSK_ASSERT(a_event_time_known, cell_start_o |-> !$isunknown(event_time_o))
+  `TSK_ASSERT(a_time_with_vertex, eval && fill_ctx_q.vtx_t_valid |-> fill_ctx_q.vtx_valid)
+  `TSK_ASSERT(a_event_time_t0,
+              cell_start_o && !cell_ctx_o.time_from_vtx |-> event_time_o == EventTimeW'($past(t0)))
 
   `TSK_COVER(c_late_header, late && lane_valid_i != '0 && (lane_valid_i & lane_sof_i) != '0)
   `TSK_COVER(c_gap, gap)

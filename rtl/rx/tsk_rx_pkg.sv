@@ -63,6 +63,8 @@ package tsk_rx_pkg;
     logic snap;
     logic vtx_valid;
     zbin_t zbin;
+    logic vtx_t_valid;
+    vtx_time_t vtx_t;
   } slot_ctx_t;
 
 endpackage

@@ -2,7 +2,8 @@
 //
 // Each slice corrects one cell per cycle with its own copies of the offset, walk and path
 // tables, so the slot schedule of the cell stream is kept and the start and context are only
-// delayed. The LUT bus agent uses the slice RAMs in cycles where their cell is invalid.
+// delayed. Every slice subtracts the event time taken with the crossing's start. The LUT bus
+// agent uses the slice RAMs in cycles where their cell is invalid.
 module tsk_tcorr
   import tsk_pkg::*;
 (
@@ -15,6 +16,7 @@ module tsk_tcorr
     input slice_cell_t [NumSlices-1:0] cell_i,
     input logic                        cell_start_i,
     input ctx_t                        cell_ctx_i,
+    input event_time_t                 event_time_i,
 
     input cfg_t [1:0] cfg_i,
 
@@ -30,18 +32,24 @@ module tsk_tcorr
 
   localparam int unsigned Latency = 4;
 
-  // Start and context
+  // Start, context and event time
   logic [Latency-1:0] start_q;
   ctx_t ctx_q;
+  event_time_t event_time_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) start_q <= '0;
     else start_q <= {start_q[Latency-2:0], cell_start_i};
   end
 
-  // A crossing is at least 11 cycles long, so one context register outlives the latency
+  // A crossing is at least 11 cycles long, so one context register outlives the latency. The
+  // slices read the event time one cycle after each cell, so even a cell in the eleventh slot
+  // reads it in the next crossing's start cycle, before the new value is loaded.
   always_ff @(posedge clk_i) begin
-    if (cell_start_i) ctx_q <= cell_ctx_i;
+    if (cell_start_i) begin
+      ctx_q <= cell_ctx_i;
+      event_time_q <= event_time_i;
+    end
   end
 
   assign corr_start_o = start_q[Latency-1];
@@ -82,13 +90,6 @@ module tsk_tcorr
       .path_rdata_i  (path_rdata)
   );
 
-  // Configuration, registered once at the edge so that it reaches the slices from one place.
-  // The extra cycle is never seen, because a bank is only written while no crossing runs on it,
-  // and the first cell of a crossing arrives here 20 cycles after its launch.
-  logic [1:0][T0W-1:0] t0_q;
-
-  always_ff @(posedge clk_i) t0_q <= {cfg_i[1].t0, cfg_i[0].t0};
-
   // Slices
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
@@ -96,7 +97,8 @@ module tsk_tcorr
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .cell_i         (cell_i[s]),
-        .t0_i           (t0_q),
+        .event_time_i   (event_time_q),
+        .event_par_i    (ctx_q.seq[0]),
         .lut_offset_en_i(lut_offset_en[s]),
         .lut_walk_en_i  (lut_walk_en[s]),
         .lut_path_en_i  (lut_path_en[s]),
@@ -139,6 +141,11 @@ module tsk_tcorr
   assign crossing_parity = cell_start_i ? cell_ctx_i.seq[0] : ctx_q.seq[0];
 
   `TSK_ASSERT_NEVER(a_start_spacing, cell_start_i && run_q)
+  `TSK_ASSERT(
+      a_event_time_t0,
+      cell_start_i && !cell_ctx_i.time_from_vtx |-> event_time_i == EventTimeW'(cfg_i[cell_ctx_i.bank].t0))
+  `TSK_ASSERT(a_event_time_enabled,
+              cell_start_i && cell_ctx_i.time_from_vtx |-> cfg_i[cell_ctx_i.bank].vtx_time_en)
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_check
     `TSK_ASSERT(a_slot, cell_i[s].valid |-> in_crossing && (slot < 4'(CellSlots)))
@@ -146,6 +153,9 @@ module tsk_tcorr
     `TSK_ASSERT(a_bank, cell_i[s].valid |-> cell_i[s].bank == crossing_bank)
     `TSK_ASSERT(a_parity, cell_i[s].valid |-> cell_i[s].seq_par == crossing_parity)
   end
+`else
+  logic unused_cfg;
+  assign unused_cfg = ^cfg_i;
 `endif
 
 endmodule

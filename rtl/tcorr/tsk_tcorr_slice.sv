@@ -1,8 +1,8 @@
 // Time correction of one lane pair
 //
 // Each cycle one cell reads its channel offset, walk and path length from the slice's own
-// LUT copies, with the cell's bank as the top address bit, and the sum is saturated once to
-// 13 bits at the end. The LUT bus gets a RAM only in cycles where the cell is invalid, which
+// LUT copies, with the cell's bank as the top address bit, and subtracts them and its
+// crossing's event time. The sum is saturated once to 13 bits at the end. The LUT bus gets a RAM only in cycles where the cell is invalid, which
 // the bus agent guarantees. Four cycles from cell_i to corr_o.
 module tsk_tcorr_slice
   import tsk_pkg::*;
@@ -12,8 +12,9 @@ module tsk_tcorr_slice
     input logic clk_i,
     input logic rst_ni,
 
-    input slice_cell_t                cell_i,
-    input logic        [1:0][T0W-1:0] t0_i,
+    input slice_cell_t cell_i,
+    input event_time_t event_time_i,
+    input logic        event_par_i,
 
     input  logic                   lut_offset_en_i,
     input  logic                   lut_walk_en_i,
@@ -40,7 +41,7 @@ module tsk_tcorr_slice
   localparam logic signed [TSumW-1:0] TMax = TSumW'((1 << (TCorrW - 1)) - 1);
   localparam logic signed [TSumW-1:0] TMin = -TSumW'(1 << (TCorrW - 1));
 
-  // Stage 1: LUT reads, raw time less T0
+  // Stage 1: LUT reads, raw time less the event time
   logic valid1_q;
   logic lane_odd1_q;
   cell_rec_t rec1_q;
@@ -115,11 +116,10 @@ module tsk_tcorr_slice
   assign walk_rdata_o   = walk_rdata;
   assign path_rdata_o   = path_rdata;
 
+  // Every partial sum lies between -79,867 and 75,775, so the 18 bits never wrap
   logic signed [TSumW-1:0] base1;
-  logic signed [  T0W-1:0] t0;
 
-  assign t0 = t0_i[bank1_q];
-  assign base1 = $signed(TSumW'(rec1_q.time_raw)) - TSumW'(t0);
+  assign base1 = $signed(TSumW'(rec1_q.time_raw)) - TSumW'(event_time_i);
 
   // Stage 2: offset and walk
   logic valid2_q;
@@ -230,6 +230,9 @@ module tsk_tcorr_slice
           bank: bank4_q,
           seq_par: seq_par4_q
       };
+
+  // The event time in force belongs to the cell's crossing
+  `TSK_ASSERT(a_event_crossing, valid1_q |-> event_par_i == seq_par1_q)
 
   // The bus agent only takes a RAM whose datapath read is idle
   `TSK_ASSERT_NEVER(a_lut_collision,
