@@ -21,9 +21,11 @@ module tsk_top
     input logic [NumLanes-1:0]       lane_sof_i,
     input logic [NumLanes-1:0][31:0] lane_data_i,
 
-    input logic             vtx_valid_i,
-    input logic [XingW-1:0] vtx_crossing_i,
-    input logic [   ZW-1:0] vtx_z_i,
+    input logic                  vtx_valid_i,
+    input logic      [XingW-1:0] vtx_crossing_i,
+    input logic      [   ZW-1:0] vtx_z_i,
+    input logic                  vtx_t_valid_i,
+    input vtx_time_t             vtx_t_i,
 
     input halo_src_t halo_src_i,
 
@@ -143,6 +145,8 @@ module tsk_top
   logic vtx_valid;
   logic [XingW-1:0] vtx_crossing;
   logic [ZW-1:0] vtx_z;
+  logic vtx_t_valid;
+  vtx_time_t vtx_t;
   logic rx_launch;
   ctx_t rx_launch_ctx;
   logic rx_spy_arm;
@@ -157,6 +161,8 @@ module tsk_top
       .vtx_valid_i   (vtx_valid_i),
       .vtx_crossing_i(vtx_crossing_i),
       .vtx_z_i       (vtx_z_i),
+      .vtx_t_valid_i (vtx_t_valid_i),
+      .vtx_t_i       (vtx_t_i),
       .halo_src_i    (halo_src_i),
       .xchg_valid_i  (xchg_valid_i),
       .xchg_sof_i    (xchg_sof_i),
@@ -179,6 +185,8 @@ module tsk_top
       .vtx_valid_o   (vtx_valid),
       .vtx_crossing_o(vtx_crossing),
       .vtx_z_o       (vtx_z),
+      .vtx_t_valid_o (vtx_t_valid),
+      .vtx_t_o       (vtx_t),
       .halo_src_o    (halo_src)
   );
 
@@ -189,6 +197,8 @@ module tsk_top
   logic rx_vtx_valid;
   logic [XingW-1:0] rx_vtx_crossing;
   logic [ZW-1:0] rx_vtx_z;
+  logic rx_vtx_t_valid;
+  vtx_time_t rx_vtx_t;
   logic rx_lane_reset;
   health_t health;
   logic health_save;
@@ -209,40 +219,48 @@ module tsk_top
   logic vtx_done;
   logic vtx_taken;
   logic [ZW-1:0] vtx_taken_z;
+  logic vtx_taken_t_valid;
+  vtx_time_t vtx_taken_t;
+  event_time_t rx_event_time;
 
   tsk_rx u_rx (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .lane_valid_i   (rx_valid),
-      .lane_sof_i     (rx_sof),
-      .lane_data_i    (rx_data),
-      .lane_reset_i   (rx_lane_reset),
-      .vtx_valid_i    (rx_vtx_valid),
-      .vtx_crossing_i (rx_vtx_crossing),
-      .vtx_z_i        (rx_vtx_z),
-      .launch_i       (rx_launch),
-      .ctx_i          (rx_launch_ctx),
-      .cfg_i          (cfg),
-      .recover_count_i(recover_count),
-      .health_o       (health),
-      .health_save_o  (health_save),
-      .health_load_i  (health_load),
-      .health_i       (health_restore),
-      .lane_sticky_o  (lane_sticky),
-      .lane_bad_o     (lane_bad),
-      .vtx_done_o     (vtx_done),
-      .vtx_taken_o    (vtx_taken),
-      .vtx_taken_z_o  (vtx_taken_z),
-      .cell_o         (rx_cell),
-      .cell_start_o   (rx_cell_start),
-      .cell_ctx_o     (rx_cell_ctx),
-      .et_valid_o     (et_valid),
-      .et_group_o     (et_group),
-      .et_rows_o      (et_rows),
-      .et_ctx_o       (et_ctx),
-      .err_valid_o    (err_event_valid),
-      .err_ctx_o      (err_event_ctx),
-      .err_o          (err_event)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .lane_valid_i       (rx_valid),
+      .lane_sof_i         (rx_sof),
+      .lane_data_i        (rx_data),
+      .lane_reset_i       (rx_lane_reset),
+      .vtx_valid_i        (rx_vtx_valid),
+      .vtx_crossing_i     (rx_vtx_crossing),
+      .vtx_z_i            (rx_vtx_z),
+      .vtx_t_valid_i      (rx_vtx_t_valid),
+      .vtx_t_i            (rx_vtx_t),
+      .launch_i           (rx_launch),
+      .ctx_i              (rx_launch_ctx),
+      .cfg_i              (cfg),
+      .recover_count_i    (recover_count),
+      .health_o           (health),
+      .health_save_o      (health_save),
+      .health_load_i      (health_load),
+      .health_i           (health_restore),
+      .lane_sticky_o      (lane_sticky),
+      .lane_bad_o         (lane_bad),
+      .vtx_done_o         (vtx_done),
+      .vtx_taken_o        (vtx_taken),
+      .vtx_taken_z_o      (vtx_taken_z),
+      .vtx_taken_t_valid_o(vtx_taken_t_valid),
+      .vtx_taken_t_o      (vtx_taken_t),
+      .cell_o             (rx_cell),
+      .cell_start_o       (rx_cell_start),
+      .cell_ctx_o         (rx_cell_ctx),
+      .event_time_o       (rx_event_time),
+      .et_valid_o         (et_valid),
+      .et_group_o         (et_group),
+      .et_rows_o          (et_rows),
+      .et_ctx_o           (et_ctx),
+      .err_valid_o        (err_event_valid),
+      .err_ctx_o          (err_event_ctx),
+      .err_o              (err_event)
   );
 
   // Time correction
@@ -256,6 +274,7 @@ module tsk_top
       .cell_i      (rx_cell),
       .cell_start_i(rx_cell_start),
       .cell_ctx_i  (rx_cell_ctx),
+      .event_time_i(rx_event_time),
       .cfg_i       (cfg),
       .lut_req_i   (lut_req),
       .lut_rsp_o   (lut_rsp_tcorr),
@@ -428,6 +447,13 @@ module tsk_top
       .flag_o         (flag_event),
       .flag_ctx_o     (flag_ctx)
   );
+
+  // The monitor does not take the vertex time yet, so it goes straight to the receiver
+  logic unused_vtx_taken_t;
+
+  assign rx_vtx_t_valid = vtx_t_valid;
+  assign rx_vtx_t = vtx_t;
+  assign unused_vtx_taken_t = ^{vtx_taken_t_valid, vtx_taken_t};
 
   // Monitor, spy and playback
   tsk_monitor #(
