@@ -355,6 +355,8 @@ void Chip::post_bank(int index, bool luts) {
   post_write(index, kTMax, b.t_max);
   post_write(index, kFracMin, b.frac_min);
   post_write(index, kHistShift, b.hist_shift);
+  post_write(index, kVtxTimeEn, b.vtx_time_en);
+  post_write(index, kVtxTOffset, b.vtx_t_offset);
   for (int i = 0; i < 15; ++i) {
     post_write(index, kZEdge + 4 * i, b.z_edge[i]);
     post_write(index, kEtEdge + 4 * i, b.et_edge[i]);
@@ -430,6 +432,8 @@ ChipEvent Chip::generate() {
   ev.vertex = !rng.chance(s.vertex_missing);
   const uint32_t zbin = z_bin(b, ev.vertex ? ev.z : 0);
   const double vertex_time = rng.gauss(0, s.t_rms);
+  ev.collision = vertex_time;
+  draw_vertex_time(rng, s, vertex_time, ev.vtx_t_valid, ev.vtx_t);
 
   std::array<std::array<double, kChipTowers>, kChipTowers> energy{}, time{};
   auto deposit = [&](int row, int col, double et, double t) {
@@ -521,6 +525,9 @@ Event Chip::view(int index, const ChipEvent& global) const {
   }
   ev.vertex = global.vertex;
   ev.z = global.z;
+  ev.vtx_t_valid = global.vtx_t_valid;
+  ev.vtx_t = global.vtx_t;
+  ev.collision = global.collision;
   ev.pileup = global.pileup;
   return ev;
 }
@@ -683,6 +690,7 @@ void test_chip_traffic(Chip& chip) {
   chip.settings.jet_band_low = 16;
   chip.settings.jet_band_high = 23;
   chip.settings.sparse_luts = true;
+  for (Bank& b : chip.bank) b.vtx_time_en = 1;
   chip.bring_up(700);
   for (int i = 0; i < kInstances; ++i) check_strap(chip, i);
 
@@ -979,6 +987,7 @@ void test_chip_accept(Chip& chip) {
       c.previous_seq = expect.seq;
     };
 
+  for (Bank& b : chip.bank) b.vtx_time_en = 1;
   chip.bring_up(700);
   const uint64_t start = chip.env[0]->model.launches();
   chip.run_until([&] { return chip.env[0]->model.launches() - start >= kCrossings; },

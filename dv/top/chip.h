@@ -29,6 +29,9 @@ struct ChipEvent {
   std::array<uint32_t, kChipBlocks * kChipBlocks> count{};
   bool vertex = true;
   int32_t z = 0;
+  bool vtx_t_valid = false;
+  int32_t vtx_t = 0;
+  double collision = 0;
   int pileup = 0;
 };
 

@@ -164,8 +164,13 @@ void VertexDriver::drive(int64_t cycle, PortsIn& in, Rng& rng) {
   while (!at.empty() && at.begin()->first < cycle) at.erase(at.begin());
   auto hit = at.find(cycle);
   in.vtx_valid = hit != at.end();
-  in.vtx_crossing = in.vtx_valid ? hit->second.first & 0xFFF : rng.bits() & 0xFFF;
-  in.vtx_z = in.vtx_valid ? hit->second.second & 0xFFF : rng.bits() & 0xFFF;
+  const VertexWord word = in.vtx_valid ? hit->second
+                                       : VertexWord{rng.bits(), rng.bits(), rng.chance(0.5),
+                                                    rng.bits()};
+  in.vtx_crossing = word.crossing & 0xFFF;
+  in.vtx_z = word.z & 0xFFF;
+  in.vtx_t_valid = word.t_valid;
+  in.vtx_t = word.t & 0xFFF;
 }
 
 // Environment
@@ -202,6 +207,7 @@ void Env::clear_hooks() {
   on_launch = nullptr;
   on_frame = nullptr;
   edit_vertex = nullptr;
+  edit_vertex_time = nullptr;
   edit_inputs = nullptr;
 }
 
@@ -293,9 +299,12 @@ void Env::step() {
     }
     int64_t at = cycle + rng.uniform(0, 10);
     uint32_t number = crossing, z = uint32_t(ev.z) & 0xFFF;
+    bool t_valid = ev.vtx_t_valid;
+    uint32_t t = uint32_t(ev.vtx_t) & 0xFFF;
+    if (edit_vertex_time) edit_vertex_time(cycle, crossing, t_valid, t);
     bool send = ev.vertex;
     if (edit_vertex) send = edit_vertex(cycle, crossing, at, number, z);
-    if (send) vertex.at[at] = {number, z};
+    if (send) vertex.at[at] = {number, z, t_valid, t};
   }
   if (launch >= 0 && on_launch) on_launch(cycle, uint32_t(launch));
 
@@ -341,6 +350,8 @@ void Env::step() {
   dut_->vtx_valid_i = in.vtx_valid;
   dut_->vtx_crossing_i = in.vtx_crossing;
   dut_->vtx_z_i = in.vtx_z;
+  dut_->vtx_t_valid_i = in.vtx_t_valid;
+  dut_->vtx_t_i = in.vtx_t;
   dut_->halo_src_i = in.halo_src;
   dut_->xchg_valid_i = in.xchg_valid;
   dut_->xchg_sof_i = in.xchg_sof;
@@ -563,6 +574,8 @@ void Env::load_bank(const Bank& b, bool registers, bool luts) {
     w(kTMax, b.t_max);
     w(kFracMin, b.frac_min);
     w(kHistShift, b.hist_shift);
+    w(kVtxTimeEn, b.vtx_time_en);
+    w(kVtxTOffset, b.vtx_t_offset);
     for (int i = 0; i < 15; ++i) {
       w(kZEdge + 4 * i, b.z_edge[i]);
       w(kEtEdge + 4 * i, b.et_edge[i]);

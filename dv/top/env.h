@@ -108,8 +108,15 @@ class StreamDriver {
 enum XchgState { kXchgReset, kXchgRelease, kXchgFirst, kXchgUnsync, kXchgSync, kXchgWait,
                  kXchgCapture, kXchgPlayback, kXchgStates };
 
+// One vertex word. Between words the port carries random crossing, z and time.
+struct VertexWord {
+  uint32_t crossing = 0, z = 0;
+  bool t_valid = false;
+  uint32_t t = 0;
+};
+
 struct VertexDriver {
-  std::map<int64_t, std::pair<uint32_t, uint32_t>> at;  // cycle to crossing and z
+  std::map<int64_t, VertexWord> at;  // by cycle
   void drive(int64_t cycle, PortsIn& in, Rng& rng);
 };
 
@@ -155,6 +162,9 @@ class Env {
   std::function<bool(int64_t launch, uint32_t crossing, int64_t& cycle, uint32_t& number,
                      uint32_t& z)>
       edit_vertex;
+  // The time of the crossing's vertex word, called ahead of edit_vertex
+  std::function<void(int64_t launch, uint32_t crossing, bool& t_valid, uint32_t& t)>
+      edit_vertex_time;
   // Last word on the inputs of a cycle, after every driver, such as a neighbour's streams
   std::function<void(PortsIn&)> edit_inputs;
 

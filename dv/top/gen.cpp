@@ -37,6 +37,8 @@ Bank make_bank(Rng& rng, const BankSettings& s) {
   bank.t_max = s.t_max & 0x1FFF;
   bank.frac_min = s.frac_min & 0x1FF;
   bank.hist_shift = s.hist_shift & 7;
+  bank.vtx_time_en = s.vtx_time_en & 1;
+  bank.vtx_t_offset = uint32_t(s.vtx_t_offset) & 0xFFFF;
   for (int i = 0; i < 15; ++i) {
     bank.z_edge[i] = uint32_t(-140 + 20 * i) & 0xFFF;
     bank.et_edge[i] = uint32_t(16 * (i + 1) + 2 * i * i) & 0x1FFFF;
@@ -76,12 +78,25 @@ int32_t raw_time(const Bank& bank, int lane, int tower, int depth, uint32_t ener
   return std::min(std::max(raw, 0), 4095);
 }
 
+void draw_vertex_time(Rng& rng, const EventSettings& s, double collision, bool& valid,
+                      int32_t& time) {
+  valid = !rng.chance(s.vtx_t_missing);
+  if (!valid) {
+    time = rng.uniform(-2048, 2047);
+    return;
+  }
+  const double report = collision + s.vtx_t_shift + rng.gauss(0, s.vtx_t_rms);
+  time = std::clamp(int32_t(std::lround(report)), -2048, 2047);
+}
+
 Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s) {
   Event ev;
   ev.z = std::clamp(int(std::lround(rng.gauss(0, s.z_rms))), -2048, 2047);
   ev.vertex = !rng.chance(s.vertex_missing);
   const uint32_t zbin = z_bin(bank, ev.vertex ? ev.z : 0);
   const double vertex_time = rng.gauss(0, s.t_rms);
+  ev.collision = vertex_time;
+  draw_vertex_time(rng, s, vertex_time, ev.vtx_t_valid, ev.vtx_t);
 
   std::array<std::array<double, kCols>, kRows> energy{};
   std::array<std::array<double, kCols>, kRows> time{};
@@ -105,9 +120,11 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s) {
   const int jets = rng.poisson(s.prompt_jets) + (rng.chance(s.delayed_fraction) ? 1 : 0);
   for (int i = 0; i < jets; ++i) {
     const bool delayed = i >= jets - 1 && rng.chance(s.delayed_fraction);
-    const double t = vertex_time + (delayed ? rng.uniform(s.delay_min, s.delay_max) : 0);
+    const double delay = delayed ? rng.uniform(s.delay_min, s.delay_max) : 0;
+    const double t = vertex_time + delay;
     const int row = rng.uniform(2, kRows - 3);
     const int col = rng.uniform(2, kCols - 3);
+    ev.jets.push_back({row, col, delay});
     const double total = 40 + rng.exponential(150);
     for (int dr = -2; dr <= 2; ++dr)
       for (int dc = -2; dc <= 2; ++dc) {
@@ -142,7 +159,7 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s) {
       const double e = energy[row][col] * 4 * (0.5 + rng.real());
       cell.energy = std::min<uint32_t>(4095, uint32_t(std::lround(e)));
       cell.saturated = rng.chance(s.saturate) || cell.energy >= 4095;
-      const double sigma = 8 + 150 / std::sqrt(1.0 + cell.energy);
+      const double sigma = s.cell_sigma + s.cell_sigma_energy / std::sqrt(1.0 + cell.energy);
       const int32_t t = int32_t(std::lround(time[row][col] + rng.gauss(0, sigma)));
       cell.raw = raw_time(bank, lane, tower, cell.depth, cell.energy, zbin, t);
       ev.cells[lane].push_back(cell);

@@ -42,6 +42,9 @@ struct BankSettings {
   WeightCurve curve = WeightCurve::kInverseVariance;
   int32_t thr_delayed = 1600;
   int32_t thr_early = -1600;
+  // Off by default, with the offset that centres the generator's detector times on T0
+  uint32_t vtx_time_en = 0;
+  int32_t vtx_t_offset = 1250;
 };
 
 // Registers and LUTs of one bank with plausible contents
@@ -60,6 +63,14 @@ struct EventSettings {
   double full_lanes = 0.95;  // 1 puts five cell records on every lane
   double saturate = 0.01;
   double vertex_missing = 0.05;
+  // Timing detector: a report of the collision time on its own scale, shifted by vtx_t_shift
+  // from the calorimeter's and smeared by vtx_t_rms, for all but vtx_t_missing of the vertices
+  double vtx_t_rms = 3;  // time LSB, 30 ps
+  int vtx_t_shift = -250;
+  double vtx_t_missing = 0.1;
+  // Cell time resolution in time LSB, cell_sigma + cell_sigma_energy / sqrt(1 + energy)
+  double cell_sigma = 8;
+  double cell_sigma_energy = 150;
 };
 
 // Energies and cells of one crossing, before framing
@@ -75,8 +86,21 @@ struct Event {
   std::array<uint32_t, kLanes> count{};
   bool vertex = true;
   int32_t z = 0;
+  bool vtx_t_valid = false;
+  int32_t vtx_t = 0;  // as sent, random when not valid
   int pileup = 0;
+  // Truth: the collision time on the calorimeter's scale and the jets' delays after it
+  double collision = 0;
+  struct JetTruth {
+    int row, col;
+    double delay;
+  };
+  std::vector<JetTruth> jets;
 };
+
+// Report of the timing detector for a collision, drawn into valid and time
+void draw_vertex_time(Rng& rng, const EventSettings& settings, double collision, bool& valid,
+                      int32_t& time);
 
 // Raw time that the bank corrects to the given true time
 int32_t raw_time(const Bank& bank, int lane, int tower, int depth, uint32_t energy, uint32_t zbin,

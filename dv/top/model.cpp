@@ -175,6 +175,8 @@ void Model::launch(uint32_t crossing) {
     const uint32_t v = spy_vtx[seq - play_port_seq_];
     c.vtx_taken = v >> 12 & 1;
     c.z = sign_extend(v, 12);
+    c.vtx_t_valid = v >> 25 & 1;
+    c.vtx_t = v >> 13 & 0xFFF;
   }
   last_launch_ = k;
   last_crossing_ = crossing;
@@ -267,7 +269,7 @@ void Model::readout(uint64_t seq) {
     recover_count_ = saved_count_;
   }
   if (capture_seq_ != ~uint64_t(0) && seq >= capture_seq_ && seq - capture_seq_ < uint64_t(spy_depth_)) {
-    spy_vtx[seq - capture_seq_] = c.vtx_taken ? (0x1000u | (uint32_t(c.z) & 0xFFF)) : 0;
+    spy_vtx[seq - capture_seq_] = spy_vtx_entry(c.vtx_taken, uint32_t(c.z), c.vtx_t_valid, c.vtx_t);
     if (seq - capture_seq_ == uint64_t(spy_depth_) - 1) capture_seq_ = ~uint64_t(0);
   }
 
@@ -309,7 +311,12 @@ void Model::readout(uint64_t seq) {
   out.crossing = c.crossing;
   out.masked = masked;
   for (int lane = 0; lane < kLanes; ++lane) out.kinds[lane] = c.lanes[lane].kinds;
-  out.physics = run_physics(bank, masked, frames, zbin);
+  out.vtx_taken = c.vtx_taken;
+  out.z = c.z;
+  out.vtx_t_valid = c.vtx_taken && c.vtx_t_valid;
+  out.vtx_t = out.vtx_t_valid ? sign_extend(c.vtx_t, 12) : 0;
+  out.time = event_time(bank, c.vtx_taken, c.vtx_t_valid, c.vtx_t);
+  out.physics = run_physics(bank, masked, frames, zbin, out.time.e);
   const Physics& p = out.physics;
 
   uint64_t mask = 0;
@@ -340,7 +347,8 @@ void Model::readout(uint64_t seq) {
         break;
       case 2:
         f[10] = static_cast<uint32_t>(mask >> 32 & 0xF) | ((kinds_any & 0x3F) << 4) |
-                (uint32_t(c.vtx_taken) << 10) | (zbin << 11);
+                (uint32_t(c.vtx_taken) << 10) | (zbin << 11) |
+                (uint32_t(out.time.from_vtx) << 15);
         break;
       default:
         f[10] = (uint32_t(p.seeds.size()) & 0x7F) | ((p.prompt & 0xF) << 7);
@@ -356,6 +364,7 @@ void Model::readout(uint64_t seq) {
   mon.delayed += p.delayed;
   mon.early += p.early;
   if (any_masked) ++mon.errxing;
+  if (out.time.from_vtx) ++mon.vtxtime;
   for (int lane = 0; lane < kLanes; ++lane)
     for (int kind = 0; kind < 6; ++kind)
       if ((c.lanes[lane].kinds >> kind & 1) && mon.lane_err[lane][kind] < 0xFFFF)
@@ -389,7 +398,7 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
                    paddr != kRecover;
     if (write && paddr == kOrbitLen && (pwdata & 0xFFF) < 32) error = true;
     if (write && paddr == kRecover && (pwdata & 0xFFF) == 0) error = true;
-  } else if ((paddr >= kWindow && paddr <= kHistShift) || in_range(paddr, kZEdge, 15) ||
+  } else if ((paddr >= kWindow && paddr <= kVtxTOffset) || in_range(paddr, kZEdge, 15) ||
              in_range(paddr, kEtEdge, 15)) {
     if (write && paddr == kFracMin && (pwdata & 0x1FF) > 256) error = true;
   } else if (in_range(paddr, kOffset, kOffsetEntries) || in_range(paddr, kWalk, kWalkEntries) ||
@@ -398,7 +407,7 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
     kind = kWaited;
   } else if (paddr == kMonCtrl) {
     volatile_reg = true;
-  } else if ((paddr >= kSnapOrbit && paddr <= kSnapErrXing) ||
+  } else if ((paddr >= kSnapOrbit && paddr <= kSnapVtxTime) ||
              (in_range(paddr, kSnapLaneErr, 8 * kLanes) && ((paddr - kSnapLaneErr) / 4) % 8 < 6) ||
              in_range(paddr, kHist, 64 * kRows)) {
     kind = kWaited;
@@ -440,7 +449,7 @@ uint32_t Model::read_register(uint32_t paddr) const {
     case kId:
       return 0x54534B31;
     case kVersion:
-      return 0x00010001;
+      return kVersionValue;
     case kCtrl:
       return uint32_t(commit_armed_) | (uint32_t(state_ == State::kWait) << 1);
     case kStatus:
@@ -485,6 +494,10 @@ uint32_t Model::read_register(uint32_t paddr) const {
       return shadow.frac_min;
     case kHistShift:
       return shadow.hist_shift;
+    case kVtxTimeEn:
+      return shadow.vtx_time_en;
+    case kVtxTOffset:
+      return shadow.vtx_t_offset;
     case kMonCtrl:
       return uint32_t(snap_armed_ || snap_pending_);
     case kSnapOrbit:
@@ -501,6 +514,8 @@ uint32_t Model::read_register(uint32_t paddr) const {
       return snap->early;
     case kSnapErrXing:
       return snap->errxing;
+    case kSnapVtxTime:
+      return snap->vtxtime;
     case kSpyCtrl:
       return spy_ctrl_;
     case kSpySticky0:
@@ -575,7 +590,7 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
     return;
   }
   if (paddr >= kSpyVtx) {
-    spy_vtx[(paddr - kSpyVtx) / 4] = data & 0x1FFF;
+    spy_vtx[(paddr - kSpyVtx) / 4] = data & 0x03FFFFFF;
     return;
   }
   for (int b = 0; b < 2; ++b) {
@@ -605,6 +620,12 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
         continue;
       case kHistShift:
         bank.hist_shift = data & 7;
+        continue;
+      case kVtxTimeEn:
+        bank.vtx_time_en = data & 1;
+        continue;
+      case kVtxTOffset:
+        bank.vtx_t_offset = data & 0xFFFF;
         continue;
       default:
         break;
@@ -893,6 +914,8 @@ void Model::receive_cycle(const Tick& tick, const PortsIn& in) {
     if (c.launched && !c.vtx_taken && (tick.in.vtx_crossing & 0xFFF) == c.crossing) {
       c.vtx_taken = true;
       c.z = sign_extend(tick.in.vtx_z, 12);
+      c.vtx_t_valid = tick.in.vtx_t_valid;
+      c.vtx_t = tick.in.vtx_t & 0xFFF;
     }
   }
 

@@ -36,16 +36,20 @@ constexpr uint32_t kCrossing = 0x00020, kOrbit = 0x00024, kSticky0 = 0x00028, kS
 constexpr uint32_t kOrbitLenActive = 0x00030;
 constexpr uint32_t kWindow = 0x00100, kSeedThr = 0x00104, kPuEn = 0x00108, kT0 = 0x0010C;
 constexpr uint32_t kEMin = 0x00110, kTMax = 0x00114, kFracMin = 0x00118, kHistShift = 0x0011C;
+constexpr uint32_t kVtxTimeEn = 0x00120, kVtxTOffset = 0x00124;
 constexpr uint32_t kZEdge = 0x00140, kEtEdge = 0x00180;
 constexpr uint32_t kOffset = 0x10000, kWalk = 0x18000, kPath = 0x1C000, kWeight = 0x20000;
 constexpr uint32_t kThrDelayed = 0x24000, kThrEarly = 0x24800;
 constexpr uint32_t kMonCtrl = 0x30000, kSnapOrbit = 0x30004, kSnapSkipped = 0x30008;
 constexpr uint32_t kSnapCrossings = 0x3000C, kSnapPrompt = 0x30010, kSnapDelayed = 0x30014;
-constexpr uint32_t kSnapEarly = 0x30018, kSnapErrXing = 0x3001C, kSnapLaneErr = 0x30100;
+constexpr uint32_t kSnapEarly = 0x30018, kSnapErrXing = 0x3001C, kSnapVtxTime = 0x30020;
+constexpr uint32_t kSnapLaneErr = 0x30100;
 constexpr uint32_t kHist = 0x40000;
 constexpr uint32_t kSpyCtrl = 0x50000, kSpySticky0 = 0x50004, kSpySticky1 = 0x50008;
 constexpr uint32_t kSpyData = 0x80000, kSpyVtx = 0xB0000;
 }  // namespace addr
+
+constexpr uint32_t kVersionValue = 0x00010002;
 
 uint8_t crc8_bits(uint8_t crc, uint32_t value, int bits);
 uint8_t frame_crc(const Frame& frame);
@@ -69,7 +73,7 @@ uint32_t jet_spread(const Moments& m);
 // One configuration bank, fields kept as written (raw bits)
 struct Bank {
   uint32_t window = 0, seed_thr = 0, pu_en = 0, t0 = 0, e_min = 0, t_max = 4096, frac_min = 0,
-           hist_shift = 0;
+           hist_shift = 0, vtx_time_en = 0, vtx_t_offset = 0;
   std::array<uint32_t, 15> z_edge{};
   std::array<uint32_t, 15> et_edge{};
   std::vector<uint32_t> offset = std::vector<uint32_t>(kOffsetEntries, 0);
@@ -112,9 +116,19 @@ struct Physics {
   int half = 1;
 };
 
+// Event time of a crossing from its bank and its taken vertex (Event time under Vertex)
+struct EventTime {
+  int32_t e = 0;
+  bool from_vtx = false;
+};
+EventTime event_time(const Bank& bank, bool vtx_taken, bool t_valid, uint32_t t);
+
 Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
-                    const std::array<Frame, kLanes>& frames, uint32_t zbin);
+                    const std::array<Frame, kLanes>& frames, uint32_t zbin, int32_t event_time);
 uint32_t z_bin(const Bank& bank, int32_t z);
+
+// SPY_VTX entry of a taken vertex, or 0
+uint32_t spy_vtx_entry(bool taken, uint32_t z, bool t_valid, uint32_t t);
 
 // Halo exchange routing: the in-stream a lane takes under a strap (-1 for its link), and the
 // lane an out-stream carries
@@ -129,6 +143,8 @@ struct PortsIn {
   std::array<uint32_t, kLanes> lane_data{};
   bool vtx_valid = false;
   uint32_t vtx_crossing = 0, vtx_z = 0;
+  bool vtx_t_valid = false;
+  uint32_t vtx_t = 0;
   uint32_t halo_src = 0;
   uint32_t xchg_valid = 0, xchg_sof = 0;
   std::array<uint32_t, kStreams> xchg_data{};
@@ -154,12 +170,17 @@ struct OutFrame {
   uint32_t crossing;
   std::array<Frame, kOutLanes> words;
   Physics physics;
+  bool vtx_taken = false;
+  int32_t z = 0;
+  bool vtx_t_valid = false;
+  int32_t vtx_t = 0;
+  EventTime time;
   std::array<bool, kLanes> masked{};
   std::array<uint32_t, kLanes> kinds{};
 };
 
 struct MonCounts {
-  uint32_t crossings = 0, prompt = 0, delayed = 0, early = 0, errxing = 0;
+  uint32_t crossings = 0, prompt = 0, delayed = 0, early = 0, errxing = 0, vtxtime = 0;
   std::array<std::array<uint32_t, 6>, kLanes> lane_err{};
   std::array<std::array<uint32_t, 64>, kRows> hist{};
 };
@@ -253,6 +274,8 @@ class Model {
     int bank = 0;
     bool vtx_taken = false;
     int32_t z = 0;
+    bool vtx_t_valid = false;
+    uint32_t vtx_t = 0;
     std::array<LaneCross, kLanes> lanes{};
   };
   struct Rx {

@@ -60,6 +60,7 @@ uint32_t jet_spread(const Moments& m) {
 
 void Bank::reset_registers() {
   window = seed_thr = pu_en = t0 = e_min = frac_min = hist_shift = 0;
+  vtx_time_en = vtx_t_offset = 0;
   t_max = 4096;
   z_edge.fill(0);
   et_edge.fill(0);
@@ -72,14 +73,28 @@ uint32_t z_bin(const Bank& bank, int32_t z) {
   return bin;
 }
 
+EventTime event_time(const Bank& bank, bool vtx_taken, bool t_valid, uint32_t t) {
+  EventTime et;
+  et.from_vtx = (bank.vtx_time_en & 1) && vtx_taken && t_valid;
+  et.e = et.from_vtx ? sign_extend(bank.vtx_t_offset, 16) + sign_extend(t, 12)
+                     : sign_extend(bank.t0, 16);
+  return et;
+}
+
+uint32_t spy_vtx_entry(bool taken, uint32_t z, bool t_valid, uint32_t t) {
+  if (!taken) return 0;
+  uint32_t entry = (z & 0xFFF) | (1u << 12);
+  if (t_valid) entry |= ((t & 0xFFF) << 13) | (1u << 25);
+  return entry;
+}
+
 static int64_t floor_shift(int64_t value, int shift) {
   return floor_div(value, int64_t(1) << shift);
 }
 
 Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
-                    const std::array<Frame, kLanes>& frames, uint32_t zbin) {
+                    const std::array<Frame, kLanes>& frames, uint32_t zbin, int32_t event_time) {
   Physics p;
-  const int32_t t0 = sign_extend(bank.t0, 16);
 
   // Towers and cells
   for (int lane = 0; lane < kLanes; ++lane) {
@@ -108,7 +123,7 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
       const int32_t offset = sign_extend(bank.offset[128 * lane + 8 * tower + depth], 16);
       const int32_t walk = sign_extend(bank.walk[energy >> 2], 13);
       const int32_t flight = bank.path[128 * row + 16 * depth + zbin] & 0x1FFF;
-      const int32_t x = traw - offset - walk - t0 - flight;
+      const int32_t x = traw - offset - walk - event_time - flight;
       const int32_t t = std::min(std::max(x, -4096), 4095);
 
       if (!saturated) {

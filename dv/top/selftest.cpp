@@ -165,7 +165,7 @@ static void check_physics() {
 
   // Tower field example: lane 7 tower 6 is row 5, column 6
   set_et(5, 6, 321);
-  Physics p = run_physics(bank, masked, frames, 0);
+  Physics p = run_physics(bank, masked, frames, 0, 0);
   expect(p.et[5][6] == 321, "lane 7 tower 6 is row 5 column 6");
   expect((frames[7][1] >> 0) == 0 && ((frames[7][2] >> 28) & 0xF) == (321 & 0xF),
          "tower 6 sits at bits 69:60");
@@ -175,7 +175,7 @@ static void check_physics() {
   bank.seed_thr = 10;
   for (int r = 8; r < 10; ++r)
     for (int c = 8; c < 11; ++c) set_et(r, c, 50);
-  p = run_physics(bank, masked, frames, 0);
+  p = run_physics(bank, masked, frames, 0, 0);
   expect(p.seeds.size() == 1 && p.seeds[0] == 24 * 8 + 8, "plateau seed at its first tower");
   expect(p.jets.size() == 1 && p.jets[0].et == 200, "plateau jet ET");
 
@@ -186,10 +186,10 @@ static void check_physics() {
   set_et(6, 0, 7);
   set_et(6, 1, 8);
   set_et(6, 23, 200);
-  p = run_physics(bank, masked, frames, 0);
+  p = run_physics(bank, masked, frames, 0, 0);
   expect(p.et_sub[6][1] == 8 - 15 / 23 && p.et_sub[6][23] == 200, "rho floors");
   masked[7] = masked[8] = masked[9] = masked[10] = true;
-  p = run_physics(bank, masked, frames, 0);
+  p = run_physics(bank, masked, frames, 0, 0);
   expect(p.et_sub[6][1] == 8 - 2 && p.et_sub[6][0] == 7 - 2, "masked lanes leave the mean");
 
   // z bin counts edges at or below z, unsorted edges allowed
@@ -200,6 +200,143 @@ static void check_physics() {
   expect(z_bin(zb, -11) == 0 && z_bin(zb, -10) == 1 && z_bin(zb, 5) == 2 && z_bin(zb, 2047) == 15,
          "z bins");
   expect(sign_extend(0x800, 12) == -2048 && sign_extend(0xFFFF, 16) == -1, "sign extension");
+}
+
+// Event time at the specification's examples, through the correction of one cell
+static void check_event_time() {
+  auto corrected = [](Bank bank, int32_t event, uint32_t traw, uint32_t energy) {
+    std::array<bool, kLanes> masked{};
+    std::array<Frame, kLanes> frames{};
+    frames[0][0] = 1u << 12;
+    frames[0][6] = (traw << 19) | (energy << 7);
+    bank.weight[energy] = 1;
+    const Physics p = run_physics(bank, masked, frames, 0, event);
+    return p.cells.empty() ? 99999 : p.cells[0].t;
+  };
+  Bank bank;
+  bank.vtx_time_en = 1;
+  bank.t0 = 0x1234;
+
+  bank.vtx_t_offset = 32767;
+  EventTime e = event_time(bank, true, true, 2047);
+  expect(e.from_vtx && e.e == 34814, "largest E is 34814, got " + std::to_string(e.e));
+  expect(corrected(bank, e.e, 4095, 0) == -4096, "traw 4095 at the largest E gives -4096");
+  // A 16-bit sum would wrap to -30722 and give 4095
+  expect(corrected(bank, int16_t(e.e), 4095, 0) == 4095, "the wrapped E gives the other end");
+
+  bank.vtx_t_offset = 0x8000;
+  e = event_time(bank, true, true, 0x800);
+  expect(e.from_vtx && e.e == -34816, "smallest E is -34816, got " + std::to_string(e.e));
+  expect(corrected(bank, e.e, 0, 0) == 4095, "traw 0 at the smallest E gives 4095");
+
+  bank.vtx_t_offset = 100;
+  e = event_time(bank, true, true, uint32_t(-25) & 0xFFF);
+  expect(e.from_vtx && e.e == 75, "offset 100 and time -25 give E 75");
+  Bank mid = bank;
+  mid.offset[0] = 20;
+  mid.walk[400 >> 2] = 5;
+  mid.path[0] = 300;
+  expect(corrected(mid, e.e, 1000, 400) == 600, "the middle example gives t 600");
+
+  // T0 whenever the vertex gives no time
+  const int32_t t0 = sign_extend(0x1234, 16);
+  e = event_time(bank, true, false, 5);
+  expect(!e.from_vtx && e.e == t0, "time not valid gives T0");
+  e = event_time(bank, false, true, 5);
+  expect(!e.from_vtx && e.e == t0, "no vertex gives T0");
+  bank.vtx_time_en = 0;
+  e = event_time(bank, true, true, 5);
+  expect(!e.from_vtx && e.e == t0, "VTX_TIME_EN clear gives T0");
+  bank.t0 = 0x8000;
+  expect(event_time(bank, false, false, 0).e == -32768, "T0 signed");
+
+  // Spy entry fields
+  expect(spy_vtx_entry(false, 0xABC, true, 0x123) == 0, "no vertex gives a zero entry");
+  expect(spy_vtx_entry(true, 0xABC, false, 0x123) == 0x1ABC, "time field 0 when not valid");
+  expect(spy_vtx_entry(true, 0xABC, true, 0xFED) == (0x2000000u | (0xFEDu << 13) | 0x1ABC),
+         "entry with a valid time");
+}
+
+// Vertex words and the two banked parameters through the model's ports
+static void check_vertex_ports() {
+  Model m(240, 32);
+  std::map<int64_t, PortsIn> words;
+  const int64_t t0 = 40;
+  auto vertex = [&](int64_t cycle, uint32_t crossing, bool t_valid, int32_t t) {
+    PortsIn& in = words[cycle];
+    in.vtx_valid = true;
+    in.vtx_crossing = crossing;
+    in.vtx_z = 3;
+    in.vtx_t_valid = t_valid;
+    in.vtx_t = uint32_t(t) & 0xFFF;
+  };
+  // 0: time -25; 1: no time; 2: no vertex; 3: first without a time, then one with a time;
+  // 4: a time-valid word of the wrong crossing, then the right one at T_N + 10
+  vertex(t0, 0, true, -25);
+  vertex(t0 + 11 + 4, 1, false, 7);
+  vertex(t0 + 33 + 2, 3, false, 100);
+  vertex(t0 + 33 + 5, 3, true, 100);
+  vertex(t0 + 44 + 1, 5, true, 9);
+  vertex(t0 + 44 + 10, 4, true, 2047);
+  // Time inputs with vtx_valid low in every other cycle
+  for (int64_t k = 1; k < 500; ++k) {
+    PortsIn& in = words[k];
+    if (in.vtx_valid) continue;
+    in.vtx_t_valid = true;
+    in.vtx_t = uint32_t(k) & 0xFFF;
+    in.vtx_crossing = uint32_t(k / 11) & 0xFFF;
+  }
+  // Register writes before synchronization reach both banks
+  const std::vector<std::pair<uint32_t, uint32_t>> writes = {
+      {addr::kVtxTimeEn, 0xFFFFFFFF}, {addr::kVtxTOffset, 0xFFFF0064}, {addr::kT0, 0x0123}};
+  size_t next = 0;
+  int phase = 0;
+  std::vector<OutFrame> out;
+  for (int64_t k = 1; k < 500; ++k) {
+    PortsIn in = words[k];
+    in.rst_n = true;
+    in.bc0 = k == t0;
+    if (next < writes.size() && k > 3) {
+      in.psel = true;
+      in.penable = phase == 1;
+      in.pwrite = true;
+      in.paddr = writes[next].first;
+      in.pwdata = writes[next].second;
+      in.pstrb = 0xF;
+    }
+    const ApbOut apb = m.respond(in);
+    m.step(in, apb);
+    if (in.psel) {
+      if (phase == 0) {
+        phase = 1;
+      } else if (apb.pready) {
+        phase = 0;
+        ++next;
+      }
+    }
+    while (!m.expected.empty()) {
+      out.push_back(m.expected.front());
+      m.expected.pop_front();
+    }
+  }
+  expect(m.errors.empty(), "no model complaint with vertex times");
+  expect(m.bank(0).vtx_time_en == 1 && m.bank(1).vtx_t_offset == 0x64,
+         "parameters written to both banks, masked to their fields");
+  expect(out.size() >= 5, "frames of the vertex crossings");
+  if (out.size() < 5) return;
+  auto bit15 = [&](int n) { return out[n].words[2][10] >> 15 & 1; };
+  const int32_t t0_value = 0x123;
+  expect(bit15(0) && out[0].time.e == 75, "crossing 0 takes E 75 from the vertex");
+  expect(!bit15(1) && out[1].time.e == t0_value && out[1].vtx_taken,
+         "crossing 1 has a vertex without a time and uses T0");
+  expect(!bit15(2) && out[2].time.e == t0_value && !out[2].vtx_taken, "crossing 2 has no vertex");
+  expect(!bit15(3) && out[3].time.e == t0_value, "crossing 3 keeps the first vertex, without time");
+  expect(bit15(4) && out[4].time.e == 100 + 2047, "crossing 4 takes the word at T_N + 10");
+  for (int n = 0; n < 5; ++n)
+    expect((out[n].words[2][10] >> 16) == 0, "word 10 lane 2 bits 31:16 reserved");
+  const MonCounts& counts = m.monitor().begin()->second;
+  expect(counts.vtxtime == 2, "two crossings counted with the event time from the vertex, got " +
+                                  std::to_string(counts.vtxtime));
 }
 
 // Receiver rules on a few lanes, fed straight into the model
@@ -355,6 +492,8 @@ int main() {
   check_crc();
   check_timing();
   check_physics();
+  check_event_time();
+  check_vertex_ports();
   std::printf("model_selftest: %d checks, %d failed\n", checks, failures);
   std::printf("model_selftest: %d passed, %d failed\n", failures ? 0 : 1, failures ? 1 : 0);
   return failures ? 1 : 0;

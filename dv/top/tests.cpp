@@ -700,7 +700,7 @@ void test_monitor(Env& env) {
       env.apb_write(kMonCtrl, 3);  // release and a new request in one write
     env.run_until([&] { return (env.apb_read(kStatus) >> 6 & 1) != 0; }, 11 * 200, "snapshot held");
     env.check(env.apb_read(kErr) & 4, "ERR.2 with the snapshot");
-    for (uint32_t a = kSnapOrbit; a <= kSnapErrXing; a += 4) env.apb_read(a, 0);
+    for (uint32_t a = kSnapOrbit; a <= kSnapVtxTime; a += 4) env.apb_read(a, 0);
     for (int lane = 0; lane < kLanes; ++lane)
       for (int kind = 0; kind < 6; ++kind) env.apb_read(kSnapLaneErr + 4 * (8 * lane + kind), 0);
     for (int i = 0; i < 64 * kRows; ++i) env.apb_read(kHist + 4 * i, 0);
@@ -748,7 +748,7 @@ void test_apb_access(Env& env) {
   env.reset();
   env.run(2);
   env.check(env.apb_read(kId) == 0x54534B31, "ID");
-  env.check(env.apb_read(kVersion) == 0x00010001, "VERSION");
+  env.check(env.apb_read(kVersion) == 0x00010002, "VERSION");
   env.check(env.apb_read(kOrbitLen) == 3564 && env.apb_read(kRecover) == 16, "reset values");
   env.check(env.apb_read(kTMax) == 4096, "T_MAX reset value");
   env.apb_write(kIrqEn, 0x10);
@@ -921,7 +921,7 @@ void test_snapshot_boundary(Env& env) {
 
     // Every snapshot word, compared with the model as each read ends
     std::vector<std::shared_ptr<ApbTxn>> counters, lane_errors, hist;
-    for (uint32_t a = kSnapPrompt; a <= kSnapErrXing; a += 4)
+    for (uint32_t a = kSnapPrompt; a <= kSnapVtxTime; a += 4)
       counters.push_back(env.apb_post(false, a, 0, 0xF, 0));
     for (int lane = 0; lane < kLanes; ++lane)
       for (int kind = 0; kind < 6; ++kind)
