@@ -80,6 +80,17 @@ Unit testbenches
 Top-level tests
 ---------------
 
+The toy generator draws a collision time for each crossing (15 LSB RMS unless a test sets
+it), and every jet and cell of the crossing is timed from it. It also draws the timing
+detector's report of that time, as the vertex port carries it. The report is the collision
+time on the detector's own scale (250 LSB earlier than the calorimeter's) plus a Gaussian
+error of 30 ps, rounded to the 10 ps LSB. By default 5 % of the crossings send no vertex,
+and 10 % of the vertices are sent with ``vtx_t_valid_i`` low and a random time. Between
+vertex words the driver puts random values on every vertex input, time and time-valid
+included. The generator's banks set ``VTX_T_OFFSET`` to T0 + 250, so the two event times
+are centred alike, and leave ``VTX_TIME_EN`` at 0. Only the tests that say so below
+enable vertex time.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -89,10 +100,24 @@ Top-level tests
    * - ``model_selftest``
      - the model's CRC against a table version and its arithmetic at the specification's
        examples, and its halo routing against the specification's tables, with an exchange
-       lane and a link lane at the same skews giving the same error kinds, without the RTL
+       lane and a link lane at the same skews giving the same error kinds, without the RTL.
+       The event time is checked at the specification's three examples (E = 34,814,
+       −34,816 and 75) and at each case that falls back to T0. Vertex words through the
+       model's ports cover a time, no time, no vertex, a later word with a time after one
+       without, a time-valid word of another crossing and random time inputs with
+       ``vtx_valid_i`` low
    * - ``traffic``
      - 2,000 back-to-back crossings from the toy generator at a pile-up of 120, with 95 % of
        the lanes carrying five cell records, random skew, vertices and delayed jets
+   * - ``vtx_time_physics``
+     - prompt jets only, with collisions spread by 200 ps, no pile-up and cells timed to 20
+       ps. 1,500 crossings run on T0 and then, after a commit, 1,500 with vertex time on. The
+       test prints the RMS of the reported jet times about the true time (0 after the
+       collision) for both halves. It fails unless the RMS on T0 is at least 150 ps and the
+       RMS falls by a factor of 4 or more with vertex time. We expect about 6.3, from
+       200 ps against the 30 ps of the detector and about 10 ps of jet error, and a jet error
+       of up to 40 ps would still pass. The event-time bit must be clear on every crossing
+       of the first half and set on every crossing of the second
    * - ``plateau``
      - an equal-energy plateau gives one seed, at its first tower
    * - ``s0_zero``, ``single_cell``, ``saturated_cell``, ``time_range``
@@ -182,7 +207,9 @@ Top-level tests
        drawn for each crossing from 0 to 200 interactions, 200 included. The run prints its
        settings and figures, and fails unless every output word equals the model's, every
        crossing gives its frame, one latency of at most 264 cycles holds on every crossing
-       and every jet time lies within one output LSB of the double-precision model
+       and every jet time lies within one output LSB of the double-precision model. Vertex
+       time is on, with the generator's default fractions, and the event-time bit must be
+       set on exactly the crossings that were sent a vertex with a valid time
 
 Chip-level tests
 ----------------
@@ -249,9 +276,11 @@ its model agree.
      - cases
    * - ``chip_traffic``
      - 1,000 crossings with jets centred in chip rows or columns 16 to 23, so that window
-       sums and pile-up use exchanged towers. Every block must show its strap in
-       ``STATUS.HALO_SRC``, mask no lane, and report a jet whose window holds exchanged
-       towers in at least one crossing in ten. The test prints how many jets did
+       sums and pile-up use exchanged towers, with vertex time on. Every block must show its
+       strap in ``STATUS.HALO_SRC``, mask no lane, and report a jet whose window holds
+       exchanged towers in at least one crossing in ten. The test prints how many jets did.
+       Every block gets the same vertex and time, and must set the event-time bit on exactly
+       the crossings that were sent a vertex with a valid time
    * - ``chip_reset_one``
      - one block, drawn from the seed, is reset for 60 to 100 cycles from a random phase of
        crossing 10, with ``rst_ni`` falling between edges, at ORBIT_LEN 64 and RECOVER_COUNT
@@ -272,7 +301,7 @@ its model agree.
        settings and the figures of each block, and fails unless every output word of the
        four blocks equals its model's, every crossing gives its frame, one latency of at
        most 264 cycles holds on every crossing, no lane is masked and every jet time lies
-       within one output LSB of the double-precision model
+       within one output LSB of the double-precision model. Vertex time is on
 
 Every block writes the same coverage file when the harness ends, so ``make coverage``
 counts the chip tests through block A only.

@@ -695,7 +695,8 @@ void test_chip_traffic(Chip& chip) {
   for (int i = 0; i < kInstances; ++i) check_strap(chip, i);
 
   const int half = int(chip.bank[0].window) + 1;
-  std::array<uint64_t, kInstances> frames{}, flagged{}, jets{}, exchanged{};
+  std::array<uint64_t, kInstances> frames{}, flagged{}, jets{}, exchanged{}, from_vertex{},
+      time_wrong{};
   uint64_t untraced = 0;
   for (int i = 0; i < kInstances; ++i) {
     chip.env[i]->on_frame = [&, i](const OutFrame& expect,
@@ -710,6 +711,9 @@ void test_chip_traffic(Chip& chip) {
                                 std::to_string(expect.crossing) + ": " + describe(s));
       }
       const ChipEvent* global = chip.event_at(expect.launch);
+      const bool bit = seen[2][10] >> 15 & 1;
+      from_vertex[i] += bit;
+      if (!global || bit != (global->vertex && global->vtx_t_valid)) ++time_wrong[i];
       for (int k = 0; k < kOutLanes; ++k)
         for (int j = 0; j < 3; ++j) {
           const uint32_t j0 = seen[k][1 + 3 * j];
@@ -740,17 +744,21 @@ void test_chip_traffic(Chip& chip) {
   uint64_t all_jets = 0, all_exchanged = 0;
   for (int i = 0; i < kInstances; ++i) {
     std::printf("chip_traffic: %c: %llu frames, %llu with a lane masked, %llu jets, %llu of them "
-                "with exchanged towers in the window\n",
+                "with exchanged towers in the window, %llu with the event time from the vertex\n",
                 chip.inst[i].name, static_cast<unsigned long long>(frames[i]),
                 static_cast<unsigned long long>(flagged[i]),
                 static_cast<unsigned long long>(jets[i]),
-                static_cast<unsigned long long>(exchanged[i]));
+                static_cast<unsigned long long>(exchanged[i]),
+                static_cast<unsigned long long>(from_vertex[i]));
     all_jets += jets[i];
     all_exchanged += exchanged[i];
     chip.check(frames[i] >= kCrossings, std::string(1, chip.inst[i].name) + " frame per crossing");
     chip.check(flagged[i] == 0, std::string(1, chip.inst[i].name) + " no lane masked");
     chip.check(exchanged[i] * 10 >= kCrossings,
                std::string(1, chip.inst[i].name) + " jets on exchanged towers every tenth crossing");
+    chip.check(from_vertex[i] > 0 && time_wrong[i] == 0,
+               std::string(1, chip.inst[i].name) +
+                   " event time from the vertex exactly on the crossings sent a vertex with a time");
   }
   std::printf("chip_traffic: %llu jets, %llu with exchanged towers in the window\n",
               static_cast<unsigned long long>(all_jets),

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <chrono>
+#include <cmath>
 #include <cstdio>
 #include <map>
 
@@ -111,8 +112,10 @@ void test_accept(Env& env) {
   // Generator settings as drawn
   uint64_t generated = 0, all_full = 0, at_max = 0;
   int pileup_low = kPileupMax + 1, pileup_high = -1;
+  std::map<int64_t, bool> vertex_time;  // by launch, a vertex sent with a valid time
   env.edit_event = [&](Event& ev, uint32_t) {
     ++generated;
+    vertex_time[env.cycle] = ev.vertex && ev.vtx_t_valid;
     bool full = true;
     for (int lane = 0; lane < kLanes; ++lane)
       full = full && ev.count[lane] == 5 && ev.cells[lane].size() == 5;
@@ -123,11 +126,15 @@ void test_accept(Env& env) {
   };
 
   // Frames of the generated crossings, in launch order
-  uint64_t frames = 0, words = 0, words_wrong = 0, gaps = 0;
+  uint64_t frames = 0, words = 0, words_wrong = 0, gaps = 0, from_vertex = 0, time_wrong = 0;
   int64_t previous = -1;
   uint64_t previous_seq = 0;
   env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
     ++frames;
+    const bool bit = seen[2][10] >> 15 & 1;
+    from_vertex += bit;
+    auto sent = vertex_time.find(expect.launch);
+    if (sent == vertex_time.end() || sent->second != bit) ++time_wrong;
     for (int k = 0; k < kOutLanes; ++k)
       for (int i = 0; i < kWords; ++i) {
         ++words;
@@ -138,7 +145,9 @@ void test_accept(Env& env) {
     previous_seq = expect.seq;
   };
 
-  bring_up(env, 700, standard_bank(env));
+  BankSettings settings;
+  settings.vtx_time_en = 1;
+  bring_up(env, 700, standard_bank(env, settings));
   const uint64_t start = env.model.launches();
   env.run_until([&] { return env.model.launches() - start >= kCrossings; },
                 int64_t(kCrossings) * 11 + 100, "crossings");
@@ -160,6 +169,12 @@ void test_accept(Env& env) {
               static_cast<unsigned long long>(frames), static_cast<unsigned long long>(generated),
               static_cast<unsigned long long>(gaps), static_cast<unsigned long long>(words),
               static_cast<unsigned long long>(words_wrong));
+  std::printf("accept: vertex time enabled, %llu crossings with the event time from the vertex, "
+              "%llu with a bit that disagrees with the vertex sent (%.0f %% of the vertices "
+              "without a time, %.0f %% of the crossings without a vertex)\n",
+              static_cast<unsigned long long>(from_vertex),
+              static_cast<unsigned long long>(time_wrong), 100 * env.events.vtx_t_missing,
+              100 * env.events.vertex_missing);
   std::printf("accept: %llu jet times against the double-precision model, worst difference "
               "%.4f output LSB (limit 1), %llu jets, %llu delayed\n",
               static_cast<unsigned long long>(env.times_compared), env.worst_time_error,
@@ -178,11 +193,118 @@ void test_accept(Env& env) {
   env.check(at_max > 0 && pileup_high == kPileupMax, "crossings at the largest pile-up");
   env.check(frames == generated && gaps == 0, "one frame for every crossing, back to back");
   env.check(words_wrong == 0, "every output word equals the model's");
+  env.check(from_vertex > 0 && time_wrong == 0,
+            "the event time from the vertex exactly on the crossings sent a vertex with a time");
   env.check(env.times_compared > 0 && env.worst_time_error <= 1.0,
             "every jet time within 1 output LSB of the double-precision model");
   env.check(env.latencies.size() == 1 && *env.latencies.begin() <= kLatencyLimit,
             "one latency of at most 264 cycles on every crossing");
   env.check(env.delayed_seen > 0, "the generator gave delayed jets");
+}
+
+// Prompt jets from collisions spread by 200 ps, first on T0 and then on a detector's 30 ps
+// collision time. Pile-up is off and the cells are timed to 20 ps, so a jet's time error is
+// about 10 ps. The RMS about the true time should then fall from about 200 ps to
+// sqrt(30^2 + 10^2) = 32 ps, a factor of 6.3. We require a factor of 4, which a jet error of
+// up to 40 ps would still pass, while an event time that misses the collision, takes a
+// neighbouring crossing's or has the wrong sign gives a factor of 1 or less.
+void test_vtx_time_physics(Env& env) {
+  constexpr uint64_t kCrossings = 1500;
+  constexpr double kSpread = 20;      // time LSB, 200 ps
+  constexpr double kResolution = 3;   // 30 ps
+  constexpr double kMinFactor = 4;
+  constexpr double kPicoseconds = 10.0 / 16;  // per output time LSB
+  env.events.t_rms = kSpread;
+  env.events.vtx_t_rms = kResolution;
+  env.events.pileup = 0;
+  env.events.delayed_fraction = 0;
+  env.events.vertex_missing = 0;
+  env.events.vtx_t_missing = 0;
+  env.events.cell_sigma = 2;
+  env.events.cell_sigma_energy = 0;
+
+  struct Truth {
+    bool enabled;
+    double collision;
+  };
+  std::map<int64_t, Truth> truth;  // by launch
+  env.edit_event = [&](Event& ev, uint32_t) {
+    truth[env.cycle] = {env.loaded[env.gen_bank].vtx_time_en != 0, ev.collision};
+  };
+  struct Sum {
+    uint64_t jets = 0, frames = 0, flagged = 0, prompt = 0;
+    double sum = 0, squares = 0;
+  };
+  std::array<Sum, 2> sums;
+  uint64_t untraced = 0;
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    auto found = truth.find(expect.launch);
+    if (found == truth.end()) {
+      ++untraced;
+      return;
+    }
+    Sum& s = sums[found->second.enabled];
+    ++s.frames;
+    s.flagged += seen[2][10] >> 15 & 1;
+    // Every generated jet is prompt, so its true time after the collision is 0
+    for (int rank = 0; rank < kMaxJets; ++rank) {
+      const SeenJet jet = seen_jet(seen, rank);
+      if (!jet.valid || !jet.timed) continue;
+      const double error = jet.time * kPicoseconds;
+      ++s.jets;
+      s.prompt += jet.prompt;
+      s.sum += error;
+      s.squares += error * error;
+    }
+  };
+
+  BankSettings settings;
+  Bank bank = standard_bank(env, settings);
+  bring_up(env, 200, bank);
+  const uint64_t start = env.model.launches();
+  env.run_until([&] { return env.model.launches() - start >= kCrossings; },
+                int64_t(kCrossings) * 11 + 100, "crossings on T0");
+
+  // The other bank with vertex time, from the next orbit
+  const int shadow = env.model.active_bank() ^ 1;
+  env.apb_write(kVtxTimeEn, 1);
+  env.loaded[shadow].vtx_time_en = 1;
+  env.apb_write(kCtrl, 1);
+  env.run_until([&] { return env.model.active_bank() == shadow; }, 11 * 220, "swap");
+  const uint64_t middle = env.model.launches();
+  env.run_until([&] { return env.model.launches() - middle >= kCrossings; },
+                int64_t(kCrossings) * 11 + 100, "crossings on the vertex time");
+  env.run(1);
+  env.traffic(false);
+  env.run(OUT_LATENCY + 40);
+
+  std::array<double, 2> rms{}, mean{};
+  for (int half = 0; half < 2; ++half) {
+    const Sum& s = sums[half];
+    if (s.jets == 0) continue;
+    rms[half] = std::sqrt(s.squares / s.jets);
+    mean[half] = s.sum / s.jets;
+    std::printf("vtx_time_physics: VTX_TIME_EN %d: %llu frames, %llu with the event time from the "
+                "vertex, %llu timed jets (%llu prompt), mean %.1f ps, RMS %.1f ps about the true "
+                "time\n",
+                half, static_cast<unsigned long long>(s.frames),
+                static_cast<unsigned long long>(s.flagged), static_cast<unsigned long long>(s.jets),
+                static_cast<unsigned long long>(s.prompt), mean[half], rms[half]);
+  }
+  std::printf("vtx_time_physics: collision spread %.0f ps, detector resolution %.0f ps, RMS falls "
+              "by a factor of %.2f (at least %.0f required)\n",
+              10 * kSpread, 10 * kResolution, rms[1] > 0 ? rms[0] / rms[1] : 0.0, kMinFactor);
+
+  env.check(untraced == 0, "every frame traced to its generated crossing");
+  env.check(sums[0].frames >= kCrossings && sums[1].frames >= kCrossings,
+            "both halves ran their crossings");
+  env.check(sums[0].flagged == 0 && sums[1].flagged == sums[1].frames,
+            "the event-time bit clear on T0 and set on every crossing with vertex time");
+  env.check(sums[0].jets >= kCrossings && sums[1].jets >= kCrossings, "a jet per crossing or more");
+  // Among 1,500 jets the RMS of a 200 ps spread lies within a few percent of it
+  env.check(rms[0] >= 0.75 * 10 * kSpread, "the collision spread reaches the jet times on T0");
+  env.check(rms[1] > 0 && rms[0] >= kMinFactor * rms[1],
+            "the vertex time cuts the RMS of the prompt-jet times by the required factor");
 }
 
 void test_plateau(Env& env) {
@@ -1746,6 +1868,7 @@ const std::vector<TestCase>& test_cases() {
   static const std::vector<TestCase> cases = {
       {"traffic", 200000, [](Env& e) { test_traffic(e, 2000); }},
       {"accept", 900000, test_accept},
+      {"vtx_time_physics", 300000, test_vtx_time_physics},
       {"plateau", 120000, test_plateau},
       {"s0_zero", 120000, test_s0_zero},
       {"single_cell", 120000, test_single_cell},
