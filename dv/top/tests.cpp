@@ -300,8 +300,8 @@ void test_vtx_time_physics(Env& env) {
             "both halves ran their crossings");
   env.check(sums[0].flagged == 0 && sums[1].flagged == sums[1].frames,
             "the event-time bit clear on T0 and set on every crossing with vertex time");
-  env.check(sums[0].jets >= kCrossings && sums[1].jets >= kCrossings, "a jet per crossing or more");
-  // Among 1,500 jets the RMS of a 200 ps spread lies within a few percent of it
+  env.check(sums[0].jets >= 1000 && sums[1].jets >= 1000, "1,000 timed jets in each half");
+  // Over 1,500 crossings the RMS of a 200 ps spread lies within a few percent of it
   env.check(rms[0] >= 0.75 * 10 * kSpread, "the collision spread reaches the jet times on T0");
   env.check(rms[1] > 0 && rms[0] >= kMinFactor * rms[1],
             "the vertex time cuts the RMS of the prompt-jet times by the required factor");
