@@ -355,6 +355,8 @@ void Chip::post_bank(int index, bool luts) {
   post_write(index, kTMax, b.t_max);
   post_write(index, kFracMin, b.frac_min);
   post_write(index, kHistShift, b.hist_shift);
+  post_write(index, kVtxTimeEn, b.vtx_time_en);
+  post_write(index, kVtxTOffset, b.vtx_t_offset);
   for (int i = 0; i < 15; ++i) {
     post_write(index, kZEdge + 4 * i, b.z_edge[i]);
     post_write(index, kEtEdge + 4 * i, b.et_edge[i]);
@@ -430,6 +432,8 @@ ChipEvent Chip::generate() {
   ev.vertex = !rng.chance(s.vertex_missing);
   const uint32_t zbin = z_bin(b, ev.vertex ? ev.z : 0);
   const double vertex_time = rng.gauss(0, s.t_rms);
+  ev.collision = vertex_time;
+  draw_vertex_time(rng, s, vertex_time, ev.vtx_t_valid, ev.vtx_t);
 
   std::array<std::array<double, kChipTowers>, kChipTowers> energy{}, time{};
   auto deposit = [&](int row, int col, double et, double t) {
@@ -521,6 +525,9 @@ Event Chip::view(int index, const ChipEvent& global) const {
   }
   ev.vertex = global.vertex;
   ev.z = global.z;
+  ev.vtx_t_valid = global.vtx_t_valid;
+  ev.vtx_t = global.vtx_t;
+  ev.collision = global.collision;
   ev.pileup = global.pileup;
   return ev;
 }
@@ -683,11 +690,13 @@ void test_chip_traffic(Chip& chip) {
   chip.settings.jet_band_low = 16;
   chip.settings.jet_band_high = 23;
   chip.settings.sparse_luts = true;
+  for (Bank& b : chip.bank) b.vtx_time_en = 1;
   chip.bring_up(700);
   for (int i = 0; i < kInstances; ++i) check_strap(chip, i);
 
   const int half = int(chip.bank[0].window) + 1;
-  std::array<uint64_t, kInstances> frames{}, flagged{}, jets{}, exchanged{};
+  std::array<uint64_t, kInstances> frames{}, flagged{}, jets{}, exchanged{}, from_vertex{},
+      time_wrong{};
   uint64_t untraced = 0;
   for (int i = 0; i < kInstances; ++i) {
     chip.env[i]->on_frame = [&, i](const OutFrame& expect,
@@ -702,6 +711,9 @@ void test_chip_traffic(Chip& chip) {
                                 std::to_string(expect.crossing) + ": " + describe(s));
       }
       const ChipEvent* global = chip.event_at(expect.launch);
+      const bool bit = seen[2][10] >> 15 & 1;
+      from_vertex[i] += bit;
+      if (!global || bit != (global->vertex && global->vtx_t_valid)) ++time_wrong[i];
       for (int k = 0; k < kOutLanes; ++k)
         for (int j = 0; j < 3; ++j) {
           const uint32_t j0 = seen[k][1 + 3 * j];
@@ -732,17 +744,21 @@ void test_chip_traffic(Chip& chip) {
   uint64_t all_jets = 0, all_exchanged = 0;
   for (int i = 0; i < kInstances; ++i) {
     std::printf("chip_traffic: %c: %llu frames, %llu with a lane masked, %llu jets, %llu of them "
-                "with exchanged towers in the window\n",
+                "with exchanged towers in the window, %llu with the event time from the vertex\n",
                 chip.inst[i].name, static_cast<unsigned long long>(frames[i]),
                 static_cast<unsigned long long>(flagged[i]),
                 static_cast<unsigned long long>(jets[i]),
-                static_cast<unsigned long long>(exchanged[i]));
+                static_cast<unsigned long long>(exchanged[i]),
+                static_cast<unsigned long long>(from_vertex[i]));
     all_jets += jets[i];
     all_exchanged += exchanged[i];
     chip.check(frames[i] >= kCrossings, std::string(1, chip.inst[i].name) + " frame per crossing");
     chip.check(flagged[i] == 0, std::string(1, chip.inst[i].name) + " no lane masked");
     chip.check(exchanged[i] * 10 >= kCrossings,
                std::string(1, chip.inst[i].name) + " jets on exchanged towers every tenth crossing");
+    chip.check(from_vertex[i] > 0 && time_wrong[i] == 0,
+               std::string(1, chip.inst[i].name) +
+                   " event time from the vertex exactly on the crossings sent a vertex with a time");
   }
   std::printf("chip_traffic: %llu jets, %llu with exchanged towers in the window\n",
               static_cast<unsigned long long>(all_jets),
@@ -979,6 +995,7 @@ void test_chip_accept(Chip& chip) {
       c.previous_seq = expect.seq;
     };
 
+  for (Bank& b : chip.bank) b.vtx_time_en = 1;
   chip.bring_up(700);
   const uint64_t start = chip.env[0]->model.launches();
   chip.run_until([&] { return chip.env[0]->model.launches() - start >= kCrossings; },
