@@ -68,6 +68,8 @@ module tb_rx;
   logic vtx_valid;
   logic [XingW-1:0] vtx_crossing;
   logic [ZW-1:0] vtx_z;
+  logic vtx_t_valid;
+  vtx_time_t vtx_t;
   logic launch_pulse;
   ctx_t ctx;
   cfg_t [1:0] cfg;
@@ -81,9 +83,12 @@ module tb_rx;
   logic vtx_done;
   logic vtx_taken;
   logic [ZW-1:0] vtx_taken_z;
+  logic vtx_taken_t_valid;
+  vtx_time_t vtx_taken_t;
   slice_cell_t [NumSlices-1:0] cells;
   logic cell_start;
   ctx_t cell_ctx;
+  event_time_t event_time;
   logic et_valid;
   logic [2:0] et_group;
   et_rows_t et_rows;
@@ -93,38 +98,43 @@ module tb_rx;
   lane_err_t [NumLanes-1:0] err;
 
   tsk_rx u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .lane_valid_i   (lane_valid),
-      .lane_sof_i     (lane_sof),
-      .lane_data_i    (lane_data),
-      .lane_reset_i   (lane_reset),
-      .vtx_valid_i    (vtx_valid),
-      .vtx_crossing_i (vtx_crossing),
-      .vtx_z_i        (vtx_z),
-      .launch_i       (launch_pulse),
-      .ctx_i          (ctx),
-      .cfg_i          (cfg),
-      .recover_count_i(recover_count),
-      .health_o       (health),
-      .health_save_o  (health_save),
-      .health_load_i  (health_load),
-      .health_i       (health_restore),
-      .lane_sticky_o  (lane_sticky),
-      .lane_bad_o     (lane_bad),
-      .vtx_done_o     (vtx_done),
-      .vtx_taken_o    (vtx_taken),
-      .vtx_taken_z_o  (vtx_taken_z),
-      .cell_o         (cells),
-      .cell_start_o   (cell_start),
-      .cell_ctx_o     (cell_ctx),
-      .et_valid_o     (et_valid),
-      .et_group_o     (et_group),
-      .et_rows_o      (et_rows),
-      .et_ctx_o       (et_ctx),
-      .err_valid_o    (err_valid),
-      .err_ctx_o      (err_ctx),
-      .err_o          (err)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .lane_valid_i       (lane_valid),
+      .lane_sof_i         (lane_sof),
+      .lane_data_i        (lane_data),
+      .lane_reset_i       (lane_reset),
+      .vtx_valid_i        (vtx_valid),
+      .vtx_crossing_i     (vtx_crossing),
+      .vtx_z_i            (vtx_z),
+      .vtx_t_valid_i      (vtx_t_valid),
+      .vtx_t_i            (vtx_t),
+      .launch_i           (launch_pulse),
+      .ctx_i              (ctx),
+      .cfg_i              (cfg),
+      .recover_count_i    (recover_count),
+      .health_o           (health),
+      .health_save_o      (health_save),
+      .health_load_i      (health_load),
+      .health_i           (health_restore),
+      .lane_sticky_o      (lane_sticky),
+      .lane_bad_o         (lane_bad),
+      .vtx_done_o         (vtx_done),
+      .vtx_taken_o        (vtx_taken),
+      .vtx_taken_z_o      (vtx_taken_z),
+      .vtx_taken_t_valid_o(vtx_taken_t_valid),
+      .vtx_taken_t_o      (vtx_taken_t),
+      .cell_o             (cells),
+      .cell_start_o       (cell_start),
+      .cell_ctx_o         (cell_ctx),
+      .event_time_o       (event_time),
+      .et_valid_o         (et_valid),
+      .et_group_o         (et_group),
+      .et_rows_o          (et_rows),
+      .et_ctx_o           (et_ctx),
+      .err_valid_o        (err_valid),
+      .err_ctx_o          (err_ctx),
+      .err_o              (err)
   );
 
   // Stimulus plan, one entry per cycle
@@ -139,12 +149,15 @@ module tb_rx;
   bit p_vtx_valid[MaxCycles];
   bit [XingW-1:0] p_vtx_xing[MaxCycles];
   bit [ZW-1:0] p_vtx_z[MaxCycles];
+  bit p_vtx_t_valid[MaxCycles];
+  bit [VtxTimeW-1:0] p_vtx_t[MaxCycles];
   bit p_health_load[MaxCycles];
   health_t p_health[int];
   bit [RecoverW-1:0] p_recover[MaxCycles];
   cfg_t p_cfg0[int];
   cfg_t p_cfg1[int];
   cfg_t p_cfg_last[2];
+  int cfg_plans;
 
   intent_t intents[$];
   directed_t directed[$];
@@ -404,6 +417,34 @@ module tb_rx;
     endcase
   endfunction
 
+  // The vertex times draw from a generator of their own, so the lane plans stay those that the
+  // seed gave before the times were added
+  int unsigned time_state = 32'h1357_9BDF;
+
+  function automatic int unsigned time_draw(int unsigned range);
+    time_state ^= time_state << 13;
+    time_state ^= time_state >> 17;
+    time_state ^= time_state << 5;
+    return time_state % (range + 1);
+  endfunction
+
+  // Vertex word in cycle c, with a time that is valid four times in five and at either end of
+  // its range one time in four
+  function automatic void put_vertex(int c, bit [XingW-1:0] xing, bit [ZW-1:0] z);
+    p_vtx_valid[c] = 1'b1;
+    p_vtx_xing[c] = xing;
+    p_vtx_z[c] = z;
+    p_vtx_t_valid[c] = time_draw(4) != 0;
+    case (time_draw(
+        7
+    ))
+      0: p_vtx_t[c] = 12'h7FF;
+      1: p_vtx_t[c] = 12'h800;
+      2: p_vtx_t[c] = VtxTimeW'(time_draw(60)) - VtxTimeW'(30);
+      default: p_vtx_t[c] = VtxTimeW'(time_draw(32'hFFFF_FFFE));
+    endcase
+  endfunction
+
   function automatic void plan_vertex(int launch, bit [XingW-1:0] xing, int orbit_len);
     int pick;
     int phase;
@@ -413,49 +454,38 @@ module tb_rx;
       0, 1: ;
       2: begin
         // Another crossing's vertex only
-        p_vtx_valid[launch+phase] = 1'b1;
-        p_vtx_xing[launch+phase] = XingW'((int'(xing) + 1) % orbit_len);
-        p_vtx_z[launch+phase] = ZW'($urandom());
+        put_vertex(launch + phase, XingW'((int'(xing) + 1) % orbit_len), ZW'($urandom()));
       end
       3: begin
         // Wrong crossing first, then the right one
-        p_vtx_valid[launch] = 1'b1;
-        p_vtx_xing[launch] = xing ^ 12'h800;
-        p_vtx_z[launch] = ZW'($urandom());
-        p_vtx_valid[launch+1+phase%10] = 1'b1;
-        p_vtx_xing[launch+1+phase%10] = xing;
-        p_vtx_z[launch+1+phase%10] = ZW'($urandom());
+        put_vertex(launch, xing ^ 12'h800, ZW'($urandom()));
+        put_vertex(launch + 1 + phase % 10, xing, ZW'($urandom()));
       end
       4: begin
-        // Two matching vertices, the first one counts
+        // Two matching vertices, the first one counts. Every other time the first has no time
+        // and the second has one, which changes nothing.
         for (int index = 0; index < 2; index++) begin
-          p_vtx_valid[launch+index*5+phase%5] = 1'b1;
-          p_vtx_xing[launch+index*5+phase%5] = xing;
-          p_vtx_z[launch+index*5+phase%5] = ZW'($urandom());
+          put_vertex(launch + index * 5 + phase % 5, xing, ZW'($urandom()));
+        end
+        if (time_draw(1) == 0) begin
+          p_vtx_t_valid[launch+phase%5]   = 1'b0;
+          p_vtx_t_valid[launch+5+phase%5] = 1'b1;
         end
       end
       5: begin
         // On an edge of one of the banks
-        p_vtx_valid[launch+phase] = 1'b1;
-        p_vtx_xing[launch+phase] = xing;
-        p_vtx_z[launch+phase] = p_cfg_last[$urandom_range(1)].z_edge[$urandom_range(14)];
+        put_vertex(launch + phase, xing, p_cfg_last[$urandom_range(1)].z_edge[$urandom_range(14)]);
       end
       6: begin
         // One cycle after the window, so it belongs to nobody
-        p_vtx_valid[launch+CyclesPerCrossing] = 1'b1;
-        p_vtx_xing[launch+CyclesPerCrossing] = xing;
-        p_vtx_z[launch+CyclesPerCrossing] = ZW'($urandom());
+        put_vertex(launch + CyclesPerCrossing, xing, ZW'($urandom()));
       end
       7: begin
-        p_vtx_valid[launch+phase] = 1'b1;
-        p_vtx_xing[launch+phase] = xing;
-        p_vtx_z[launch+phase] = ZW'($urandom());
+        put_vertex(launch + phase, xing, ZW'($urandom()));
       end
       default: begin
         // Both ends of the z range
-        p_vtx_valid[launch+phase] = 1'b1;
-        p_vtx_xing[launch+phase] = xing;
-        p_vtx_z[launch+phase] = (pick == 9) ? 12'h7FF : 12'h800;
+        put_vertex(launch + phase, xing, (pick == 9) ? 12'h7FF : 12'h800);
       end
     endcase
   endfunction
@@ -475,10 +505,19 @@ module tb_rx;
           default: value.z_edge[edge_index] = ZW'($urandom());
         endcase
       end
+      // Vertex time on most plans, its offset at either end of its range on some
+      value.vtx_time_en = (cfg_plans + bank) % 3 != 2;
+      case ((cfg_plans + 2 * bank) % 4)
+        0: value.vtx_t_offset = 16'sh7FFF;
+        1: value.vtx_t_offset = -16'sh8000;
+        2: value.vtx_t_offset = T0W'(time_draw(200)) - T0W'(100);
+        default: ;
+      endcase
       if (bank == 0) p_cfg0[at] = value;
       else p_cfg1[at] = value;
       p_cfg_last[bank] = value;
     end
+    cfg_plans++;
   endfunction
 
   function automatic void set_recover(int value);
@@ -510,9 +549,7 @@ module tb_rx;
       end
     end
     for (int c = pc; c < pc + cycles; c += 1 + $urandom_range(40)) begin
-      p_vtx_valid[c] = 1'b1;
-      p_vtx_xing[c] = XingW'($urandom());
-      p_vtx_z[c] = ZW'($urandom());
+      put_vertex(c, XingW'($urandom()), ZW'($urandom()));
     end
     fill_recover(pc, pc + cycles);
     pc += cycles;
@@ -730,6 +767,8 @@ module tb_rx;
   bit r_alive[MaxCrossings];
   bit r_vtx_taken[MaxCrossings];
   bit [ZW-1:0] r_vtx_z[MaxCrossings];
+  bit r_vtx_t_valid[MaxCrossings];
+  bit [VtxTimeW-1:0] r_vtx_t[MaxCrossings];
   int r_crossings;
   int r_last;
 
@@ -754,6 +793,7 @@ module tb_rx;
 
   // Results of each readout
   ctx_t o_ctx[MaxCrossings];
+  event_time_t o_event[MaxCrossings];
   bit [NumErrKinds-1:0] o_err[MaxCrossings][NumLanes];
   bit [NumLanes-1:0] o_mask[MaxCrossings];
   bit o_read[MaxCrossings];
@@ -767,6 +807,8 @@ module tb_rx;
   bit e_vtx[MaxCycles + 64];
   bit e_vtx_taken[MaxCycles + 64];
   bit [ZW-1:0] e_vtx_z[MaxCycles + 64];
+  bit e_vtx_t_valid[MaxCycles + 64];
+  bit [VtxTimeW-1:0] e_vtx_t[MaxCycles + 64];
   cfg_t r_cfg[2];
 
   // Coverage
@@ -780,6 +822,13 @@ module tb_rx;
   int cov_saves;
   int cov_vtx_taken;
   int cov_vtx_none;
+  int cov_from_vtx;
+  int cov_t0_disabled;
+  int cov_t0_no_time;
+  int cov_t0_no_vertex;
+  int cov_event_max;
+  int cov_event_min;
+  int cov_late_time;
   int cov_zbin[16];
   int cov_wraps;
   int cov_orphans;
@@ -927,7 +976,9 @@ module tb_rx;
     value.err = any;
     value.vtx_valid = r_vtx_taken[n];
     value.zbin = zbin_of(r_vtx_z[n], r_cfg[r_ctx[n].bank]);
+    value.time_from_vtx = r_cfg[r_ctx[n].bank].vtx_time_en && r_vtx_taken[n] && r_vtx_t_valid[n];
     o_ctx[n] = value;
+    o_event[n] = event_of(n, r_cfg[r_ctx[n].bank]);
     o_mask[n] = mask;
     o_read[n] = 1'b1;
     cov_zbin[value.zbin]++;
@@ -938,6 +989,23 @@ module tb_rx;
     for (int group = 0; group < NumRowGroups; group++) e_et[r_launch[n]+OutputCycle+group] = n + 1;
     e_err[r_launch[n]+OutputCycle] = n + 1;
     e_bad[r_launch[n]+OutputCycle] = bad_any;
+  endfunction
+
+  // Event time of the specification, in integers and then to its 17 bits
+  function automatic event_time_t event_of(int n, cfg_t value);
+    int event_value;
+    if (value.vtx_time_en && r_vtx_taken[n] && r_vtx_t_valid[n]) begin
+      event_value = int'($signed(value.vtx_t_offset)) + int'($signed(r_vtx_t[n]));
+      cov_from_vtx++;
+      if (event_value == 34814) cov_event_max++;
+      if (event_value == -34816) cov_event_min++;
+    end else begin
+      event_value = int'($signed(value.t0));
+      if (!value.vtx_time_en) cov_t0_disabled += r_vtx_t_valid[n];
+      else if (!r_vtx_taken[n]) cov_t0_no_vertex++;
+      else cov_t0_no_time++;
+    end
+    return EventTimeW'(event_value);
   endfunction
 
   function automatic zbin_t zbin_of(bit [ZW-1:0] z, cfg_t value);
@@ -964,6 +1032,8 @@ module tb_rx;
       r_alive[r_crossings] = 1'b1;
       r_vtx_taken[r_crossings] = 1'b0;
       r_vtx_z[r_crossings] = '0;
+      r_vtx_t_valid[r_crossings] = 1'b0;
+      r_vtx_t[r_crossings] = '0;
       if (p_ctx[c].first) e_save[c+SaveCycle] = 1'b1;
       if (p_ctx[c].first && r_last >= 0 && r_ctx[r_last].xing != 0) cov_wraps++;
       r_last = r_crossings;
@@ -997,11 +1067,18 @@ module tb_rx;
       if (p_vtx_valid[c] && p_vtx_xing[c] == r_ctx[r_last].xing && !r_vtx_taken[r_last]) begin
         r_vtx_taken[r_last] = 1'b1;
         r_vtx_z[r_last] = p_vtx_z[c];
+        r_vtx_t_valid[r_last] = p_vtx_t_valid[c];
+        r_vtx_t[r_last] = p_vtx_t[c];
+      end else if (p_vtx_valid[c] && p_vtx_xing[c] == r_ctx[r_last].xing && p_vtx_t_valid[c] &&
+                   !r_vtx_t_valid[r_last]) begin
+        cov_late_time++;
       end
       if (c - r_launch[r_last] == LastSlotPhase) begin
         e_vtx[r_launch[r_last]+VtxDoneCycle] = 1'b1;
         e_vtx_taken[r_launch[r_last]+VtxDoneCycle] = r_vtx_taken[r_last];
         e_vtx_z[r_launch[r_last]+VtxDoneCycle] = r_vtx_z[r_last];
+        e_vtx_t_valid[r_launch[r_last]+VtxDoneCycle] = r_vtx_t_valid[r_last];
+        e_vtx_t[r_launch[r_last]+VtxDoneCycle] = r_vtx_t_valid[r_last] ? r_vtx_t[r_last] : '0;
         if (r_vtx_taken[r_last]) cov_vtx_taken++;
         else cov_vtx_none++;
       end
@@ -1039,8 +1116,14 @@ module tb_rx;
     end else begin
       slot = c - (r_launch[n] + OutputCycle);
       ok   = cell_start == (slot == 0);
-      if (slot == 0) ok &= cell_ctx === o_ctx[n];
-      check(ok, $sformatf("cycle %0d: cell start or context of crossing %0d slot %0d", c, n, slot));
+      if (slot == 0) ok &= cell_ctx === o_ctx[n] && event_time === o_event[n];
+      check(ok, $sformatf(
+            "cycle %0d: cell start, context or event time %0d of crossing %0d slot %0d",
+            c,
+            event_time,
+            n,
+            slot
+            ));
       for (int slice = 0; slice < NumSlices; slice++) begin
         int lane;
         int record;
@@ -1110,8 +1193,16 @@ module tb_rx;
     // Vertex
     ok = vtx_done === e_vtx[c];
     if (e_vtx[c]) ok &= vtx_taken === e_vtx_taken[c] && vtx_taken_z === e_vtx_z[c];
+    if (e_vtx[c]) ok &= vtx_taken_t_valid === e_vtx_t_valid[c] && vtx_taken_t === e_vtx_t[c];
     check(ok, $sformatf(
-          "cycle %0d: vertex done %b taken %b z %0d", c, vtx_done, vtx_taken, vtx_taken_z));
+          "cycle %0d: vertex done %b taken %b z %0d time %b %0d",
+          c,
+          vtx_done,
+          vtx_taken,
+          vtx_taken_z,
+          vtx_taken_t_valid,
+          vtx_taken_t
+          ));
   endfunction
 
   // The reference against what the plan meant
@@ -1154,6 +1245,16 @@ module tb_rx;
     check(cov_loads > 0 && cov_saves > 3, "coverage: no health save or load");
     check(cov_vtx_taken > 0 && cov_vtx_none > 0, "coverage: vertex taken or not");
     check(cov_zbin[0] > 0 && cov_zbin[15] > 0, "coverage: z bins 0 and 15");
+    check(cov_from_vtx > 0, "coverage: no event time from a vertex");
+    check(cov_t0_disabled > 0, "coverage: no valid vertex time with VTX_TIME_EN clear");
+    check(cov_t0_no_time > 0, "coverage: no vertex without a time");
+    check(cov_t0_no_vertex > 0, "coverage: no crossing without a vertex under VTX_TIME_EN");
+    check(cov_event_max > 0 && cov_event_min > 0, "coverage: event time at either end");
+    check(cov_late_time > 0, "coverage: no later vertex with a time after one without");
+    $display(
+        "tb_rx: event time from the vertex %0d (%0d at the top, %0d at the bottom), T0 %0d %0d %0d",
+        cov_from_vtx, cov_event_max, cov_event_min, cov_t0_disabled, cov_t0_no_time,
+        cov_t0_no_vertex);
     check(cov_wraps >= 10, "coverage: orbit wraps");
     check(cov_orphans > 0 && cov_long > 0, "coverage: orphan and long words");
   endfunction
@@ -1200,6 +1301,8 @@ module tb_rx;
       vtx_valid = p_vtx_valid[c];
       vtx_crossing = p_vtx_valid[c] ? p_vtx_xing[c] : XingW'($urandom());
       vtx_z = p_vtx_valid[c] ? p_vtx_z[c] : ZW'($urandom());
+      vtx_t_valid = p_vtx_valid[c] ? p_vtx_t_valid[c] : 1'(time_draw(1));
+      vtx_t = p_vtx_valid[c] ? p_vtx_t[c] : VtxTimeW'(time_draw(32'hFFFF_FFFE));
       health_load = p_health_load[c];
       health_restore = p_health_load[c] ? p_health[c] : random_health_bits();
 

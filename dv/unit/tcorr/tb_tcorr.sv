@@ -6,7 +6,7 @@ module tb_tcorr;
   localparam int unsigned MaxCycles = 200000;
   localparam int unsigned MaxWait = 32;
   localparam int unsigned IdleWait = 4;
-  localparam int unsigned MaxCrossings = 256;
+  localparam int unsigned MaxCrossings = 512;
   localparam int unsigned RecordsPerLane = CellsPerFrame;
   localparam int unsigned SlicesPerRow = LaneBlockCols / 2;
 
@@ -18,6 +18,7 @@ module tb_tcorr;
   slice_cell_t [NumSlices-1:0] cells;
   logic cell_start;
   ctx_t cell_ctx;
+  event_time_t event_time;
   cfg_t [1:0] cfg;
   lut_req_t lut_req;
   lut_rsp_t lut_rsp;
@@ -31,6 +32,7 @@ module tb_tcorr;
       .cell_i      (cells),
       .cell_start_i(cell_start),
       .cell_ctx_i  (cell_ctx),
+      .event_time_i(event_time),
       .cfg_i       (cfg),
       .lut_req_i   (lut_req),
       .lut_rsp_o   (lut_rsp),
@@ -51,6 +53,11 @@ module tb_tcorr;
   int unsigned count_low;
   int unsigned count_inside;
   int unsigned count_busy_wait;
+  int unsigned count_from_vtx;
+  int unsigned count_top_low;
+  int unsigned count_bottom_high;
+  int unsigned count_boundary;
+  int unsigned count_examples;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -168,7 +175,10 @@ module tb_tcorr;
   // Crossings and their cells
   ctx_t crossing_ctx[MaxCrossings];
   int unsigned crossing_start[MaxCrossings];
-  logic signed [T0W-1:0] crossing_t0[MaxCrossings];
+  int crossing_event[MaxCrossings];
+  bit crossing_example[MaxCrossings];
+  int unsigned example_lane[MaxCrossings];
+  tcorr_t example_want[MaxCrossings];
   int unsigned record_count[MaxCrossings][NumLanes];
   cell_rec_t record[MaxCrossings][NumLanes][RecordsPerLane];
   int unsigned launched;
@@ -188,14 +198,16 @@ module tb_tcorr;
     x = longint'(rec.time_raw);
     x -= longint'(offset_table[bank][128*lane+8*32'(rec.tower)+32'(rec.depth)]);
     x -= longint'(walk_table[bank][32'(rec.energy)/4]);
-    x -= longint'(crossing_t0[index]);
+    x -= longint'(crossing_event[index]);
     x -= longint'(path_table[bank][128*ring+16*32'(rec.depth)+32'(crossing_ctx[index].zbin)]);
     if (x > 4095) begin
       count_high++;
+      if (crossing_event[index] == -34816) count_bottom_high++;
       return 13'sd4095;
     end
     if (x < -4096) begin
       count_low++;
+      if (crossing_event[index] == 34814) count_top_low++;
       return -13'sd4096;
     end
     count_inside++;
@@ -237,34 +249,126 @@ module tb_tcorr;
     end
   endfunction
 
-  // Cell stream: crossings every 11 cycles with a few gaps, T0 per phase
-  task automatic run_traffic(input int unsigned crossings, input logic signed [T0W-1:0] t0_bank0,
-                             input logic signed [T0W-1:0] t0_bank1);
+  // Vertex time of a crossing, at either end of its range one time in four
+  function automatic int vertex_time();
+    case ($urandom_range(
+        7
+    ))
+      0: return 2047;
+      1: return -2048;
+      default: return $urandom_range(4095) - 2048;
+    endcase
+  endfunction
+
+  // One crossing of 11 slots, its event time driven only in the start cycle
+  task automatic drive_crossing(input int unsigned index);
+    crossing_start[index] = cycle;
+    launched++;
+    for (int unsigned slot = 0; slot < CyclesPerCrossing; slot++) begin
+      cell_start = slot == 0;
+      cell_ctx   = crossing_ctx[index];
+      event_time = slot == 0 ? EventTimeW'(crossing_event[index]) : EventTimeW'($urandom());
+      drive_slot(index, slot, 1'b1);
+      @(negedge clk);
+    end
+    cell_start = 1'b0;
+    event_time = EventTimeW'($urandom());
+    drive_slot(0, 0, 1'b0);
+  endtask
+
+  // Cell stream: crossings every 11 cycles with a few gaps, T0 per phase. A share of the
+  // crossings takes its event time from a vertex, E = VTX_T_OFFSET + t, and the others T0.
+  task automatic run_traffic(
+      input int unsigned crossings, input logic signed [T0W-1:0] t0_bank0,
+      input logic signed [T0W-1:0] t0_bank1, input int unsigned vertex_percent = 0,
+      input logic signed [T0W-1:0] offset_bank0 = 0, input logic signed [T0W-1:0] offset_bank1 = 0);
     seq_t seq = seq_t'($urandom());
+    int   last_event;
+    int   last_end;
     cfg[0].t0 = t0_bank0;
     cfg[1].t0 = t0_bank1;
+    cfg[0].vtx_t_offset = offset_bank0;
+    cfg[1].vtx_t_offset = offset_bank1;
+    cfg[0].vtx_time_en = vertex_percent != 0;
+    cfg[1].vtx_time_en = vertex_percent != 0;
+    last_end = -1;
     for (int unsigned n = 0; n < crossings; n++) begin
       int unsigned index;
       logic [127:0] noise;
+      bit from_vtx;
 
       index = launched;
       noise = {$urandom(), $urandom(), $urandom(), $urandom()};
       crossing_ctx[index] = noise[$bits(ctx_t)-1:0];
       crossing_ctx[index].seq = seq++;
       crossing_ctx[index].bank = traffic_random_bank ? 1'($urandom()) : traffic_bank;
-      crossing_t0[index] = crossing_ctx[index].bank ? t0_bank1 : t0_bank0;
-      make_crossing(index);
-      crossing_start[index] = cycle;
-      launched++;
-      for (int unsigned slot = 0; slot < CyclesPerCrossing; slot++) begin
-        cell_start = slot == 0;
-        cell_ctx   = crossing_ctx[index];
-        drive_slot(index, slot, 1'b1);
-        @(negedge clk);
+      from_vtx = $urandom_range(99) < vertex_percent;
+      crossing_ctx[index].time_from_vtx = from_vtx;
+      if (from_vtx) begin
+        crossing_event[index] = int'(crossing_ctx[index].bank ? offset_bank1 : offset_bank0) +
+            vertex_time();
+        count_from_vtx++;
+      end else begin
+        crossing_event[index] = int'(crossing_ctx[index].bank ? t0_bank1 : t0_bank0);
       end
-      cell_start = 1'b0;
-      drive_slot(0, 0, 1'b0);
+      crossing_example[index] = 1'b0;
+      make_crossing(index);
+
+      // A crossing right after one with another event time and a cell in slot 9, with a cell
+      // of its own in slot 0
+      if (last_end == int'(cycle) && crossing_event[index] != last_event &&
+          record_count[index-1][1] == RecordsPerLane && record_count[index][0] != 0) begin
+        count_boundary++;
+      end
+      drive_crossing(index);
+      last_event = crossing_event[index];
+      last_end   = int'(cycle);
       if ($urandom_range(7) == 0) repeat ($urandom_range(20)) @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+  endtask
+
+  // The three examples of the specification's time correction section, each one cell of lane 2
+  // (slice 1, slot 0) with its own channel, walk and path entries in bank 0
+  task automatic run_examples();
+    localparam int unsigned Lane = 2;
+    int event_times[3] = '{34814, -34816, 75};
+    int raw_times[3] = '{4095, 0, 1000};
+    int offsets[3] = '{0, 0, 20};
+    int walks[3] = '{0, 0, 5};
+    int flights[3] = '{0, 0, 300};
+    int wants[3] = '{-4096, 4095, 600};
+    seq_t seq = seq_t'($urandom());
+
+    cfg[0].vtx_time_en = 1'b1;
+    cfg[1].vtx_time_en = 1'b1;
+    for (int unsigned example = 0; example < 3; example++) begin
+      int unsigned index;
+      cell_rec_t   rec;
+
+      // Tower and depth 0 for the first two, tower 1 depth 1 for the third, energy 4k
+      rec = '0;
+      rec.tower = TowerIdxW'(example == 2);
+      rec.depth = DepthW'(example == 2);
+      rec.energy = CellEW'(4 * example);
+      rec.time_raw = CellTW'(raw_times[example]);
+      lut_write(LutOffset, BankSel0, 128 * Lane + 8 * 32'(rec.tower) + 32'(rec.depth),
+                32'(offsets[example]), IdleWait);
+      lut_write(LutWalk, BankSel0, 32'(rec.energy) / 4, 32'(walks[example]), IdleWait);
+      lut_write(LutPath, BankSel0, 16 * 32'(rec.depth), 32'(flights[example]), IdleWait);
+
+      index = launched;
+      crossing_ctx[index] = '0;
+      crossing_ctx[index].seq = seq++;
+      crossing_ctx[index].time_from_vtx = 1'b1;
+      crossing_event[index] = event_times[example];
+      crossing_example[index] = 1'b1;
+      example_lane[index] = Lane;
+      example_want[index] = TCorrW'(wants[example]);
+      record_count[index] = '{default: 0};
+      record_count[index][Lane] = 1;
+      record[index][Lane][0] = rec;
+      drive_crossing(index);
     end
     repeat (20) @(negedge clk);
   endtask
@@ -322,6 +426,15 @@ module tb_tcorr;
                 && (corr[s].bank == crossing_ctx[index].bank)
                 && (corr[s].seq_par == crossing_ctx[index].seq[0]),
               $sformatf("crossing %0d slot %0d slice %0d fields differ", index, slot, s));
+          if (crossing_example[index] && lane == example_lane[index]) begin
+            check(corr[s].tcorr == example_want[index], $sformatf(
+                  "example crossing %0d: t %0d, the specification gives %0d",
+                  index,
+                  corr[s].tcorr,
+                  example_want[index]
+                  ));
+            count_examples++;
+          end
           check(corr[s].tcorr == want, $sformatf(
                 "crossing %0d lane %0d record %0d: t %0d, expected %0d",
                 index,
@@ -367,6 +480,7 @@ module tb_tcorr;
     cells = '0;
     cell_start = 1'b0;
     cell_ctx = '0;
+    event_time = '0;
     cfg = '0;
     lut_req = '0;
     launched = 0;
@@ -435,11 +549,17 @@ module tb_tcorr;
     run_traffic(20, -16'sh8000, 16'sh7FFF);
     run_traffic(20, 16'sd0, 16'sd0);
 
+    // Event times from the vertex among crossings on T0, then at both ends of their range
+    run_traffic(80, 16'sd120, -16'sd75, 60, 16'sd40, -16'sd90);
+    run_traffic(40, 16'sd0, 16'sd0, 80, 16'sh7FFF, -16'sh8000);
+    run_traffic(40, 16'sd0, 16'sd0, 80, -16'sh8000, 16'sh7FFF);
+    run_examples();
+
     // Writes to bank 1 while bank 0 runs, then bank 1 runs on what was written
     traffic_random_bank = 1'b0;
     traffic_bank = 1'b0;
     fork
-      run_traffic(80, 16'sd33, 16'sd0);
+      run_traffic(80, 16'sd33, 16'sd0, 50, -16'sd300, 16'sd0);
       lut_background(1'b1);
     join_any
     traffic_done = 1'b1;
@@ -453,8 +573,16 @@ module tb_tcorr;
     check(count_low != 0, "no cell saturated low");
     check(count_inside != 0, "no cell inside the range");
     check(count_busy_wait != 0, "no LUT access had to wait for a free cycle");
+    check(count_from_vtx != 0, "no crossing took its event time from a vertex");
+    check(count_top_low != 0, "no cell saturated low at the top event time");
+    check(count_bottom_high != 0, "no cell saturated high at the bottom event time");
+    check(count_boundary != 0, "no crossing met one with another event time");
+    check(count_examples == 3, $sformatf("%0d of the 3 examples checked", count_examples));
     $display("tb_tcorr: %0d crossings, %0d high, %0d low, %0d inside, %0d waited accesses",
              launched, count_high, count_low, count_inside, count_busy_wait);
+    $display(
+        "tb_tcorr: %0d event times from a vertex, %0d and %0d saturated at the ends, %0d boundaries",
+        count_from_vtx, count_top_low, count_bottom_high, count_boundary);
     $display("tb_tcorr: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_tcorr: %0d checks failed", failed);
     $finish;
