@@ -599,6 +599,7 @@ module tsk_rx
   `TSK_COVER(c_late_header, late && lane_valid_i != '0 && (lane_valid_i & lane_sof_i) != '0)
   `TSK_COVER(c_gap, gap)
   `TSK_COVER(c_lane_bad, lane_bad_o)
+  `TSK_COVER(c_event_from_vertex, cell_start_o && cell_ctx_o.time_from_vtx)
 `else
   logic unused_cell_valid;
   assign unused_cell_valid = ^cell_valid;
