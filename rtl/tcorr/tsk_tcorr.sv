@@ -121,6 +121,7 @@ module tsk_tcorr
   logic in_crossing;
   logic crossing_bank;
   logic crossing_parity;
+  logic signed [T0W-1:0] crossing_t0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,11 +140,12 @@ module tsk_tcorr
   assign in_crossing = cell_start_i || run_q;
   assign crossing_bank = cell_start_i ? cell_ctx_i.bank : ctx_q.bank;
   assign crossing_parity = cell_start_i ? cell_ctx_i.seq[0] : ctx_q.seq[0];
+  assign crossing_t0 = cfg_i[cell_ctx_i.bank].t0;
 
   `TSK_ASSERT_NEVER(a_start_spacing, cell_start_i && run_q)
   `TSK_ASSERT(
       a_event_time_t0,
-      cell_start_i && !cell_ctx_i.time_from_vtx |-> event_time_i == EventTimeW'(cfg_i[cell_ctx_i.bank].t0))
+      cell_start_i && !cell_ctx_i.time_from_vtx |-> event_time_i == EventTimeW'(crossing_t0))
   `TSK_ASSERT(a_event_time_enabled,
               cell_start_i && cell_ctx_i.time_from_vtx |-> cfg_i[cell_ctx_i.bank].vtx_time_en)
 

@@ -2,8 +2,9 @@
 //
 // Each cycle one cell reads its channel offset, walk and path length from the slice's own
 // LUT copies, with the cell's bank as the top address bit, and subtracts them and its
-// crossing's event time. The sum is saturated once to 13 bits at the end. The LUT bus gets a RAM only in cycles where the cell is invalid, which
-// the bus agent guarantees. Four cycles from cell_i to corr_o.
+// crossing's event time. The sum is saturated once to 13 bits at the end. The LUT bus gets a
+// RAM only in cycles where the cell is invalid, which the bus agent guarantees. Four cycles
+// from cell_i to corr_o.
 module tsk_tcorr_slice
   import tsk_pkg::*;
 #(

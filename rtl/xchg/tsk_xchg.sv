@@ -243,6 +243,15 @@ module tsk_xchg
                 ))
   end
 
+  // The vertex word with its time, in and out
+  localparam int unsigned VtxWordW = XingW + ZW + 1 + VtxTimeW;
+
+  logic [VtxWordW-1:0] vtx_word_in;
+  logic [VtxWordW-1:0] vtx_word_out;
+
+  assign vtx_word_in  = {vtx_crossing_i, vtx_z_i, vtx_t_valid_i, vtx_t_i};
+  assign vtx_word_out = {vtx_crossing_o, vtx_z_o, vtx_t_valid_o, vtx_t_o};
+
   // Each out-stream word is the link word of two cycles earlier
   for (genvar stream = 0; stream < NumXchgStreams; stream++) begin : g_stream_word
     localparam int unsigned Lane = out_stream_lane(stream);
@@ -259,10 +268,8 @@ module tsk_xchg
   `TSK_ASSERT(a_src_at_sync, src_q != $past(src_q) |-> $past(sync_launch_i))
   `TSK_ASSERT(a_launch_delay, rx_launch_o == $past(launch_i, XchgDelay))
   `TSK_ASSERT(a_vtx_delay, rst_ni [* LinkAge + 1] |-> vtx_valid_o == $past(vtx_valid_i, LinkAge))
-  `TSK_ASSERT(
-      a_vtx_word_delay,
-      rst_ni [* LinkAge + 1] ##0 vtx_valid_o |-> {vtx_crossing_o, vtx_z_o, vtx_t_valid_o, vtx_t_o} == $past
-      ({vtx_crossing_i, vtx_z_i, vtx_t_valid_i, vtx_t_i}, LinkAge))
+  `TSK_ASSERT(a_vtx_word_delay, rst_ni [* LinkAge + 1] ##0 vtx_valid_o |-> vtx_word_out == $past
+                                (vtx_word_in, LinkAge))
   `TSK_ASSERT_KNOWN(a_out_valid_known, xchg_valid_o)
   `TSK_ASSERT_KNOWN(a_lane_valid_known, lane_valid_o)
 

@@ -580,9 +580,8 @@ module tb_tcorr;
     check(count_examples == 3, $sformatf("%0d of the 3 examples checked", count_examples));
     $display("tb_tcorr: %0d crossings, %0d high, %0d low, %0d inside, %0d waited accesses",
              launched, count_high, count_low, count_inside, count_busy_wait);
-    $display(
-        "tb_tcorr: %0d event times from a vertex, %0d and %0d saturated at the ends, %0d boundaries",
-        count_from_vtx, count_top_low, count_bottom_high, count_boundary);
+    $display("tb_tcorr: %0d times from a vertex, %0d and %0d saturated at the ends, %0d boundaries",
+             count_from_vtx, count_top_low, count_bottom_high, count_boundary);
     $display("tb_tcorr: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_tcorr: %0d checks failed", failed);
     $finish;
