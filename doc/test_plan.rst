@@ -140,7 +140,13 @@ enable vertex time.
      - every error kind with masks and recovery, skew limits, a lane stuck past an orbit
    * - ``commit_sweep``
      - commits under traffic through every window size, every weight curve, every vertex
-       bin and the threshold extremes
+       bin and the threshold extremes. Four of the six banks set ``VTX_TIME_EN``, the two
+       extreme ones with ``VTX_T_OFFSET`` at −32,768 and 32,767, and the vertex times
+       alternate between 2,047, −2,048 and the generator's, with one vertex in five sent
+       without a time. Both parameters are read back from the shadow bank, and a
+       ``VTX_T_OFFSET`` write after each swap must be held like the other banked writes.
+       The event-time bit must be set on some crossings of the banks with ``VTX_TIME_EN``
+       set and on none of the others
    * - ``reset_mid_traffic``
      - reset under traffic and restart
    * - ``monitor``
@@ -202,6 +208,64 @@ enable vertex time.
        playback over live in-streams with CRC errors. The playback's frames must equal the
        capture's word for word. PLAY is then cleared at launch + 1, so the lanes at skew 0
        and 1 must miss that crossing and stay masked one crossing longer than the others
+   * - ``vtx_time_fallback``
+     - three jets of one cell each, so that each jet time is 16 times the cell's corrected
+       time, on crossings that cycle through eight vertex cases: no vertex, a vertex without
+       a time, one with a time, words only for the crossings before and after (in ``T_N``
+       and ``T_N + 10``), a word without a time and then one with, a word with a time and
+       then one with another, a word of another crossing with a time and then the crossing's
+       own without, and a word with a time and then one without. The two words of a
+       crossing differ in z bin and time. The run goes on with ``VTX_TIME_EN`` cleared, and
+       then set again with other values of ``VTX_T_OFFSET`` and T0. On every crossing the
+       vertex-taken bit, the z bin, the event-time bit and the three jet times must follow
+       the first word for the crossing in its window, which the test finds among the words
+       it sent
+   * - ``vtx_time_window``
+     - a different vertex time and z on every cycle, with ``vtx_valid_i`` high in exactly one
+       cycle per crossing. That cycle moves from ``T_N − 1`` to ``T_N + 11`` over 13
+       consecutive crossings, and the words in ``T_N − 1`` and ``T_N + 11`` lie in the
+       neighbouring windows and must be ignored. The idle cycles carry the crossing's own
+       number, and their time-valid bit is high while the taken word's is low in one group
+       of crossings in three, and low while it is high in another. A time or valid bit taken
+       one cycle off therefore changes the jet times or the event-time bit, which are
+       checked on every crossing as in ``vtx_time_fallback``. Every offset must be checked
+       on at least 10 crossings
+   * - ``vtx_time_extremes``
+     - the lone-cell jets of ``vtx_time_fallback`` with offset, walk and flight 0 on two
+       cells, whose raw times alternate between 0 and 4,095, and the specification's
+       middle example (offset 20, walk 5, flight 300, raw time 1,000) on the third. Vertex
+       times of 2,047, −2,048, −25 and 0, one not valid and no vertex, on seven banks in
+       turn: ``VTX_T_OFFSET`` 32,767 and −32,768, the example's 100, and T0 at 32,767 and
+       −32,768 with ``VTX_TIME_EN`` clear and with it set. Every jet time must be 16 times
+       the saturated time, and the test counts the crossings that showed E = 34,814 with
+       t = −4,096 on raw 4,095, E = −34,816 with t = 4,095 on raw 0, E = 75 with t = 600, and
+       each T0 extreme with the feature off. Each count must reach 3
+   * - ``vtx_time_boundary``
+     - ``VTX_TIME_EN`` changed at the same orbit boundary as a CRC error on lane 4 in the last
+       and first crossings and a window change, four times, with vertices with a time on the
+       crossings around each boundary. The last crossing of the old bank and the first of
+       the new must each show its own bank, window and event-time bit, with the error flag,
+       and every other crossing the event-time bit of its bank and vertex
+   * - ``vtx_time_spy``
+     - a capture of an orbit whose crossings have no vertex, a vertex without a time (with a
+       non-zero ``vtx_t_i``), a vertex with a time, or only a word for the next crossing.
+       Every ``SPY_VTX`` entry read back must equal the test's own entry for the vertex
+       taken. The playback must reproduce the capture's output word for word while the live
+       vertex port carries other words, and the first hold after it runs past a whole orbit,
+       whose crossings take live vertices with every lane missing. Snapshots of the capture,
+       playback and hold orbits must give ``SNAP_VTXTIME`` equal to the test's count of
+       event times from the vertex, with ``SNAP_ERRXING`` 0, 0 and 32. A second playback
+       runs from edited entries: a new time, the taken bit cleared under a valid time, the
+       valid bit cleared under a time, and times of 2,047 and −2,048. Each played crossing
+       must show the vertex-taken bit, z bin, event-time bit and jet times of its entry
+   * - ``vtx_time_reset``
+     - traffic with vertex time on, and a reset at a random phase of a crossing. ``bc0_i``
+       then synchronizes the block at edge 3 with a vertex word for crossing 0 in the same
+       cycle, which must be taken, while both parameters read 0 and no crossing may take
+       its time from the vertex. A second reset under traffic is followed by vertex words
+       for crossing 0 with a time on edges 1 to 6, before synchronization, which crossing 0
+       must ignore, and vertex time is loaded before ``bc0_i``. Every crossing must show the
+       vertex-taken and event-time bits of the vertex it was sent and its bank
    * - ``accept`` (``make accept``)
      - 20,000 back-to-back crossings with five cell records on all 36 lanes and a pile-up
        drawn for each crossing from 0 to 200 interactions, 200 included. The run prints its
