@@ -1092,6 +1092,9 @@ lane whose frame for the last live crossing is cut therefore has no complete fra
 crossing, which is a missing frame (kind 5). The lane is masked for that crossing, and the
 health loaded before crossing 0 then replaces the sticky bit it set. A played-back crossing n (below ``SPY_DEPTH``) sees the recorded entry as one vertex
 word for crossing n at its launch, time and time-valid bit included, and no live vertex.
+An entry that software wrote is played as written: with its taken bit 0 no vertex word is
+sent, and a time whose valid bit is 0 is ignored, as at the port. Crossing ``SPY_DEPTH``
+sees the live vertex port only from its ninth cycle on, when the playback span ends.
 After the playback the lanes are idle until ``PLAY`` is written with
 0, and then take live input from the next frame boundary. The vertex port stays live
 during that hold, so a crossing of the hold takes a live vertex and its time as usual,
