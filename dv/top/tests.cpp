@@ -909,7 +909,7 @@ void test_apb_access(Env& env) {
   env.reset();
   env.run(2);
   env.check(env.apb_read(kId) == 0x54534B31, "ID");
-  env.check(env.apb_read(kVersion) == 0x00010002, "VERSION");
+  env.check(env.apb_read(kVersion) == kVersionValue, "VERSION");
   env.check(env.apb_read(kOrbitLen) == 3564 && env.apb_read(kRecover) == 16, "reset values");
   env.check(env.apb_read(kTMax) == 4096, "T_MAX reset value");
   env.apb_write(kIrqEn, 0x10);
@@ -2189,7 +2189,7 @@ void test_apb_back_to_back(Env& env) {
     b.write(kRecover, 20);
     b.read(kOrbitLen, 32);
     b.read(kRecover, 20);
-    b.read(kVersion, 0x00010001);
+    b.read(kVersion, kVersionValue);
     b.read_any(kErr);
     b.write(kOrbitLen, 40);
     b.write(kIrqEn, 0);
