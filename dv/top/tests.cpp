@@ -1928,7 +1928,7 @@ bool in_table(uint32_t a, uint32_t base, uint32_t entries) {
 
 bool is_register(uint32_t a) {
   if (a & 3) return false;
-  return a <= kOrbitLenActive || (a >= kWindow && a <= kHistShift) || in_table(a, kZEdge, 15) ||
+  return a <= kOrbitLenActive || (a >= kWindow && a <= kVtxTOffset) || in_table(a, kZEdge, 15) ||
          in_table(a, kEtEdge, 15) || a == kMonCtrl || a == kSpyCtrl;
 }
 
@@ -1955,6 +1955,10 @@ uint32_t field_mask(uint32_t a) {
       return 0x1FF;
     case kHistShift:
       return 0x7;
+    case kVtxTimeEn:
+      return 0x1;
+    case kVtxTOffset:
+      return 0xFFFF;
     default:
       break;
   }
@@ -1964,7 +1968,7 @@ uint32_t field_mask(uint32_t a) {
   if (in_table(a, kWalk, kWalkEntries) || in_table(a, kPath, kPathEntries)) return 0x1FFF;
   if (in_table(a, kThrDelayed, kThrEntries) || in_table(a, kThrEarly, kThrEntries)) return 0x3FFFF;
   if (a >= kSpyData && a < kSpyVtx) return (a & 4) ? 0x3 : 0xFFFFFFFF;
-  if (a >= kSpyVtx) return 0x1FFF;
+  if (a >= kSpyVtx) return 0x3FFFFFF;
   return 0;
 }
 
@@ -1987,6 +1991,10 @@ uint32_t* bank_field(Bank& b, uint32_t a) {
       return &b.frac_min;
     case kHistShift:
       return &b.hist_shift;
+    case kVtxTimeEn:
+      return &b.vtx_time_en;
+    case kVtxTOffset:
+      return &b.vtx_t_offset;
     default:
       break;
   }
@@ -2527,7 +2535,8 @@ void test_apb_write_read(Env& env) {
   // Every read-write register, the first, last and four random entries of each LUT, and spy
   // memory words
   std::vector<uint32_t> addresses = {kIrqEn, kOrbitLen, kRecover, kWindow,  kSeedThr, kPuEn,
-                                     kT0,    kEMin,     kTMax,    kFracMin, kHistShift};
+                                     kT0,    kEMin,     kTMax,    kFracMin, kHistShift,
+                                     kVtxTimeEn, kVtxTOffset};
   for (int i = 0; i < 15; ++i) {
     addresses.push_back(kZEdge + 4 * i);
     addresses.push_back(kEtEdge + 4 * i);
