@@ -123,6 +123,25 @@ kind (here three control and three datapath rows). The operators and the rules f
 and datapath lines are those of the main draw. A second run with the same count adds nothing,
 and a larger count only appends, so the rows already there never change.
 
+A feature that came after a release gets rows of its own on the lines it added. It is named in
+``FEATURES`` in ``draw.py`` with the release it started from, the paths it changed and the
+commits of other changes to those paths, and it is drawn with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --feature vtxtime --count 6
+
+The candidates are the lines of the units' file lists that ``git diff -U0 <release> --
+<paths>`` shows as added, less every line whose text one of the named commits added. For the
+vertex time the release is 1.1 (``dd65f50``), and the APB decode of ``tsk_ctrl_apb.sv`` and
+the CRC valid copies of ``tsk_out.sv`` are the changes left out. A feature's rows are those on
+its lines, and the main and unit draws neither count them nor draw from those lines. The seed
+adds the feature's name to the fixed one, and the count, the operators and the rules for
+control and datapath lines work as in a unit draw. The draw stops with an error when one of the
+feature's lines could be mutated but lies outside every unit's file list, because the runner
+only runs unit tests. The top's own lines (``rtl/top/tsk_top.sv``) are ports, declarations and
+connections, which are never candidates.
+
 Equivalent mutants and waivers
 ------------------------------
 

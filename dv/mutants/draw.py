@@ -12,6 +12,17 @@ from pathlib import Path
 UNITS = "rx tcorr weight acc jetfind sort_out jettime classify monitor ctrl xchg".split()
 # Units that came after the first draw get rows of their own with --unit, outside PER_KIND
 OWN_DRAW = {"xchg"}
+# Features that came after a release get rows of their own with --feature, on the code lines
+# their paths gained since that release. Lines added by the commits of other changes to the same
+# files are left out.
+FEATURES = {
+    "vtxtime": {
+        "since": "dd65f50",
+        "paths": """rtl/xchg rtl/rx rtl/tcorr rtl/sort_out/tsk_out.sv rtl/monitor
+            rtl/ctrl/tsk_ctrl_cfg.sv rtl/ctrl/tsk_ctrl_pkg.sv rtl/top""".split(),
+        "leave_out": ["1c5d8aa", "38cbdec"],
+    },
+}
 PER_KIND = 15
 SEED = b"torsk-l1t mutants"
 TABLE = Path("dv/mutants/mutants.tsv")
@@ -132,37 +143,42 @@ OPERATORS = {
 }
 
 
-def candidates(unit_dir):
-    """Code lines of the unit's listed files, outside assertions and declarations."""
-    for listing in sorted(unit_dir.glob("*.f")):
-        unit = listing.stem
-        for name in listing.read_text().split():
+def code_lines(name):
+    """Code lines of one file, outside assertions and declarations."""
+    skipping = False
+    balance = None
+    for number, text in enumerate(Path(name).read_text().splitlines(), 1):
+        code = text.split("//")[0].strip()
+        if code.startswith("`ifndef SYNTHESIS"):
+            skipping = True
+        elif skipping and code.startswith("`endif"):
             skipping = False
-            balance = None
-            for number, text in enumerate(Path(name).read_text().splitlines(), 1):
-                code = text.split("//")[0].strip()
-                if code.startswith("`ifndef SYNTHESIS"):
-                    skipping = True
-                elif skipping and code.startswith("`endif"):
-                    skipping = False
-                if skipping or not code:
-                    continue
+        if skipping or not code:
+            continue
 
-                # Declarations, headers and macro calls, up to the end of their statement
-                head = re.match(r"[\w`$]+", re.sub(r"^end (?=else)", "", code))
-                word = head.group() if head else ""
-                declaration = re.match(r"\w+_[te](\s+\[.*\])?\s+\w", code)
-                if balance is None and (word in SKIP_WORDS or declaration or word.startswith("`")):
-                    balance = 0
-                if balance is not None:
-                    balance += depth_at(code, len(code))
-                    if balance <= 0 and code.endswith((";", "begin", "end", ")")):
-                        balance = None
-                    continue
+        # Declarations, headers and macro calls, up to the end of their statement
+        head = re.match(r"[\w`$]+", re.sub(r"^end (?=else)", "", code))
+        word = head.group() if head else ""
+        declaration = re.match(r"\w+_[te](\s+\[.*\])?\s+\w", code)
+        if balance is None and (word in SKIP_WORDS or declaration or word.startswith("`")):
+            balance = 0
+        if balance is not None:
+            balance += depth_at(code, len(code))
+            if balance <= 0 and code.endswith((";", "begin", "end", ")")):
+                balance = None
+            continue
 
-                if code.startswith((".", "#")) or re.search(CLOCKING, code):
-                    continue
-                yield unit, name, number, code
+        if code.startswith((".", "#")) or re.search(CLOCKING, code):
+            continue
+        yield number, code
+
+
+def candidates(unit_dir):
+    """Code lines of the unit's listed files."""
+    for listing in sorted(unit_dir.glob("*.f")):
+        for name in listing.read_text().split():
+            for number, code in code_lines(name):
+                yield listing.stem, name, number, code
 
 
 def kind_of(code):
@@ -190,6 +206,37 @@ def mutate(file, code):
     return faults[zlib.crc32(f"{file}:{code}".encode()) % len(faults)]
 
 
+def git_diff(*revisions, paths):
+    """Added lines of a diff, as file name, line number and text."""
+    out = subprocess.run(["git", "diff", "-U0", "--no-color", "--no-ext-diff", "--no-renames",
+                          "--src-prefix=a/", "--dst-prefix=b/", *revisions, "--", *paths],
+                         capture_output=True, text=True, check=True).stdout
+    file = number = None
+    for text in out.splitlines():
+        if text.startswith("+++ "):
+            file = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@ "):
+            number = int(re.match(r"@@ -\S+ \+(\d+)", text).group(1))
+        elif text.startswith("+") and file:
+            yield file, number, text[1:]
+            number += 1
+
+
+def feature_lines(name):
+    """Code lines of the feature's paths added since its release, as file, number and code."""
+    feature = FEATURES[name]
+    other = {(file, text.split("//")[0].strip())
+             for commit in feature["leave_out"]
+             for file, _, text in git_diff(f"{commit}^", commit, paths=feature["paths"])}
+    added = {}
+    for file, number, _ in git_diff(feature["since"], paths=feature["paths"]):
+        added.setdefault(file, set()).add(number)
+    return {(file, number, code)
+            for file, numbers in added.items() if file.endswith(".sv")
+            for number, code in code_lines(file)
+            if number in numbers and (file, code) not in other}
+
+
 def shuffled(lines, source):
     out = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(lines) + "\n",
                          capture_output=True, text=True, check=True).stdout
@@ -198,32 +245,58 @@ def shuffled(lines, source):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--unit", choices=sorted(OWN_DRAW),
-                        help="draw for this unit alone, with a seed of its own")
+    group = parser.add_mutually_exclusive_group()
+    group.add_argument("--unit", choices=sorted(OWN_DRAW),
+                       help="draw for this unit alone, with a seed of its own")
+    group.add_argument("--feature", choices=sorted(FEATURES),
+                       help="draw on the lines this feature added, with a seed of its own")
     parser.add_argument("--count", type=int, default=0,
-                        help="rows the unit should have, half control and half datapath")
+                        help="rows the unit or feature should have, half control and half datapath")
     args = parser.parse_args()
-    if args.unit and (args.count <= 0 or args.count % 2):
-        parser.error("--unit needs an even --count")
+    if (args.unit or args.feature) and (args.count <= 0 or args.count % 2):
+        parser.error("--unit and --feature need an even --count")
 
     rows = []
     if TABLE.exists():
         rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
     taken = {(row[2], row[5]) for row in rows}
 
-    # A unit draw only sees its own lines and rows, the main draw leaves those units out
-    if args.unit:
+    # A feature's rows are those on its lines, and the other draws leave those lines alone
+    lines = {name: feature_lines(name) for name in FEATURES}
+    feature_codes = {name: {(file, code) for file, _, code in found}
+                     for name, found in lines.items()}
+    outside = set().union(*feature_codes.values())
+
+    # A unit draw only sees its own lines and rows, the main draw leaves those units out, and a
+    # feature draw sees the feature's lines in every unit
+    if args.feature:
+        dirs, seed, per_kind = UNITS, SEED + b" " + args.feature.encode(), args.count // 2
+        wanted = {(file, number) for file, number, _ in lines[args.feature]}
+        counted = [row for row in rows if (row[2], row[5]) in feature_codes[args.feature]]
+    elif args.unit:
         dirs, seed, per_kind = [args.unit], SEED + b" " + args.unit.encode(), args.count // 2
         counted = [row for row in rows if Path(row[2]).parts[1] == args.unit]
     else:
         dirs, seed, per_kind = [u for u in UNITS if u not in OWN_DRAW], SEED, PER_KIND
         counted = [row for row in rows if Path(row[2]).parts[1] not in OWN_DRAW]
+    if not args.feature:
+        counted = [row for row in counted if (row[2], row[5]) not in outside]
 
     pool = {"control": [], "datapath": []}
+    listed = set()
     for unit_dir in dirs:
         for unit, file, number, code in candidates(Path("rtl") / unit_dir):
-            if mutate(file, code) and (file, code) not in taken:
+            listed.add(file)
+            mine = (file, number) in wanted if args.feature else (file, code) not in outside
+            if mine and mutate(file, code) and (file, code) not in taken:
                 pool[kind_of(code)].append(f"{unit}\t{file}\t{number}\t{code}")
+
+    # A line outside every unit's file list has no unit test to run against
+    if args.feature:
+        untested = sorted(f"{file}:{number}" for file, number, code in lines[args.feature]
+                          if file not in listed and mutate(file, code))
+        if untested:
+            sys.exit("draw: in no unit's file list: " + " ".join(untested))
 
     with tempfile.NamedTemporaryFile() as source:
         source.write(b"".join(hashlib.sha256(seed + bytes([i % 256, i // 256])).digest()
