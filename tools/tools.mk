@@ -21,6 +21,11 @@ synth_cmd = SYNTH_TOP=tsk_top SYNTH_RESET=rst_ni SYNTH_LIST=rtl/tsk_top.f SYNTH_
   SYNTH_OUT=$(BUILD)/synth SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
   SYNTH_INSTANCE_CELLS=1 SYNTH_THREADS=$(NPROC) gatesyn tools/synth.tcl
 
+# A surviving mutant against the unchanged RTL, for dv/mutants/run.sh: the reference of the
+# unchanged copy against synthesis of the mutated one, in mode replace
+mutant_checker_env = MUTANT_CHECKER=$(CURDIR)/tools/mutant_equiv.sh MUTANT_STD_LIBS="$(SLOW_LIBS)" \
+  MUTANT_MACRO_LIBS="$(MACRO_LIBS)" MUTANT_DONT_USE="$(DONT_USE)"
+
 # The top harness is built by the simulator's Verilator-compatible front end
 VERILATE_poppy := poppy verilate
 
