@@ -157,6 +157,7 @@ module tb_jetfind;
     ctx.err = NumErrKinds'($urandom());
     ctx.vtx_valid = 1'($urandom());
     ctx.zbin = ZBinW'($urandom());
+    ctx.time_from_vtx = 1'($urandom());
     return ctx;
   endfunction
 
