@@ -180,10 +180,12 @@ pnr:
 	  || true
 	@syn/pnr_summary.sh $(PNR_DIR) $(or $(LAYOUT_TOPS),$(PNR_UNITS))
 
-# Mutants of the units in dv/mutants/units.txt, each on its own copy of rtl/
+# Mutants of the units in dv/mutants/units.txt, each on its own copy of rtl/, and the proofs
+# of the survivors in dv/mutants/equivalent.txt
 mutants:
-	$(call need,$(SIM_TOOL_$(SIM)) timeout)
-	@BUILD=$(BUILD) dv/mutants/run.sh $$(grep -Ev '^[[:space:]]*(#|$$)' dv/mutants/units.txt)
+	$(call need,$(SIM_TOOL_$(SIM)) timeout $(SYNTH_TOOL) $(EQUIV_TOOL) yosys yosys-abc)
+	@BUILD=$(BUILD) $(mutant_checker_env) dv/mutants/run.sh \
+	  $$(grep -Ev '^[[:space:]]*(#|$$)' dv/mutants/units.txt)
 
 # Proofs, one .sby per property group, every task of each must pass
 FORMAL_JOBS := $(sort $(notdir $(wildcard dv/formal/*.sby)))

@@ -6,7 +6,7 @@ cd "$(dirname "$0")/../.."
 id=$1 module=$2
 shift 2
 test=$(awk -F'\t' -v id="$id" '$1 == id {print $8}' dv/mutants/mutants.tsv)
-work=$PWD/build/mutants
+work=$(realpath -m "${BUILD:-build}/mutants")
 gold=$work/base-${test#unit/}
 gate=$work/$id
 if [[ ! -f $gate/state || ! -f $gold/state ]]; then
@@ -41,5 +41,5 @@ config=$work/equiv/$id.eqy
 
 cd "$work/equiv"
 eqy -f -j "$(nproc)" "$id.eqy" >"$id.log" 2>&1 && verdict=equivalent || verdict="not proved"
-echo "mutant $id: $verdict (log in build/mutants/equiv/$id.log)"
+echo "mutant $id: $verdict (log in $work/equiv/$id.log)"
 [[ $verdict == equivalent ]]

@@ -10,6 +10,7 @@ export KILLED='[0-9]+ passed, [1-9][0-9]* failed|(assertion|elaboration check) [
 KILLED+='| is unknown|watchdog'
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
+equivalents=dv/mutants/equivalent.txt
 
 # A copy of rtl/ and of the test's folder, with the named line changed, runs that test through
 # the Makefile. Only the messages of the testbenches and of tsk_assert.svh make a kill, and a
@@ -114,8 +115,34 @@ start=$(date +%s)
   done <<<"$rows"
 } | xargs -0 -n 6 -P "$(nproc)" bash -c 'run_job "$@"' run_job
 
+# A survivor of equivalent.txt is proved against the unchanged copy of its test, by the
+# equivalence checker or by the miter of miter.sh. A black box must have the same source in both
+# copies, because the proof compares only its pins.
+prove() {
+  local id=$1 name=$2 method top list boxes box file
+  read -r _ method top list boxes < <(awk -v id="$id" '$1 == id' "$equivalents")
+  for box in $boxes; do
+    file=$(grep -rlE "^[[:space:]]*module[[:space:]]+$box\b" "$WORK/base-$name/rtl" | head -n 1)
+    if [[ -z $file ]] || ! cmp -s "$file" "$WORK/$id/rtl/${file#"$WORK/base-$name/rtl/"}"; then
+      echo "mutants: black box $box of mutant $id differs between the copies or is missing" >&2
+      return 1
+    fi
+  done
+  case $method in
+    checker)
+      [[ -n ${MUTANT_CHECKER:-} ]] || { echo "mutants: no equivalence checker given" >&2; return 1; }
+      "$MUTANT_CHECKER" "$WORK/base-$name" "$WORK/$id" "$top" "$list" "$WORK/proof/$id" $boxes ;;
+    miter)
+      dv/mutants/miter.sh "$WORK/base-$name" "$WORK/$id" "$top" "$list" "$WORK/proof/$id" $boxes ;;
+    *)
+      echo "mutants: unknown proof '$method' for mutant $id" >&2
+      return 1 ;;
+  esac
+}
+
 # Results
 waived=$(grep -Ev '^[[:space:]]*(#|$)' "$waivers" 2>/dev/null | awk '{print $1}' || true)
+proved=$(grep -Ev '^[[:space:]]*(#|$)' "$equivalents" 2>/dev/null | awk '{print $1}' || true)
 status=0
 if (($(wc -w <<<"$waived") > 2)); then
   echo "mutants: more than two waivers" >&2
@@ -132,6 +159,13 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
     [[ ${1:-} == --all ]] || status=1
   elif grep -qx "$id" <<<"$waived"; then
     note="waived${note:+, $note}"
+  elif [[ $state == survived ]] && grep -qx "$id" <<<"$proved"; then
+    if prove "$id" "${test#unit/}" </dev/null >"$WORK/$id/proof.log" 2>&1; then
+      state=equivalent
+    else
+      note="proof failed, see $WORK/$id/proof.log${note:+, $note}"
+      status=1
+    fi
   elif [[ $state != killed ]]; then
     status=1
   fi
@@ -140,6 +174,7 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
 done <<<"$rows"
 
 column -t -s $'\t' "$summary"
-echo "mutants: $(grep -c $'\tkilled\t' "$summary" || true) of $(($(wc -l <"$summary") - 1)) killed" \
-  "in $(($(date +%s) - start)) s"
+echo "mutants: $(grep -c $'\tkilled\t' "$summary" || true) of $(($(wc -l <"$summary") - 1)) killed," \
+  "$(grep -c $'\tequivalent\t' "$summary" || true) proved equivalent," \
+  "$(grep -c $'\twaived' "$summary" || true) waived in $(($(date +%s) - start)) s"
 exit "$status"
