@@ -35,6 +35,9 @@ but not counted. The wall-clock limit is ``MUTANT_TIMEOUT``, 300 s by default. T
        watchdog
    * - survived
      - the test passed with the mutant in place
+   * - equivalent
+     - the test passed, and the proof of ``dv/mutants/equivalent.txt`` shows that the mutant
+       cannot change the design's outputs
    * - build error
      - the test failed without any of those reports, which in practice means the copy did not
        compile
@@ -46,8 +49,8 @@ but not counted. The wall-clock limit is ``MUTANT_TIMEOUT``, 300 s by default. T
 Before it changes anything, the script checks that the recorded line still holds the old text.
 RTL moves while the team works, so a line found elsewhere in the same file is used and
 reported as moved. Where the old text stands on several lines, the one nearest to the recorded
-line is taken. ``make mutants`` fails when a counted row is not killed and not waived, or
-when a listed unit fails its test unchanged.
+line is taken. ``make mutants`` fails when a counted row is not killed, proved equivalent or
+waived, or when a listed unit fails its test unchanged.
 
 Drawing the lines
 -----------------
@@ -131,39 +134,70 @@ commits of other changes to those paths, and it is drawn with
 
    dv/mutants/draw.py --feature vtxtime --count 6
 
-The candidates are the lines of the units' file lists that ``git diff -U0 <release> --
-<paths>`` shows as added, less every line whose text one of the named commits added. For the
-vertex time the release is 1.1 (``dd65f50``), and the APB decode of ``tsk_ctrl_apb.sv`` and
-the CRC valid copies of ``tsk_out.sv`` are the changes left out. A feature's rows are those on
-its lines, and the main and unit draws neither count them nor draw from those lines. The seed
-adds the feature's name to the fixed one, and the count, the operators and the rules for
-control and datapath lines work as in a unit draw. The draw stops with an error when one of the
-feature's lines could be mutated but lies outside every unit's file list, because the runner
-only runs unit tests. The top's own lines (``rtl/top/tsk_top.sv``) are ports, declarations and
+The candidates are the lines of the units' file lists that ``git diff -U0 <release> -- <paths>``
+shows as added, less every line whose text one of the named commits added. For the vertex time
+the release is 1.1 (``dd65f50``), and the APB decode of ``tsk_ctrl_apb.sv`` and the CRC valid
+copies of ``tsk_out.sv`` are the changes left out. A feature's rows are those on its lines, and
+the main and unit draws neither count them nor draw from those lines. The seed adds the
+feature's name to the fixed one, and the count, the operators and the rules for control and
+datapath lines work as in a unit draw. The draw stops with an error when one of the feature's
+lines could be mutated but lies outside every unit's file list, because the runner only runs
+unit tests. The top's own lines (``rtl/top/tsk_top.sv``) are ports, declarations and
 connections, which are never candidates.
 
 Equivalent mutants and waivers
 ------------------------------
 
-A survivor needs either a test that kills it or a proof that it cannot change the unit's
-outputs. ``dv/mutants/equiv.sh <id> <module> [blackbox...]`` runs eqy on the module from the
-unchanged copy and from the mutated one, with assertions left out and the named macros kept as
-black boxes. Note that eqy matches registers and RAM pins by name, so it cannot prove a mutant
-that changes a reset value or a pin the RAM ignores (on mutant 7 it proves every partition but
-the mutated register itself). Such a mutant is listed in ``dv/mutants/waivers.txt`` with its id
-and reason, and at most two rows can be waived.
+A survivor needs either a test that kills it or a proof that it cannot change the design's
+outputs. ``dv/mutants/equivalent.txt`` names the proof of each such survivor, with the top it
+is proved on, that top's file list and the modules kept as black boxes. Whenever the mutant
+survives, ``run.sh`` repeats the proof on the two copies of the run
+(``build/mutants/base-<test>/`` and ``build/mutants/<id>/``, with the work in
+``build/mutants/proof/<id>/``), and the row is equivalent only when the proof passes. A black
+box is compared at its pins alone, so the script first checks that its source is the same in
+both copies. There are two proofs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - proof
+     - method
+   * - ``checker``
+     - the equivalence checker compares the unchanged copy, read as a reference, with a
+       synthesis of the mutated copy, as the sign-off check does (see ``tools/README.rst``)
+   * - ``miter``
+     - ``dv/mutants/miter.sh`` builds a Yosys miter of the two copies in which each black box
+       becomes ports, so both sides share its outputs and the miter compares its inputs. ABC's
+       ``dprove`` solves it from the state with every flop at zero, with every input, the reset
+       among them, free from the first cycle.
+
+We use the checker first. The miter stands in where the checker gives no answer, which it does
+when a mutant changes a register value that is never read while it differs, because the
+checker then finds no relation between the two copies' registers.
+
+A proof may need a top of its own. When a mutated output is read by one other unit only, the
+top is a small harness in ``dv/mutants/`` that connects the two as ``tsk_top`` does and makes
+every other output a port, with a file list of the same name.
+
+``dv/mutants/equiv.sh <id> <module> [blackbox...]`` runs eqy on the module from the unchanged
+copy and from the mutated one, with assertions left out and the named macros kept as black
+boxes. Note that eqy matches registers and RAM pins by name, so it cannot prove a mutant that
+changes a reset value or a pin the RAM ignores (on mutant 7 it proves every partition but the
+mutated register itself). Mutants 7 and 28 were waived before the proofs above existed. They
+are listed in ``dv/mutants/waivers.txt`` with their reasons, and at most two rows can be
+waived.
 
 Results
 -------
 
 The table below is the last run of ``make mutants`` (``dv/mutants/run.sh`` on the units of
-``dv/mutants/units.txt``), with all eight unit tests involved passing on the unchanged RTL.
-Lines are given as drawn, and most have moved since. Of the 30 mutants 28 were killed, and the
-two survivors are equivalent and waived. Rows 3, 13, 16 and 26 of the first draw left the table
-because their lines were rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are
-the halo exchange's own draw, of which row 39 left with its line. The six rows were run on
-their own with ``dv/mutants/run.sh xchg``, with ``unit/xchg`` passing on the unchanged RTL, and
-all six were killed.
+``dv/mutants/units.txt``), with all nine unit tests involved passing on the unchanged RTL.
+Lines are given as drawn, and most have moved since. Rows 3, 13, 16 and 26 of the first draw
+left the table because their lines were rewritten, and a second draw added rows 31 to 34. Rows
+35 to 41 are the halo exchange's own draw, of which row 39 left with its line, and rows 42 to
+47 are the vertex time's draw. Release 1.1 had 36 rows, with 34 killed and 2 waived. Of the 42
+rows now 38 are killed, 2 are proved equivalent (46 and 47) and 2 are waived (7 and 28).
 
 .. list-table::
    :header-rows: 1
@@ -428,6 +462,48 @@ all six were killed.
      - ``source.option = NumOptions'(1) << (option - 1);``
      - ``source.option = NumOptions'(1) << (option + 1);``
      - killed
+   * - 42
+     - control
+     - unit/rx
+     - ``rx/tsk_rx_vtx.sv:66``
+     - ``t_valid_q <= match && vtx_t_valid_i;``
+     - ``t_valid_q <= match || vtx_t_valid_i;``
+     - killed
+   * - 43
+     - control
+     - unit/rx
+     - ``rx/tsk_rx.sv:183``
+     - ``if (vtx_done_o) begin``
+     - ``if (!(vtx_done_o)) begin``
+     - killed
+   * - 44
+     - control
+     - unit/tcorr
+     - ``tcorr/tsk_tcorr.sv:49``
+     - ``if (cell_start_i) begin``
+     - ``if (!(cell_start_i)) begin``
+     - killed
+   * - 45
+     - datapath
+     - unit/tcorr
+     - ``tcorr/tsk_tcorr_slice.sv:123``
+     - ``assign base1 = $signed(TSumW'(rec1_q.time_raw)) - TSumW'(event_time_i);``
+     - ``assign base1 = $signed(TSumW'(rec1_q.time_raw)) + TSumW'(event_time_i);``
+     - killed
+   * - 46
+     - datapath
+     - unit/monitor
+     - ``monitor/tsk_mon_spy.sv:425``
+     - ``vtx_t_o = '0;``
+     - ``vtx_t_o = '1;``
+     - survived, proved equivalent (checker)
+   * - 47
+     - datapath
+     - unit/rx
+     - ``rx/tsk_rx.sv:202``
+     - ``vtx_t: '0``
+     - ``vtx_t: '1``
+     - survived, proved equivalent (miter)
 
 Mutant 7 sets ``w1_valid_q`` to one at reset in the histogram slice. For one cycle after reset
 ``r3_fwd2_q`` can then pick the forwarded word, and the wrong sum moves on through ``w1_data_q``
@@ -441,3 +517,21 @@ only applies while ``ram_we`` is low, and the RAM takes no address then, so no f
 Row 39 was drawn on the ``stream`` field of a lane's select, which no output used. The field
 was then removed from the RTL, so the row left the table with its line, and a further draw
 for the unit added row 41.
+
+Mutant 46 sets the spy's vertex time output to all ones instead of zero during a playback, in
+the cycles that send no recorded vertex. The time-valid output is low in those cycles. The
+receiver's vertex capture is the only reader of that output, and it takes a time only with its
+valid bit, so nothing after it changes. The spy's own port does change, but the interface
+specification leaves the vertex time open while its valid bit is low, so no monitor test can
+rightly expect zero there. The checker proves ``tsk_mutant_spy_vtx``, the spy with the capture
+behind it, equivalent in a few seconds, and on ``tsk_mon_spy`` alone it reports the
+difference.
+
+Mutant 47 loads all ones instead of zero into a slot's vertex time at a launch. The same load
+clears the slot's time-valid bit, and the only write that sets that bit, at the end of the
+crossing's window, also writes the time. The event time reads the slot's time only while the
+bit is set, so the loaded value never reaches it. The slot registers of the two copies do
+differ while the bit is low, and the checker gave no answer, from reset or from any start, on
+all of ``tsk_rx`` or with the lanes as black boxes, within budgets of 600 s to 1,200 s. The
+miter of ``tsk_rx``, with the 36 lanes as black boxes, is proved in about 30 s. The same miter
+reports the killed mutants 42 and 43 as not equivalent.
