@@ -212,18 +212,82 @@ read-out of accumulator lanes 1 to 35, the health of receiver lanes 4 to 35, wei
 4 to 17 with the 18-way table fan-out, jet-finder columns 8 to 23, jet-timing columns 2 to
 15, and the monitor's lanes past the second.
 
+Whole-design synthesis
+----------------------
+
+``make synth`` synthesizes ``tsk_top`` at the slow corner with the same script, constraints
+and libraries as the layout tops. On the final RTL of release 1.2 it meets 2.27 ns with a
+worst setup slack of +0.1 ps and no negative slack anywhere (TNS 0), on 1,725,591 cells and
+an area of 679,869 µm². The synthesis's own estimate of the layout (wires, clock tree and
+port buffers) misses by 26 ps on an exchange out-stream port, a path that the layout of
+``xchg`` meets. The ten worst endpoints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - start
+     - slack (ps)
+   * - ``u_ctrl.u_apb.prdata_q[20]``
+     - ``paddr_i[18]``
+     - 0.1
+   * - ``u_ctrl.u_apb.lut_req_q[55]``
+     - ``paddr_i[18]``
+     - 19.6
+   * - ``u_ctrl.u_apb.access_q[47]``
+     - ``paddr_i[18]``
+     - 38.9
+   * - ``u_jettime.u_eta.capture_entry_q[391]``
+     - ``u_jettime.u_strip.window_ctl_q[843]``
+     - 45.2
+   * - ``u_ctrl.u_apb.prdata_q[0]``
+     - ``paddr_i[18]``
+     - 48.2
+   * - ``u_ctrl.u_apb.prdata_q[2]``
+     - ``paddr_i[18]``
+     - 48.2
+   * - ``u_ctrl.u_apb.prdata_q[10]``
+     - ``paddr_i[18]``
+     - 53.1
+   * - ``u_ctrl.u_apb.prdata_q[13]``
+     - ``paddr_i[18]``
+     - 57.6
+   * - ``u_ctrl.u_apb.prdata_q[19]``
+     - ``paddr_i[18]``
+     - 57.6
+   * - ``u_jettime.u_eta.capture_entry_q[821]``
+     - ``u_jettime.u_strip.window_ctl_q[2103]``
+     - 67.9
+
+155 endpoints have less than 100 ps of slack. On their worst paths one net has more than 32
+loads: the decode of ``paddr_i[18]`` into the read select, with 37 loads at 0.1 ps. It is
+driven by an input port, not a register, so no register on such a path drives more than 32
+loads (``fanout.rpt`` of ``make synth``). The jet-timing window selects (``window_ctl_q``
+and ``left_q``), now registered once per slice of the moment word, drove at most 29 loads on
+one net and 36 through their inverters in a whole-design synthesis of that change, against
+194 and 205 before. Registers with larger fan-outs, such as the jet-timing edge's term
+enables (124 loads), lie on paths with at least 100 ps of slack.
+
+The result moves with small RTL changes anywhere in the design, because the synthesis draws
+its cells anew. On the final RTL of release 1.1.1 the same target gave −87.3 ps in jet
+timing (TNS −1,154.1 ps), where the eta sum and the seed pick share a cycle, and other runs
+of that work gave between −12.2 and +65.0 ps on the same path. The release 1.2 figure is
+therefore a pass with no margin, and a path that fails by a few tens of ps may come back
+with any later change.
+
 Results
 -------
 
-The table has one row for each of the 29 tops of ``syn/layout_tops.txt``. Most figures come
-from one run of ``make -j3 pnr``, which took 27 minutes with three tops at a time. Eight tops
-were laid out later with ``make pnr`` and ``LAYOUT_TOPS`` naming them. ``tcorr`` was laid out
-again when it moved to its wrapper, ``rx_lane`` and ``rx_small`` when the RAM wrappers began
-to read zero past their end, and ``classify`` and ``ctrl`` when their RTL changed (``make pnr
-LAYOUT_TOPS="xchg classify"`` and ``make pnr LAYOUT_TOPS=ctrl``). ``xchg``, ``jettime_edge``
-and ``jettime_lane`` are new. ``jettime_lane`` ran on four cores (``PNR_CORES=4``). Synthesis
-of the other 21 tops from the final RTL, with the settings of ``make pnr``, gives their
-netlists unchanged byte for byte, so their layouts and figures stand. Cells after layout
+The table has one row for each of the 29 tops of ``syn/layout_tops.txt``, all laid out
+from the final RTL of release 1.2 by one run of ``make -j3 pnr PNR_CORES=2``, which took
+about 35 minutes on a machine shared with synthesis and test runs. The vertex time made the
+crossing context and the configuration one field wider, which reaches most tops. Two tops
+differ from that run. ``jettime_edge`` ran out of hold buffers in it and passed when its hold
+repair was allowed buffers up to its own size (``syn/cts_hold.tcl``), laid out again with
+``make pnr LAYOUT_TOPS=jettime_edge``. ``mon_hist`` was stopped in detailed routing after 30
+minutes, and its row comes from a layout of the same netlist in another folder (synthesis
+of ``tsk_mon_hist`` from the final RTL gives that netlist byte for byte), which passed in
+1,188 s. Cells after layout
 include the buffers, clock tree and hold buffers that the flow adds, and leave out fillers,
 decaps and taps. The area counts the RAM macros, and the utilization is that area over the
 core area. Slacks are the worst of each corner, in ps, and a positive number is met. The time
@@ -246,82 +310,82 @@ is that of the whole top, synthesis included.
      - time (s)
      - verdict
    * - ``classify``
-     - 5,418
-     - 11,649
-     - 5,812
-     - 44.2 %
-     - 118.8
-     - 116.1
-     - 23.7
-     - 706.2
-     - 16.3
+     - 5,492
+     - 11,364
+     - 5,794
+     - 43.9 %
+     - 119.0
+     - 383.6
+     - 45.3
+     - 880.0
+     - 16.7
      - 0
-     - 96
+     - 71
      - passed
    * - ``ctrl``
-     - 5,722
-     - 8,818
-     - 1,154
-     - 50.8 %
-     - 52.0
-     - 60.7
-     - 43.5
-     - 141.8
-     - 17.6
+     - 5,868
+     - 9,026
+     - 1,186
+     - 50.6 %
+     - 52.5
+     - 70.4
+     - 47.3
+     - 149.5
+     - 18.2
      - 0
-     - 106
+     - 65
      - passed
    * - ``xchg``
-     - 11,454
-     - 22,193
-     - 3,001
-     - 59.2 %
-     - 75.4
-     - 82.4
-     - 27.9
-     - 157.4
-     - 18.5
+     - 11,536
+     - 22,391
+     - 3,005
+     - 58.9 %
+     - 75.7
+     - 85.5
+     - 31.2
+     - 158.6
+     - 19.3
      - 0
-     - 95
+     - 70
      - passed
    * - ``out``
-     - 12,786
-     - 20,426
-     - 4,846
-     - 46.2 %
-     - 106.7
-     - 222.9
-     - 48.9
-     - 627.2
-     - 16.1
+     - 12,997
+     - 20,162
+     - 4,830
+     - 45.8 %
+     - 107.0
+     - 293.6
+     - 43.0
+     - 649.7
+     - 18.2
      - 0
-     - 178
+     - 84
      - passed
    * - ``sort``
-     - 28,402
-     - 38,179
-     - 5,020
-     - 48.3 %
+     - 28,432
+     - 37,889
+     - 4,986
+     - 48.0 %
      - 106.1
-     - 423.8
-     - 68.6
-     - 858.3
-     - 14.3
+     - 497.0
+     - 63.7
+     - 893.8
+     - 14.7
      - 0
-     - 276
+     - 131
      - passed
    * - ``tcorr``
-     - 14,448
-     - 48,197
-     - 106,696
-     - 41.2 %
-     - 513.2
-     - 372.4
-     - 59.2
-     - 809.3
-     - 10.0
+     - 14,347
+     - 43,467
+     - 106,314
+     - 41.1 %
+     - 513.1
+     - 334.5
+     - 46.1
+     - 771.2
+     - 2.8
      - 0
-     - 368
+     - 244
      - passed
    * - ``rx_lane``
      - 4,629
@@ -334,20 +398,20 @@ is that of the whole top, synthesis included.
      - 129.5
      - 18.8
      - 0
-     - 91
+     - 47
      - passed
    * - ``rx_vtx``
-     - 505
-     - 983
-     - 104
-     - 62.8 %
-     - 17.1
-     - 170.0
-     - 36.4
-     - 201.8
-     - 19.8
+     - 542
+     - 1,068
+     - 115
+     - 62.2 %
+     - 17.7
+     - 170.8
+     - 50.4
+     - 202.3
+     - 19.6
      - 0
-     - 93
+     - 45
      - passed
    * - ``acc_lane``
      - 14,989
@@ -360,33 +424,33 @@ is that of the whole top, synthesis included.
      - 916.2
      - 18.1
      - 0
-     - 116
+     - 111
      - passed
    * - ``acc_small``
-     - 21,493
-     - 31,895
-     - 4,085
-     - 51.0 %
+     - 21,484
+     - 31,781
+     - 4,083
+     - 50.8 %
      - 93.8
-     - 410.3
-     - 74.5
-     - 903.5
-     - 17.8
+     - 412.8
+     - 59.2
+     - 899.8
+     - 17.9
      - 0
-     - 118
+     - 135
      - passed
    * - ``rx_small``
-     - 21,041
-     - 33,015
-     - 4,177
-     - 52.4 %
-     - 93.5
-     - 289.3
-     - 42.9
-     - 799.2
-     - 17.0
+     - 21,455
+     - 33,483
+     - 4,224
+     - 52.1 %
+     - 94.2
+     - 253.2
+     - 42.4
+     - 780.2
+     - 17.8
      - 0
-     - 138
+     - 137
      - passed
    * - ``weight_slice``
      - 2,822
@@ -399,7 +463,7 @@ is that of the whole top, synthesis included.
      - 845.1
      - 18.0
      - 0
-     - 81
+     - 91
      - passed
    * - ``weight_lut``
      - 209
@@ -412,20 +476,20 @@ is that of the whole top, synthesis included.
      - 1035.2
      - 21.7
      - 0
-     - 57
+     - 74
      - passed
    * - ``weight_small``
-     - 13,144
-     - 20,717
-     - 56,579
-     - 40.5 %
+     - 13,136
+     - 18,461
+     - 56,387
+     - 40.4 %
      - 378.0
-     - 542.5
-     - 79.1
-     - 939.5
-     - 14.0
+     - 418.2
+     - 61.0
+     - 867.5
+     - 12.9
      - 0
-     - 166
+     - 230
      - passed
    * - ``jetfind_strip``
      - 26,771
@@ -438,7 +502,7 @@ is that of the whole top, synthesis included.
      - 729.6
      - 15.4
      - 0
-     - 152
+     - 228
      - passed
    * - ``jetfind_seed``
      - 23,685
@@ -451,7 +515,7 @@ is that of the whole top, synthesis included.
      - 771.1
      - 10.0
      - 0
-     - 156
+     - 229
      - passed
    * - ``jetfind_pileup``
      - 18,151
@@ -464,7 +528,7 @@ is that of the whole top, synthesis included.
      - 993.1
      - 18.2
      - 0
-     - 124
+     - 186
      - passed
    * - ``jetfind_compact``
      - 12,015
@@ -477,46 +541,46 @@ is that of the whole top, synthesis included.
      - 1026.1
      - 18.5
      - 0
-     - 157
+     - 221
      - passed
    * - ``jetfind_small``
-     - 24,588
-     - 34,827
-     - 4,694
+     - 24,525
+     - 34,901
+     - 4,697
      - 50.2 %
      - 100.9
-     - 731.5
-     - 67.0
-     - 987.1
-     - 16.0
+     - 739.0
+     - 63.8
+     - 995.5
+     - 13.9
      - 0
-     - 173
+     - 237
      - passed
    * - ``jettime_strip``
-     - 37,830
-     - 51,444
-     - 6,439
-     - 48.4 %
-     - 119.5
-     - 141.2
-     - 48.1
-     - 724.9
-     - 18.5
+     - 38,475
+     - 55,410
+     - 6,847
+     - 50.3 %
+     - 120.8
+     - 45.7
+     - 50.4
+     - 682.8
+     - 19.6
      - 0
-     - 280
+     - 298
      - passed
    * - ``jettime_eta``
-     - 33,297
-     - 38,001
-     - 4,530
-     - 44.3 %
-     - 105.3
-     - 27.0
-     - 51.2
-     - 130.1
-     - 19.1
+     - 33,282
+     - 38,106
+     - 4,515
+     - 44.4 %
+     - 105.1
+     - 12.7
+     - 44.5
+     - 130.4
+     - 18.6
      - 0
-     - 267
+     - 306
      - passed
    * - ``jettime_seeds``
      - 5,683
@@ -529,7 +593,7 @@ is that of the whole top, synthesis included.
      - 880.4
      - 18.2
      - 0
-     - 140
+     - 150
      - passed
    * - ``jettime_calc``
      - 39,850
@@ -542,20 +606,20 @@ is that of the whole top, synthesis included.
      - 687.0
      - 16.9
      - 0
-     - 182
+     - 248
      - passed
    * - ``jettime_edge``
-     - 19,077
-     - 68,995
-     - 7,310
-     - 27.6 %
+     - 19,079
+     - 79,442
+     - 8,333
+     - 31.4 %
      - 167.0
-     - 109.3
-     - 67.8
-     - 171.5
-     - 93.6
+     - 108.4
+     - 86.1
+     - 171.2
+     - 101.4
      - 0
-     - 258
+     - 257
      - passed
    * - ``jettime_lane``
      - 85,943
@@ -568,59 +632,59 @@ is that of the whole top, synthesis included.
      - 863.4
      - 10.8
      - 0
-     - 424
+     - 636
      - passed
    * - ``mon_slice``
-     - 1,980
-     - 4,267
-     - 3,262
-     - 42.1 %
+     - 1,979
+     - 4,357
+     - 3,271
+     - 42.2 %
      - 92.2
-     - 67.3
-     - 49.0
-     - 150.3
-     - 15.7
+     - 65.7
+     - 49.4
+     - 149.6
+     - 15.4
      - 0
-     - 90
+     - 135
      - passed
    * - ``mon_hist``
-     - 33,613
-     - 72,650
-     - 58,327
-     - 41.9 %
+     - 33,677
+     - 75,611
+     - 58,628
+     - 42.1 %
      - 377.4
-     - 373.4
-     - 52.5
-     - 853.8
-     - 12.6
+     - 84.0
+     - 58.9
+     - 743.0
+     - 12.0
      - 0
-     - 367
+     - 1188
      - passed
    * - ``mon_spy``
-     - 4,801
-     - 10,947
-     - 30,477
-     - 40.8 %
-     - 277.5
-     - 269.1
-     - 76.4
-     - 638.3
-     - 14.6
+     - 6,377
+     - 13,793
+     - 30,836
+     - 40.9 %
+     - 278.6
+     - 248.4
+     - 87.6
+     - 685.8
+     - 18.3
      - 0
-     - 151
+     - 242
      - passed
    * - ``mon_small``
-     - 8,455
-     - 16,179
-     - 19,351
-     - 41.4 %
-     - 220.4
-     - 457.3
-     - 62.4
-     - 795.2
-     - 14.8
+     - 9,551
+     - 17,758
+     - 19,585
+     - 41.5 %
+     - 221.3
+     - 289.1
+     - 63.9
+     - 732.0
+     - 14.4
      - 0
-     - 118
+     - 236
      - passed
 
 Every die is square. Every top meets every check, every net is routed, and the flow wrote
@@ -687,11 +751,21 @@ Failures and fixes
 slice register. The clock reaches the registers 480 ps (WC) after ``clk_i`` while an input
 may change 100 ps after the edge, so hold repair delayed every short path from an input
 with chains of hold buffers shared between slices. The unit then registered t0 once at its
-edge and passed. With the second hold repair of ``syn/cts_hold.tcl`` the same effect came
+edge and passed. With the vertex time that register gave way to the event-time register,
+which the receiver's readout loads. With the second hold repair of ``syn/cts_hold.tcl`` the same effect came
 back on the cell valid bits, which the LUT agent takes into its slice mask register. The
 unit alone ended 22.0 ps short of setup at WC behind a chain of 17 hold buffers on
 ``cell_i``. In the top those inputs come from the receiver's registers, so ``tcorr`` is now
 laid out through ``tsk_tcorr_layout``, which registers every input, and meets every check.
+
+``jettime_edge`` failed in release 1.2 at clock tree synthesis, when the vertex time added
+one bit to its crossing contexts. Its tree came out at 311 to 313 ps at WC, and hold repair
+stopped at its cap of 60 % with 7,245 endpoints still short (``RSZ-0060``). The same had
+happened when its term enables were split in release 1.1.1. Its hold repair may now add
+buffers up to 100 % of the design, the most the repair takes, and the top passes with
+79,442 cells after layout, against 68,995 in release 1.1. Its 9,000 registered inputs each
+need a chain of hold buffers, which the port clock 150 ps late does not cover at that tree
+depth.
 
 ``out`` first failed with 456 router violations (449 on M4, 18 shorts) along the pin
 edges of the ``fakeregfile_128x64`` macros of ``u_frames``. The extraction then refused the
@@ -778,12 +852,11 @@ top works in ``build/signoff/equiv/<name>/``, and its result line gives the verd
 layout's verdict, the cells of synthesis and of the routed netlist, the physical-only cells
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
-The table gives the layouts of the Results section, checked in place with ``make equiv
-PNR_DIR=<folder>/pnr`` on the final RTL, three tops at a time on one thread each. The rows
-of the eight tops laid out again come from their own layout folders. Cells of
-synthesis are those of the rerun, and routed cells count every instance of the final
-netlist. No physical-only cell was found in any final netlist. Times are wall times on a
-shared machine.
+The table gives the layouts of the Results section, checked in place with ``make equiv``
+on the final RTL, three tops at a time on one thread each. The row of ``mon_hist`` comes from
+the folder of its layout. Cells of synthesis are those of the rerun, and routed cells count
+every instance of the final netlist. No physical-only cell was found in any final netlist.
+Times are wall times on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -796,177 +869,177 @@ shared machine.
      - result
    * - ``classify``
      - ``tsk_classify``
-     - 5,418
-     - 11,649
-     - 9
+     - 5,492
+     - 11,364
+     - 11
      - proved
    * - ``ctrl``
      - ``tsk_ctrl``
-     - 5,722
-     - 8,818
-     - 17
+     - 5,868
+     - 9,026
+     - 16
      - proved
    * - ``xchg``
      - ``tsk_xchg``
-     - 11,454
-     - 22,193
-     - 10
+     - 11,536
+     - 22,391
+     - 9
      - proved
    * - ``out``
      - ``tsk_out``
-     - 12,786
-     - 20,426
-     - 149
+     - 12,997
+     - 20,162
+     - 109
      - proved
    * - ``sort``
      - ``tsk_sort``
-     - 28,402
-     - 38,179
-     - 50
+     - 28,432
+     - 37,889
+     - 33
      - proved
    * - ``tcorr``
      - ``tsk_tcorr_layout``
-     - 14,448
-     - 48,197
-     - 14
+     - 14,347
+     - 43,467
+     - 21
      - proved
    * - ``rx_lane``
      - ``tsk_rx_lane``
      - 4,629
      - 6,610
-     - 8
+     - 6
      - proved
    * - ``rx_vtx``
      - ``tsk_rx_vtx``
-     - 505
-     - 983
-     - 3
+     - 542
+     - 1,068
+     - 2
      - proved
    * - ``acc_lane``
      - ``tsk_acc_lane``
      - 14,989
      - 24,584
-     - 36
+     - 25
      - proved
    * - ``acc_small``
      - ``tsk_acc_layout``, ``BuiltLanes=1``
-     - 21,493
-     - 31,895
-     - 58
+     - 21,484
+     - 31,781
+     - 34
      - proved
    * - ``rx_small``
      - ``tsk_rx_layout``, ``BuiltLanes=4``
-     - 21,041
-     - 33,015
-     - 45
+     - 21,455
+     - 33,483
+     - 42
      - proved
    * - ``weight_slice``
      - ``tsk_weight_slice``
      - 2,822
      - 4,186
-     - 9
+     - 6
      - proved
    * - ``weight_lut``
      - ``tsk_weight_lut``
      - 209
      - 404
-     - 5
+     - 3
      - proved
    * - ``weight_small``
      - ``tsk_weight``, ``BuiltSlices=4``
-     - 13,144
-     - 20,717
-     - 34
+     - 13,136
+     - 18,461
+     - 26
      - proved
    * - ``jetfind_strip``
      - ``tsk_jetfind_strip``
      - 26,771
      - 39,468
-     - 148
+     - 100
      - proved
    * - ``jetfind_seed``
      - ``tsk_jetfind_seed``
      - 23,685
      - 36,006
-     - 73
+     - 40
      - proved
    * - ``jetfind_pileup``
      - ``tsk_jetfind_pileup``
      - 18,151
      - 30,349
-     - 56
+     - 25
      - proved
    * - ``jetfind_compact``
      - ``tsk_jetfind_compact``
      - 12,015
      - 18,594
-     - 30
+     - 19
      - proved
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=8``
-     - 24,588
-     - 34,827
-     - 95
+     - 24,525
+     - 34,901
+     - 48
      - proved
    * - ``jettime_strip``
      - ``tsk_jettime_strip``, ``Cols=2``
-     - 37,830
-     - 51,444
-     - 115
+     - 38,475
+     - 55,410
+     - 46
      - proved
    * - ``jettime_eta``
      - ``tsk_jettime_eta``, ``Cols=2``
-     - 33,297
-     - 38,001
-     - 96
+     - 33,282
+     - 38,106
+     - 36
      - proved
    * - ``jettime_seeds``
      - ``tsk_jettime_seeds_layout``
      - 5,683
      - 7,623
-     - 7
+     - 3
      - proved
    * - ``jettime_calc``
      - ``tsk_jettime_calc``
      - 39,850
      - 62,011
-     - 83
+     - 35
      - proved
    * - ``jettime_edge``
      - ``tsk_jettime_edge``
-     - 19,077
-     - 68,995
-     - 16
+     - 19,079
+     - 79,442
+     - 4
      - proved
    * - ``jettime_lane``
      - ``tsk_jettime_lane``
      - 85,943
      - 161,053
-     - 100
+     - 71
      - proved
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
-     - 1,980
-     - 4,267
-     - 6
+     - 1,979
+     - 4,357
+     - 2
      - proved
    * - ``mon_hist``
      - ``tsk_mon_hist``
-     - 33,613
-     - 72,650
-     - 77
+     - 33,677
+     - 75,611
+     - 19
      - proved
    * - ``mon_spy``
      - ``tsk_mon_spy_layout``, ``BuiltLanes=2``
-     - 4,801
-     - 10,947
-     - 18
+     - 6,377
+     - 13,793
+     - 8
      - proved
    * - ``mon_small``
      - ``tsk_monitor_layout``, ``BuiltLanes=2``, ``SpyDepth=16``
-     - 8,455
-     - 16,179
-     - 41
+     - 9,551
+     - 17,758
+     - 16
      - proved
 
 Every proof above holds on the routed netlist as a whole, macros at their pins. The
