@@ -124,8 +124,9 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on a clean
-clone, over the 13 unit testbenches and 39 top-level tests, three of them on a chip of four
-blocks. Every test passed, and the run passed.
+clone of release 1.2, over the 13 unit testbenches and 49 top-level tests, three of them on
+a chip of four blocks, with every block of those three counted. Every test passed, and the
+run passed.
 
 .. list-table::
    :header-rows: 1
@@ -138,31 +139,31 @@ blocks. Every test passed, and the run passed.
      - 100% (27/27)
      - 100% (34/34)
    * - ``rtl/classify``
-     - 100% (25/25)
+     - 100% (27/27)
      - 100% (40/40)
    * - ``rtl/common``
      - 100% (13/13)
      - 100% (20/20)
    * - ``rtl/ctrl``
      - 100% (67/67)
-     - 99.4% (165/166)
+     - 99.4% (167/168)
    * - ``rtl/jetfind``
      - 100% (71/71)
      - 100% (48/48)
    * - ``rtl/jettime``
-     - 100% (89/89)
-     - 100% (108/108)
+     - 100% (92/92)
+     - 100% (104/104)
    * - ``rtl/monitor``
      - 100% (98/98)
      - 99.4% (157/158)
    * - ``rtl/rx``
-     - 100% (52/52)
-     - 100% (96/96)
+     - 100% (53/53)
+     - 100% (106/106)
    * - ``rtl/sort_out``
      - 100% (109/109)
      - 100% (126/126)
    * - ``rtl/tcorr``
-     - 100% (27/27)
+     - 100% (26/26)
      - 100% (48/48)
    * - ``rtl/top``
      - 100% (6/6)
@@ -174,8 +175,8 @@ blocks. Every test passed, and the run passed.
      - 100% (10/10)
      - 100% (12/12)
    * - total
-     - 100% (618/618)
-     - 99.8% (904/906)
+     - 100% (623/623)
+     - 99.8% (912/914)
 
 Two branch points were never hit, and both are kept in the figures because they are real
 logic. They are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits (``skipped_inc`` in
@@ -190,26 +191,13 @@ not compile. The 16 corner points are bound into ``tsk_xchg``. The point
 ``c_skew_8_exchange`` is bound into ``tsk_top``, because it needs the receiver's window phase
 as well, so only the top-level tests can reach it.
 
-In that run ``make coverage`` ran beside ``make test`` on an 8-core machine that was also
-running synthesis and layouts, and the whole of ``.ci/run`` took 35 minutes. The coverage
-tests took 28 minutes of it.
+In that run ``make coverage`` ran beside ``make test`` on an 8-core machine that an
+acceptance run and one equivalence check shared for part of the time, and the whole of
+``.ci/run`` took 16 minutes. The coverage tests took 14
+minutes of it.
 
-The chip-level tests of that run counted only their first block, because all four blocks
-wrote the same coverage file. Each block now writes a file of its own. A later
-``make coverage`` that merged every block of the three chip-level tests gave the same line and
-branch figures and hit every cover point. The other three blocks add hits, most of all to the corner
-points of the exchange. In that run ``c_lane0_eta`` has 1392 hits, against 248 from the first
-blocks alone, and ``c_skew_8_exchange`` has 3780 against 1438.
-
-What is not measured
---------------------
-
-* Toggle, expression and FSM coverage. Only line and branch points are counted.
-* Functions declared in the RTL packages, which Verilator gives no points, for example the
-  register decode of ``tsk_ctrl_pkg``.
-* Continuous assignments without ``?:``, which carry no point.
-* The tests as the simulator runs them. Every figure comes from the Verilator builds, with the
-  top at ``OUT_LATENCY`` 240 and ``SPY_DEPTH`` 32 and the unit tests at seed 1.
-* The long runs outside CI (``make accept`` and ``make depth``), the mutants and the formal
-  proofs.
-* The netlists of synthesis and layout.
+Release 1.1 counted only the first block of each chip-level test, because all four blocks
+wrote the same coverage file. Each block now writes a file of its own, and the figures above
+merge all of them. On the RTL of release 1.1 the merge gave the same line and branch figures
+and added hits, most of all to the corner points of the exchange (``c_lane0_eta`` 1,392
+against 248 from the first blocks alone, ``c_skew_8_exchange`` 3,780 against 1,438).
