@@ -1932,6 +1932,20 @@ bool is_register(uint32_t a) {
          in_table(a, kEtEdge, 15) || a == kMonCtrl || a == kSpyCtrl;
 }
 
+// The banked physics registers, with the field the register tables give and where a bank
+// keeps it
+struct BankedRegister {
+  uint32_t addr, mask;
+  uint32_t Bank::*field;
+};
+
+constexpr BankedRegister kBankedRegisters[] = {
+    {kWindow, 0x3, &Bank::window},        {kSeedThr, 0x3FF, &Bank::seed_thr},
+    {kPuEn, 0x1, &Bank::pu_en},           {kT0, 0xFFFF, &Bank::t0},
+    {kEMin, 0xFFF, &Bank::e_min},         {kTMax, 0x1FFF, &Bank::t_max},
+    {kFracMin, 0x1FF, &Bank::frac_min},   {kHistShift, 0x7, &Bank::hist_shift},
+    {kVtxTimeEn, 0x1, &Bank::vtx_time_en}, {kVtxTOffset, 0xFFFF, &Bank::vtx_t_offset}};
+
 // Field of a read-write location, as the register tables give it
 uint32_t field_mask(uint32_t a) {
   switch (a) {
@@ -1939,29 +1953,12 @@ uint32_t field_mask(uint32_t a) {
       return 0x3F;
     case kOrbitLen:
     case kRecover:
-    case kEMin:
       return 0xFFF;
-    case kWindow:
-      return 0x3;
-    case kSeedThr:
-      return 0x3FF;
-    case kPuEn:
-      return 0x1;
-    case kT0:
-      return 0xFFFF;
-    case kTMax:
-      return 0x1FFF;
-    case kFracMin:
-      return 0x1FF;
-    case kHistShift:
-      return 0x7;
-    case kVtxTimeEn:
-      return 0x1;
-    case kVtxTOffset:
-      return 0xFFFF;
     default:
       break;
   }
+  for (const auto& r : kBankedRegisters)
+    if (r.addr == a) return r.mask;
   if (in_table(a, kZEdge, 15)) return 0xFFF;
   if (in_table(a, kEtEdge, 15)) return 0x1FFFF;
   if (in_table(a, kOffset, kOffsetEntries) || in_table(a, kWeight, kWeightEntries)) return 0xFFFF;
@@ -1974,30 +1971,8 @@ uint32_t field_mask(uint32_t a) {
 
 // The field of a bank that a banked register or LUT entry holds
 uint32_t* bank_field(Bank& b, uint32_t a) {
-  switch (a) {
-    case kWindow:
-      return &b.window;
-    case kSeedThr:
-      return &b.seed_thr;
-    case kPuEn:
-      return &b.pu_en;
-    case kT0:
-      return &b.t0;
-    case kEMin:
-      return &b.e_min;
-    case kTMax:
-      return &b.t_max;
-    case kFracMin:
-      return &b.frac_min;
-    case kHistShift:
-      return &b.hist_shift;
-    case kVtxTimeEn:
-      return &b.vtx_time_en;
-    case kVtxTOffset:
-      return &b.vtx_t_offset;
-    default:
-      break;
-  }
+  for (const auto& r : kBankedRegisters)
+    if (r.addr == a) return &(b.*r.field);
   if (in_table(a, kZEdge, 15)) return &b.z_edge[(a - kZEdge) / 4];
   if (in_table(a, kEtEdge, 15)) return &b.et_edge[(a - kEtEdge) / 4];
   if (in_table(a, kOffset, kOffsetEntries)) return &b.offset[(a - kOffset) / 4];
