@@ -754,8 +754,8 @@ crossing of the old bank has been sent (``OUT_LATENCY + 11`` cycles after that c
 launch), writes to banked registers and LUTs are held with ``pready_o`` low, and
 ``STATUS.HOLD`` is high. Reads, and writes to other registers, are not held.
 
-The bank a write goes to is fixed when the write is accepted, which is the cycle of its
-setup phase. A LUT write accepted just before a swap still lands in the bank that was then
+The bank a write goes to, and whether it is held, are fixed when the write is accepted,
+which is the cycle of its setup phase. A LUT write accepted just before a swap still lands in the bank that was then
 the shadow bank, even if it completes after the swap.
 
 While the block is not synchronized, writes go to both banks, so the first crossing after
@@ -1110,9 +1110,35 @@ PSLVERR.
 Wait states and errors
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Register accesses complete with no wait state. LUT, histogram and spy accesses (the spy
-memory and ``SPY_STICKY0`` and ``SPY_STICKY1``, which the monitor holds), and held writes,
-insert wait states. ``pready_o`` is low while the block is in reset.
+The block registers ``paddr_i``, ``pwrite_i``, ``pwdata_i``, ``pstrb_i`` and ``pprot_i`` in the
+setup phase and decodes the access only from those registers, in the first access cycle. A
+register write can therefore complete in its first access cycle. A read needs one wait state,
+because its data leaves from a register: the register is selected in the first access cycle
+and its value is returned in the second. Every check below is made in the first access
+cycle, with the state of the block in that cycle, and a read returns the value that the
+register holds in that cycle. ``pready_o`` is low while the block is in reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - access
+     - ``pready_o`` high in
+   * - a write to a register, or any write that ends with PSLVERR
+     - the first access cycle
+   * - a read of a register, or any read that ends with PSLVERR
+     - the second access cycle (one wait state)
+   * - a LUT, histogram or spy access (the spy memory, ``SPY_STICKY0`` and ``SPY_STICKY1``,
+       which the monitor holds)
+     - the cycle after the owning unit has served it. The request leaves at the end of the
+       first access cycle, so such an access takes at least two wait states
+   * - a held write
+     - as above, counted from the end of its hold
+
+A master may keep ``psel_i`` high between transfers, so that the setup phase of the next
+access is the cycle after ``pready_o`` was high. An access whose setup phase is the first
+cycle served after reset (edge 3, see Reset and synchronization) takes the same wait states
+as any other.
 
 An access ends with ``pslverr_o`` high, and has no effect, when:
 
@@ -1140,7 +1166,8 @@ Requests that meet
 
 A register write acts in the cycle in which its access completes (``psel_i``, ``penable_i``
 and ``pready_o`` high). Only the bank of a banked write is fixed earlier, when the write is
-accepted, as stated above. "The same cycle" in the table below is the completing cycle.
+accepted, as stated above. "The same cycle" in the table below is the completing cycle,
+except where a row names the first access cycle of a read.
 
 .. list-table::
    :header-rows: 1
@@ -1151,6 +1178,12 @@ accepted, as stated above. "The same cycle" in the table below is the completing
    * - a banked write and a swap in the same cycle
      - the write was accepted before the swap, so it goes to the bank that was the shadow
        bank and is not held
+   * - a write to a register and a read of it with ``psel_i`` held high between them
+     - the read's first access cycle comes after the write has acted, so it returns the
+       written value
+   * - the first access cycle of a snapshot read and the cycle in which the snapshot
+       becomes held
+     - the read sees the snapshot held and returns its value
    * - a LUT write and a datapath read of the same LUT
      - the datapath read goes first and the write waits for a free cycle
    * - ``SNAP_REL`` and a crossing-0 launch in the same cycle
