@@ -792,7 +792,7 @@ Control and status
      - VERSION
      - RO
      - 0x00010002
-     - major 31:16, minor 15:0
+     - major 31:16, minor 15:0 of the release (see below)
    * - 0x00008
      - CTRL
      - W1S
@@ -852,6 +852,12 @@ Control and status
      - RO
      - 3564
      - 11:0 the orbit length in use
+
+``VERSION`` gives the major and minor number of the release that the block implements. A
+release that adds a register, a field or a behaviour that software can see raises the minor
+number. A patch release (a third number, such as 1.2.1) changes only timing inside the block
+or within the rules of its ports, such as the number of APB wait states, and keeps the
+``VERSION`` of the release it patches.
 
 Banked physics parameters
 ~~~~~~~~~~~~~~~~~~~~~~~~~
