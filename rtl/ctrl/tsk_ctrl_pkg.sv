@@ -177,18 +177,16 @@ package tsk_ctrl_pkg;
     logic spy_memory;
   } decode_t;
 
-  // An APB access as its setup phase decoded and checked it
+  // An APB access as its setup phase registered it, with the state a write keeps from then
   typedef struct packed {
-    logic unmapped;
-    logic denied;
-    logic held;
-    logic lut;
-    logic banked;
-    reg_e regsel;
-    logic [EdgeW-1:0] edge_index;
+    logic [AddrW-1:0] addr;
     logic write;
     logic [31:0] wdata;
-    bank_sel_e bank;
+    logic [3:0] strb;
+    logic [2:0] prot;
+    logic synced;
+    logic active_bank;
+    logic hold;
   } apb_access_t;
 
   // A register write at its completion, with the bank fixed at its setup phase
@@ -231,8 +229,8 @@ package tsk_ctrl_pkg;
   endfunction
 
   // Register read by a plain address compare, one bit per register. It selects exactly the
-  // reads that decode() finds local and the setup checks let through, but is much shallower,
-  // because the read data path starts late in the cycle at the APB ports.
+  // aligned addresses that decode() finds local, but is much shallower, so the read data mux
+  // starts early in the first access cycle.
   function automatic reg_sel_t read_select(input logic [AddrW-1:0] addr);
     reg_sel_t sel;
     sel = '0;

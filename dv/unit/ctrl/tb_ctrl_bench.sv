@@ -336,7 +336,12 @@ module tb_ctrl_bench
     bit write;
     int unsigned addr;
     int unsigned data;
+    logic [3:0] strb;
     ref_map_t map;
+    bit held;
+    int hold_end;
+    bit decided;
+    int first;
     bit error;
     int release_at;
     int unsigned rdata;
@@ -362,28 +367,43 @@ module tb_ctrl_bench
   result_t last_result;
   result_t model_result;
 
+  // Setup phase: a write takes its bank and whether it is held from here
   function automatic void accept(input int at);
-    bit misaligned;
     acc = '{default: 0};
     acc.active = 1'b1;
     acc.setup = at;
     acc.write = pwrite;
     acc.addr = 32'(paddr);
     acc.data = pwdata;
+    acc.strb = pstrb;
     acc.map = map(32'(paddr));
-    misaligned = paddr[1:0] != 2'b00;
-    acc.error = misaligned || acc.map.kind == KindNone ||
-        (pwrite && (pstrb != 4'hF || acc.map.read_only || value_refused(acc.map, pwdata))) ||
-        (acc.map.snapshot && m_snap != SnapHeld) || (acc.map.spy && (spy_capturing || spy_playing));
-    acc.release_at = at + 1;
-    if (!acc.error && pwrite && acc.map.banked && at + 1 < m_hold_until) begin
-      acc.release_at = m_hold_until;
-      n_held_writes++;
-    end
-    acc.rdata = pwrite || acc.error ? 0 : read_value(acc.map, at);
+    acc.held = pwrite && acc.map.banked && at + 1 < m_hold_until;
+    acc.hold_end = m_hold_until;
     if (!acc.map.banked) acc.bank_sel = -1;
     else if (pwrite && !m_synced) acc.bank_sel = int'(BankSelBoth);
     else acc.bank_sel = m_bank ? int'(BankSel0) : int'(BankSel1);
+  endfunction
+
+  // First access cycle: every check and the value of a read are taken here. A register or
+  // refused write completes in this cycle and a read in the next, while a LUT request leaves in
+  // the next cycle, or when the hold ends.
+  function automatic void decide(input int at);
+    bit misaligned;
+    acc.decided = 1'b1;
+    acc.first = at;
+    misaligned = acc.addr[1:0] != 2'b00;
+    acc.error = misaligned || acc.map.kind == KindNone || (acc.write &&
+        (acc.strb != 4'hF || acc.map.read_only || value_refused(acc.map, acc.data))) ||
+        (acc.map.snapshot && m_snap != SnapHeld) || (acc.map.spy && (spy_capturing || spy_playing));
+    acc.held = acc.held && !acc.error;
+    if (acc.held) begin
+      acc.release_at = acc.hold_end;
+      n_held_writes++;
+    end else begin
+      acc.release_at = acc.write && acc.map.kind == KindReg ? at : at + 1;
+    end
+    acc.rdata = acc.write || acc.error ? 0 : read_value(acc.map, at);
+    if (!acc.write && acc.map.banked) acc.bank_sel = m_bank ? int'(BankSel0) : int'(BankSel1);
   endfunction
 
   // LUT request and acknowledge of the current access
@@ -426,7 +446,8 @@ module tb_ctrl_bench
 
   // Expected completion cycle of the current access, or Never while it depends on the bus
   function automatic int done_at();
-    if (acc.error) return acc.setup + 1;
+    if (!acc.decided) return Never;
+    if (acc.error) return acc.write ? acc.first : acc.first + 1;
     if (acc.map.kind == KindReg) return acc.release_at;
     if (acc.acked) return acc.ack_cycle + 1;
     if (acc.issued) return acc.issue_cycle + LutTimeout;
@@ -564,8 +585,9 @@ module tb_ctrl_bench
 
       // Setup phase, or an access phase left over from a reset
       if (psel && !acc.active) accept(cycle);
+      else if (acc.active && !acc.decided) decide(cycle);
 
-      if (acc.active && !acc.error && acc.map.kind == KindLut) check_lut(cycle);
+      if (acc.decided && !acc.error && acc.map.kind == KindLut) check_lut(cycle);
       else check(!lut_req.valid, "LUT request without a LUT access");
 
       // Completion

@@ -19,6 +19,7 @@ localparam logic [19:0] AddrEMin = 20'h00110;
 localparam logic [19:0] AddrFracMin = 20'h00118;
 localparam logic [19:0] AddrVtxTimeEn = 20'h00120;
 localparam logic [19:0] AddrVtxTOffset = 20'h00124;
+localparam logic [19:0] AddrZEdge = 20'h00140;
 localparam logic [19:0] AddrMonCtrl = 20'h30000;
 localparam logic [19:0] AddrSnapOrbit = 20'h30004;
 localparam logic [19:0] AddrSnapSkipped = 20'h30008;
@@ -113,7 +114,7 @@ task automatic test_first_cycle();
   bc0_pulses.push_back(first);
   drv.rst_n = 1'b1;
   apb(1'b0, AddrId, 32'h0, 4'h0, data, error, aborted);
-  check(last_result.setup == first && last_result.done == first + 1, $sformatf(
+  check(last_result.setup == first && last_result.done == first + 2, $sformatf(
         "first access set up at %0d and done at %0d, reset left at %0d",
         last_result.setup,
         last_result.done,
@@ -192,8 +193,8 @@ task automatic test_first_cycle_write();
         first
         ));
   expect_read(AddrIrqEn, 32'h2D, "IRQ_EN read at once after a first-cycle write");
-  check(last_result.setup == first + 2 && last_result.done == first + 3,
-        "read set up in the cycle after the write completed");
+  check(last_result.setup == first + 2 && last_result.done == first + 4,
+        "read set up in the cycle after the write completed, with one wait state");
 
   reset_block(first);
   write_reg(BaseWeight + 4 * 9, 32'h1234_BEEF);
@@ -235,8 +236,8 @@ task automatic test_reset_after_setup();
   first = now() + 1;
   drv.rst_n = 1'b1;
   expect_read(AddrId, IdValue, "ID read set up in the first cycle after reset");
-  check(last_result.setup == first && last_result.done == first + 1,
-        "ID read after a reset that cut a refused write is done at once");
+  check(last_result.setup == first && last_result.done == first + 2,
+        "ID read after a reset that cut a refused write takes one wait state");
 
   rsp_silent = 1'b1;
   fork
@@ -252,8 +253,8 @@ task automatic test_reset_after_setup();
   first = now() + 1;
   drv.rst_n = 1'b1;
   expect_read(AddrVersion, VersionValue, "VERSION read set up in the first cycle after reset");
-  check(last_result.setup == first && last_result.done == first + 1,
-        "VERSION read after a reset that cut a LUT read is done at once");
+  check(last_result.setup == first && last_result.done == first + 2,
+        "VERSION read after a reset that cut a LUT read takes one wait state");
 endtask
 
 task automatic test_reset_values();
@@ -484,13 +485,23 @@ endtask
 int unsigned psel_low_cycles = 0;
 always @(negedge clk) if (rst_n && !psel) psel_low_cycles++;
 
-// The access just done was set up in the cycle after `done`, and a register access takes no
-// wait state
-task automatic check_follows(inout int done, input bit register_access, input string what);
+// Wait states of an access: none for a register or refused write, one for a register or refused
+// read, and at least two for a LUT access
+typedef enum int {
+  NoWait,
+  OneWait,
+  LutWait
+} wait_e;
+
+// The access just done was set up in the cycle after `done`, with the wait states of its kind
+task automatic check_follows(inout int done, input wait_e waits, input string what);
   check(last_result.setup == done + 1, $sformatf(
         "%s set up at %0d, previous access done at %0d", what, last_result.setup, done));
-  if (register_access) begin
-    check(last_result.done == last_result.setup + 1, $sformatf(
+  if (waits == LutWait) begin
+    check(last_result.done >= last_result.setup + 3, $sformatf(
+          "%s set up at %0d done at %0d", what, last_result.setup, last_result.done));
+  end else begin
+    check(last_result.done == last_result.setup + 1 + int'(waits), $sformatf(
           "%s set up at %0d done at %0d", what, last_result.setup, last_result.done));
   end
   done = last_result.done;
@@ -507,42 +518,110 @@ task automatic test_back_to_back();
   done = last_result.done;
 
   write_reg(AddrIrqEn, 32'h15);
-  check_follows(done, 1'b1, "IRQ_EN write");
+  check_follows(done, NoWait, "IRQ_EN write");
   expect_read(AddrIrqEn, 32'h15, "IRQ_EN read at once after its write");
-  check_follows(done, 1'b1, "IRQ_EN read");
+  check_follows(done, OneWait, "IRQ_EN read");
   expect_read(AddrId, IdValue, "ID");
-  check_follows(done, 1'b1, "ID read");
+  check_follows(done, OneWait, "ID read");
   expect_error(1'b0, 20'h00034, 0, 4'h0, "unmapped read between register reads");
-  check_follows(done, 1'b1, "unmapped read");
+  check_follows(done, OneWait, "unmapped read");
   expect_error(1'b1, AddrOrbitLen, 31, 4'hF, "ORBIT_LEN of 31 between register reads");
-  check_follows(done, 1'b1, "refused ORBIT_LEN write");
+  check_follows(done, NoWait, "refused ORBIT_LEN write");
   expect_read(AddrOrbitLen, TestOrbitLen, "ORBIT_LEN read at once after a refused write");
-  check_follows(done, 1'b1, "ORBIT_LEN read");
+  check_follows(done, OneWait, "ORBIT_LEN read");
+  expect_error(1'b0, AddrSnapOrbit, 0, 4'h0, "SNAP_ORBIT without snapshot");
+  check_follows(done, OneWait, "refused SNAP_ORBIT read");
+  expect_error(1'b0, AddrSnapCrossings, 0, 4'h0, "SNAP_CROSSINGS without snapshot");
+  check_follows(done, OneWait, "refused read in the monitor window");
+  expect_error(1'b1, BaseWeight + 4 * 11, 32'h1, 4'h3, "WEIGHT write with strobes 0011");
+  check_follows(done, NoWait, "refused LUT write");
 
   write_reg(AddrSeedThr, 32'h0000_01A5);
-  check_follows(done, 1'b1, "SEED_THR write");
+  check_follows(done, NoWait, "SEED_THR write");
   expect_read(AddrSeedThr, 32'h1A5, "SEED_THR read at once after its write");
-  check_follows(done, 1'b1, "SEED_THR read");
+  check_follows(done, OneWait, "SEED_THR read");
+  write_reg(AddrZEdge + 4 * 14, 32'h0000_0ABC);
+  check_follows(done, NoWait, "last z edge write");
+  expect_read(AddrZEdge + 4 * 14, 32'hABC, "last z edge read at once after its write");
+  check_follows(done, OneWait, "last z edge read");
 
   write_reg(BaseWeight + 4 * 11, 32'h1234_5678);
-  check_follows(done, 1'b0, "WEIGHT write");
+  check_follows(done, LutWait, "WEIGHT write");
   expect_read(BaseWeight + 4 * 11, 32'h5678, "WEIGHT read at once after its write");
-  check_follows(done, 1'b0, "WEIGHT read");
+  check_follows(done, LutWait, "WEIGHT read");
   expect_read(AddrVersion, VersionValue, "VERSION at once after a LUT read");
-  check_follows(done, 1'b1, "VERSION read");
+  check_follows(done, OneWait, "VERSION read");
   expect_error(1'b1, AddrId, 32'h1, 4'hF, "ID write after a register read");
-  check_follows(done, 1'b1, "refused ID write");
+  check_follows(done, NoWait, "refused ID write");
   expect_read(AddrErr, 32'h10, "ERR.4 read at once after the refused accesses");
-  check_follows(done, 1'b1, "ERR read");
+  check_follows(done, OneWait, "ERR read");
   write_reg(AddrErr, 32'h3F);
-  check_follows(done, 1'b1, "ERR clear");
+  check_follows(done, NoWait, "ERR clear");
   expect_read(AddrErr, 0, "ERR read at once after its clear");
-  check_follows(done, 1'b1, "ERR read after the clear");
+  check_follows(done, OneWait, "ERR read after the clear");
   write_reg(AddrIrqEn, 32'h0);
-  check_follows(done, 1'b1, "IRQ_EN write back to 0");
+  check_follows(done, NoWait, "IRQ_EN write back to 0");
 
   check(psel_low_cycles == low_before, $sformatf(
         "psel low in %0d cycles of the sequence", psel_low_cycles - low_before));
+endtask
+
+// Checks and read values belong to the first access cycle, not to the setup phase
+task automatic test_first_access_cycle();
+  logic [31:0] data;
+  logic [NumLanes-1:0] sticky;
+  bit error;
+  bit aborted;
+
+  section("checks and read values of the first access cycle");
+  clear_err();
+
+  // Spy memory busy in the setup phase only, then in the first access cycle only
+  fork
+    apb(1'b0, 20'h80000 + 8 * 5, 32'h0, 4'h0, data, error, aborted);
+    begin
+      drv.spy_capturing = 1'b1;
+      @(negedge clk);
+      drv.spy_capturing = 1'b0;
+    end
+  join
+  check(!error, "spy memory read with the capture ended by its first access cycle");
+  fork
+    apb(1'b0, 20'h80000 + 8 * 5, 32'h0, 4'h0, data, error, aborted);
+    begin
+      @(negedge clk);
+      drv.spy_playing = 1'b1;
+      @(negedge clk);
+      drv.spy_playing = 1'b0;
+    end
+  join
+  check(error && data == 0, "spy memory read with a playback from its first access cycle");
+  fork
+    apb(1'b1, 20'h80004 + 8 * 5, 32'h1, 4'hF, data, error, aborted);
+    begin
+      @(negedge clk);
+      drv.spy_capturing = 1'b1;
+      @(negedge clk);
+      drv.spy_capturing = 1'b0;
+    end
+  join
+  check(error && last_result.done == last_result.setup + 1,
+        "spy memory write with a capture from its first access cycle ends there with PSLVERR");
+  expect_read(AddrErr, 32'h10, "ERR.4 from the refused spy accesses");
+  clear_err();
+
+  // A register read returns the value of its first access cycle
+  sticky = NumLanes'({$urandom(), $urandom()});
+  fork
+    apb(1'b0, AddrSticky0, 32'h0, 4'h0, data, error, aborted);
+    begin
+      drv.lane_sticky = ~sticky;
+      @(negedge clk);
+      drv.lane_sticky = sticky;
+    end
+  join
+  check(!error && data == sticky[31:0], $sformatf(
+        "LANE_STICKY0 read %h, expected %h of the first access cycle", data, sticky[31:0]));
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -627,8 +706,8 @@ task automatic test_sync_and_commit();
   first = now() + 30;
   start_bc0(first, TestOrbitLen);
 
-  // Status in the cycle after the synchronizing bc0
-  setup_at(first + 1);
+  // Status in the cycle after the synchronizing bc0, which is the read's first access cycle
+  setup_at(first);
   read_status(status);
   check(status[StatusSync] && status[StatusBank] && !status[StatusCommit],
         "STATUS in the cycle after the synchronizing bc0");
@@ -693,7 +772,7 @@ task automatic test_swap_timing();
   write_reg(AddrIrqEn, 32'h0);
   check(last_result.done == last_result.setup + 1, "other register writes are not held");
   read_reg(AddrSeedThr, data);
-  check(last_result.done == last_result.setup + 1, "reads are not held");
+  check(last_result.done == last_result.setup + 2, "reads are not held");
   write_reg(AddrSeedThr, 32'h155);
   check(last_result.done == swap + OutLatency, $sformatf(
         "held write done at %0d, expected OutLatency + 11 after the last old-bank launch at %0d",
@@ -732,6 +811,16 @@ task automatic test_swap_timing();
   check(last_result.done == next_swap, "write accepted before the swap is not held");
   settle();
   check(cfg[!active].seed_thr == 10'h0F0, "write accepted before the swap in the old shadow bank");
+  wait_until(next_swap + OutLatency + 2);
+
+  // LUT write accepted in the swap cycle is not held, although its first access cycle is in the
+  // hold, and lands in the old shadow bank
+  write_reg(AddrCtrl, 32'h1);
+  next_swap += OrbitCycles;
+  setup_at(next_swap);
+  write_reg(BaseWeight + 4 * 9, 32'h9ABC);
+  check(lut_log[$].req.bank == shadow_of(!active) && last_result.done < next_swap + 20,
+        "LUT write accepted with the swap is not held and lands in the old shadow bank");
   wait_until(next_swap + OutLatency + 2);
 endtask
 
@@ -808,8 +897,9 @@ task automatic test_snapshot();
   check(status[StatusSnapPending] && !status[StatusSnapHeld], "snapshot pending while it freezes");
   expect_error(1'b0, AddrSnapOrbit, 0, 4'h0, "SNAP_ORBIT while freezing");
 
-  // Held OutLatency + 11 cycles after the launch that took it
-  setup_at(held_at - 1);
+  // Held OutLatency + 11 cycles after the launch that took it. A read sees the state of its first
+  // access cycle, one after its setup.
+  setup_at(held_at - 2);
   read_status(status);
   check(!status[StatusSnapHeld], "not held one cycle before OutLatency + 11");
   read_status(status);
@@ -853,10 +943,15 @@ task automatic test_snapshot();
   settle();
   check(release_pulses == pulses + 1, "no release pulse without a held snapshot");
 
-  // Second snapshot, held from exactly OutLatency + 11 cycles after its launch
+  // Second snapshot, read in the cycle in which it becomes held, OutLatency + 11 cycles after
+  // its launch
+  zero = next_zero(now() + 20);
+  setup_at(zero - 10);
   write_reg(AddrMonCtrl, 32'h1);
-  zero = next_zero(now() + 2);
-  setup_at(zero + FrameDone);
+  read_reg(AddrOrbit, data);
+  ended = data;
+  setup_at(zero + FrameDone - 1);
+  expect_read(AddrSnapOrbit, ended, "SNAP_ORBIT read whose first access cycle holds the snapshot");
   read_status(status);
   check(status[StatusSnapHeld], "second snapshot held at OutLatency + 11");
 
@@ -1122,7 +1217,7 @@ task automatic test_sync_corners();
   write_reg(AddrCtrl, 32'h1);
   read_reg(AddrSnapSkipped, data);
   check(last_result.setup == allowed + 1 && data == skipped + 1,
-        "SNAP_SKIPPED counts the synchronizing launch from the cycle after it");
+        "SNAP_SKIPPED counts the synchronizing launch");
   wait_until(allowed + 3);
   check(launched(allowed, sync_ctx) && sync_ctx.first && sync_ctx.bank == active,
         "COMMIT completing with the synchronizing bc0 does not flip at it");
@@ -1137,13 +1232,13 @@ task automatic test_sync_corners();
   read_reg(AddrOrbit, data);
   orbit_before = data;
   write_reg(AddrMonCtrl, 32'h1);
-  setup_at(allowed + 1);
+  setup_at(allowed);
   read_reg(AddrCrossing, data);
   check(data == 32'h0001_0000, $sformatf(
         "CROSSING %h in the cycle after the synchronizing bc0", data));
   wait_until(allowed + 3);
   check(launched(allowed, sync_ctx) && sync_ctx.snap, "snapshot taken at the synchronizing launch");
-  setup_at(allowed + FrameDone - 1);
+  setup_at(allowed + FrameDone - 2);
   read_status(status);
   check(!status[StatusSnapHeld], "not held before OutLatency + 11");
   read_status(status);
@@ -1222,7 +1317,7 @@ task automatic test_lut_refusals();
   rsp_silent = 1'b1;
   setup = now() + 1;
   expect_error(1'b0, BaseWeight, 0, 4'h0, "LUT read that no unit answers");
-  check(last_result.setup == setup && last_result.done == setup + 1 + LutTimeout,
+  check(last_result.setup == setup && last_result.done == setup + 2 + LutTimeout,
         "unanswered LUT access ends after the timeout");
   rsp_silent = 1'b0;
   clear_err();
@@ -1323,6 +1418,7 @@ initial begin
   test_register_kinds();
   test_errors();
   test_back_to_back();
+  test_first_access_cycle();
   test_unsynced_writes();
   test_sync_and_commit();
   test_swap_timing();
