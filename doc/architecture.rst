@@ -186,13 +186,16 @@ Control
 ~~~~~~~
 
 The control unit holds the crossing timer, both configuration banks and the APB slave.
-The slave decodes and checks every access in its setup phase into registers, and the access
-phase works from those registers alone. A register access therefore completes with no wait
-state while ``pready_o`` and ``pslverr_o`` come from a few gates after those registers, not
-from the address port. Accesses to the LUT, histogram and spy windows become requests on one
-LUT bus, issued at the end of the setup phase, which the owning unit serves in a cycle
-without a datapath read. The write hold after a swap and the
-waits after a resync are counted from the launches, using ``OUT_LATENCY``.
+The slave registers the address, controls and write data in the setup phase with no logic in
+front of those registers, because the APB inputs arrive late in the cycle. The shadow bank and
+the hold condition are taken in the same cycle, since a write keeps both from its acceptance.
+The first access cycle decodes and checks the registered address. A register write completes
+there, with ``pready_o`` and ``pslverr_o`` taken through the decode but not through the read
+data mux. A read registers its data and its error in the first access cycle and answers from
+those registers in the second, which costs it one wait state. Accesses to the LUT, histogram
+and spy windows become requests on one LUT bus, issued at the end of the first access cycle,
+which the owning unit serves in a cycle without a datapath read. The write hold after a swap
+and the waits after a resync are counted from the launches, using ``OUT_LATENCY``.
 
 Memories
 --------
