@@ -1139,7 +1139,8 @@ register holds in that cycle. ``pready_o`` is low while the block is in reset.
      - the cycle after the owning unit has served it. The request leaves at the end of the
        first access cycle, so such an access takes at least two wait states
    * - a held write
-     - as above, counted from the end of its hold
+     - a register write in the first cycle in which ``STATUS.HOLD`` is low. A held LUT write
+       sends its request in that cycle and completes as any LUT access
 
 A master may keep ``psel_i`` high between transfers, so that the setup phase of the next
 access is the cycle after ``pready_o`` was high. An access whose setup phase is the first
