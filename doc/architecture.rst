@@ -128,10 +128,18 @@ correction is done in a width that cannot overflow and saturated once. It subtra
 crossing's ``E`` from one register that is loaded at the crossing's first slot. A slice
 reads it a cycle after its cell, so even a cell in slot 10 reads it before the next
 crossing loads its own, and no slice needs a copy per crossing. The weighting forms
-``w``, ``w·t`` and ``w·t²`` with one multiply per stage. The accumulator keeps the five moments
-of every tower in two copies chosen by sequence parity, with a touched bit per tower so a
-crossing starts from zero without a clear pass, and forwards the running sum when
-consecutive cells hit the same tower.
+``w``, ``w·t`` and ``w·t²`` with one multiply per stage.
+
+The accumulator keeps the five moments of every tower in two copies chosen by sequence
+parity, with a touched bit per tower so a crossing starts from zero without a clear pass. A
+cell reads its tower in one cycle, adds in the next and writes the registered sum in the
+third. When a cell hits the tower of the cell just before it, the add takes that cell's sum
+from the last-sum register. When it hits the tower of the cell two before it, the read takes
+the sum being written in place of the tower. The sum is registered twice, so the register
+that feeds it back to the add does not also drive the 32 tower registers. The last cell of a
+crossing is written in the first cycle of the read-out. The touched bits that the read-out
+selects take in that cycle already count its tower, and its sum is in place when the data
+stage reads it.
 
 Jet finder and sorter
 ~~~~~~~~~~~~~~~~~~~~~

@@ -102,14 +102,25 @@ module tsk_acc_formal
     end
   end
 
-  // Readout: what the accumulator's read-out selects see of a copy, which is a tower's sum
-  // when its touched bit is set and zero otherwise
+  // Readout: a select flop takes a tower's touched bit in one cycle and the data stage reads
+  // the sum in the next, so the read-out sees the sum where the touched bit was set a cycle
+  // earlier and zero otherwise
+  logic [1:0] touched_prev_q;
+
+  always_ff @(posedge clk_i) touched_prev_q <= {touched[1][Tower], touched[0][Tower]};
+
   function automatic tower_mom_t seen(input logic copy);
-    return touched[copy][Tower] ? mom[copy][Tower] : '0;
+    return touched_prev_q[copy] ? mom[copy][Tower] : '0;
+  endfunction
+
+  // The tower as the next read finds it: the sum in the write stage, or what is stored
+  function automatic tower_mom_t current(input logic copy);
+    if (u_dut.hit[copy][Tower]) return u_dut.write_sum_q;
+    return u_dut.touched_q[copy][Tower] ? mom[copy][Tower] : '0;
   endfunction
 
   // The crossing that ended last is read out from the cycle after its slot 10 for nine
-  // cycles: the select and data stages of the eight beats
+  // cycles: the eight selects from the first cycle, and the eight data reads from the second
   logic [4:0] read_age_q;
   logic read_parity_q;
 
@@ -132,7 +143,7 @@ module tsk_acc_formal
 
   always_comb begin
     if (rst_ni) begin
-      if (read_age_q >= 5'd1 && read_age_q <= 5'(NumRowGroups + 1)) begin
+      if (read_age_q >= 5'd2 && read_age_q <= 5'(NumRowGroups + 1)) begin
         assert (seen(read_parity_q) == ref_q[read_parity_q]);
         assert (!(write && write_copy == read_parity_q));
       end
@@ -149,17 +160,23 @@ module tsk_acc_formal
       end
       if (u_dut.valid_q)
         assert (slot_q >= 5'd1 && slot_q <= 5'(LastSlot) && u_dut.copy_q == parity_q);
-      if (u_dut.forward_q) assert (u_dut.valid_q);
+      if (u_dut.write_valid_q)
+        assert (slot_q >= 5'd2 && slot_q <= 5'(CyclesPerCrossing) && u_dut.write_copy_q == parity_q);
+      if (u_dut.forward_q)
+        assert (u_dut.valid_q && u_dut.write_valid_q && u_dut.write_tower_q == u_dut.tower_q);
+      assert (u_dut.last_q == u_dut.write_sum_q);
+      if (read_age_q >= 5'd2 && read_age_q <= 5'(NumRowGroups + 1))
+        assert (touched_prev_q[read_parity_q] == u_dut.touched_q[read_parity_q][Tower]);
       for (int copy = 0; copy < 2; copy++) begin
         if (u_dut.valid_q && u_dut.copy_q == copy[0] && u_dut.tower_q == TowerIdxW'(Tower)) begin
-          assert (u_dut.base == seen(copy[0]));
-          assert (ref_q[copy].s0 == seen(copy[0]).s0 + u_dut.delta_q.s0);
-          assert (ref_q[copy].s1 == seen(copy[0]).s1 + u_dut.delta_q.s1);
-          assert (ref_q[copy].s2 == seen(copy[0]).s2 + u_dut.delta_q.s2);
-          assert (ref_q[copy].e == seen(copy[0]).e + u_dut.delta_q.e);
-          assert (ref_q[copy].e_timed == seen(copy[0]).e_timed + u_dut.delta_q.e_timed);
+          assert (u_dut.base == current(copy[0]));
+          assert (ref_q[copy].s0 == current(copy[0]).s0 + u_dut.delta_q.s0);
+          assert (ref_q[copy].s1 == current(copy[0]).s1 + u_dut.delta_q.s1);
+          assert (ref_q[copy].s2 == current(copy[0]).s2 + u_dut.delta_q.s2);
+          assert (ref_q[copy].e == current(copy[0]).e + u_dut.delta_q.e);
+          assert (ref_q[copy].e_timed == current(copy[0]).e_timed + u_dut.delta_q.e_timed);
         end else begin
-          assert (ref_q[copy] == seen(copy[0]));
+          assert (ref_q[copy] == current(copy[0]));
         end
       end
     end

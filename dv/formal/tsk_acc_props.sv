@@ -71,7 +71,9 @@ module tsk_acc_props
     end
   end
 
-  // The crossing that ended last is read out from the cycle after its slot 10 for nine cycles
+  // The crossing that ended last is read out from the cycle after its slot 10 for nine cycles.
+  // Its selects take the touched bits in the first eight, and the data stage reads the sums in
+  // the last eight.
   logic [4:0] read_age_q;
   logic read_parity_q;
   logic reading;
@@ -93,15 +95,20 @@ module tsk_acc_props
       .count_o(read_age_q)
   );
 
-  assign reading = read_age_q >= 5'd1 && read_age_q <= 5'(NumRowGroups + 1);
+  assign reading = read_age_q >= 5'd2 && read_age_q <= 5'(NumRowGroups + 1);
 
   // The readout checks below hold only while reading is high, so a slot count that never
-  // reaches slot 10 would pass them all. We check that every start opens the nine-cycle
-  // window on time and that no cell comes outside slots 0 to 9 of a crossing.
+  // reaches slot 10 would pass them all. We check that every start opens the eight-cycle
+  // window of data reads on time and that no cell comes outside slots 0 to 9 of a crossing.
   a_read_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wcell_start_i |-> ##CyclesPerCrossing reading [* NumRowGroups + 1] ##1 !reading)
+      wcell_start_i |-> ##(CyclesPerCrossing + 1) reading [* NumRowGroups] ##1 !reading)
   else $error("[%m] assertion %s failed", "a_read_window");
+
+  // Touched bits of the cycle before, as the read-out selects took them
+  logic [1:0][TowersPerLane-1:0] touched_prev_q[NumLanes];
+
+  always_ff @(posedge clk_i) touched_prev_q <= lane_touched;
 
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
     a_cell_in_crossing :
@@ -121,7 +128,7 @@ module tsk_acc_props
     for (genvar tower = 0; tower < TowersPerLane; tower++) begin : g_tower
       tower_mom_t seen;
 
-      assign seen = lane_touched[lane][read_parity_q][tower] ?
+      assign seen = touched_prev_q[lane][read_parity_q][tower] ?
           lane_mom[lane][read_parity_q][tower] : '0;
 
       a_read_sum :

@@ -241,7 +241,8 @@ module tsk_acc
     `TSK_ASSERT(a_parity, wcell_i[s].valid |-> wcell_i[s].seq_par == crossing_parity)
   end
 
-  // A copy under read-out is neither written nor cleared
+  // A copy under read-out is neither written nor cleared. Only the crossing's last cell may
+  // still be written in the first select cycle, whose select sees it through touched_o.
   logic [1:0] copy_written;
 
   always_comb begin
@@ -251,7 +252,8 @@ module tsk_acc
     end
   end
 
-  `TSK_ASSERT_NEVER(a_select_write, select_valid_q && copy_written[select_copy_q])
+  `TSK_ASSERT_NEVER(a_select_write,
+                    select_valid_q && (select_group_q != '0) && copy_written[select_copy_q])
   `TSK_ASSERT_NEVER(a_data_write, data_valid_q && copy_written[select_copy_q])
   `TSK_ASSERT_NEVER(
       a_select_clear,

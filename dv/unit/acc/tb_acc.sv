@@ -58,6 +58,9 @@ module tb_acc;
   logic [CellEW-1:0] record_energy[MaxCrossings][NumLanes][RecordsPerLane];
   int unsigned kind_seen[NumKinds];
 
+  // Cells of one lane that hit the tower of the cell one or two before, by copy and distance
+  int unsigned repeat_seen[2][2];
+
   int unsigned passed;
   int unsigned failed;
   int unsigned cycle;
@@ -158,6 +161,14 @@ module tb_acc;
           end
         end
       endcase
+
+      for (int unsigned r = 1; r < record_count[index][l]; r++) begin
+        for (int unsigned d = 1; d <= 2 && d <= r; d++) begin
+          if (record_tower[index][l][r] == record_tower[index][l][r-d]) begin
+            repeat_seen[crossing_ctx[index].seq[0]][d-1]++;
+          end
+        end
+      end
     end
   endfunction
 
@@ -424,6 +435,14 @@ module tb_acc;
           "%0d beats for %0d crossings", beats, launched - 1));
     for (int unsigned kind = 0; kind < NumKinds; kind++) begin
       check(kind_seen[kind] != 0, $sformatf("kind %0d never driven", kind));
+    end
+    for (int unsigned copy = 0; copy < 2; copy++) begin
+      for (int unsigned d = 1; d <= 2; d++) begin
+        check(repeat_seen[copy][d-1] != 0, $sformatf(
+              "copy %0d never saw a tower repeat %0d cells apart", copy, d));
+      end
+      $display("tb_acc: copy %0d, tower repeats 1 and 2 cells apart: %0d, %0d", copy,
+               repeat_seen[copy][0], repeat_seen[copy][1]);
     end
 
     $display("tb_acc: %0d crossings, %0d beats", launched, beats);
