@@ -127,8 +127,12 @@ length tables (only the entries of its lanes and rings) and of the weight table.
 correction is done in a width that cannot overflow and saturated once. It subtracts the
 crossing's ``E`` from one register that is loaded at the crossing's first slot. A slice
 reads it a cycle after its cell, so even a cell in slot 10 reads it before the next
-crossing loads its own, and no slice needs a copy per crossing. The weighting forms
-``w``, ``w·t`` and ``w·t²`` with one multiply per stage.
+crossing loads its own, and no slice needs a copy per crossing.
+
+The weighting forms ``w·t`` and ``w·t²`` from their partial product rows, one row per bit of
+``t`` or ``t²``. One stage reduces the rows to two carry-save rows and adds their low half,
+and the next stage adds the high half with its carry, so neither stage holds a whole carry
+chain.
 
 The accumulator keeps the five moments of every tower in two copies chosen by sequence
 parity, with a touched bit per tower so a crossing starts from zero without a clear pass. A

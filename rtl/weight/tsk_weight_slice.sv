@@ -2,8 +2,9 @@
 //
 // The weight comes from the slice's copy of the table at {bank, energy}. The energy cut
 // drops a cell, while a saturated or out-of-time cell keeps its energy with a zero weight.
-// The products w*t and w*t*t are built from narrow pieces of t and t*t over two stages, and
-// the slice takes five cycles from corr_i to wcell_o.
+// The products w*t and w*t*t are summed from their partial product rows. One stage reduces
+// them to two carry-save rows and adds the low half of those, and the next adds the high
+// half. The slice takes five cycles from corr_i to wcell_o.
 module tsk_weight_slice
   import tsk_pkg::*;
 #(
@@ -31,13 +32,21 @@ module tsk_weight_slice
   localparam int unsigned WeightWords = 2 * WeightEntries;
   localparam int unsigned SquareW = 2 * TCorrW - 1;
   localparam int unsigned ProductW = 2 * TCorrW;
-  localparam int unsigned TimeLowW = 7;
-  localparam int unsigned TimeHighW = TCorrW - TimeLowW;
   localparam int unsigned NumFactors = 6;
 
+  // Rows of w*t: one per magnitude bit of t, the sign bit's row inverted and its carry of one
+  localparam int unsigned TimeRows = TCorrW + 1;
+
+  typedef logic [WtW:0] weighted_t;
   typedef logic [Wt2W-1:0] wide_t;
 
-  // Offsets of the pieces of t*t that w is multiplied by
+  // Bits of each product added in stage 4, about half, which splits its carry chain evenly
+  // between the stages
+  localparam int unsigned WeightedLowW = $bits(weighted_t) / 2;
+  localparam int unsigned SquaredLowW = Wt2W / 2;
+
+  // First row of each group of rows that shares a copy of w, for w*t and for w*t*t
+  localparam int unsigned TimeCuts[3] = '{0, 7, TimeRows};
   localparam int unsigned SquareCuts[5] = '{0, 8, 16, 21, SquareW};
 
   // The depth is not needed past the time correction
@@ -126,14 +135,13 @@ module tsk_weight_slice
   logic valid3_q;
   logic [WeightW-1:0] weight3_q;
 
-  // Each product gets its own copy of the weight, kept apart in synthesis, so that no copy
-  // drives more than one multiplier
+  // Each group of partial product rows gets its own copy of the weight, kept apart in
+  // synthesis, so that no copy drives more than eight rows
   (* keep *) logic [NumFactors-1:0][WeightW-1:0] factor3_q;
   logic lane_odd3_q;
   logic [TowerIdxW-1:0] tower3_q;
   logic [CellEW-1:0] energy3_q;
-  logic [TimeHighW-1:0] time_high3_q;
-  (* keep *) logic [1:0][TimeLowW-1:0] time_low3_q;
+  tcorr_t time3_q;
   logic [SquareW-1:0] square3_q;
   logic seq_par3_q;
 
@@ -148,34 +156,67 @@ module tsk_weight_slice
     lane_odd3_q <= lane_odd2_q;
     tower3_q <= tower2_q;
     energy3_q <= energy2_q;
-    time_high3_q <= time2_q[TCorrW-1:TimeLowW];
-    for (int h = 0; h < 2; h++) time_low3_q[h] <= time2_q[TimeLowW-1:0];
-    square3_q  <= square2_q;
+    time3_q <= time2_q;
+    square3_q <= square2_q;
     seq_par3_q <= seq_par2_q;
   end
 
-  // Stage 4: w*t in two pieces of t, and w*t*t in four pieces of t*t. The low piece of t
-  // has a kept copy for each byte of w, which halves the load on each bit.
-  logic [WeightW+TimeLowW-1:0] weighted_low3;
-  logic signed [WeightW+TimeHighW:0] weighted_high3;
-  logic [3:0][WeightW+7:0] squared3;
+  // Stage 4: partial product rows, reduced to carry-save rows, and the low half added. The
+  // sign bit of t weighs -4096, so its row is w*4096 inverted with a one added in a row of
+  // its own.
+  weighted_t [TimeRows-1:0] time_rows3;
+  wide_t [SquareW-1:0] square_rows3;
+  weighted_t [1:0] weighted3;
+  wide_t [1:0] squared3;
 
-  assign weighted_low3 = ((WeightW + TimeLowW)'(factor3_q[0][WeightW-1:8] * time_low3_q[1]) << 8) +
-      (WeightW + TimeLowW)'(factor3_q[0][7:0] * time_low3_q[0]);
-  assign weighted_high3 = $signed({1'b0, factor3_q[1]}) * $signed(time_high3_q);
-
-  for (genvar p = 0; p < 4; p++) begin : g_square_piece
-    localparam int unsigned Lo = SquareCuts[p];
-    localparam int unsigned Width = SquareCuts[p+1] - SquareCuts[p];
-
-    assign squared3[p] = (WeightW + 8)'(factor3_q[2+p]) * (WeightW + 8)'(square3_q[Lo+:Width]);
+  for (genvar p = 0; p < 2; p++) begin : g_time_group
+    for (genvar i = TimeCuts[p]; i < TimeCuts[p+1]; i++) begin : g_row
+      if (i < TCorrW - 1) begin : g_magnitude
+        assign time_rows3[i] = time3_q[i] ? weighted_t'(factor3_q[p]) << i : '0;
+      end else if (i == TCorrW - 1) begin : g_sign
+        assign time_rows3[i] = time3_q[i] ? ~(weighted_t'(factor3_q[p]) << i) : '0;
+      end else begin : g_sign_carry
+        assign time_rows3[i] = weighted_t'(time3_q[TCorrW-1]);
+      end
+    end
   end
+
+  for (genvar p = 0; p < 4; p++) begin : g_square_group
+    for (genvar i = SquareCuts[p]; i < SquareCuts[p+1]; i++) begin : g_row
+      assign square_rows3[i] = square3_q[i] ? wide_t'(factor3_q[2+p]) << i : '0;
+    end
+  end
+
+  tsk_weight_carry_save #(
+      .Rows (TimeRows),
+      .Width($bits(weighted_t))
+  ) u_weighted_rows (
+      .row_i(time_rows3),
+      .row_o(weighted3)
+  );
+
+  tsk_weight_carry_save #(
+      .Rows (SquareW),
+      .Width(Wt2W)
+  ) u_squared_rows (
+      .row_i(square_rows3),
+      .row_o(squared3)
+  );
+
+  logic [WeightedLowW:0] weighted_low3;
+  logic [ SquaredLowW:0] squared_low3;
+
+  assign weighted_low3 = (WeightedLowW + 1)'(weighted3[0][WeightedLowW-1:0]) +
+      (WeightedLowW + 1)'(weighted3[1][WeightedLowW-1:0]);
+  assign squared_low3 = (SquaredLowW + 1)'(squared3[0][SquaredLowW-1:0]) +
+      (SquaredLowW + 1)'(squared3[1][SquaredLowW-1:0]);
 
   logic valid4_q;
   logic [WeightW-1:0] weight4_q;
-  logic [WeightW+TimeLowW-1:0] weighted_low4_q;
-  logic signed [WeightW+TimeHighW:0] weighted_high4_q;
-  logic [3:0][WeightW+7:0] squared4_q;
+  logic [WeightedLowW:0] weighted_low4_q;
+  logic [1:0][WtW:WeightedLowW] weighted_high4_q;
+  logic [SquaredLowW:0] squared_low4_q;
+  logic [1:0][Wt2W-1:SquaredLowW] squared_high4_q;
   logic lane_odd4_q;
   logic [TowerIdxW-1:0] tower4_q;
   logic [CellEW-1:0] energy4_q;
@@ -189,31 +230,27 @@ module tsk_weight_slice
   always_ff @(posedge clk_i) begin
     weight4_q <= weight3_q;
     weighted_low4_q <= weighted_low3;
-    weighted_high4_q <= weighted_high3;
-    squared4_q <= squared3;
+    squared_low4_q <= squared_low3;
+    for (int r = 0; r < 2; r++) begin
+      weighted_high4_q[r] <= weighted3[r][WtW:WeightedLowW];
+      squared_high4_q[r]  <= squared3[r][Wt2W-1:SquaredLowW];
+    end
     lane_odd4_q <= lane_odd3_q;
     tower4_q <= tower3_q;
     energy4_q <= energy3_q;
     seq_par4_q <= seq_par3_q;
   end
 
-  // Stage 5: the pieces joined, and the output register
+  // Stage 5: the high half added with the carry of the low half, and the output register
   logic signed [WtW:0] weighted4;
   wide_t squared4;
 
-  assign weighted4 = ((WtW + 1)'(weighted_high4_q) <<< TimeLowW) + (WtW + 1)'(weighted_low4_q);
-
-  tsk_add4 #(
-      .Width(Wt2W)
-  ) u_squared (
-      .term_i({
-        wide_t'(squared4_q[3]) << SquareCuts[3],
-        wide_t'(squared4_q[2]) << SquareCuts[2],
-        wide_t'(squared4_q[1]) << SquareCuts[1],
-        wide_t'(squared4_q[0]) << SquareCuts[0]
-      }),
-      .sum_o(squared4)
-  );
+  assign weighted4[WeightedLowW-1:0] = weighted_low4_q[WeightedLowW-1:0];
+  assign weighted4[WtW:WeightedLowW] = weighted_high4_q[0] + weighted_high4_q[1] +
+      (WtW + 1 - WeightedLowW)'(weighted_low4_q[WeightedLowW]);
+  assign squared4[SquaredLowW-1:0] = squared_low4_q[SquaredLowW-1:0];
+  assign squared4[Wt2W-1:SquaredLowW] = squared_high4_q[0] + squared_high4_q[1] +
+      (Wt2W - SquaredLowW)'(squared_low4_q[SquaredLowW]);
 
   logic valid5_q;
   logic timed5_q;
@@ -256,5 +293,17 @@ module tsk_weight_slice
   `TSK_ASSERT_NEVER(a_lut_collision, valid1_q && lut_en_i)
   `TSK_ASSERT(a_square_sign, valid1_q |-> !square1[ProductW-1])
   `TSK_ASSERT(a_weighted_range, valid4_q |-> weighted4[WtW] == weighted4[WtW-1])
+
+`ifndef SYNTHESIS
+  // The carry-save rows hold the exact products
+  weighted_t weighted_exact3;
+  wide_t squared_exact3;
+
+  assign weighted_exact3 = weighted_t'($signed({1'b0, weight3_q}) * time3_q);
+  assign squared_exact3  = wide_t'(weight3_q) * wide_t'(square3_q);
+
+  `TSK_ASSERT(a_weighted_rows, valid3_q |-> weighted3[0] + weighted3[1] == weighted_exact3)
+  `TSK_ASSERT(a_squared_rows, valid3_q |-> squared3[0] + squared3[1] == squared_exact3)
+`endif
 
 endmodule
