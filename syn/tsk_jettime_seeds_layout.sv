@@ -1,7 +1,7 @@
 // Seed maps of jet timing for layout, with registered lookup ports
 //
 // The seed lookup is combinational from its row inputs to its seed outputs, and in the unit it
-// sits between the eta stage's row count and its capture registers. Laid out alone, that path
+// sits between the eta stage's row count and its seed registers. Laid out alone, that path
 // would take the input and output delays of the block's ports together, so the wrapper
 // registers the lookup on both sides.
 module tsk_jettime_seeds_layout

@@ -2,8 +2,9 @@
 //
 // Each beat brings strip rows 3t to 3t+2. Accumulator u holds row 3t + u - 4, takes the
 // beat rows within h of it and moves down three places per beat, so a row is finished when
-// the beat reaches row r + h. The three rows finished in a beat are picked at the seeds of
-// the crossing's map, at most one per 2 x 2 block, and registered for the capture banks.
+// the beat reaches row r + h. The three rows finished in a beat are registered with their
+// seeds from the crossing's map, and a cycle later the seed of every 2 x 2 block picks its
+// column into the capture registers.
 module tsk_jettime_eta
   import tsk_pkg::*;
   import tsk_jettime_pkg::*;
@@ -97,6 +98,34 @@ module tsk_jettime_eta
     assign done_row_o[s] = row_index_t'(3 * beat_i.group) + row_index_t'(s) - row_index_t'(half);
   end
 
+  // Finished rows and their seeds. The odd-column seed steers a whole moment word in the
+  // pick, so it is registered once per word slice and kept apart.
+  logic done_valid_q;
+  logic done_last_q;
+  seq_t done_seq_q;
+  row_index_t [RowsPerGroup-1:0] done_row_q;
+  logic [RowsPerGroup-1:0][Cols-1:0] done_seeds_q;
+  jet_mom_t [RowsPerGroup-1:0][Cols-1:0] done_q;
+  (* keep *) mom_en_t [RowsPerGroup-1:0][Cols/2-1:0] odd_seed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) done_valid_q <= 1'b0;
+    else done_valid_q <= valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    done_last_q  <= beat_i.group == 3'(NumRowGroups - 1);
+    done_seq_q   <= beat_i.seq;
+    done_row_q   <= done_row_o;
+    done_seeds_q <= done_seeds_i;
+    done_q       <= done;
+    for (int unsigned s = 0; s < RowsPerGroup; s++) begin
+      for (int unsigned j = 0; j < Cols / 2; j++) begin
+        odd_seed_q[s][j] <= {MomSlices{done_seeds_i[s][2*j+1]}};
+      end
+    end
+  end
+
   // Seed pick
   logic capture_valid_q;
   logic capture_last_q;
@@ -109,32 +138,32 @@ module tsk_jettime_eta
     for (genvar j = 0; j < Cols / 2; j++) begin : g_pick
       logic [1:0] seeds;
 
-      assign seeds = done_seeds_i[s][2*j+:2];
+      assign seeds = done_seeds_q[s][2*j+:2];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) capture_we_q[s][j] <= 1'b0;
-        else capture_we_q[s][j] <= valid_i && (seeds != '0);
+        else capture_we_q[s][j] <= done_valid_q && (seeds != '0);
       end
 
       always_ff @(posedge clk_i) begin
-        capture_entry_q[s][j].tag <= beat_i.seq[$clog2(CaptureDepth)];
-        capture_entry_q[s][j].pos <= {done_row_o[s][0], seeds[1]};
-        capture_entry_q[s][j].mom <= seeds[1] ? done[s][2*j+1] : done[s][2*j];
+        capture_entry_q[s][j].tag <= done_seq_q[$clog2(CaptureDepth)];
+        capture_entry_q[s][j].pos <= {done_row_q[s][0], seeds[1]};
+        capture_entry_q[s][j].mom <= seed_pick(odd_seed_q[s][j], done_q[s][2*j+1], done_q[s][2*j]);
       end
 
-      `TSK_ASSERT_NEVER(a_two_seeds, valid_i && (seeds == 2'b11))
+      `TSK_ASSERT_NEVER(a_two_seeds, valid_i && (done_seeds_i[s][2*j+:2] == 2'b11))
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) capture_valid_q <= 1'b0;
-    else capture_valid_q <= valid_i;
+    else capture_valid_q <= done_valid_q;
   end
 
   always_ff @(posedge clk_i) begin
-    capture_last_q <= beat_i.group == 3'(NumRowGroups - 1);
-    capture_seq_q  <= beat_i.seq;
-    capture_row_q  <= done_row_o;
+    capture_last_q <= done_last_q;
+    capture_seq_q  <= done_seq_q;
+    capture_row_q  <= done_row_q;
   end
 
   assign capture_valid_o = capture_valid_q;
@@ -143,6 +172,20 @@ module tsk_jettime_eta
   assign capture_row_o   = capture_row_q;
   assign capture_we_o    = capture_we_q;
   assign capture_entry_o = capture_entry_q;
+
+  // A seed's entry holds the registered sum of its own column. The checks name module-level
+  // signals only, because Verilator 5.052 shares the $past register of a generate-local net
+  // between the loop's instances.
+  for (genvar s = 0; s < RowsPerGroup; s++) begin : g_seed_row
+    for (genvar c = 0; c < Cols; c++) begin : g_seed_col
+      `TSK_ASSERT(a_seed_write,
+                  done_valid_q && done_seeds_q[s][c] |=> capture_we_q[s][c/2]
+                  && (capture_entry_q[s][c/2].pos[0] == c[0]))
+      `TSK_ASSERT(
+          a_seed_sum,
+          done_valid_q && done_seeds_q[s][c] |=> capture_entry_q[s][c/2].mom == $past(done_q[s][c]))
+    end
+  end
 
   `TSK_ASSERT(
       a_beat_order,

@@ -4,8 +4,8 @@ package tsk_jettime_pkg;
   import tsk_pkg::*;
 
   // Lanes and buffers, all indexed by low sequence bits. Ranks may arrive up to
-  // 11 * CaptureDepth - 8 cycles after the first moment beat, so a depth of 4 (a power of
-  // two) takes ranks up to 36 cycles late at the cost of a second set of capture banks.
+  // 11 * CaptureDepth - 7 cycles after the first moment beat, so a depth of 4 (a power of
+  // two) takes ranks up to 37 cycles late at the cost of a second set of capture banks.
   localparam int unsigned TimeLanes = 2;
   localparam int unsigned CaptureDepth = 2;
   localparam int unsigned MapDepth = 4;
@@ -60,8 +60,8 @@ package tsk_jettime_pkg;
   } beat_t;
 
   // Every window select gates whole moment words and is registered once per slice of the
-  // word, which holds a copy to about 28 gate loads. The done selects also steer the seed pick
-  // and take twice as many slices.
+  // word, which holds a copy to about 28 gate loads. The done selects sit at the end of the
+  // eta sums, on the longest path of their stage, and take twice as many slices.
   localparam int unsigned MomW = $bits(jet_mom_t);
   localparam int unsigned MomSlices = 5;
   localparam int unsigned DoneSlices = 2 * MomSlices;
@@ -141,6 +141,14 @@ package tsk_jettime_pkg;
                                          input jet_mom_t b, input jet_mom_t c, input jet_mom_t d);
     return done_gate(sel[0], a) | done_gate(sel[1], b) | done_gate(sel[2], c) |
         done_gate(sel[3], d);
+  endfunction
+
+  // The odd or the even column's moment word of a 2 x 2 block, by a select copied per slice
+  function automatic jet_mom_t seed_pick(input mom_en_t odd, input jet_mom_t odd_mom,
+                                         input jet_mom_t even_mom);
+    logic [MomW-1:0] mask;
+    mask = slice_mask(DoneSlices'(odd), MomSliceW);
+    return (odd_mom & mask) | (even_mom & ~mask);
   endfunction
 
 endpackage
