@@ -14,7 +14,7 @@ module tb_jettime;
   // Rank beat after moment beat 0: as the sorter and accumulator give it, and the latest
   // that the capture depth allows
   localparam int unsigned UpstreamRankDelay = 5;
-  localparam int unsigned MaxRankDelay = CyclesPerCrossing * CaptureDepth - 8;
+  localparam int unsigned MaxRankDelay = CyclesPerCrossing * CaptureDepth - 7;
 
   typedef logic signed [127:0] wide_t;
 
