@@ -69,14 +69,14 @@ Cycle numbers below count from the timer's launch of crossing N inside the block
      - first moment beat from the accumulator
    * - 49
      - rank beat from the sorter
-   * - 123
+   * - 124
      - first timed-jet pair from jet timing
-   * - 127, 133
+   * - 128, 134
      - first flagged pair and the summary from the classifier
    * - ``OUT_LATENCY − 2``
      - first word of the frame leaves the output unit
 
-The pipeline depth at the ports is therefore 137 cycles, and the output unit needs its data
+The pipeline depth at the ports is therefore 138 cycles, and the output unit needs its data
 two cycles before the frame starts. ``OUT_LATENCY`` is 240 by default, which leaves room for
 more pipelining without a change in the frame timing.
 
@@ -168,11 +168,22 @@ holds each copy to about 30 gate loads. The term enables of the unit edge keep o
 block sum, because more registers there deepened the clock tree of the edge's layout past
 what hold repair can buy at its inputs. Because seeds are at least two towers apart, every
 2 × 2 block of core towers holds at most one seed, so the window sums are captured into 64
-entries per crossing through a 4-to-1 pick. Two lanes take alternate crossings. Each lane
-has its capture buffers, a time divider (one quotient bit per stage), the exact
-``V = S0·S2 − S1²`` from 16 × 16 products that are formed in 8 × 8 pieces from their own
-copies of the factors and joined a stage later, a spread divider of 33 stages and a 16-stage
-integer square root. The results leave as six pairs.
+entries per crossing through a 4-to-1 pick. The three rows finished in a beat are registered
+with their seeds, and the pick into the capture registers follows a cycle later, so no stage
+holds both an eta sum and the pick. The seed select of the pick is registered per word slice
+like the window selects. Two lanes take alternate crossings. Each lane has its capture
+buffers, a time divider (one quotient bit per stage), the exact ``V = S0·S2 − S1²`` from
+16 × 16 products that are formed in 8 × 8 pieces from their own copies of the factors and
+joined a stage later, a spread divider of 33 stages and a 16-stage integer square root. The
+results leave as six pairs.
+
+A moment beat reaches the capture banks five cycles after it enters the unit, so a
+crossing's last capture is written 12 cycles after its first moment beat. The ranks come 5
+cycles after that first beat and wait for the last capture, the lane starts its winner reads
+in the next cycle, and the first timed-jet pair leaves 80 cycles after the first moment
+beat. A lane can take the ranks up to ``11·CaptureDepth − 7`` cycles after the first moment
+beat (15 with two capture buffers), because later reads would overrun the next capture into
+the same buffer.
 
 Classifier and output
 ~~~~~~~~~~~~~~~~~~~~~
