@@ -185,6 +185,13 @@ beat. A lane can take the ranks up to ``11·CaptureDepth − 7`` cycles after th
 beat (15 with two capture buffers), because later reads would overrun the next capture into
 the same buffer.
 
+Both dividers are non-restoring and find one quotient bit per stage. A stage adds or
+subtracts the divisor in segments of 12 bits, each upper segment formed for both carries
+in, and only the one-bit chain of segment carries runs on to the sign of the new remainder.
+The stage registers the low segment, both sums of each upper segment and the carries into
+them, and the next stage picks the segments as it reads the remainder. With the pick at the
+end of its own stage, every carry drove a dozen selects and the chain took most of a cycle.
+
 Classifier and output
 ~~~~~~~~~~~~~~~~~~~~~
 
