@@ -1,5 +1,6 @@
 #include "model.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace tsk {
@@ -410,9 +411,9 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
   } else if ((paddr >= kSnapOrbit && paddr <= kSnapVtxTime) ||
              (in_range(paddr, kSnapLaneErr, 8 * kLanes) && ((paddr - kSnapLaneErr) / 4) % 8 < 6) ||
              in_range(paddr, kHist, 64 * kRows)) {
-    kind = kWaited;
+    if (in_range(paddr, kHist, 64 * kRows)) kind = kWaited;
     read_only = true;
-    if (!snap_held_) error = true;
+    if (!snapshot_seen()) error = true;
   } else if (paddr == kSpyCtrl) {
     volatile_reg = true;
     if (write && (pwdata & 3) == 3) error = true;
@@ -503,7 +504,7 @@ uint32_t Model::read_register(uint32_t paddr) const {
     case kSnapOrbit:
       return snap_orbit_;
     case kSnapSkipped:
-      return snap_skipped_;
+      return snap_held_ ? snap_skipped_ : 0;
     case kSnapCrossings:
       return snap->crossings;
     case kSnapPrompt:
@@ -673,44 +674,64 @@ void Model::apb_setup(const PortsIn& in) {
   }
 }
 
+void Model::apb_first() {
+  Access& a = access_;
+  a.decoded = true;
+  decode(a.paddr, a.write, a.pwdata, a.pstrb, a.kind, a.error, a.volatile_reg);
+  if (!a.write && !a.error) a.rdata = read_register(a.paddr);
+}
+
+// Earliest cycle in which an access may complete. Only LUT, histogram and spy accesses may
+// complete later than this.
+int64_t Model::completion(const Access& a) const {
+  const int64_t first = a.setup + 1;
+  if (a.error) return a.write ? first : first + 1;
+  const int64_t start = a.held ? std::max(first, a.held_until) : first;
+  if (a.kind == kWaited) return start + 2;
+  return a.write ? start : start + 1;
+}
+
 void Model::apb_complete(const ApbOut& apb) {
   const Access a = access_;
   access_ = {};
   ++apb_completed_;
-  int kind = 0;
-  bool error = false, volatile_reg = false;
-  decode(a.paddr, a.write, a.pwdata, a.pstrb, kind, error, volatile_reg);
   const std::string what = std::string(a.write ? "write " : "read ") + hex(a.paddr);
-
-  if (apb.pslverr != error)
-    fail(what + ": pslverr " + std::to_string(apb.pslverr) + ", expected " + std::to_string(error));
-
-  const int64_t waits = cycle_ - a.setup - 1;
-  if (a.held && !error) {
-    if (cycle_ < a.held_until - 2)
-      fail(what + ": held write completed at " + std::to_string(cycle_) + ", before the hold ends at " +
-           std::to_string(a.held_until));
-    if (cycle_ > a.held_until + 40)
-      fail(what + ": held write completed " + std::to_string(cycle_ - a.held_until) +
-           " cycles after the hold ended");
-  } else if (kind == kRegister && !error && waits != 0) {
-    fail(what + ": register access took " + std::to_string(waits) + " wait states");
-  } else if (waits > 32) {
-    fail(what + ": access took " + std::to_string(waits) + " wait states");
+  if (!a.decoded) {
+    fail(what + ": completed without an access cycle");
+    return;
   }
 
-  if (error) {
+  if (apb.pslverr != a.error)
+    fail(what + ": pslverr " + std::to_string(apb.pslverr) + ", expected " + std::to_string(a.error));
+
+  // Completion cycle by the kind of access
+  const int64_t first = a.setup + 1;
+  const int64_t due = completion(a);
+  std::string timing = " completed in cycle " + std::to_string(cycle_) + " (setup " +
+                       std::to_string(a.setup);
+  if (a.held) timing += ", hold end " + std::to_string(a.held_until);
+  timing += ")";
+  if (a.error || a.kind == kRegister) {
+    if (cycle_ != due)
+      fail(what + timing + ", expected cycle " + std::to_string(due));
+  } else {
+    const int64_t limit = (a.held ? std::max(first, a.held_until) : a.setup) + 32;
+    if (cycle_ < due || cycle_ > limit)
+      fail(what + timing + ", expected cycles " + std::to_string(due) + " to " +
+           std::to_string(limit));
+  }
+
+  if (a.error) {
     err_ |= 1u << 4;
     if (!a.write && apb.prdata != 0) fail(what + ": errored read returned " + hex(apb.prdata));
     return;
   }
   if (!a.write) {
-    if (volatile_reg) {
-      read_checks_.push_back({a.setup, cycle_, a.paddr, apb.prdata});
-    } else {
-      const uint32_t expect = read_register(a.paddr);
-      if (apb.prdata != expect)
-        fail(what + ": read " + hex(apb.prdata) + ", expected " + hex(expect));
+    if (a.volatile_reg) {
+      read_checks_.push_back({first, a.paddr, apb.prdata});
+    } else if (apb.prdata != a.rdata) {
+      fail(what + ": read " + hex(apb.prdata) + ", expected " + hex(a.rdata) +
+           " as of its first access cycle " + std::to_string(first));
     }
     return;
   }
@@ -726,13 +747,15 @@ ApbOut Model::respond(const PortsIn& in) const {
   ApbOut out;
   if (!in.rst_n || !active_) return out;
   if (!(in.psel && in.penable && access_.active)) return out;
-  if (access_.held && cycle_ + 1 < access_.held_until) return out;
-  int kind = 0;
-  bool error = false, volatile_reg = false;
-  decode(access_.paddr, access_.write, access_.pwdata, access_.pstrb, kind, error, volatile_reg);
+  Access a = access_;
+  if (!a.decoded) {
+    decode(a.paddr, a.write, a.pwdata, a.pstrb, a.kind, a.error, a.volatile_reg);
+    if (!a.write && !a.error) a.rdata = read_register(a.paddr);
+  }
+  if (cycle_ + 1 < completion(a)) return out;
   out.pready = true;
-  out.pslverr = error;
-  if (!access_.write && !error) out.prdata = read_register(access_.paddr);
+  out.pslverr = a.error;
+  if (!a.write && !a.error) out.prdata = a.rdata;
   return out;
 }
 
@@ -772,14 +795,14 @@ void Model::flush_checks(bool final_pass) {
   constexpr int64_t kBefore = 24, kAfter = 3;
   for (size_t i = 0; i < read_checks_.size();) {
     const ReadCheck& rc = read_checks_[i];
-    if (!final_pass && cycle_ < rc.done + kAfter) {
+    if (!final_pass && cycle_ < rc.first + kAfter) {
       ++i;
       continue;
     }
     bool match = false;
     uint32_t nearest = 0;
     for (const Volatile& v : history_) {
-      if (v.cycle < rc.setup - kBefore || v.cycle > rc.done + kAfter) continue;
+      if (v.cycle < rc.first - kBefore || v.cycle > rc.first + kAfter) continue;
       uint32_t value = 0, dontcare = 0;
       switch (rc.paddr) {
         case addr::kCtrl:
@@ -816,12 +839,13 @@ void Model::flush_checks(bool final_pass) {
           value = orbit_len_active_;
           break;
       }
-      if (v.cycle == rc.done) nearest = value;
+      if (v.cycle == rc.first - 1) nearest = value;
       if (((value ^ rc.value) & ~dontcare) == 0) match = true;
     }
     if (!match)
-      fail("read " + hex(rc.paddr) + " at " + std::to_string(rc.done) + ": read " + hex(rc.value) +
-           ", expected " + hex(nearest) + " or a value it held within a few cycles");
+      fail("read " + hex(rc.paddr) + " with first access cycle " + std::to_string(rc.first) +
+           ": read " + hex(rc.value) + ", expected " + hex(nearest) +
+           " or a value it held within a few cycles");
     read_checks_.erase(read_checks_.begin() + i);
   }
 }
@@ -960,8 +984,9 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
   const bool completing = access_.active && in.psel && in.penable && apb.pready;
   const bool setup = in.psel && !in.penable;
 
-  // Setup phase sees the bank state ahead of this cycle's launch
+  // Setup phase and first access cycle see the state ahead of this cycle's launch
   if (setup) apb_setup(in);
+  if (in.psel && in.penable && access_.active && !access_.decoded) apb_first();
 
   // Snapshot release acts ahead of a launch
   if (completing && access_.write && access_.paddr == addr::kMonCtrl && access_.pstrb == 0xF &&

@@ -296,10 +296,14 @@ class Model {
     int banks = 0;  // bit 0 bank 0, bit 1 bank 1
     bool held = false;
     int64_t held_until = 0;
+    // Decoded in the first access cycle
+    bool decoded = false;
     int kind = 0;
+    bool error = false, volatile_reg = false;
+    uint32_t rdata = 0;
   };
   struct ReadCheck {
-    int64_t setup, done;
+    int64_t first;
     uint32_t paddr, value;
   };
 
@@ -323,7 +327,9 @@ class Model {
   void finish_frame(int lane);
   void readout(uint64_t seq);
   void apb_setup(const PortsIn& in);
+  void apb_first();
   void apb_complete(const ApbOut& apb);
+  int64_t completion(const Access& a) const;
   bool decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, int& kind, bool& error,
               bool& volatile_reg) const;
   uint32_t read_register(uint32_t paddr) const;
@@ -383,6 +389,8 @@ class Model {
   std::array<bool, kLanes> saved_sticky_{};
   std::array<uint32_t, kLanes> saved_count_{};
   int spy_cycles() const { return 11 * spy_depth_ + 8; }
+  // A read whose first access cycle is the one in which the snapshot becomes held sees it held
+  bool snapshot_seen() const { return snap_held_ || (snap_pending_ && cycle_ >= snap_held_at_); }
   // The spy runs in the receiver's cycles, two behind the ports
   bool capturing() const {
     return capture_start_ >= 0 && cycle_ - 2 < capture_start_ + spy_cycles();

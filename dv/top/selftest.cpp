@@ -486,6 +486,146 @@ static void check_exchange() {
   expect(!out[1].masked[0] && !out[2].masked[0] && out[3].masked[0], "lane 0 masks");
 }
 
+// APB completion cycles from the model's own responses, and its complaints about wrong ones
+struct ApbResult {
+  int waits = -1;
+  uint32_t rdata = 0;
+  bool slverr = false;
+};
+
+// What the model answers to an access phase, in the cycle it would complete it
+static ApbOut model_answer(const Model& m, const PortsIn& in) {
+  Model ahead = m;
+  ApbOut out = ahead.respond(in);
+  for (int i = 0; i < 400 && !out.pready; ++i) {
+    ahead.step(in, ApbOut{});
+    out = ahead.respond(in);
+  }
+  return out;
+}
+
+// One access from its setup phase. With end_at set, the block is played as completing after
+// that many wait states with the model's data.
+static ApbResult apb_access(Model& m, bool write, uint32_t addr, uint32_t data,
+                            uint32_t strb = 0xF, int end_at = -1) {
+  PortsIn in;
+  in.rst_n = true;
+  in.psel = true;
+  in.pwrite = write;
+  in.paddr = addr;
+  in.pwdata = data;
+  in.pstrb = strb;
+  m.step(in, m.respond(in));
+  in.penable = true;
+  ApbResult result;
+  for (int waits = 0; waits < 400; ++waits) {
+    ApbOut out = m.respond(in);
+    if (end_at >= 0) out = waits == end_at ? model_answer(m, in) : ApbOut{};
+    m.step(in, out);
+    if (out.pready) {
+      result.waits = waits;
+      result.rdata = out.prdata;
+      result.slverr = out.pslverr;
+      break;
+    }
+  }
+  return result;
+}
+
+static Model apb_model() {
+  Model m(240, 32);
+  PortsIn in;
+  in.rst_n = true;
+  m.step(in, ApbOut{});
+  m.step(in, ApbOut{});
+  return m;
+}
+
+static void check_apb() {
+  Model m = apb_model();
+  ApbResult r = apb_access(m, true, addr::kIrqEn, 0x15);
+  expect(r.waits == 0 && !r.slverr, "register write in its first access cycle");
+  r = apb_access(m, false, addr::kIrqEn, 0);
+  expect(r.waits == 1 && r.rdata == 0x15, "register read with one wait state");
+  r = apb_access(m, false, 0x34, 0);
+  expect(r.waits == 1 && r.slverr && r.rdata == 0, "errored read with one wait state");
+  r = apb_access(m, true, addr::kId, 1);
+  expect(r.waits == 0 && r.slverr, "errored write in its first access cycle");
+  r = apb_access(m, true, addr::kOffset + 8, 0x1234, 0x3);
+  expect(r.waits == 0 && r.slverr, "errored LUT write in its first access cycle");
+  r = apb_access(m, true, addr::kOffset + 8, 0x1234);
+  expect(r.waits == 2 && !r.slverr, "LUT write with two wait states or more");
+  r = apb_access(m, false, addr::kOffset + 8, 0);
+  expect(r.waits == 2 && r.rdata == 0x1234, "LUT read with two wait states or more");
+  r = apb_access(m, false, addr::kSnapOrbit, 0);
+  expect(r.waits == 1 && r.slverr, "snapshot read with no snapshot held");
+  r = apb_access(m, false, addr::kErr, 0);
+  expect(r.waits == 1 && (r.rdata & 0x10), "ERR.4 after PSLVERR");
+  expect(m.errors.empty(), "no model complaint about its own APB responses");
+
+  // Each of these completes one cycle off, and the model must say so
+  struct Wrong {
+    bool write;
+    uint32_t addr, data, strb;
+    int end_at;
+    const char* what;
+  };
+  const Wrong wrong[] = {
+      {false, addr::kId, 0, 0xF, 0, "a register read in its first access cycle"},
+      {true, addr::kIrqEn, 1, 0xF, 1, "a register write after a wait state"},
+      {false, 0x34, 0, 0xF, 0, "an errored read in its first access cycle"},
+      {false, 0x34, 0, 0xF, 2, "an errored read after two wait states"},
+      {true, addr::kId, 1, 0xF, 1, "an errored write after a wait state"},
+      {true, addr::kWalk, 1, 0xF, 1, "a LUT write after one wait state"},
+      {false, addr::kWalk, 0, 0xF, 0, "a LUT read in its first access cycle"},
+  };
+  for (const Wrong& w : wrong) {
+    Model bad = apb_model();
+    apb_access(bad, w.write, w.addr, w.data, w.strb, w.end_at);
+    expect(!bad.errors.empty(), std::string("model flags ") + w.what);
+  }
+
+  // A SEED_THR read whose first access cycle is a swap cycle returns the bank that was the
+  // shadow bank in that cycle, and the other bank's value is flagged
+  for (const bool right : {true, false}) {
+    Model swap = apb_model();
+    apb_access(swap, true, addr::kOrbitLen, 32);
+    PortsIn in;
+    in.rst_n = true;
+    in.bc0 = true;
+    swap.step(in, ApbOut{});
+    const int64_t t0 = swap.last_launch();
+    apb_access(swap, true, addr::kSeedThr, 5);
+    apb_access(swap, true, addr::kCtrl, 1);
+    in.bc0 = false;
+    while (swap.cycle() < t0 + 11 * 32 - 2) swap.step(in, ApbOut{});
+    in.psel = true;
+    in.paddr = addr::kSeedThr;
+    swap.step(in, ApbOut{});
+    in.penable = true;
+    swap.step(in, swap.respond(in));
+    ApbOut out = swap.respond(in);
+    const bool swapped = swap.active_bank() == 1 && swap.last_x0_launch() == swap.cycle();
+    expect(swapped && out.pready && out.prdata == 5, "SEED_THR read across the swap returns 5");
+    if (!right) out.prdata = 0;
+    swap.step(in, out);
+    expect(swap.errors.empty() == right, std::string("SEED_THR read of ") + (right ? "5" : "0") +
+                                             (right ? " accepted" : " flagged"));
+    if (!right) continue;
+
+    // A banked write after the swap completes in the first cycle with STATUS.HOLD low, which
+    // is when the old bank's last frame has been sent
+    const int64_t hold_end = t0 + 11 * 32 + 240;
+    Model early = swap;
+    const ApbResult held = apb_access(swap, true, addr::kSeedThr, 6);
+    expect(held.waits > 0 && swap.cycle() == hold_end && swap.errors.empty(),
+           "held SEED_THR write completes in cycle " + std::to_string(hold_end) + ", seen " +
+               std::to_string(swap.cycle()));
+    apb_access(early, true, addr::kSeedThr, 6, 0xF, held.waits - 1);
+    expect(!early.errors.empty(), "model flags a held write that completes a cycle early");
+  }
+}
+
 int main() {
   check_receiver();
   check_exchange();
@@ -494,6 +634,7 @@ int main() {
   check_physics();
   check_event_time();
   check_vertex_ports();
+  check_apb();
   std::printf("model_selftest: %d checks, %d failed\n", checks, failures);
   std::printf("model_selftest: %d passed, %d failed\n", failures ? 0 : 1, failures ? 1 : 0);
   return failures ? 1 : 0;

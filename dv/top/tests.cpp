@@ -54,6 +54,12 @@ Bank standard_bank(Env& env, const BankSettings& settings = standard_settings())
 int lane_of(int row, int col) { return 6 * (row / 4) + col / 4; }
 int tower_of(int row, int col) { return 4 * (row % 4) + col % 4; }
 
+std::string hex_of(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
 void clear_event(Event& ev) {
   for (auto& row : ev.et) row.fill(0);
   for (auto& cells : ev.cells) cells.clear();
@@ -611,14 +617,20 @@ void test_apb_first_cycle(Env& env) {
   env.reset();
   auto id = env.apb_post(false, kId, 0, 0xF, 2);
   env.run(3);
-  env.check(id->setup == env.cycle, "setup phase at edge 3");
+  env.check(id->setup == env.cycle, "read setup phase at edge 3");
+  env.run(1);
+  env.check(!id->done, "first read not done in its first access cycle");
   env.run(1);
   env.check(id->done && id->end == env.cycle && id->rdata == 0x54534B31 && !id->slverr,
-            "first access served with no wait state");
+            "first read served with one wait state");
+
   env.reset();
   auto w = env.apb_post(true, kIrqEn, 0x3F, 0xF, 2);
-  env.run(4);
-  env.check(w->done && !w->slverr, "first write served");
+  env.run(3);
+  env.check(w->setup == env.cycle, "write setup phase at edge 3");
+  env.run(1);
+  env.check(w->done && w->end == env.cycle && !w->slverr,
+            "first write served in its first access cycle");
   env.check(env.apb_read(kIrqEn) == 0x3F, "first write landed");
 }
 
@@ -906,41 +918,59 @@ void test_resync(Env& env) {
 }
 
 void test_apb_access(Env& env) {
+  // A register access or any access ending with PSLVERR: a write completes in its first access
+  // cycle and a read one cycle later
+  auto timed = [&](bool write, uint32_t a, uint32_t d, bool error, uint32_t strb = 0xF) {
+    auto t = env.apb_post(write, a, d, strb, -1);
+    const std::string what = std::string(write ? "write " : "read ") + hex_of(a);
+    env.run_until([&] { return t->done; }, 100, what);
+    const int64_t waits = t->end - t->setup - 1;
+    env.check(t->slverr == error, what + ": pslverr " + std::to_string(t->slverr));
+    env.check(waits == (write ? 0 : 1), what + ": " + std::to_string(waits) + " wait states");
+    return t->rdata;
+  };
+
   env.reset();
   env.run(2);
-  env.check(env.apb_read(kId) == 0x54534B31, "ID");
-  env.check(env.apb_read(kVersion) == kVersionValue, "VERSION");
-  env.check(env.apb_read(kOrbitLen) == 3564 && env.apb_read(kRecover) == 16, "reset values");
-  env.check(env.apb_read(kTMax) == 4096, "T_MAX reset value");
-  env.apb_write(kIrqEn, 0x10);
-  env.apb_write(kId, 1, 1);
-  env.apb_write(kStatus, 1, 1);
-  env.apb_write(kOrbitLen, 31, 1);
-  env.apb_write(kOrbitLen, 0x1020, 0);
-  env.check(env.apb_read(kOrbitLen) == 32, "ORBIT_LEN field only");
-  env.apb_write(kRecover, 0, 1);
-  env.apb_write(kRecover, 0x1000, 1);
-  env.apb_write(kFracMin, 257, 1);
-  env.apb_write(kFracMin, 256, 0);
-  env.apb_write(kSeedThr, 5, 1, 0x7);
-  env.apb_read(0x34, 1);
-  env.apb_read(0x2, 1);
-  env.apb_read(0x17C, 1);
-  env.apb_read(0x1BC, 1);
-  env.apb_read(kOffset + 4 * kOffsetEntries, 1);
-  env.apb_read(kThrEarly + 4 * kThrEntries, 1);
-  env.apb_read(kSnapOrbit, 1);
-  env.apb_read(kHist, 1);
-  env.apb_read(0xFFFFC, 1);
-  env.apb_write(kSpyCtrl, 3, 1);
-  env.check(env.apb_read(kErr) & 0x10, "ERR.4 after PSLVERR");
+  env.check(timed(false, kId, 0, false) == 0x54534B31, "ID");
+  env.check(timed(false, kVersion, 0, false) == kVersionValue, "VERSION");
+  env.check(timed(false, kOrbitLen, 0, false) == 3564 && timed(false, kRecover, 0, false) == 16,
+            "reset values");
+  env.check(timed(false, kTMax, 0, false) == 4096, "T_MAX reset value");
+  timed(true, kIrqEn, 0x10, false);
+  timed(true, kId, 1, true);
+  timed(true, kStatus, 1, true);
+  timed(true, kOrbitLen, 31, true);
+  timed(true, kOrbitLen, 0x1020, false);
+  env.check(timed(false, kOrbitLen, 0, false) == 32, "ORBIT_LEN field only");
+  timed(true, kRecover, 0, true);
+  timed(true, kRecover, 0x1000, true);
+  timed(true, kFracMin, 257, true);
+  timed(true, kFracMin, 256, false);
+  timed(true, kSeedThr, 5, true, 0x7);
+  timed(true, kOffset, 5, true, 0xE);
+  timed(false, 0x34, 0, true);
+  timed(false, 0x2, 0, true);
+  timed(false, 0x17C, 0, true);
+  timed(false, 0x1BC, 0, true);
+  timed(false, kOffset + 4 * kOffsetEntries, 0, true);
+  timed(false, kThrEarly + 4 * kThrEntries, 0, true);
+  timed(true, kWalk + 2, 0, true);
+  timed(false, kSnapOrbit, 0, true);
+  timed(false, kHist, 0, true);
+  timed(true, kSnapOrbit, 0, true);
+  timed(false, 0xFFFFC, 0, true);
+  timed(true, kSpyCtrl, 3, true);
+  env.check(timed(false, kErr, 0, false) & 0x10, "ERR.4 after PSLVERR");
   env.run(30);
-  env.apb_write(kErr, 0x10);
-  env.apb_write(kIrqEn, 0);
+  timed(true, kErr, 0x10, false);
+  timed(true, kIrqEn, 0, false);
 
-  // Back-to-back and spaced LUT and register traffic
+  // Back-to-back and spaced LUT and register traffic. A LUT access sends its request at the
+  // end of its first access cycle, so it takes at least two wait states.
   Rng local(env.rng.bits());
   std::vector<std::pair<uint32_t, uint32_t>> written;
+  std::vector<std::shared_ptr<ApbTxn>> posted;
   for (int i = 0; i < 400; ++i) {
     uint32_t a = 0, d = local.bits();
     switch (local.uniform(0, 6)) {
@@ -952,13 +982,29 @@ void test_apb_access(Env& env) {
       case 5: a = kThrEarly + 4 * local.uniform(0, kThrEntries - 1); break;
       default: a = kZEdge + 4 * local.uniform(0, 14); break;
     }
-    env.apb_post(true, a, d, 0xF, local.chance(0.5) ? 0 : local.uniform(1, 5));
+    posted.push_back(env.apb_post(true, a, d, 0xF, local.chance(0.5) ? 0 : local.uniform(1, 5)));
     written.push_back({a, d});
-    if (local.chance(0.3)) env.apb_post(false, a, 0, 0xF, local.chance(0.5) ? 0 : 3);
+    if (local.chance(0.3))
+      posted.push_back(env.apb_post(false, a, 0, 0xF, local.chance(0.5) ? 0 : 3));
   }
   env.apb_wait();
-  for (auto& [a, d] : written) env.apb_post(false, a, 0, 0xF, 0);
+  for (auto& [a, d] : written) posted.push_back(env.apb_post(false, a, 0, 0xF, 0));
   env.apb_wait();
+  int64_t fewest = INT64_MAX, most = 0;
+  for (const auto& t : posted) {
+    const int64_t waits = t->end - t->setup - 1;
+    const std::string what = std::string(t->write ? "write " : "read ") + hex_of(t->addr);
+    if (t->addr >= kOffset) {
+      fewest = std::min(fewest, waits);
+      most = std::max(most, waits);
+      env.check(waits >= 2 && t->end - t->setup <= 32,
+                what + ": " + std::to_string(waits) + " wait states");
+    } else {
+      env.check(waits == (t->write ? 0 : 1), what + ": " + std::to_string(waits) + " wait states");
+    }
+  }
+  std::printf("apb_access: %zu accesses, LUT accesses with %lld to %lld wait states\n",
+              posted.size(), static_cast<long long>(fewest), static_cast<long long>(most));
 }
 
 void test_spy(Env& env) {
@@ -1414,12 +1460,6 @@ uint64_t lane_mask_of(const std::array<Frame, kOutLanes>& seen) {
 
 uint32_t kinds_of_frame(const std::array<Frame, kOutLanes>& seen) {
   return seen[2][10] >> 4 & 0x3F;
-}
-
-std::string hex_of(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
 }
 
 uint64_t lane_bits(std::initializer_list<int> lanes) {
@@ -1903,14 +1943,17 @@ void test_halo_playback(Env& env) {
 
 // Back-to-back APB bursts
 
-enum class Wait { kNone, kBounded, kHeld };
+// A register write, or any write ending with PSLVERR, completes in its first access cycle, and
+// a register read, or any read ending with PSLVERR, one cycle later. A LUT, histogram or spy
+// access takes two wait states or more.
+enum class Wait { kRegister, kBounded, kHeld };
 
 struct BurstAccess {
   bool write = false;
   uint32_t addr = 0, data = 0, strb = 0xF;
   bool error = false;
-  Wait wait = Wait::kNone;
-  int64_t hold_end = 0;  // first cycle in which a held write may complete
+  Wait wait = Wait::kRegister;
+  int64_t hold_end = 0;  // first cycle that is not held
   bool compare = false;
   uint32_t expect = 0, mask = ~0u;
   std::shared_ptr<ApbTxn> txn;
@@ -1918,7 +1961,7 @@ struct BurstAccess {
 
 struct BurstStats {
   uint64_t accesses = 0, bursts = 0, errors = 0, waited = 0, held = 0;
-  int64_t most_waits = 0;
+  int64_t fewest_waits = INT64_MAX, most_waits = 0;
   int64_t held_low = INT64_MAX, held_high = INT64_MIN;  // completion relative to the hold end
 };
 
@@ -1929,7 +1972,8 @@ bool in_table(uint32_t a, uint32_t base, uint32_t entries) {
 bool is_register(uint32_t a) {
   if (a & 3) return false;
   return a <= kOrbitLenActive || (a >= kWindow && a <= kVtxTOffset) || in_table(a, kZEdge, 15) ||
-         in_table(a, kEtEdge, 15) || a == kMonCtrl || a == kSpyCtrl;
+         in_table(a, kEtEdge, 15) || a == kMonCtrl || (a >= kSnapOrbit && a <= kSnapVtxTime) ||
+         in_table(a, kSnapLaneErr, 8 * kLanes) || a == kSpyCtrl;
 }
 
 // The banked physics registers, with the field the register tables give and where a bank
@@ -2057,7 +2101,7 @@ class Burst {
     a.addr = addr;
     a.data = data;
     a.strb = strb;
-    a.wait = is_register(addr) ? Wait::kNone : Wait::kBounded;
+    a.wait = is_register(addr) ? Wait::kRegister : Wait::kBounded;
     steps.push_back(a);
     return steps.back();
   }
@@ -2082,28 +2126,33 @@ class Burst {
                               ", the previous access completed in cycle " +
                               std::to_string(steps[i - 1].txn->end));
       const int64_t waits = t.end - t.setup - 1;
-      switch (s.wait) {
-        case Wait::kNone:
-          env_.check(waits == 0, what + ": " + std::to_string(waits) + " wait states");
-          break;
-        case Wait::kBounded:
-          ++stats_.waited;
-          stats_.most_waits = std::max(stats_.most_waits, waits);
-          env_.check(t.end - t.setup <= 32,
-                     what + ": completed " + std::to_string(t.end - t.setup) +
-                         " cycles after its setup phase, more than 32");
-          break;
-        case Wait::kHeld:
-          ++stats_.held;
-          stats_.held_low = std::min(stats_.held_low, t.end - s.hold_end);
-          stats_.held_high = std::max(stats_.held_high, t.end - s.hold_end);
-          env_.check(t.end >= s.hold_end,
-                     what + ": held write completed in cycle " + std::to_string(t.end) +
-                         ", before the hold ends in cycle " + std::to_string(s.hold_end));
-          env_.check(t.end - s.hold_end <= 32,
-                     what + ": held write completed " + std::to_string(t.end - s.hold_end) +
-                         " cycles after the hold ended");
-          break;
+      if (s.error || s.wait == Wait::kRegister) {
+        const int64_t expect = s.write ? 0 : 1;
+        if (waits != expect)
+          env_.check(false, what + ": " + std::to_string(waits) + " wait states, expected " +
+                                std::to_string(expect));
+      } else if (s.wait == Wait::kBounded) {
+        ++stats_.waited;
+        stats_.fewest_waits = std::min(stats_.fewest_waits, waits);
+        stats_.most_waits = std::max(stats_.most_waits, waits);
+        env_.check(waits >= 2, what + ": " + std::to_string(waits) + " wait states, fewer than 2");
+        env_.check(t.end - t.setup <= 32,
+                   what + ": completed " + std::to_string(t.end - t.setup) +
+                       " cycles after its setup phase, more than 32");
+      } else {
+        // The hold end counts as the first access cycle of a held write
+        ++stats_.held;
+        const int64_t late = t.end - s.hold_end;
+        stats_.held_low = std::min(stats_.held_low, late);
+        stats_.held_high = std::max(stats_.held_high, late);
+        if (is_register(s.addr))
+          env_.check(late == 0, what + ": held register write completed in cycle " +
+                                    std::to_string(t.end) + ", the hold ends in cycle " +
+                                    std::to_string(s.hold_end));
+        else
+          env_.check(late >= 2 && late <= 32,
+                     what + ": held write completed " + std::to_string(late) +
+                         " cycles after the hold end, expected 2 to 32");
       }
       env_.check(t.slverr == s.error,
                  what + ": pslverr " + std::to_string(t.slverr) + ", expected " +
@@ -2130,11 +2179,13 @@ class Burst {
 };
 
 void print_stats(const char* test, const BurstStats& s) {
-  std::printf("%s: %llu accesses in %llu bursts, %llu with PSLVERR, %llu waited (at most %lld "
+  std::printf("%s: %llu accesses in %llu bursts, %llu with PSLVERR, %llu waited (%lld to %lld "
               "wait states)",
               test, static_cast<unsigned long long>(s.accesses),
               static_cast<unsigned long long>(s.bursts), static_cast<unsigned long long>(s.errors),
-              static_cast<unsigned long long>(s.waited), static_cast<long long>(s.most_waits));
+              static_cast<unsigned long long>(s.waited),
+              static_cast<long long>(s.waited ? s.fewest_waits : 0),
+              static_cast<long long>(s.most_waits));
   if (s.held)
     std::printf(", %llu held, completed %lld to %lld cycles after the hold end",
                 static_cast<unsigned long long>(s.held), static_cast<long long>(s.held_low),
@@ -2269,10 +2320,10 @@ void test_apb_back_to_back(Env& env) {
   Bank& bank_q = env.loaded[q];
 
   // First swap: a SEED_THR write that completes in the swap cycle goes to q, then a held T0
-  // write goes to p
+  // write goes to p. The ID read ahead of it ends two cycles after its setup phase.
   int64_t swap = arm_commit(env, stats, 0x1 | p << 2);
   {
-    env.run(swap - 4 - env.cycle);
+    env.run(swap - 5 - env.cycle);
     Burst b(env, stats);
     b.read(kId, 0x54534B31);
     b.write(kSeedThr, seed_thr);
@@ -2297,7 +2348,7 @@ void test_apb_back_to_back(Env& env) {
   // Second swap: a WALK write accepted in the cycle before it goes to p, then a held one to q
   swap = arm_commit(env, stats, 0x1 | q << 2);
   {
-    env.run(swap - 4 - env.cycle);
+    env.run(swap - 5 - env.cycle);
     Burst b(env, stats);
     b.read(kId, 0x54534B31);
     b.write(walk, walk_early);
@@ -2313,16 +2364,22 @@ void test_apb_back_to_back(Env& env) {
     bank_q.walk[walk_index] = walk_held;
   }
 
-  // Third swap brings p back as the shadow bank
+  // Third swap brings p back as the shadow bank. A T0 read whose first access cycle is the swap
+  // cycle still returns q, and the next one returns p.
   swap = arm_commit(env, stats, 0x1 | p << 2);
   {
-    env.run(swap + 1 - env.cycle);
+    env.check(bank_q.t0 != t0, "T0 differs between the banks");
+    env.run(swap - 4 - env.cycle);
     Burst b(env, stats);
+    b.write(kIrqEn, 0);
+    b.read(kT0, bank_q.t0);
+    b.read(kT0, t0);
     b.read(kStatus, 0x11 | q << 2, 0x1F);
     b.read(walk, walk_early);
-    b.read(kT0, t0);
     b.read(kSeedThr, bank_p.seed_thr);
     b.run("third swap", 0, OUT_LATENCY + 400);
+    env.check(b.setup(1) + 1 == swap, "T0 read with its first access cycle in the swap cycle " +
+                                          std::to_string(swap));
   }
 
   // Traffic again, on the bank the swaps left active
@@ -2440,17 +2497,14 @@ void test_apb_after_reset(Env& env) {
     from_edge_3(b, "after reset in the access phase of " + hex_of(a));
   }
 
-  // Reset in the wait states of a LUT read, which may also complete with none
-  bool cut = false;
-  for (int attempt = 0; attempt < 20 && !cut; ++attempt) {
+  // Reset in the wait states of a LUT read, after its request has left
+  {
     auto read = env.apb_post(false, offset, 0, 0xF, 0);
     env.run_until([&] { return read->setup != 0; }, 20, "setup phase");
-    env.run(1);
-    if (read->done) continue;
-    cut = true;
+    env.run(2);
+    env.check(!read->done, "LUT read still waiting one cycle after its first access cycle");
     env.reset(2);
   }
-  env.check(cut, "a LUT read with a wait state to cut by reset");
   {
     Burst b(env, stats);
     b.read(offset, offset_value);
