@@ -18,7 +18,15 @@ Invariants checked on every top-level test
 * Every jet time lies within one output LSB of the double-precision model, and between the
   smallest and largest corrected time of the timed cells in its window.
 * No two reported seeds lie within one window of each other.
-* Every APB response, wait state and ``irq_o`` matches the model.
+* Every APB response, wait state and ``irq_o`` matches the model. A register write, or any
+  write that ends with PSLVERR, must complete in its first access cycle, and a register read,
+  or any read that ends with PSLVERR, in the second. A LUT, histogram or spy access must take
+  at least two wait states and complete within 32 cycles of its setup phase. A held write
+  counts from the first cycle with ``STATUS.HOLD`` low instead, so a held register write
+  completes in that cycle and a held LUT write 2 to 32 cycles after it. A read must return
+  the register as it stands in its first access cycle. Registers that change on their own
+  (``STATUS``, ``ERR``, ``CROSSING`` and the like) are compared with the values the model gave
+  them within a few cycles of that cycle.
 * Every out-stream carries its lane's link input of two cycles before, in every state of the
   block, and is low from the first edge in reset until the inputs of the first sampled cycle
   arrive. It holds between rising edges. Unless a test sets the strap, every in-stream carries
@@ -105,7 +113,9 @@ enable vertex time.
        −34,816 and 75) and at each case that falls back to T0. Vertex words through the
        model's ports cover a time, no time, no vertex, a later word with a time after one
        without, a time-valid word of another crossing and random time inputs with
-       ``vtx_valid_i`` low
+       ``vtx_valid_i`` low. The model answers APB accesses of each kind in the cycle the
+       specification gives, flags an access that completes one cycle early or late, and
+       expects a read whose first access cycle is a swap cycle to return the old shadow bank
    * - ``traffic``
      - 2,000 back-to-back crossings from the toy generator at a pile-up of 120, with 95 % of
        the lanes carrying five cell records, random skew, vertices and delayed jets
@@ -133,9 +143,11 @@ enable vertex time.
    * - ``load_then_traffic``
      - reset, loading before synchronization, then traffic
    * - ``bc0_first_cycle``, ``apb_first_cycle``
-     - bc0 and an APB access in the first cycle after reset
+     - bc0 and an APB access in the first cycle after reset. A read set up at edge 3 must
+       complete at edge 5 and a write at edge 4
    * - ``apb_access``
-     - every PSLVERR case and back-to-back and spaced LUT accesses
+     - every PSLVERR case, LUT writes with a bad strobe or address among them, and
+       back-to-back and spaced LUT accesses, each timed by its kind
    * - ``apb_back_to_back``
      - accesses with PSEL held high, each setup phase in the cycle after the previous access
        completes. Reads and writes of plain registers, banked registers and LUT entries are
@@ -145,21 +157,21 @@ enable vertex time.
        a LUT write accepted in the cycle before a swap must land in the bank that was the
        shadow bank. Writes after a swap must be held with ``pready_o`` low until the old
        bank's last frame has been sent (``OUT_LATENCY`` cycles after the swap), with
-       ``STATUS.HOLD`` high before them and low after. Register accesses take no wait state,
-       whether they end with PSLVERR or not, and every other access completes within 32 cycles
-       of its setup phase or of the end of its hold
+       ``STATUS.HOLD`` high before them and low after. A ``T0`` read whose first access cycle
+       is the swap cycle must return the bank that was the shadow bank before the swap, and
+       the read after it the other bank. Every access is timed by its kind, as above
    * - ``apb_after_reset``
      - a read, a register write, a banked write, a LUT write, a LUT read and an access ending
        with PSLVERR, each with its setup phase at edge 3 after reset and followed back to back
        by reads of reset values and of the data written. Reset also falls between the setup
        and access edges of a register write and of a LUT read, in the wait states of a LUT
-       read, and during held writes to a LUT entry and to ``SEED_THR``. The held LUT write must
-       not land
+       read after its first access cycle, and during held writes to a LUT entry and to
+       ``SEED_THR``. The held LUT write must not land
    * - ``apb_write_read``
-     - a write followed at once by a read of the same location, some after a second write, for
-       every read-write register, the first, last and four random entries of each LUT, and
-       spy memory words, before synchronization and under traffic. Each read must return the
-       field of the last write with the other bits 0
+     - a write followed at once by a read of the same location, with PSEL held high between
+       them, some after a second write, for every read-write register, the first, last and
+       four random entries of each LUT, and spy memory words, before synchronization and
+       under traffic. Each read must return the field of the last write with the other bits 0
    * - ``lane_errors``, ``skew``, ``stuck_orbit``
      - every error kind with masks and recovery, skew limits, a lane stuck past an orbit
    * - ``commit_sweep``
