@@ -148,13 +148,38 @@ stage reads it.
 Jet finder and sorter
 ~~~~~~~~~~~~~~~~~~~~~
 
-The jet finder works on the ET rows as they stream in. A ring's pile-up mean uses a
-constant reciprocal table, split over two stages of multiplies. Phi strip sums are followed
+The jet finder works on the ET rows as they stream in. A ring's pile-up mean is its sum
+times a reciprocal from a constant table, indexed by the count. Phi strip sums are followed
 by eta sums for the crossing's window, and the seed test compares each core tower with its
 window using ``>`` toward earlier raster positions and ``≥`` toward later ones. Seeds of each
 three-row group are compacted into 16 slots in raster order. The sorter sorts each beat,
 then merges beats pairwise to keep the 12 highest, with ties going to the lower raster
 index.
+
+The pile-up subtraction takes six stages for each row of a beat while the raw rows wait in
+a delay line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - towers of unmasked lanes below the seed threshold
+   * - 2
+     - sums of four such towers, and their count
+   * - 3
+     - ring sum, and the reciprocal for the count
+   * - 4
+     - the sum times each half of the reciprocal
+   * - 5
+     - the two products added and shifted into rho, and the towers at or above the threshold
+   * - 6
+     - ``ET − rho`` for the other towers, set to zero on a borrow
+
+Rho is registered before the subtract, because each of its bits feeds all 24 columns of its
+row. With the shift in the subtract stage, the buffer tree behind the shift and the compare
+left that stage with little slack in whole-design synthesis.
 
 Jet timing
 ~~~~~~~~~~

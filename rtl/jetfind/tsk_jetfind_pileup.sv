@@ -121,30 +121,39 @@ module tsk_jetfind_pileup
       use_rho_d_q <= use_rho_q;
     end
 
-    logic [ProductW-1:0] product_q;
-    logic [ReciprocalShiftW-1:0] shift_d_q;
-    logic use_rho_dd_q;
+    // Quotient and the towers that keep their ET
+    //
+    // We shift the product and register rho in this stage, so the subtract starts from a
+    // register. Behind the shift, every rho bit reached all 24 columns late through a buffer
+    // tree and the subtract stage had too little slack.
+    logic [ProductW-1:0] product;
+    logic [RingSumW-1:0] quotient;
+    logic [NumCols-1:0] keep;
+    logic [RhoW-1:0] rho_q;
+    logic [NumCols-1:0] keep_q;
 
-    always_ff @(posedge clk_i) begin
-      product_q <= ProductW'(product_low_q) + (ProductW'(product_high_q) << ReciprocalHalfW);
-      shift_d_q <= shift_q;
-      use_rho_dd_q <= use_rho_d_q;
+    assign product  = ProductW'(product_low_q) + (ProductW'(product_high_q) << ReciprocalHalfW);
+    assign quotient = RingSumW'(product >> (RingSumW + 32'(shift_q)));
+
+    for (genvar c = 0; c < NumCols; c++) begin : g_keep
+      assign keep[c] = et_q[PileupStages-2][k][c] >= beat_q[PileupStages-2].seed_thr;
     end
 
-    // Subtraction
-    logic [RingSumW-1:0] quotient;
-    logic [RhoW-1:0] rho;
+    always_ff @(posedge clk_i) begin
+      rho_q  <= use_rho_d_q ? RhoW'(quotient) : '0;
+      keep_q <= keep;
+    end
+
+    // Subtraction, clamped at zero by its borrow
     logic [NumCols-1:0][TowerEtW-1:0] corrected;
     logic [NumCols-1:0][TowerEtW-1:0] corrected_q;
 
-    assign quotient = RingSumW'(product_q >> (RingSumW + 32'(shift_d_q)));
-    assign rho = use_rho_dd_q ? RhoW'(quotient) : '0;
-
     for (genvar c = 0; c < NumCols; c++) begin : g_sub
       logic [TowerEtW-1:0] et;
+      logic [  TowerEtW:0] difference;
       assign et = et_q[PileupStages-1][k][c];
-      assign corrected[c] = (et >= beat_q[PileupStages-1].seed_thr) ? et
-                          : (et > rho) ? et - rho : '0;
+      assign difference = {1'b0, et} - {1'b0, rho_q};
+      assign corrected[c] = keep_q[c] ? et : difference[TowerEtW] ? '0 : difference[TowerEtW-1:0];
     end
 
     always_ff @(posedge clk_i) begin
@@ -155,8 +164,8 @@ module tsk_jetfind_pileup
 
     // The mean of towers below the threshold is below the threshold too
     `TSK_ASSERT(a_rho_range,
-                beat_q[PileupStages-1].valid && use_rho_dd_q |->
-                quotient < RingSumW'(beat_q[PileupStages-1].seed_thr))
+                beat_q[PileupStages-2].valid && use_rho_d_q |->
+                quotient < RingSumW'(beat_q[PileupStages-2].seed_thr))
   end
 
   assign beat_o = beat_q[PileupStages];
