@@ -222,8 +222,19 @@ Classifier and output
 
 Each jet lane has its own copy of the delayed and early threshold tables. The classifier
 finds the ET bin, the timed-energy fraction and the flags, and sums the crossing's counts
-and HT. The output unit builds the four lane frames with their CRCs as soon as the summary
-arrives and holds them in a 32-slot buffer by sequence number until their start cycle.
+and HT.
+
+The timed fraction compares 256 · ``E_timed`` with the 9 × 18 product ``FRAC_MIN·E``. Each jet
+takes its own copy of ``FRAC_MIN`` as the pair enters. In the second stage the nine partial
+product rows, one per bit of ``FRAC_MIN``, are reduced by four levels of full adders to two
+carry-save rows, which are registered. No carry runs along a row there. On the way into the
+third stage the compare forms 256 · ``E_timed`` minus both rows with one more level of full
+adders and a single 28-bit carry chain, and keeps only its sign. The whole product, with its
+final add, missed the clock in one stage, and adding the two rows ahead of the compare would
+put two carry chains into one cycle.
+
+The output unit builds the four lane frames with their CRCs as soon as the summary arrives
+and holds them in a 32-slot buffer by sequence number until their start cycle.
 
 Monitor
 ~~~~~~~

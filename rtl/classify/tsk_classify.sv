@@ -2,9 +2,10 @@
 //
 // Each beat brings the two timed jets of one rank pair. We bin the jet ET against the bank's
 // edges, read the delayed and early thresholds of (seed row, bin) from the jet lane's own copy
-// of the threshold tables, and flag the jet delayed, early or prompt. LUT bus accesses use the
-// table ports in the cycles in which no pair is being looked up. The crossing summary leaves one
-// cycle after the beat of pair 5.
+// of the threshold tables, and flag the jet delayed, early or prompt. The fraction product is
+// left as carry-save rows and only resolved by its compare a stage later. LUT bus accesses use
+// the table ports in the cycles in which no pair is being looked up. The crossing summary leaves
+// one cycle after the beat of pair 5.
 module tsk_classify
   import tsk_pkg::*;
 (
@@ -37,10 +38,12 @@ module tsk_classify
   localparam int unsigned ThrWords = 2 * ThrEntries;
   localparam int unsigned ThrAddrW = $clog2(ThrWords);
   localparam int unsigned ProdW = FracW + JetEW;
+  localparam int unsigned CompareW = ProdW + 1;
   localparam int unsigned NumTables = 2;
   localparam int unsigned LastPair = PairsPerCrossing - 1;
 
   typedef logic [ThrAddrW-1:0] thr_addr_t;
+  typedef logic [CompareW-1:0] compare_t;
 
   // Table word of an entry index in a bank. Bank 1 sits above the 384 entries of bank 0.
   function automatic thr_addr_t thr_addr(input logic bank, input logic [ThrIndexW-1:0] index);
@@ -50,6 +53,22 @@ module tsk_classify
   // The bank offset leaves the bin bits alone, so the row base is formed a stage before the bin
   // and the bin is ORed in without a carry.
   `TSK_ASSERT_INIT(a_bank_offset_aligned, ThrEntries % (2 ** EtBinW) == 0)
+
+  // Whether value >= row0 + row1, from the sign of value - row0 - row1. That is value + ~row0
+  // + ~row1 + 2, whose three words are reduced to two first, so the compare is a single carry
+  // chain and not an add followed by a compare. One of the two ones fills the free low bit of
+  // the carry row and the other is the carry in.
+  function automatic logic covers(input compare_t value, input compare_t row0,
+                                  input compare_t row1);
+    compare_t sum;
+    compare_t carry;
+    compare_t difference;
+
+    sum = value ^ ~row0 ^ ~row1;
+    carry = (((value & ~row0) | (value & ~row1) | (~row0 & ~row1)) << 1) | compare_t'(1);
+    difference = sum + carry + compare_t'(1);
+    return !difference[CompareW-1];
+  endfunction
 
   // Stage 1: edge compares, fraction and row base
   logic s1_valid_q;
@@ -83,21 +102,39 @@ module tsk_classify
     end
   end
 
-  // Stage 2: bin, fraction product, table address. The product is compared on the way into
-  // stage 3, which only needs the timed bit with the thresholds.
+  // Stage 2: bin, table address, and the partial product rows of the fraction product, reduced
+  // to two carry-save rows. The rows are compared on the way into stage 3, which only needs the
+  // timed bit with the thresholds.
   logic s2_valid_q;
   logic [2:0] s2_pair_q;
   ctx_t s2_ctx_q;
   logic [SeedCountW-1:0] s2_seed_q;
   fjet_t [JetsPerCycle-1:0] s2_jet_q;
   thr_addr_t [JetsPerCycle-1:0] s2_addr_q;
-  logic [JetsPerCycle-1:0][ProdW-1:0] s2_prod_q;
+  logic [JetsPerCycle-1:0][1:0][ProdW-1:0] s2_prod_q;
   logic [JetsPerCycle-1:0][ProdW-1:0] s2_scaled_q;
   logic [JetsPerCycle-1:0] s2_may_time_q;
 
   fjet_t [JetsPerCycle-1:0] s1_fjet;
   thr_addr_t [JetsPerCycle-1:0] s1_addr;
-  logic [JetsPerCycle-1:0][ProdW-1:0] s1_prod;
+  logic [JetsPerCycle-1:0][1:0][ProdW-1:0] s1_prod;
+
+  // Partial product rows, one per fraction bit
+  for (genvar j = 0; j < JetsPerCycle; j++) begin : g_product
+    logic [FracW-1:0][ProdW-1:0] rows;
+
+    for (genvar i = 0; i < FracW; i++) begin : g_row
+      assign rows[i] = s1_frac_q[j][i] ? ProdW'(s1_jet_q[j].e) << i : '0;
+    end
+
+    tsk_classify_carry_save #(
+        .Rows (FracW),
+        .Width(ProdW)
+    ) u_prod (
+        .row_i(rows),
+        .row_o(s1_prod[j])
+    );
+  end
 
   always_comb begin
     for (int j = 0; j < JetsPerCycle; j++) begin
@@ -105,7 +142,6 @@ module tsk_classify
 
       bin = '0;
       for (int i = 0; i < NumEtEdges; i++) bin += EtBinW'(s1_ge_q[j][i]);
-      s1_prod[j] = ProdW'(s1_frac_q[j]) * ProdW'(s1_jet_q[j].e);
 
       s1_fjet[j] = '0;
       if (s1_jet_q[j].valid) begin
@@ -218,6 +254,16 @@ module tsk_classify
 
   assign lut_rsp_o = lut_rsp_q;
 
+  // Fraction against the carry-save rows
+  logic [JetsPerCycle-1:0] s2_frac_ok;
+
+  always_comb begin
+    for (int j = 0; j < JetsPerCycle; j++) begin
+      s2_frac_ok[j] = covers(compare_t'(s2_scaled_q[j]), compare_t'(s2_prod_q[j][0]),
+                             compare_t'(s2_prod_q[j][1]));
+    end
+  end
+
   // Stage 3: thresholds arrive
   logic s3_valid_q;
   logic [2:0] s3_pair_q;
@@ -237,7 +283,7 @@ module tsk_classify
       s3_seed_q <= s2_seed_q;
       s3_jet_q  <= s2_jet_q;
       for (int j = 0; j < JetsPerCycle; j++) begin
-        s3_jet_q[j].timed <= s2_may_time_q[j] && (s2_scaled_q[j] >= s2_prod_q[j]);
+        s3_jet_q[j].timed <= s2_may_time_q[j] && s2_frac_ok[j];
       end
     end
   end
@@ -328,6 +374,20 @@ module tsk_classify
   `TSK_ASSERT(a_lut_ack_held, lut_rsp_q.ack |-> lut_req_i.valid)
   `TSK_ASSERT_KNOWN(a_fjet_valid_known, fjet_valid_o)
   `TSK_ASSERT_KNOWN(a_summary_valid_known, summary_valid_o)
+
+`ifndef SYNTHESIS
+  // The carry-save rows add up to the exact product, with no carry lost past their width
+  for (genvar j = 0; j < JetsPerCycle; j++) begin : g_check_rows
+    logic [ProdW:0] prod_sum;
+    logic [ProdW:0] prod_exact;
+
+    assign prod_sum   = (ProdW + 1)'(s1_prod[j][0]) + (ProdW + 1)'(s1_prod[j][1]);
+    assign prod_exact = (ProdW + 1)'(s1_frac_q[j]) * (ProdW + 1)'(s1_jet_q[j].e);
+
+    `TSK_ASSERT(a_prod_rows, s1_valid_q |-> prod_sum == prod_exact)
+  end
+`endif
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule
