@@ -1134,8 +1134,9 @@ register holds in that cycle. ``pready_o`` is low while the block is in reset.
      - the first access cycle
    * - a read of a register, or any read that ends with PSLVERR
      - the second access cycle (one wait state)
-   * - a LUT, histogram or spy access (the spy memory, ``SPY_STICKY0`` and ``SPY_STICKY1``,
-       which the monitor holds)
+   * - a LUT, histogram or spy access, or a read of a register that the monitor holds
+       (``SNAP_CROSSINGS`` to ``SNAP_VTXTIME``, ``SNAP_LANEERR``, ``SPY_STICKY0`` and
+       ``SPY_STICKY1``)
      - the cycle after the owning unit has served it. The request leaves at the end of the
        first access cycle, so such an access takes at least two wait states
    * - a held write

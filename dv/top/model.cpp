@@ -411,7 +411,8 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
   } else if ((paddr >= kSnapOrbit && paddr <= kSnapVtxTime) ||
              (in_range(paddr, kSnapLaneErr, 8 * kLanes) && ((paddr - kSnapLaneErr) / 4) % 8 < 6) ||
              in_range(paddr, kHist, 64 * kRows)) {
-    if (in_range(paddr, kHist, 64 * kRows)) kind = kWaited;
+    // Only the orbit and skipped count are the block's own registers; the monitor serves the rest
+    if (paddr != kSnapOrbit && paddr != kSnapSkipped) kind = kWaited;
     read_only = true;
     if (!snapshot_seen()) error = true;
   } else if (paddr == kSpyCtrl) {

@@ -1972,8 +1972,8 @@ bool in_table(uint32_t a, uint32_t base, uint32_t entries) {
 bool is_register(uint32_t a) {
   if (a & 3) return false;
   return a <= kOrbitLenActive || (a >= kWindow && a <= kVtxTOffset) || in_table(a, kZEdge, 15) ||
-         in_table(a, kEtEdge, 15) || a == kMonCtrl || (a >= kSnapOrbit && a <= kSnapVtxTime) ||
-         in_table(a, kSnapLaneErr, 8 * kLanes) || a == kSpyCtrl;
+         in_table(a, kEtEdge, 15) || a == kMonCtrl || a == kSnapOrbit || a == kSnapSkipped ||
+         a == kSpyCtrl;
 }
 
 // The banked physics registers, with the field the register tables give and where a bank
