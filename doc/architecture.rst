@@ -134,16 +134,19 @@ The weighting forms ``w·t`` and ``w·t²`` from their partial product rows, one
 and the next stage adds the high half with its carry, so neither stage holds a whole carry
 chain.
 
-The accumulator keeps the five moments of every tower in two copies chosen by sequence
-parity, with a touched bit per tower so a crossing starts from zero without a clear pass. A
-cell reads its tower in one cycle, adds in the next and writes the registered sum in the
-third. When a cell hits the tower of the cell just before it, the add takes that cell's sum
-from the last-sum register. When it hits the tower of the cell two before it, the read takes
-the sum being written in place of the tower. The sum is registered twice, so the register
-that feeds it back to the add does not also drive the 32 tower registers. The last cell of a
-crossing is written in the first cycle of the read-out. The touched bits that the read-out
-selects take in that cycle already count its tower, and its sum is in place when the data
-stage reads it.
+The accumulator keeps the five moments of every tower in two copies chosen by sequence parity,
+with a touched bit per tower so a crossing starts from zero without a clear pass. A cell reads
+its tower in one cycle, adds in the next and writes the registered sum in the third. When a
+cell hits the tower of the cell just before it, the add takes that cell's sum from the last-sum
+register. When it hits the tower of the cell two before it, the read takes the sum being
+written in place of the tower. The sum is registered twice, so the register that feeds it back
+to the add does not also drive the 32 tower registers. The forward select is registered in
+eight copies, one per 16-bit slice of the moment word. Each field adds in segments of 12 bits,
+every upper segment formed for both carries in. The carry into a segment follows from the two
+carries out of the segment below through one AND-OR, so no carry ripples across a whole field.
+The last cell of a crossing is written in the first cycle of the read-out. The touched bits
+that the read-out selects take in that cycle already count its tower, and its sum is in place
+when the data stage reads it.
 
 Jet finder and sorter
 ~~~~~~~~~~~~~~~~~~~~~

@@ -162,7 +162,8 @@ module tsk_acc_formal
         assert (slot_q >= 5'd1 && slot_q <= 5'(LastSlot) && u_dut.copy_q == parity_q);
       if (u_dut.write_valid_q)
         assert (slot_q >= 5'd2 && slot_q <= 5'(CyclesPerCrossing) && u_dut.write_copy_q == parity_q);
-      if (u_dut.forward_q)
+      assert (u_dut.forward_q == '0 || u_dut.forward_q == '1);
+      if (u_dut.forward_q[0])
         assert (u_dut.valid_q && u_dut.write_valid_q && u_dut.write_tower_q == u_dut.tower_q);
       assert (u_dut.last_q == u_dut.write_sum_q);
       if (read_age_q >= 5'd2 && read_age_q <= 5'(NumRowGroups + 1))

@@ -52,8 +52,14 @@ module tsk_acc_lane
     else read = '0;
   end
 
+  // The forward select steers the whole moment word, so it is registered once per slice of
+  // the word and kept apart, which holds each copy to 16 loads
+  localparam int unsigned MomW = $bits(tower_mom_t);
+  localparam int unsigned ForwardSlices = 8;
+  localparam int unsigned ForwardSliceW = (MomW + ForwardSlices - 1) / ForwardSlices;
+
   logic valid_q;
-  logic forward_q;
+  (* keep *) logic [ForwardSlices-1:0] forward_q;
   logic [TowerIdxW-1:0] tower_q;
   logic copy_q;
   tower_mom_t read_q;
@@ -64,10 +70,12 @@ module tsk_acc_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q   <= 1'b0;
-      forward_q <= 1'b0;
+      forward_q <= '0;
     end else begin
-      valid_q   <= cell_valid_i;
-      forward_q <= cell_valid_i && valid_q && (cell_tower_i == tower_q) && (cell_copy_i == copy_q);
+      valid_q <= cell_valid_i;
+      forward_q <= {ForwardSlices{
+          cell_valid_i && valid_q && (cell_tower_i == tower_q) && (cell_copy_i == copy_q)
+      }};
     end
   end
 
@@ -80,16 +88,88 @@ module tsk_acc_lane
 
   // Add, with the previous cell's sum forwarded
   tower_mom_t last_q;
-  tower_mom_t base;
   tower_mom_t sum;
+  logic [MomW-1:0] last_bits;
+  logic [MomW-1:0] read_bits;
+  logic [MomW-1:0] base;
+  logic [MomW-1:0] delta_bits;
+  logic [MomW-1:0] sum_bits;
 
-  assign base = forward_q ? last_q : read_q;
+  assign last_bits  = last_q;
+  assign read_bits  = read_q;
+  assign delta_bits = delta_q;
 
-  assign sum.s0 = base.s0 + delta_q.s0;
-  assign sum.s1 = base.s1 + delta_q.s1;
-  assign sum.s2 = base.s2 + delta_q.s2;
-  assign sum.e = base.e + delta_q.e;
-  assign sum.e_timed = base.e_timed + delta_q.e_timed;
+  for (genvar b = 0; b < MomW; b++) begin : g_base
+    assign base[b] = forward_q[b/ForwardSliceW] ? last_bits[b] : read_bits[b];
+  end
+
+  // Fields from the low end of the word: e_timed, e, s2, s1 and s0
+  localparam int unsigned NumFields = 5;
+  localparam int unsigned SegW = 12;
+
+  function automatic int unsigned field_width(input int unsigned field);
+    case (field)
+      0, 1: return TowEW;
+      2: return TowS2W;
+      3: return TowS1W;
+      default: return TowS0W;
+    endcase
+  endfunction
+
+  function automatic int unsigned field_lo(input int unsigned field);
+    int unsigned lo;
+    lo = 0;
+    for (int unsigned f = 0; f < field; f++) lo += field_width(f);
+    return lo;
+  endfunction
+
+  // Each field adds in segments of SegW bits, every upper segment for both carries in. The
+  // carry into a segment picks its sum and follows from the two carries out of the segment
+  // below through one AND-OR, so the picks of a field come one gate apart. The segment sums
+  // are kept, because synthesis otherwise joins them into one ripple carry across the field.
+  for (genvar f = 0; f < NumFields; f++) begin : g_field
+    localparam int unsigned Lo = field_lo(f);
+    localparam int unsigned Width = field_width(f);
+    localparam int unsigned NumSegs = (Width + SegW - 1) / SegW;
+
+    logic [NumSegs-2:0] seg_zero;
+    logic [NumSegs-2:0] seg_one;
+    (* keep *)logic [NumSegs-1:0] seg_in;
+
+    assign seg_in[0] = 1'b0;
+
+    for (genvar g = 1; g < NumSegs; g++) begin : g_chain
+      assign seg_in[g] = seg_zero[g-1] | (seg_one[g-1] & seg_in[g-1]);
+    end
+
+    for (genvar g = 0; g < NumSegs; g++) begin : g_seg
+      localparam int unsigned SegLo = Lo + g * SegW;
+      localparam int unsigned SegWidth = (g == NumSegs - 1) ? Width - g * SegW : SegW;
+      localparam int unsigned OutW = (g == NumSegs - 1) ? SegWidth : SegWidth + 1;
+
+      (* keep *) logic [OutW-1:0] plain;
+
+      assign plain = OutW'(base[SegLo+:SegWidth]) + OutW'(delta_bits[SegLo+:SegWidth]);
+
+      if (g == 0) begin : g_low
+        assign sum_bits[SegLo+:SegWidth] = plain[SegWidth-1:0];
+        assign seg_zero[g] = plain[SegWidth];
+        assign seg_one[g] = plain[SegWidth];
+      end else begin : g_high
+        (* keep *) logic [OutW-1:0] plus;
+
+        assign plus = OutW'(base[SegLo+:SegWidth]) + OutW'(delta_bits[SegLo+:SegWidth]) + OutW'(1);
+        assign sum_bits[SegLo+:SegWidth] = seg_in[g] ? plus[SegWidth-1:0] : plain[SegWidth-1:0];
+
+        if (g < NumSegs - 1) begin : g_carry
+          assign seg_zero[g] = plain[SegWidth];
+          assign seg_one[g]  = plus[SegWidth];
+        end
+      end
+    end
+  end
+
+  assign sum = sum_bits;
 
   // The sum is registered twice. The copy that is written to the towers drives 33 loads, and
   // the forward copy keeps that load off the add.
@@ -142,14 +222,16 @@ module tsk_acc_lane
   assign stored  = touched_q[copy_q][tower_q] ? mom_q[copy_q][tower_q] : '0;
   assign current = hit[copy_q][tower_q] ? write_sum_q : stored;
 
-  `TSK_ASSERT(a_read_current, valid_q && !forward_q |-> read_q == current)
-  `TSK_ASSERT(a_forward_current, forward_q |-> hit[copy_q][tower_q] && (last_q == write_sum_q))
-  `TSK_ASSERT(a_bypass_current, cell_valid_i && bypass |=> forward_q || (read_q == stored))
+  `TSK_ASSERT(a_read_current, valid_q && !forward_q[0] |-> read_q == current)
+  `TSK_ASSERT(a_forward_current, forward_q[0] |-> hit[copy_q][tower_q] && (last_q == write_sum_q))
+  `TSK_ASSERT(a_bypass_current, cell_valid_i && bypass |=> forward_q[0] || (read_q == stored))
 `endif
   // A copy is never cleared while a cell of it is in the add or the write stage
   `TSK_ASSERT_NEVER(a_clear_add, valid_q && clear_i && (clear_copy_i == copy_q))
   `TSK_ASSERT_NEVER(a_clear_write, write_valid_q && clear_i && (clear_copy_i == write_copy_q))
-  `TSK_COVER(c_forward, forward_q)
+  `TSK_COVER(c_forward, forward_q[0])
   `TSK_COVER(c_bypass, cell_valid_i && bypass)
+
+  `TSK_ASSERT_INIT(a_fields, field_lo(NumFields) == MomW && TowEW > SegW)
 
 endmodule
