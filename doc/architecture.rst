@@ -187,23 +187,26 @@ left that stage with little slack in whole-design synthesis.
 Jet timing
 ~~~~~~~~~~
 
-The moment rows pass through the same kind of strip and eta sums. The crossing's bank picks
-its window as the moment beat enters the unit, and the window is decoded into registers
-there, a cycle ahead of the strips, so no window sum waits for the bank select. The strip
-selects and the eta window decode each gate a whole moment word, so they are kept in one
-register per slice of the word (28 bits, or 14 for the selects of finished rows), which
-holds each copy to about 30 gate loads. The term enables of the unit edge keep one copy per
-block sum, because more registers there deepened the clock tree of the edge's layout past
-what hold repair can buy at its inputs. Because seeds are at least two towers apart, every
-2 × 2 block of core towers holds at most one seed, so the window sums are captured into 64
-entries per crossing through a 4-to-1 pick. The three rows finished in a beat are registered
-with their seeds, and the pick into the capture registers follows a cycle later, so no stage
-holds both an eta sum and the pick. The seed select of the pick is registered per word slice
-like the window selects. Two lanes take alternate crossings. Each lane has its capture
-buffers, a time divider (one quotient bit per stage), the exact ``V = S0·S2 − S1²`` from
-16 × 16 products that are formed in 8 × 8 pieces from their own copies of the factors and
-joined a stage later, a spread divider of 33 stages and a 16-stage integer square root. The
-results leave as six pairs.
+The moment rows pass through the same kind of strip and eta sums. The crossing's bank picks its
+window as the moment beat enters the unit, and the window is decoded into registers there, a
+cycle ahead of the strips, so no window sum waits for the bank select. The strip selects and
+the eta window decode each gate a whole moment word, so they are kept in one register per slice
+of the word (28 bits, or 14 for the selects of finished rows), which holds each copy to about
+30 gate loads. The term enables of the unit edge keep one copy per block sum, because more
+registers there deepened the clock tree of the edge's layout past what hold repair can buy at
+its inputs. Because seeds are at least two towers apart, every 2 × 2 block of core towers holds
+at most one seed, so the window sums are captured into 64 entries per crossing through a 4-to-1
+pick. The three rows finished in a beat are registered with their seeds, and the pick into the
+capture registers follows a cycle later, so no stage holds both an eta sum and the pick. The
+seed select of the pick is registered per word slice like the window selects. Every four-term
+add of the strips and eta sums takes its terms to two carry-save rows and adds them in segments
+of 8 bits like the accumulator, so the carries into the segments of a field follow each other
+one AND-OR apart. With 12-bit segments that were picked one after the other, every carry waited
+for a whole segment of selects, and the eta sums ended in about 700 ps of them. Two lanes take
+alternate crossings. Each lane has its capture buffers, a time divider (one quotient bit per
+stage), the exact ``V = S0·S2 − S1²`` from 16 × 16 products that are formed in 8 × 8 pieces
+from their own copies of the factors and joined a stage later, a spread divider of 33 stages
+and a 16-stage integer square root. The results leave as six pairs.
 
 A moment beat reaches the capture banks five cycles after it enters the unit, so a
 crossing's last capture is written 12 cycles after its first moment beat. The ranks come 5

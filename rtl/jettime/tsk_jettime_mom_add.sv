@@ -1,7 +1,9 @@
 // Sum of four moment sums, field by field, each wrapping at its jet width
 //
-// Each field is a carry-save add with kept segment sums, so the wide window sums get no carry
-// across their full width. Unused terms are tied to zero.
+// Two carry-save rows take the four terms of a field to two, and the carry-propagate add runs
+// in segments of SegW bits, each upper segment formed for both carries in. The carry into a
+// segment picks its sum and follows from the two carries out of the segment below through one
+// AND-OR, so the picks of a field come one gate apart. Unused terms are tied to zero.
 module tsk_jettime_mom_add
   import tsk_pkg::*;
 (
@@ -11,40 +13,94 @@ module tsk_jettime_mom_add
 
   `include "tsk_assert.svh"
 
-  // Field sums
-  tsk_add4 #(
-      .Width(JetS0W)
-  ) u_s0 (
-      .term_i({term_i[3].s0, term_i[2].s0, term_i[1].s0, term_i[0].s0}),
-      .sum_o (sum_o.s0)
-  );
+  localparam int unsigned MomW = $bits(jet_mom_t);
+  localparam int unsigned NumFields = 5;
+  localparam int unsigned SegW = 8;
 
-  tsk_add4 #(
-      .Width(JetS1W)
-  ) u_s1 (
-      .term_i({term_i[3].s1, term_i[2].s1, term_i[1].s1, term_i[0].s1}),
-      .sum_o (sum_o.s1)
-  );
+  // Fields from the low end of the word: e_timed, e, s2, s1 and s0
+  function automatic int unsigned field_width(input int unsigned field);
+    case (field)
+      0, 1: return JetEW;
+      2: return JetS2W;
+      3: return JetS1W;
+      default: return JetS0W;
+    endcase
+  endfunction
 
-  tsk_add4 #(
-      .Width(JetS2W)
-  ) u_s2 (
-      .term_i({term_i[3].s2, term_i[2].s2, term_i[1].s2, term_i[0].s2}),
-      .sum_o (sum_o.s2)
-  );
+  function automatic int unsigned field_lo(input int unsigned field);
+    int unsigned lo;
+    lo = 0;
+    for (int unsigned f = 0; f < field; f++) lo += field_width(f);
+    return lo;
+  endfunction
 
-  tsk_add4 #(
-      .Width(JetEW)
-  ) u_e (
-      .term_i({term_i[3].e, term_i[2].e, term_i[1].e, term_i[0].e}),
-      .sum_o (sum_o.e)
-  );
+  logic [3:0][MomW-1:0] terms;
+  logic [MomW-1:0] sum;
 
-  tsk_add4 #(
-      .Width(JetEW)
-  ) u_e_timed (
-      .term_i({term_i[3].e_timed, term_i[2].e_timed, term_i[1].e_timed, term_i[0].e_timed}),
-      .sum_o (sum_o.e_timed)
-  );
+  assign terms = term_i;
+
+  for (genvar f = 0; f < NumFields; f++) begin : g_field
+    localparam int unsigned Lo = field_lo(f);
+    localparam int unsigned Width = field_width(f);
+    localparam int unsigned NumSegs = (Width + SegW - 1) / SegW;
+
+    // Carry-save rows
+    logic [3:0][Width-1:0] term;
+    logic [Width-1:0] part;
+    logic [Width-1:0] carry;
+    logic [Width-1:0] a;
+    logic [Width-1:0] b;
+
+    for (genvar t = 0; t < 4; t++) begin : g_term
+      assign term[t] = terms[t][Lo+:Width];
+    end
+
+    assign part = term[0] ^ term[1] ^ term[2];
+    assign carry = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
+    assign a = part ^ carry ^ term[3];
+    assign b = ((part & carry) | (part & term[3]) | (carry & term[3])) << 1;
+
+    // Carries out of each segment for a carry in of zero and of one, and the carries in. The
+    // segment sums are kept, because synthesis otherwise joins them into one ripple carry.
+    logic [NumSegs-2:0] seg_zero;
+    logic [NumSegs-2:0] seg_one;
+    (* keep *)logic [NumSegs-1:0] seg_in;
+
+    assign seg_in[0] = 1'b0;
+
+    for (genvar g = 1; g < NumSegs; g++) begin : g_chain
+      assign seg_in[g] = seg_zero[g-1] | (seg_one[g-1] & seg_in[g-1]);
+    end
+
+    for (genvar g = 0; g < NumSegs; g++) begin : g_seg
+      localparam int unsigned SegLo = g * SegW;
+      localparam int unsigned SegWidth = (g == NumSegs - 1) ? Width - SegLo : SegW;
+      localparam int unsigned OutW = (g == NumSegs - 1) ? SegWidth : SegWidth + 1;
+
+      (* keep *) logic [OutW-1:0] plain;
+
+      assign plain = OutW'(a[SegLo+:SegWidth]) + OutW'(b[SegLo+:SegWidth]);
+
+      if (g == 0) begin : g_low
+        assign sum[Lo+SegLo+:SegWidth] = plain[SegWidth-1:0];
+        assign seg_zero[g] = plain[SegWidth];
+        assign seg_one[g] = plain[SegWidth];
+      end else begin : g_high
+        (* keep *) logic [OutW-1:0] plus;
+
+        assign plus = OutW'(a[SegLo+:SegWidth]) + OutW'(b[SegLo+:SegWidth]) + OutW'(1);
+        assign sum[Lo+SegLo+:SegWidth] = seg_in[g] ? plus[SegWidth-1:0] : plain[SegWidth-1:0];
+
+        if (g < NumSegs - 1) begin : g_carry
+          assign seg_zero[g] = plain[SegWidth];
+          assign seg_one[g]  = plus[SegWidth];
+        end
+      end
+    end
+  end
+
+  assign sum_o = sum;
+
+  `TSK_ASSERT_INIT(a_fields, field_lo(NumFields) == MomW && JetEW > SegW)
 
 endmodule
