@@ -116,15 +116,12 @@ module tsk_xchg_formal
     end
   end
 
-  // These make the strap and its decoded selects inductive
+  // These make the strap and the lanes' copies of it inductive
   always_comb begin
     if (rst_ni) begin
       assert (u_dut.strap_q == held_q);
       assert (u_dut.src_q == in_force_q);
-      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        assert (u_dut.source_q[lane][0] == tsk_xchg_pkg::lane_source(lane, u_dut.src_q));
-        assert (u_dut.source_q[lane][1] == u_dut.source_q[lane][0]);
-      end
+      assert (u_dut.lane_src_q == {(2 * NumLanes) {in_force_q}});
       assert (halo_src == (sync_launch_i ? held_q : in_force_q));
     end
   end

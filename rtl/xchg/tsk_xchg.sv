@@ -193,51 +193,42 @@ module tsk_xchg
 
   assign halo_src_o = sync_launch_i ? strap_q : src_q;
 
-  // Source select, decoded into registers when the strap is taken. Each lane keeps one copy
-  // per half of its word, because a single decoded select drove the whole 34-bit mux of its
-  // lane and the strap bits fanned out to every lane behind it.
+  // Source select. Each lane keeps its own copy of the strap in force, one per half of its
+  // word, because a single strap register fanned out to every lane's decode and each decoded
+  // select then drove the whole 34-bit mux of its lane.
   localparam int unsigned HalfW = 16;
 
-  lane_source_t [NumLanes-1:0][1:0] source_q;
+  halo_src_t [NumLanes-1:0][1:0] lane_src_q;
+  lane_source_t [NumLanes-1:0][1:0] source_half;
   lane_source_t [NumLanes-1:0] source;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      source_q <= '0;
-    end else if (sync_launch_i) begin
-      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        source_q[lane] <= {2{lane_source(lane, strap_q)}};
-      end
-    end
+    if (!rst_ni) lane_src_q <= '0;
+    else if (sync_launch_i) lane_src_q <= {(2 * NumLanes) {strap_q}};
   end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-    assign source[lane] = source_q[lane][0];
+    assign source_half[lane][0] = lane_source(lane, lane_src_q[lane][0]);
+    assign source_half[lane][1] = lane_source(lane, lane_src_q[lane][1]);
+    assign source[lane] = source_half[lane][0];
 
     always_comb begin
       lane_valid_o[lane] = delay_valid_q[XchgDelay-1][lane];
       lane_sof_o[lane]   = delay_sof_q[XchgDelay-1][lane];
       lane_data_o[lane]  = delay_data_q[XchgDelay-1][lane];
       for (int unsigned option = 0; option < NumOptions; option++) begin
-        if (source_q[lane][0].option[option]) begin
+        if (source_half[lane][0].option[option]) begin
           lane_valid_o[lane] = in_valid_q[option_stream(lane, option)];
           lane_sof_o[lane] = in_sof_q[option_stream(lane, option)];
           lane_data_o[lane][HalfW-1:0] = in_data_q[option_stream(lane, option)][HalfW-1:0];
         end
-        if (source_q[lane][1].option[option]) begin
+        if (source_half[lane][1].option[option]) begin
           lane_data_o[lane][31:HalfW] = in_data_q[option_stream(lane, option)][31:HalfW];
         end
       end
     end
 
-    // Both copies hold the decode of the strap in force
-    logic source_decoded;
-    logic source_copied;
-
-    assign source_decoded = source[lane] == lane_source(lane, src_q);
-    assign source_copied  = source_q[lane][1] == source[lane];
-
-    `TSK_ASSERT(a_source_of_strap, source_decoded && source_copied)
+    `TSK_ASSERT(a_lane_strap, lane_src_q[lane][0] == src_q && lane_src_q[lane][1] == src_q)
   end
 
   // Words as the ports and the receiver see them, for the assertions
