@@ -195,10 +195,11 @@ module tsk_xchg
 
   // Source select. Each lane keeps its own copy of the strap in force, one per half of its
   // word, because a single strap register fanned out to every lane's decode and each decoded
-  // select then drove the whole 34-bit mux of its lane.
+  // select then drove the whole 34-bit mux of its lane. The copies are kept, or synthesis
+  // merges them back into one register.
   localparam int unsigned HalfW = 16;
 
-  halo_src_t [NumLanes-1:0][1:0] lane_src_q;
+  (* keep *) halo_src_t [NumLanes-1:0][1:0] lane_src_q;
   lane_source_t [NumLanes-1:0][1:0] source_half;
   lane_source_t [NumLanes-1:0] source;
 
