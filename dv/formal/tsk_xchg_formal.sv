@@ -121,7 +121,7 @@ module tsk_xchg_formal
     if (rst_ni) begin
       assert (u_dut.strap_q == held_q);
       assert (u_dut.src_q == in_force_q);
-      assert (u_dut.lane_src_q == {(2 * NumLanes) {in_force_q}});
+      assert (u_dut.lane_src_q == {(4 * NumLanes) {in_force_q}});
       assert (halo_src == (sync_launch_i ? held_q : in_force_q));
     end
   end

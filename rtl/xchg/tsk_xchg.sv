@@ -193,43 +193,48 @@ module tsk_xchg
 
   assign halo_src_o = sync_launch_i ? strap_q : src_q;
 
-  // Source select. Each lane keeps its own copy of the strap in force, one per half of its
+  // Source select. Each lane keeps its own copies of the strap in force, one per byte of its
   // word, because a single strap register fanned out to every lane's decode and each decoded
   // select then drove the whole 34-bit mux of its lane. The copies are kept, or synthesis
   // merges them back into one register.
-  localparam int unsigned HalfW = 16;
+  localparam int unsigned Parts = 4;
+  localparam int unsigned PartW = 32 / Parts;
 
-  (* keep *) halo_src_t [NumLanes-1:0][1:0] lane_src_q;
-  lane_source_t [NumLanes-1:0][1:0] source_half;
+  (* keep *) halo_src_t [NumLanes-1:0][Parts-1:0] lane_src_q;
+  lane_source_t [NumLanes-1:0][Parts-1:0] source_part;
   lane_source_t [NumLanes-1:0] source;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) lane_src_q <= '0;
-    else if (sync_launch_i) lane_src_q <= {(2 * NumLanes) {strap_q}};
+    else if (sync_launch_i) lane_src_q <= {(Parts * NumLanes) {strap_q}};
   end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-    assign source_half[lane][0] = lane_source(lane, lane_src_q[lane][0]);
-    assign source_half[lane][1] = lane_source(lane, lane_src_q[lane][1]);
-    assign source[lane] = source_half[lane][0];
+    for (genvar part = 0; part < Parts; part++) begin : g_part
+      assign source_part[lane][part] = lane_source(lane, lane_src_q[lane][part]);
+    end
+
+    assign source[lane] = source_part[lane][0];
 
     always_comb begin
       lane_valid_o[lane] = delay_valid_q[XchgDelay-1][lane];
       lane_sof_o[lane]   = delay_sof_q[XchgDelay-1][lane];
       lane_data_o[lane]  = delay_data_q[XchgDelay-1][lane];
       for (int unsigned option = 0; option < NumOptions; option++) begin
-        if (source_half[lane][0].option[option]) begin
+        if (source_part[lane][0].option[option]) begin
           lane_valid_o[lane] = in_valid_q[option_stream(lane, option)];
-          lane_sof_o[lane] = in_sof_q[option_stream(lane, option)];
-          lane_data_o[lane][HalfW-1:0] = in_data_q[option_stream(lane, option)][HalfW-1:0];
+          lane_sof_o[lane]   = in_sof_q[option_stream(lane, option)];
         end
-        if (source_half[lane][1].option[option]) begin
-          lane_data_o[lane][31:HalfW] = in_data_q[option_stream(lane, option)][31:HalfW];
+        for (int unsigned part = 0; part < Parts; part++) begin
+          if (source_part[lane][part].option[option]) begin
+            lane_data_o[lane][PartW*part+:PartW] =
+                in_data_q[option_stream(lane, option)][PartW*part+:PartW];
+          end
         end
       end
     end
 
-    `TSK_ASSERT(a_lane_strap, lane_src_q[lane][0] == src_q && lane_src_q[lane][1] == src_q)
+    `TSK_ASSERT(a_lane_strap, lane_src_q[lane] == {Parts{src_q}})
   end
 
   // Words as the ports and the receiver see them, for the assertions
