@@ -190,7 +190,9 @@ mutants:
 # Proofs, one .sby per property group, every task of each must pass
 FORMAL_JOBS := $(sort $(notdir $(wildcard dv/formal/*.sby)))
 FORMAL_DIR := $(abspath $(BUILD))/formal
-FORMAL_TIMEOUT ?= 300
+# The exchange proof, with a copy of the strap per byte of each lane, took 575 s on a machine
+# loaded with synthesis and layouts
+FORMAL_TIMEOUT ?= 900
 
 formal:
 	$(call need,sby yosys yosys-smtbmc yices-smt2 timeout)
