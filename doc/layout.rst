@@ -176,14 +176,17 @@ keeps the limit of 40,000.
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=8``
      - the jet finder with ET columns 0 to 7 live
-   * - ``jettime_strip``, ``jettime_eta``
-     - ``tsk_jettime_strip``, ``tsk_jettime_eta``, ``Cols=2``
-     - the window sums of jet timing over two core columns
+   * - ``jettime_strip``
+     - ``tsk_jettime_strip``, ``Cols=1``
+     - the strip sums of jet timing over one core column
+   * - ``jettime_eta``
+     - ``tsk_jettime_eta``, ``Cols=2``
+     - the eta sums and seed pick of jet timing over two core columns
    * - ``jettime_seeds``
      - ``tsk_jettime_seeds_layout``
      - the seed maps, with the lookup registered on both sides
    * - ``jettime_calc``
-     - ``tsk_jettime_calc``
+     - ``tsk_jettime_calc``, ``cell_limit:45000``
      - the time and spread calculation of one jet lane, with both dividers and the square
        root
    * - ``jettime_edge``
@@ -206,21 +209,31 @@ whose own logic is the bc0 register, the output registers and the wiring between
 The input stage now sits in the exchange unit, which is laid out whole. The jet-timing unit
 top ``tsk_jettime`` holds only instances and wiring, since its own logic moved to
 ``tsk_jettime_edge``. Of its instances, only the ring of crossing contexts, a flop RAM of
-eight words, is in no layout top. The strip and eta sums are laid out only at ``Cols=2``.
+eight words, is in no layout top. The strip sums are laid out only at ``Cols=1`` and the eta
+sums at ``Cols=2``.
 What the reduced-size builds leave out is the full width of the unit-level logic: the
 read-out of accumulator lanes 1 to 35, the health of receiver lanes 4 to 35, weighting slices
-4 to 17 with the 18-way table fan-out, jet-finder columns 8 to 23, jet-timing columns 2 to
-15, and the monitor's lanes past the second.
+4 to 17 with the 18-way table fan-out, jet-finder columns 8 to 23, jet-timing strip columns 1 to
+15 and eta columns 2 to 15, and the monitor's lanes past the second.
 
 Whole-design synthesis
 ----------------------
 
 ``make synth`` synthesizes ``tsk_top`` at the slow corner with the same script, constraints
-and libraries as the layout tops. On the final RTL of release 1.2 it meets 2.27 ns with a
-worst setup slack of +0.1 ps and no negative slack anywhere (TNS 0), on 1,725,591 cells and
-an area of 679,869 µm². The synthesis's own estimate of the layout (wires, clock tree and
-port buffers) misses by 26 ps on an exchange out-stream port, a path that the layout of
-``xchg`` meets. The ten worst endpoints:
+and libraries as the layout tops. We ask two things of it. The requirement is no negative
+setup slack at 2.27 ns. On top of that, this block keeps a synthesis margin of +100 ps, about
+4 % of the cycle, on every endpoint. The synthesis draws its cells anew for every change of
+the RTL, and runs of nearly the same RTL have moved a path by 50 to 100 ps, so a stage that
+only just meets the clock fails again after an unrelated change. With 100 ps in hand such a
+move leaves the design met, and the layouts, whose clock trees and wires the synthesis only
+estimates, start from stages with room.
+
+On the final RTL of release 1.2.1 it meets 2.27 ns with a worst setup slack of +167.2 ps and
+TNS 0, on 1,764,331 cells and an area of 686,604 µm². No endpoints have less than 100 ps of
+slack, and no net on a path within 100 ps of failing drives more than 32 loads
+(``fanout.rpt``). The synthesis's own estimate of the layout (wires, clock tree and port
+buffers) misses by 38 ps, on an exchange out-stream port that the layout of ``xchg``
+meets. The ten worst endpoints:
 
 .. list-table::
    :header-rows: 1
@@ -228,66 +241,81 @@ port buffers) misses by 26 ps on an exchange out-stream port, a path that the la
    * - endpoint
      - start
      - slack (ps)
-   * - ``u_ctrl.u_apb.prdata_q[20]``
-     - ``paddr_i[18]``
-     - 0.1
-   * - ``u_ctrl.u_apb.lut_req_q[55]``
-     - ``paddr_i[18]``
-     - 19.6
-   * - ``u_ctrl.u_apb.access_q[47]``
-     - ``paddr_i[18]``
-     - 38.9
-   * - ``u_jettime.u_eta.capture_entry_q[391]``
-     - ``u_jettime.u_strip.window_ctl_q[843]``
-     - 45.2
-   * - ``u_ctrl.u_apb.prdata_q[0]``
-     - ``paddr_i[18]``
-     - 48.2
-   * - ``u_ctrl.u_apb.prdata_q[2]``
-     - ``paddr_i[18]``
-     - 48.2
-   * - ``u_ctrl.u_apb.prdata_q[10]``
-     - ``paddr_i[18]``
-     - 53.1
-   * - ``u_ctrl.u_apb.prdata_q[13]``
-     - ``paddr_i[18]``
-     - 57.6
-   * - ``u_ctrl.u_apb.prdata_q[19]``
-     - ``paddr_i[18]``
-     - 57.6
-   * - ``u_jettime.u_eta.capture_entry_q[821]``
-     - ``u_jettime.u_strip.window_ctl_q[2103]``
-     - 67.9
+   * - ``u_sort.u_final_merge.b_wins_q[22]``
+     - ``u_sort.final_last_q``
+     - 167.2
+   * - ``u_rx.g_lane[2].u_lane.flags_q[28]``
+     - ``u_monitor.u_spy.state_q[1]``
+     - 178.7
+   * - ``u_rx.g_lane[2].u_lane.flags_q[6]``
+     - ``u_monitor.u_spy.state_q[1]``
+     - 183.9
+   * - ``u_rx.g_lane[2].u_lane.flags_q[17]``
+     - ``u_monitor.u_spy.state_q[1]``
+     - 183.9
+   * - ``u_rx.g_lane[23].u_lane.flags_q[6]``
+     - ``u_xchg.lane_src_q[737]``
+     - 221.9
+   * - ``u_rx.g_lane[23].u_lane.flags_q[17]``
+     - ``u_xchg.lane_src_q[737]``
+     - 221.9
+   * - ``u_rx.g_lane[23].u_lane.flags_q[28]``
+     - ``u_xchg.lane_src_q[737]``
+     - 221.9
+   * - ``u_sort.u_final_merge.b_wins_q[9]``
+     - ``u_sort.final_last_q``
+     - 228.7
+   * - ``u_rx.g_lane[3].u_lane.flags_q[17]``
+     - ``u_xchg.delay_ctx_q[155]``
+     - 230.2
+   * - ``u_rx.g_lane[3].u_lane.flags_q[6]``
+     - ``u_xchg.delay_ctx_q[155]``
+     - 232.5
 
-155 endpoints have less than 100 ps of slack. On their worst paths one net has more than 32
-loads: the decode of ``paddr_i[18]`` into the read select, with 37 loads at 0.1 ps. It is
-driven by an input port, not a register, so no register on such a path drives more than 32
-loads (``fanout.rpt`` of ``make synth``). The jet-timing window selects (``window_ctl_q``
-and ``left_q``), now registered once per slice of the moment word, drove at most 29 loads on
-one net and 36 through their inverters in a whole-design synthesis of that change, against
-194 and 205 before. Registers with larger fan-outs, such as the jet-timing edge's term
-enables (124 loads), lie on paths with at least 100 ps of slack.
+The margin took these changes to the RTL, each one register where a cycle held too much or a
+copy of a register that drove too many loads:
 
-The result moves with small RTL changes anywhere in the design, because the synthesis draws
-its cells anew. On the final RTL of release 1.1.1 the same target gave −87.3 ps in jet
-timing (TNS −1,154.1 ps), where the eta sum and the seed pick share a cycle, and other runs
-of that work gave between −12.2 and +65.0 ps on the same path. The release 1.2 figure is
-therefore a pass with no margin, and a path that fails by a few tens of ps may come back
-with any later change.
+* The APB address, controls and data are registered in the setup phase with no decode, and
+  decoded in the first access cycle. Reads take one wait state (doc/interface.rst, Wait
+  states and errors).
+* Jet timing registers the finished eta sums with their seeds, and picks each block's seed a
+  cycle later, so the pipeline depth grows from 137 to 138 cycles. Its four-term adds take
+  two carry-save rows into 8-bit carry-select segments, the dividers register each stage's
+  segment sums and carries, and a lane's bank select is kept once per slice of the moment
+  word.
+* The accumulator writes its towers from a registered sum a cycle after the add, with a read
+  bypass for a cell two behind on the same tower, keeps a copy of the forward select per
+  16-bit slice and adds in 12-bit carry-select segments.
+* The weighting and the classifier's fraction product reduce their partial products to two
+  carry-save rows in one stage and resolve them in the next.
+* The jet finder's pile-up stage registers rho before the subtract.
+* The exchange unit gives every lane its own kept copies of the strap in force, one per half
+  of the lane word.
+
+These took six whole-design runs, because each change of the RTL redrew cells elsewhere. The
+first, with the APB, eta-sum, accumulator, divider, weighting and pile-up changes, gave
+−291.3 ps on the classifier's fraction product, a stage that had met the clock in release 1.2
+and was not touched. With the product split, the second gave +90.6 ps, three endpoints
+behind the exchange unit's strap select. Copies of the strap that synthesis merged back into
+one register gave +143.2 ps with an exchange netlist equal to the one before, so that step
+was the redraw alone. Kept copies, one per half word, gave −31.9 ps on the jet-timing lane's
+winner read, whose bank select drove 139 loads, and with the select copied per slice of the
+moment word −48.1 ps on a half-word strap copy whose decode drove 36 mux inputs. One kept
+copy per byte gave the figures above.
 
 Results
 -------
 
-The table has one row for each of the 29 tops of ``syn/layout_tops.txt``, all laid out
-from the final RTL of release 1.2 by one run of ``make -j3 pnr PNR_CORES=2``, which took
-about 35 minutes on a machine shared with synthesis and test runs. The vertex time made the
-crossing context and the configuration one field wider, which reaches most tops. Two tops
-differ from that run. ``jettime_edge`` ran out of hold buffers in it and passed when its hold
-repair was allowed buffers up to its own size (``syn/cts_hold.tcl``), laid out again with
-``make pnr LAYOUT_TOPS=jettime_edge``. ``mon_hist`` was stopped in detailed routing after 30
-minutes, and its row comes from a layout of the same netlist in another folder (synthesis
-of ``tsk_mon_hist`` from the final RTL gives that netlist byte for byte), which passed in
-1,188 s. Cells after layout
+The table has one row for each of the 29 tops of ``syn/layout_tops.txt``. The 15 tops whose
+RTL changed in release 1.2.1 (``ctrl``, ``xchg``, ``classify``, ``acc_lane``, ``acc_small``,
+``weight_slice``, ``weight_small``, ``jetfind_pileup``, ``jetfind_small`` and the six
+jet-timing tops) were laid out again from its RTL with ``make -j3 pnr PNR_CORES=2`` and
+``LAYOUT_TOPS``, in several runs on a machine shared with synthesis and test runs, each top
+from the last RTL that changes it. The other 14 rows are those of release 1.2, whose RTL the
+release left as it was. In release 1.2 ``jettime_edge`` needed its hold repair allowed
+buffers up to its own size (``syn/cts_hold.tcl``), and ``mon_hist`` was laid out in a folder
+of its own from the byte-identical netlist after a run that was stopped in detailed routing,
+and passed in 1,188 s. Cells after layout
 include the buffers, clock tree and hold buffers that the flow adds, and leave out fillers,
 decaps and taps. The area counts the RAM macros, and the utilization is that area over the
 core area. Slacks are the worst of each corner, in ps, and a positive number is met. The time
@@ -310,43 +338,43 @@ is that of the whole top, synthesis included.
      - time (s)
      - verdict
    * - ``classify``
-     - 5,492
-     - 11,364
-     - 5,794
-     - 43.9 %
-     - 119.0
-     - 383.6
-     - 45.3
-     - 880.0
-     - 16.7
+     - 5,902
+     - 11,846
+     - 5,806
+     - 43.6 %
+     - 119.5
+     - 557.5
+     - 54.7
+     - 906.9
+     - 16.0
      - 0
-     - 71
+     - 121
      - passed
    * - ``ctrl``
-     - 5,868
-     - 9,026
-     - 1,186
+     - 5,982
+     - 9,211
+     - 1,214
      - 50.6 %
-     - 52.5
-     - 70.4
-     - 47.3
-     - 149.5
-     - 18.2
+     - 53.2
+     - 48.9
+     - 38.4
+     - 142.8
+     - 18.8
      - 0
-     - 65
+     - 262
      - passed
    * - ``xchg``
-     - 11,536
-     - 22,391
-     - 3,005
-     - 58.9 %
-     - 75.7
-     - 85.5
-     - 31.2
-     - 158.6
-     - 19.3
+     - 15,139
+     - 22,385
+     - 3,015
+     - 57.1 %
+     - 76.8
+     - 86.5
+     - 40.3
+     - 158.5
+     - 16.9
      - 0
-     - 70
+     - 284
      - passed
    * - ``out``
      - 12,997
@@ -414,30 +442,30 @@ is that of the whole top, synthesis included.
      - 45
      - passed
    * - ``acc_lane``
-     - 14,989
-     - 24,584
-     - 3,034
-     - 53.8 %
-     - 79.3
-     - 389.4
-     - 63.2
-     - 916.2
-     - 18.1
+     - 15,351
+     - 25,167
+     - 3,092
+     - 53.5 %
+     - 80.2
+     - 532.3
+     - 66.9
+     - 894.9
+     - 17.0
      - 0
-     - 111
+     - 167
      - passed
    * - ``acc_small``
-     - 21,484
-     - 31,781
-     - 4,083
-     - 50.8 %
-     - 93.8
-     - 412.8
-     - 59.2
-     - 899.8
-     - 17.9
+     - 21,789
+     - 32,797
+     - 4,160
+     - 51.0 %
+     - 94.6
+     - 567.8
+     - 65.0
+     - 918.2
+     - 17.2
      - 0
-     - 135
+     - 185
      - passed
    * - ``rx_small``
      - 21,455
@@ -453,17 +481,17 @@ is that of the whole top, synthesis included.
      - 137
      - passed
    * - ``weight_slice``
-     - 2,822
-     - 4,186
-     - 14,067
-     - 40.5 %
-     - 190.7
-     - 562.7
-     - 83.6
-     - 845.1
-     - 18.0
+     - 2,918
+     - 4,060
+     - 14,056
+     - 40.4 %
+     - 190.8
+     - 640.8
+     - 36.0
+     - 886.0
+     - 12.9
      - 0
-     - 91
+     - 226
      - passed
    * - ``weight_lut``
      - 209
@@ -479,17 +507,17 @@ is that of the whole top, synthesis included.
      - 74
      - passed
    * - ``weight_small``
-     - 13,136
-     - 18,461
-     - 56,387
-     - 40.4 %
-     - 378.0
-     - 418.2
-     - 61.0
-     - 867.5
-     - 12.9
+     - 13,633
+     - 21,360
+     - 56,668
+     - 40.5 %
+     - 378.1
+     - 156.1
+     - 80.4
+     - 793.3
+     - 13.2
      - 0
-     - 230
+     - 462
      - passed
    * - ``jetfind_strip``
      - 26,771
@@ -518,17 +546,17 @@ is that of the whole top, synthesis included.
      - 229
      - passed
    * - ``jetfind_pileup``
-     - 18,151
-     - 30,349
-     - 3,828
-     - 56.3 %
-     - 86.7
-     - 697.2
-     - 50.8
-     - 993.1
-     - 18.2
+     - 17,325
+     - 30,164
+     - 3,739
+     - 57.2 %
+     - 85.0
+     - 658.1
+     - 58.1
+     - 970.2
+     - 15.0
      - 0
-     - 186
+     - 194
      - passed
    * - ``jetfind_compact``
      - 12,015
@@ -544,43 +572,43 @@ is that of the whole top, synthesis included.
      - 221
      - passed
    * - ``jetfind_small``
-     - 24,525
-     - 34,901
-     - 4,697
+     - 24,152
+     - 34,534
+     - 4,647
      - 50.2 %
-     - 100.9
-     - 739.0
-     - 63.8
-     - 995.5
-     - 13.9
+     - 100.3
+     - 679.0
+     - 67.5
+     - 979.0
+     - 15.2
      - 0
-     - 237
+     - 228
      - passed
    * - ``jettime_strip``
-     - 38,475
-     - 55,410
-     - 6,847
-     - 50.3 %
-     - 120.8
-     - 45.7
-     - 50.4
-     - 682.8
-     - 19.6
+     - 30,082
+     - 34,770
+     - 4,258
+     - 47.5 %
+     - 98.9
+     - 260.1
+     - 49.9
+     - 775.7
+     - 20.6
      - 0
-     - 298
+     - 143
      - passed
    * - ``jettime_eta``
-     - 33,282
-     - 38,106
-     - 4,515
-     - 44.4 %
-     - 105.1
-     - 12.7
-     - 44.5
-     - 130.4
-     - 18.6
+     - 35,319
+     - 42,658
+     - 5,042
+     - 45.9 %
+     - 109.0
+     - 14.1
+     - 60.8
+     - 119.1
+     - 18.0
      - 0
-     - 306
+     - 376
      - passed
    * - ``jettime_seeds``
      - 5,683
@@ -593,20 +621,20 @@ is that of the whole top, synthesis included.
      - 880.4
      - 18.2
      - 0
-     - 150
+     - 226
      - passed
    * - ``jettime_calc``
-     - 39,850
-     - 62,011
-     - 8,005
-     - 54.2 %
-     - 125.7
-     - 77.7
-     - 72.1
-     - 687.0
-     - 16.9
+     - 41,081
+     - 63,795
+     - 8,529
+     - 53.8 %
+     - 130.2
+     - 785.9
+     - 67.6
+     - 1002.4
+     - 14.7
      - 0
-     - 248
+     - 416
      - passed
    * - ``jettime_edge``
      - 19,079
@@ -619,20 +647,20 @@ is that of the whole top, synthesis included.
      - 171.2
      - 101.4
      - 0
-     - 257
+     - 302
      - passed
    * - ``jettime_lane``
-     - 85,943
-     - 161,053
-     - 19,507
-     - 59.9 %
-     - 184.6
-     - 455.6
-     - 61.7
-     - 863.4
-     - 10.8
+     - 87,069
+     - 158,263
+     - 19,692
+     - 58.5 %
+     - 187.6
+     - 565.1
+     - 61.0
+     - 929.0
+     - 13.0
      - 0
-     - 636
+     - 877
      - passed
    * - ``mon_slice``
      - 1,979
@@ -853,8 +881,9 @@ layout's verdict, the cells of synthesis and of the routed netlist, the physical
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
 The table gives the layouts of the Results section, checked in place with ``make equiv``
-on the final RTL, three tops at a time on one thread each. The row of ``mon_hist`` comes from
-the folder of its layout. Cells of synthesis are those of the rerun, and routed cells count
+and ``PNR_DIR`` set to the folder of each run, on the final RTL of release 1.2.1 for the 15
+tops that it changed, three tops at a time on one thread each. The other rows are those of
+release 1.2, where the row of ``mon_hist`` comes from the folder of its layout. Cells of synthesis are those of the rerun, and routed cells count
 every instance of the final netlist. No physical-only cell was found in any final netlist.
 Times are wall times on a shared machine.
 
@@ -869,21 +898,21 @@ Times are wall times on a shared machine.
      - result
    * - ``classify``
      - ``tsk_classify``
-     - 5,492
-     - 11,364
-     - 11
+     - 5,902
+     - 11,846
+     - 12
      - proved
    * - ``ctrl``
      - ``tsk_ctrl``
-     - 5,868
-     - 9,026
-     - 16
+     - 5,982
+     - 9,211
+     - 17
      - proved
    * - ``xchg``
      - ``tsk_xchg``
-     - 11,536
-     - 22,391
-     - 9
+     - 15,139
+     - 22,385
+     - 21
      - proved
    * - ``out``
      - ``tsk_out``
@@ -917,15 +946,15 @@ Times are wall times on a shared machine.
      - proved
    * - ``acc_lane``
      - ``tsk_acc_lane``
-     - 14,989
-     - 24,584
-     - 25
+     - 15,351
+     - 25,167
+     - 23
      - proved
    * - ``acc_small``
      - ``tsk_acc_layout``, ``BuiltLanes=1``
-     - 21,484
-     - 31,781
-     - 34
+     - 21,789
+     - 32,797
+     - 28
      - proved
    * - ``rx_small``
      - ``tsk_rx_layout``, ``BuiltLanes=4``
@@ -935,9 +964,9 @@ Times are wall times on a shared machine.
      - proved
    * - ``weight_slice``
      - ``tsk_weight_slice``
-     - 2,822
-     - 4,186
-     - 6
+     - 2,918
+     - 4,060
+     - 7
      - proved
    * - ``weight_lut``
      - ``tsk_weight_lut``
@@ -947,9 +976,9 @@ Times are wall times on a shared machine.
      - proved
    * - ``weight_small``
      - ``tsk_weight``, ``BuiltSlices=4``
-     - 13,136
-     - 18,461
-     - 26
+     - 13,633
+     - 21,360
+     - 28
      - proved
    * - ``jetfind_strip``
      - ``tsk_jetfind_strip``
@@ -965,9 +994,9 @@ Times are wall times on a shared machine.
      - proved
    * - ``jetfind_pileup``
      - ``tsk_jetfind_pileup``
-     - 18,151
-     - 30,349
-     - 25
+     - 17,325
+     - 30,164
+     - 23
      - proved
    * - ``jetfind_compact``
      - ``tsk_jetfind_compact``
@@ -977,45 +1006,45 @@ Times are wall times on a shared machine.
      - proved
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=8``
-     - 24,525
-     - 34,901
-     - 48
+     - 24,152
+     - 34,534
+     - 77
      - proved
    * - ``jettime_strip``
-     - ``tsk_jettime_strip``, ``Cols=2``
-     - 38,475
-     - 55,410
-     - 46
+     - ``tsk_jettime_strip``, ``Cols=1``
+     - 30,082
+     - 34,770
+     - 50
      - proved
    * - ``jettime_eta``
      - ``tsk_jettime_eta``, ``Cols=2``
-     - 33,282
-     - 38,106
-     - 36
+     - 35,319
+     - 42,658
+     - 83
      - proved
    * - ``jettime_seeds``
      - ``tsk_jettime_seeds_layout``
      - 5,683
      - 7,623
-     - 3
+     - 7
      - proved
    * - ``jettime_calc``
      - ``tsk_jettime_calc``
-     - 39,850
-     - 62,011
-     - 35
+     - 41,081
+     - 63,795
+     - 111
      - proved
    * - ``jettime_edge``
      - ``tsk_jettime_edge``
      - 19,079
      - 79,442
-     - 4
+     - 15
      - proved
    * - ``jettime_lane``
      - ``tsk_jettime_lane``
-     - 85,943
-     - 161,053
-     - 71
+     - 87,069
+     - 158,263
+     - 259
      - proved
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
