@@ -241,3 +241,66 @@ of spy capture and playback, the output bit inside the CRC, the new counter's wi
 snapshot, the pipeline depth and ``OUT_LATENCY``, and that both reset values give the
 behaviour of release 1.1.
 
+
+Out-of-time veto
+----------------
+
+The plan for the out-of-time veto was reviewed the same way, with the requirements, the whole
+plan and the interface specification of release 1.2, by a reviewer who had no part in it,
+hunting faults in ordinary operation, at limits, errors, resets and mode changes, and against
+the budgets. No serious fault was found. The four points below fell below that bar and were
+fixed in the plan before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 27 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - O1
+     - With ``OOT_EN`` set and ``OOT_THR`` and ``OOT_FRAC`` at 0, crossing 0 with a delayed jet
+       of ET 300 has ``E_prev`` forced to 0, yet 0 ≥ 0 passes both cuts, so the jet is vetoed
+       on a crossing that had no previous map. The same happens on the first crossing after
+       reset, after a resync and at the start of a playback.
+     - low
+     - No jet is vetoed when the previous map does not count, and word 10 of output lane 3
+       carries a "previous crossing used" bit.
+     - ``top/oot_first_crossings``, crossing 0 and the first crossing after reset,
+       synchronization and resync with both thresholds at 0
+   * - O2
+     - A 9 × 9 window gives ``E_prev`` up to 82,863. Reported saturated to 16 bits (65,535)
+       against an ``OOT_THR`` of 70,000, the frame would show a value that does not veto while
+       the block vetoed.
+     - low
+     - All 17 bits of ``E_prev`` are reported.
+     - ``top/oot_full_window``, a 9 × 9 window of full towers with ``OOT_THR`` above 65,535
+   * - O3
+     - Lane 14 fails its CRC in crossing N and carried a jet of 300 in crossing N−1. A genuine
+       delayed jet whose window reaches lane 14's towers gets ``E_prev`` ≥ 300 from towers
+       that crossing N cannot see, and is vetoed.
+     - low
+     - The towers of lanes masked in crossing N are zeroed on their way into the second sum
+       plane.
+     - ``top/oot_mask_current``, a lane masked in the current crossing only, next to a
+       genuine delayed jet
+   * - O4
+     - The physics test's "one window away" was loose (a previous seed 5 towers from a W = 9
+       jet still shares 4 columns), and leakage from the last crossing of an orbit into
+       crossing 0 is never vetoed by design, about 3 % of leakage jets at ORBIT_LEN 32.
+     - low
+     - Genuine jets count when their seed lies at a Chebyshev distance of at least W from
+       every jet that the generator placed in the previous crossing, and the test keeps the
+       last crossing of every orbit empty, as the abort gap is.
+     - ``top/oot_veto_physics``
+
+The reviewer also checked these and found that they hold: the store hands crossing N−1's beat
+b to the second plane while crossing N's beat b is written, on the jet finder's beat schedule;
+the second plane keeps its own row buffers for W = 9 and stays in step; ``E_prev`` fits 17
+bits, the fraction product 27 bits and HT 21 bits; bank swap, window-size change, reset,
+synchronization and resync all fall at crossing 0; playback of a captured orbit reproduces
+``E_prev`` from crossing 1 on with lane health restored; a neighbour in reset leaves zeros in
+both models alike; one 10 × 17 multiply per jet lane fits a stage, and a classifier stage
+gives a depth of about 138 against ``OUT_LATENCY`` 240 and the limit of 264.

@@ -603,6 +603,45 @@ A plateau of equal towers therefore gives exactly one seed, its first tower in r
 order, and no two seeds lie within one window of each other. Halo towers take part in
 the comparisons but are never seeds. There are at most 64 seeds in a crossing.
 
+Previous-crossing energy
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Energy of the previous crossing that reaches the calorimeter late looks like a delayed jet
+in the towers where that crossing had a jet. To let the classifier recognize it, every seed
+also gets the energy that the crossing before held in the same window.
+
+The block keeps the corrected map ``ET'`` of each crossing for one crossing. The previous
+map counts for crossing N when both hold:
+
+* crossing N is not crossing 0 of its orbit, and
+* the crossing launched just before N, 11 cycles earlier, is the one whose map is kept.
+
+Crossing 0 therefore never uses a previous map. This covers the first crossing after reset,
+after synchronization and after a resync, which are all crossing 0, and the first crossing of
+a new bank, because a swap always falls at crossing 0. The crossing before a crossing 0 lies
+in the abort gap of the orbit, so no real leakage is lost. Whether the previous map counts
+is reported as the "previous crossing used" bit of the output frame.
+
+The previous-crossing map of crossing N is::
+
+    P(r, c) = ET'_{N−1}(r, c)   if the previous map counts and the lane of (r, c) is
+                                unmasked in crossing N
+    P(r, c) = 0                 otherwise
+
+``ET'_{N−1}`` is the map that crossing N−1 computed with its own bank, its own pile-up
+densities and seed threshold, and it is already 0 for the lanes masked in crossing N−1. The
+towers of lanes masked in crossing N are zeroed as well, so ``E_prev`` only counts towers
+that crossing N also sees. For a seed (r, c) of crossing N, ``E_prev`` is the sum of P over
+the seed's W × W window, with crossing N's window size W. It is 17 bits wide and reaches
+81 · 1023 = 82,863 for a 9 × 9 window of full towers.
+
+For example, let crossing N−1 leave ``ET'`` of 200 at tower (10, 11) (lane 14) and 100 at
+(10, 12) (lane 15), and 0 everywhere else. A seed of crossing N at (11, 11) with W = 3 has
+rows 10 to 12 and columns 10 to 12 in its window, so ``E_prev`` = 300. If lane 15 is masked
+in crossing N, ``E_prev`` = 200. If crossing N is crossing 0, ``E_prev`` = 0. A seed at
+(11, 9) with W = 3 reaches columns 8 to 10 and gets ``E_prev`` = 0, while with W = 5 it
+reaches columns 7 to 11 and gets 200.
+
 Selection
 ~~~~~~~~~
 
@@ -636,12 +675,26 @@ jet ET (0 to 15). The thresholds are ``THR_DELAYED[bank][16·r + bin]`` and
 ``time``. Then::
 
     timed   = S0 > 0 and E > 0 and 256·Et ≥ FRAC_MIN·E
-    delayed = timed and time > THR_DELAYED
-    early   = timed and not delayed and time < THR_EARLY
-    prompt  = timed and not delayed and not early
+    late    = timed and time > THR_DELAYED
+    vetoed  = late and OOT_EN and used and E_prev ≥ OOT_THR and 256·E_prev ≥ OOT_FRAC·ET
+    delayed = late and not vetoed
+    early   = timed and not late and time < THR_EARLY
+    prompt  = timed and not late and not early
 
-The crossing summary counts the delayed, early and prompt reported jets and sums the jet
-ET of the delayed ones (HT, 21 bits).
+``OOT_EN``, ``OOT_THR`` and ``OOT_FRAC`` are those of the jet's bank, ET is the jet ET, and
+``used`` is 1 when the previous map counts for the crossing (see Previous-crossing energy).
+A timed jet is therefore exactly one of delayed, vetoed, early or prompt, and an untimed jet
+is none of them. Early and prompt jets are never vetoed, because late energy from the
+previous crossing cannot make a jet early. When the previous map does not count, no jet is
+vetoed, whatever the thresholds, so ``OOT_THR`` and ``OOT_FRAC`` of 0 veto nothing on crossing
+0. Both cuts use ≥. For example, a late jet of ET 300 with ``E_prev`` = 90 and ``OOT_THR`` =
+50 is vetoed at ``OOT_FRAC`` = 76 (256 · 90 = 23,040 ≥ 76 · 300 = 22,800) and kept as delayed
+at ``OOT_FRAC`` = 77 (23,040 < 23,100).
+
+The crossing summary counts the delayed, vetoed, early and prompt reported jets and sums the
+jet ET of the delayed ones (HT, 21 bits), so vetoed jets add neither to the delayed count
+nor to HT. Every reported jet carries its ``E_prev`` in the output frame, whether or not the
+veto is enabled, so the cut can be redone offline.
 
 Output frames
 -------------
@@ -701,7 +754,13 @@ Output lane k (0 to 3) carries jets of ranks ``3k``, ``3k + 1`` and ``3k + 2`` i
      - 16:0
      - jet ET
    * - J1
-     - 31:22
+     - 31
+     - vetoed
+   * - J1
+     - 30
+     - ``E_prev`` bit 16
+   * - J1
+     - 29:22
      - reserved, 0
    * - J1
      - 21:18
@@ -711,7 +770,7 @@ Output lane k (0 to 3) carries jets of ranks ``3k``, ``3k + 1`` and ``3k + 2`` i
      - time, signed
    * - J2
      - 31:16
-     - reserved, 0
+     - ``E_prev`` bits 15:0
    * - J2
      - 15:0
      - spread
@@ -733,8 +792,9 @@ Output lane k (0 to 3) carries jets of ranks ``3k``, ``3k + 1`` and ``3k + 2`` i
      - lane mask for lanes 35 to 32, error kinds seen on any lane for this crossing (bit
        4 + kind), vertex taken, z bin, event time from vertex (bits 31:16 reserved)
    * - 3
-     - 6:0, 10:7
-     - number of seeds found (0 to 64), prompt count (bits 31:11 reserved)
+     - 6:0, 10:7, 14:11, 15
+     - number of seeds found (0 to 64), prompt count, vetoed count, previous crossing used
+       (bits 31:16 reserved)
 
 Configuration banks
 -------------------
@@ -791,7 +851,7 @@ Control and status
    * - 0x00004
      - VERSION
      - RO
-     - 0x00010002
+     - 0x00010003
      - major 31:16, minor 15:0 of the release (see below)
    * - 0x00008
      - CTRL
@@ -912,6 +972,18 @@ Both banks reset to the value shown.
      - VTX_T_OFFSET
      - 0
      - 15:0, signed, added to the vertex time, in time LSB
+   * - 0x00128
+     - OOT_EN
+     - 0
+     - 0, out-of-time veto enable (see Classification)
+   * - 0x0012C
+     - OOT_THR
+     - 0
+     - 16:0, smallest ``E_prev`` that vetoes, in jet ET counts
+   * - 0x00130
+     - OOT_FRAC
+     - 0
+     - 9:0, smallest ``E_prev`` / ET that vetoes, in 1/256 (0 to 1,023)
    * - 0x00140 + 4i
      - Z_EDGE\ *i*, i = 0 to 14
      - 0
@@ -1019,6 +1091,10 @@ Monitor
      - SNAP_VTXTIME
      - RO
      - crossings whose event time came from the vertex in the orbit
+   * - 0x30024
+     - SNAP_VETOED
+     - RO
+     - vetoed jets reported in the orbit
    * - 0x30100 + 4·(8·l + k)
      - SNAP_LANEERR
      - RO
@@ -1101,6 +1177,9 @@ word for crossing n at its launch, time and time-valid bit included, and no live
 An entry that software wrote is played as written: with its taken bit 0 no vertex word is
 sent, and a time whose valid bit is 0 is ignored, as at the port. Crossing ``SPY_DEPTH``
 sees the live vertex port only from its ninth cycle on, when the playback span ends.
+A playback starts at a crossing 0, for which the previous map never counts, so the
+``E_prev`` and the veto of every played crossing come from played crossings alone and are
+reproduced as well.
 After the playback the lanes are idle until ``PLAY`` is written with
 0, and then take live input from the next frame boundary. The vertex port stays live
 during that hold, so a crossing of the hold takes a live vertex and its time as usual,
@@ -1165,7 +1244,8 @@ synchronized, bank 0 is active, no commit, resync or snapshot is armed, every la
 healthy, the monitor counts are cleared, the output lanes are idle, the lane, in-stream
 and vertex inputs are ignored, the strap in force returns to 0, and APB accesses are not
 answered. The out-streams follow Forwarding under Halo exchange. LUT, histogram and spy memory
-contents are kept. Crossings launched before a reset give no frame after it.
+contents are kept. Crossings launched before a reset give no frame after it, and their maps
+are never used as a previous map.
 
 Requests that meet
 ------------------

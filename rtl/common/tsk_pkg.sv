@@ -85,6 +85,7 @@ package tsk_pkg;
   localparam int unsigned EtBinW = 4;
   localparam int unsigned NumEtEdges = 15;
   localparam int unsigned FracW = 9;
+  localparam int unsigned OotFracW = 10;
   localparam int unsigned ThrW = 18;
   localparam int unsigned HtW = 21;
   localparam int unsigned SeedCountW = 7;
@@ -172,6 +173,7 @@ package tsk_pkg;
     logic vtx_valid;
     zbin_t zbin;
     logic time_from_vtx;
+    logic prev_used;
   } ctx_t;
 
   // Banked physics parameters
@@ -193,6 +195,9 @@ package tsk_pkg;
     logic [HistShiftW-1:0] hist_shift;
     logic vtx_time_en;
     logic signed [T0W-1:0] vtx_t_offset;
+    logic oot_en;
+    logic [JetEtW-1:0] oot_thr;
+    logic [OotFracW-1:0] oot_frac;
     logic [NumZEdges-1:0][ZW-1:0] z_edge;
     logic [NumEtEdges-1:0][JetEtW-1:0] et_edge;
   } cfg_t;
@@ -246,6 +251,7 @@ package tsk_pkg;
     logic [JetCountW-1:0] n_prompt;
     logic [JetCountW-1:0] n_delayed;
     logic [JetCountW-1:0] n_early;
+    logic [JetCountW-1:0] n_vetoed;
   } flag_event_t;
 
   // Raw cell record as carried on a lane
@@ -320,6 +326,7 @@ package tsk_pkg;
     logic [JetEtW-1:0] et;
     row_t eta;
     col_t phi;
+    logic [JetEtW-1:0] e_prev;
   } cand_t;
 
   typedef struct packed {
@@ -328,6 +335,7 @@ package tsk_pkg;
     logic [JetEtW-1:0] et;
     row_t eta;
     col_t phi;
+    logic [JetEtW-1:0] e_prev;
   } rank_t;
 
   // Timed jet, jet timing to the classifier
@@ -341,6 +349,7 @@ package tsk_pkg;
     logic [SpreadW-1:0] spread;
     logic [JetEW-1:0] e;
     logic [JetEW-1:0] e_timed;
+    logic [JetEtW-1:0] e_prev;
   } tjet_t;
 
   // Flagged jet, classifier to the output
@@ -350,18 +359,21 @@ package tsk_pkg;
     logic prompt;
     logic delayed;
     logic early;
+    logic vetoed;
     logic [EtBinW-1:0] et_bin;
     logic [JetEtW-1:0] et;
     row_t eta;
     col_t phi;
     logic signed [JetTimeW-1:0] time_q;
     logic [SpreadW-1:0] spread;
+    logic [JetEtW-1:0] e_prev;
   } fjet_t;
 
   typedef struct packed {
     logic [JetCountW-1:0] n_delayed;
     logic [JetCountW-1:0] n_early;
     logic [JetCountW-1:0] n_prompt;
+    logic [JetCountW-1:0] n_vetoed;
     logic [HtW-1:0] ht_delayed;
   } summary_t;
 
