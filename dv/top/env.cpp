@@ -177,6 +177,7 @@ void Env::clear_hooks() {
   edit_vertex = nullptr;
   edit_vertex_time = nullptr;
   edit_inputs = nullptr;
+  empty_crossing = nullptr;
 }
 
 void Env::fail(const std::string& text) {
@@ -226,8 +227,13 @@ void Env::step() {
     const uint32_t crossing = uint32_t(launch);
     const int bank = model.active_bank() ^ ((crossing == 0 && model.commit_armed()) ? 1 : 0);
     gen_bank = bank;
-    Event ev = generate_event(rng, loaded[bank], events);
+    const bool follows = last_event_launch_ == cycle - 11;
+    const bool empty = empty_crossing && empty_crossing(crossing);
+    Event ev = generate_event(rng, loaded[bank], events, follows ? &last_event_ : nullptr, empty);
     if (edit_event) edit_event(ev, crossing);
+    last_event_ = ev;
+    last_event_.previous_jets.clear();
+    last_event_launch_ = cycle;
     // A synchronizing launch takes the strap on the pins
     const uint32_t strap = model.synced() ? model.halo() : halo_src & 0xFF;
     for (int lane = 0; lane < kLanes; ++lane) {
@@ -417,6 +423,7 @@ void Env::set_reset(bool low) {
   dut_->eval();
   word_ = -1;
   for (Bank& b : loaded) b.reset_registers();
+  last_event_launch_ = prev_launch_ = -1000000;
 }
 
 // An out-stream in cycle k carries its lane's link input of cycle k - 2, and is low unless the
@@ -544,6 +551,9 @@ void Env::load_bank(const Bank& b, bool registers, bool luts) {
     w(kHistShift, b.hist_shift);
     w(kVtxTimeEn, b.vtx_time_en);
     w(kVtxTOffset, b.vtx_t_offset);
+    w(kOotEn, b.oot_en);
+    w(kOotThr, b.oot_thr);
+    w(kOotFrac, b.oot_frac);
     for (int i = 0; i < 15; ++i) {
       w(kZEdge + 4 * i, b.z_edge[i]);
       w(kEtEdge + 4 * i, b.et_edge[i]);
@@ -665,6 +675,9 @@ static std::string decode_word(int k, int word, uint32_t v) {
     std::snprintf(text, sizeof text, "crc %02x err %u lane %u jets %u bank %u first %u crossing %u",
                   v >> 24, v >> 23 & 1, v >> 21 & 3, v >> 17 & 15, v >> 16 & 1, v >> 15 & 1,
                   v & 0xFFF);
+  } else if (word == 10 && k == 3) {
+    std::snprintf(text, sizeof text, "seeds %u prompt %u vetoed %u previous used %u", v & 0x7F,
+                  v >> 7 & 15, v >> 11 & 15, v >> 15 & 1);
   } else if (word == 10) {
     std::snprintf(text, sizeof text, "word 10 of lane %d", k);
   } else if ((word - 1) % 3 == 0) {
@@ -672,9 +685,10 @@ static std::string decode_word(int k, int word, uint32_t v) {
                   v >> 30 & 1, v >> 29 & 1, v >> 28 & 1, v >> 27 & 1, v >> 22 & 31, v >> 17 & 31,
                   v & 0x1FFFF);
   } else if ((word - 1) % 3 == 1) {
-    std::snprintf(text, sizeof text, "J1 bin %u time %d", v >> 18 & 15, sign_extend(v, 18));
+    std::snprintf(text, sizeof text, "J1 vetoed %u e_prev16 %u bin %u time %d", v >> 31,
+                  v >> 30 & 1, v >> 18 & 15, sign_extend(v, 18));
   } else {
-    std::snprintf(text, sizeof text, "J2 spread %u", v & 0xFFFF);
+    std::snprintf(text, sizeof text, "J2 e_prev15:0 %u spread %u", v >> 16, v & 0xFFFF);
   }
   return text;
 }
@@ -716,6 +730,8 @@ void Env::compare_frame(const OutFrame& expect, const std::array<Frame, kOutLane
          std::to_string(expect.launch) + ": " + std::to_string(wrong) + " words differ" + detail);
   if (!expect.physics.jets.empty()) ++frames_with_jets;
   physics_checks(expect, seen);
+  prev_et_sub_ = expect.physics.et_sub;
+  prev_launch_ = expect.launch;
   if (on_frame && expect.launch < traffic_off_at_) on_frame(expect, seen);
 }
 
@@ -723,16 +739,50 @@ void Env::physics_checks(const OutFrame& expect, const std::array<Frame, kOutLan
   const Physics& p = expect.physics;
   const int half = p.half;
   std::vector<std::pair<int, int>> seeds;
+
+  // The previous map counts after a launch 11 cycles earlier, except at crossing 0
+  const bool used = expect.crossing != 0 && prev_launch_ == expect.launch - 11;
+  const uint32_t word10 = seen[3][10];
+  uint32_t vetoed_count = 0;
+  check((word10 >> 15 & 1) == uint32_t(used),
+        "crossing " + std::to_string(expect.crossing) + ": previous crossing used bit " +
+            std::to_string(word10 >> 15 & 1) + ", expected " + std::to_string(used));
+
   for (int k = 0; k < kOutLanes; ++k) {
     for (int j = 0; j < 3; ++j) {
       const uint32_t j0 = seen[k][1 + 3 * j];
       if (!(j0 >> 31)) continue;
       const int row = j0 >> 22 & 31, col = j0 >> 17 & 31;
-      const int32_t time = sign_extend(seen[k][2 + 3 * j], 18);
-      const uint32_t spread = seen[k][3 + 3 * j] & 0xFFFF;
+      const uint32_t j1 = seen[k][2 + 3 * j], j2 = seen[k][3 + 3 * j];
+      const int32_t time = sign_extend(j1, 18);
+      const uint32_t spread = j2 & 0xFFFF;
       ++jets_checked;
       if (j0 >> 28 & 1) ++delayed_seen;
+      if (j1 >> 31) ++vetoed_seen;
       seeds.push_back({row, col});
+      const std::string where = "crossing " + std::to_string(expect.crossing) + " jet at " +
+                                std::to_string(row) + "," + std::to_string(col);
+
+      // E_prev and the veto from the ET' map of the frame before, in double precision
+      double e_prev = 0;
+      if (used) {
+        for (int r = row - half; r <= row + half; ++r)
+          for (int c = col - half; c <= col + half; ++c)
+            if (r >= 0 && r < kRows && c >= 0 && c < kCols && !expect.masked[6 * (r / 4) + c / 4])
+              e_prev += prev_et_sub_[r][c];
+      }
+      const uint32_t e_prev_seen = (j1 >> 30 & 1) << 16 | j2 >> 16;
+      const bool vetoed_seen_bit = j1 >> 31, late_seen = vetoed_seen_bit || (j0 >> 28 & 1);
+      const double et = j0 & 0x1FFFF;
+      const bool veto = late_seen && (expect.oot_en & 1) && used &&
+                        e_prev >= double(expect.oot_thr & 0x1FFFF) &&
+                        (et == 0 || e_prev / et >= double(expect.oot_frac & 0x3FF) / 256);
+      vetoed_count += vetoed_seen_bit;
+      ++e_prev_compared;
+      check(double(e_prev_seen) == e_prev, where + ": E_prev " + std::to_string(e_prev_seen) +
+                                               " vs double " + std::to_string(e_prev));
+      check(vetoed_seen_bit == veto, where + ": vetoed " + std::to_string(vetoed_seen_bit) +
+                                         " vs double " + std::to_string(veto));
 
       // Double-precision moments from the corrected cells of the window
       double s0 = 0, s1 = 0;
@@ -744,8 +794,6 @@ void Env::physics_checks(const OutFrame& expect, const std::array<Frame, kOutLan
         low = std::min(low, c.t);
         high = std::max(high, c.t);
       }
-      const std::string where = "crossing " + std::to_string(expect.crossing) + " jet at " +
-                                std::to_string(row) + "," + std::to_string(col);
       if (s0 == 0) {
         check(time == 0 && spread == 0, where + ": no timed cell but time " +
                                             std::to_string(time) + " spread " +
@@ -771,6 +819,10 @@ void Env::physics_checks(const OutFrame& expect, const std::array<Frame, kOutLan
                 std::to_string(16 * low) + " to " + std::to_string(16 * high));
     }
   }
+  check((word10 >> 11 & 15) == vetoed_count,
+        "crossing " + std::to_string(expect.crossing) + ": vetoed count " +
+            std::to_string(word10 >> 11 & 15) + " but " + std::to_string(vetoed_count) +
+            " vetoed jets");
   for (size_t a = 0; a < seeds.size(); ++a)
     for (size_t b = a + 1; b < seeds.size(); ++b)
       check(std::abs(seeds[a].first - seeds[b].first) > half ||

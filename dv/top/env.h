@@ -168,6 +168,8 @@ class Env {
       edit_vertex_time;
   // Last word on the inputs of a cycle, after every driver, such as a neighbour's streams
   std::function<void(PortsIn&)> edit_inputs;
+  // Crossings generated with no collision, such as the last of every orbit (the abort gap)
+  std::function<bool(uint32_t crossing)> empty_crossing;
 
   void check(bool ok, const std::string& what);
   void clear_hooks();
@@ -193,6 +195,8 @@ class Env {
   uint64_t frames_with_jets = 0;
   uint64_t jets_checked = 0;
   uint64_t delayed_seen = 0;
+  uint64_t vetoed_seen = 0;
+  uint64_t e_prev_compared = 0;  // jets whose E_prev and veto the double-precision model checked
   uint64_t times_compared = 0;    // jet times against the double-precision model
   double worst_time_error = 0;    // in output LSB
   std::set<int64_t> latencies;
@@ -227,6 +231,14 @@ class Env {
 
   bool rst_n_ = false;
   std::set<int64_t> bc0_cycles_;
+
+  // The event generated at the last launch, the source of leakage into the next
+  Event last_event_;
+  int64_t last_event_launch_ = -1000000;
+
+  // ET' of the last frame compared, for the double-precision E_prev
+  TowerMap prev_et_sub_{};
+  int64_t prev_launch_ = -1000000;
   bool bc0_auto_ = true;
   bool traffic_on_ = false;
   int64_t traffic_off_at_ = INT64_MAX;

@@ -39,6 +39,9 @@ Bank make_bank(Rng& rng, const BankSettings& s) {
   bank.hist_shift = s.hist_shift & 7;
   bank.vtx_time_en = s.vtx_time_en & 1;
   bank.vtx_t_offset = uint32_t(s.vtx_t_offset) & 0xFFFF;
+  bank.oot_en = s.oot_en & 1;
+  bank.oot_thr = s.oot_thr & 0x1FFFF;
+  bank.oot_frac = s.oot_frac & 0x3FF;
   for (int i = 0; i < 15; ++i) {
     bank.z_edge[i] = uint32_t(-140 + 20 * i) & 0xFFF;
     bank.et_edge[i] = uint32_t(16 * (i + 1) + 2 * i * i) & 0x1FFFF;
@@ -89,10 +92,12 @@ void draw_vertex_time(Rng& rng, const EventSettings& s, double collision, bool& 
   time = std::clamp(int32_t(std::lround(report)), -2048, 2047);
 }
 
-Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s) {
+Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const Event* previous,
+                     bool empty) {
   Event ev;
+  ev.empty = empty;
   ev.z = std::clamp(int(std::lround(rng.gauss(0, s.z_rms))), -2048, 2047);
-  ev.vertex = !rng.chance(s.vertex_missing);
+  ev.vertex = !rng.chance(s.vertex_missing) && !empty;
   const uint32_t zbin = z_bin(bank, ev.vertex ? ev.z : 0);
   const double vertex_time = rng.gauss(0, s.t_rms);
   ev.collision = vertex_time;
@@ -109,6 +114,7 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s) {
 
   // Pile-up, soft and spread over the region
   ev.pileup = s.pileup_max > s.pileup ? rng.uniform(s.pileup, s.pileup_max) : s.pileup;
+  if (empty) ev.pileup = 0;
   for (int i = 0; i < ev.pileup; ++i) {
     const double t = rng.gauss(0, 3 * s.t_rms);
     const int towers = rng.uniform(1, 4);
@@ -117,20 +123,43 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s) {
   }
 
   // Prompt and delayed jets
-  const int jets = rng.poisson(s.prompt_jets) + (rng.chance(s.delayed_fraction) ? 1 : 0);
+  const int jets =
+      empty ? 0 : rng.poisson(s.prompt_jets) + (rng.chance(s.delayed_fraction) ? 1 : 0);
   for (int i = 0; i < jets; ++i) {
     const bool delayed = i >= jets - 1 && rng.chance(s.delayed_fraction);
     const double delay = delayed ? rng.uniform(s.delay_min, s.delay_max) : 0;
     const double t = vertex_time + delay;
     const int row = rng.uniform(2, kRows - 3);
     const int col = rng.uniform(2, kCols - 3);
-    ev.jets.push_back({row, col, delay});
+    Event::JetTruth jet{row, col, delay};
     const double total = 40 + rng.exponential(150);
     for (int dr = -2; dr <= 2; ++dr)
       for (int dc = -2; dc <= 2; ++dc) {
         const double share = std::exp(-0.9 * (dr * dr + dc * dc));
-        deposit(row + dr, col + dc, total * share * 0.32 * (0.8 + 0.4 * rng.real()), t);
+        const double et = total * share * 0.32 * (0.8 + 0.4 * rng.real());
+        deposit(row + dr, col + dc, et, t);
+        jet.towers.push_back({row + dr, col + dc, et});
       }
+    ev.jets.push_back(std::move(jet));
+  }
+
+  // Leakage of the crossing before. Leakage jets themselves do not leak again.
+  if (previous) {
+    ev.after_previous = true;
+    ev.previous_jets = previous->jets;
+    ev.leakage = s.oot_probability > 0 && rng.chance(s.oot_probability);
+  }
+  if (ev.leakage) {
+    for (const Event::JetTruth& source : previous->jets) {
+      if (source.leakage) continue;
+      const double delay = rng.uniform(s.oot_delay_min, s.oot_delay_max);
+      Event::JetTruth jet{source.row, source.col, delay, true};
+      for (const Event::Deposit& d : source.towers) {
+        deposit(d.row, d.col, s.oot_fraction * d.et, vertex_time + delay);
+        jet.towers.push_back({d.row, d.col, s.oot_fraction * d.et});
+      }
+      ev.jets.push_back(std::move(jet));
+    }
   }
 
   for (int row = 0; row < kRows; ++row)

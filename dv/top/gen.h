@@ -45,6 +45,10 @@ struct BankSettings {
   // Off by default, with the offset that centres the generator's detector times on T0
   uint32_t vtx_time_en = 0;
   int32_t vtx_t_offset = 1250;
+  // Out-of-time veto, off
+  uint32_t oot_en = 0;
+  uint32_t oot_thr = 0;
+  uint32_t oot_frac = 0;
 };
 
 // Registers and LUTs of one bank with plausible contents
@@ -71,6 +75,13 @@ struct EventSettings {
   // Cell time resolution in time LSB, cell_sigma + cell_sigma_energy / sqrt(1 + energy)
   double cell_sigma = 8;
   double cell_sigma_energy = 150;
+  // Out-of-time leakage: in a crossing drawn with oot_probability, oot_fraction of the towers
+  // of every jet of the crossing before comes back in the same towers, late by a delay drawn
+  // per jet after this crossing's collision
+  double oot_probability = 0;
+  double oot_fraction = 0.5;
+  int oot_delay_min = 200;  // time LSB, 2 ns
+  int oot_delay_max = 500;
 };
 
 // Energies and cells of one crossing, before framing
@@ -91,11 +102,23 @@ struct Event {
   int pileup = 0;
   // Truth: the collision time on the calorimeter's scale and the jets' delays after it
   double collision = 0;
+  struct Deposit {
+    int row, col;
+    double et;
+  };
   struct JetTruth {
     int row, col;
     double delay;
+    bool leakage = false;  // energy of a jet of the crossing before, at its place
+    std::vector<Deposit> towers;
   };
   std::vector<JetTruth> jets;
+  // Collision jets and leakage jets of the crossing launched just before, when it was
+  // generated, and whether leakage was drawn for this crossing
+  bool after_previous = false;
+  std::vector<JetTruth> previous_jets;
+  bool leakage = false;
+  bool empty = false;  // no collision, as in the abort gap
 };
 
 // Report of the timing detector for a collision, drawn into valid and time
@@ -106,7 +129,10 @@ void draw_vertex_time(Rng& rng, const EventSettings& settings, double collision,
 int32_t raw_time(const Bank& bank, int lane, int tower, int depth, uint32_t energy, uint32_t zbin,
                  int32_t true_time);
 
-Event generate_event(Rng& rng, const Bank& bank, const EventSettings& settings);
+// previous is the event of the crossing launched just before, or null. An empty crossing has
+// no collision and carries only leakage.
+Event generate_event(Rng& rng, const Bank& bank, const EventSettings& settings,
+                     const Event* previous = nullptr, bool empty = false);
 Frame build_frame(const Event& event, int lane, uint32_t crossing);
 uint32_t cell_record(const Event::Cell& cell);
 

@@ -88,6 +88,7 @@ void Model::reset_state() {
   recover_count_ = {};
   cross_.clear();
   readouts_.clear();
+  kept_ = {};
   expected.clear();
   mon_.clear();
   snap_armed_ = snap_pending_ = snap_held_ = false;
@@ -316,8 +317,17 @@ void Model::readout(uint64_t seq) {
   out.vtx_t_valid = c.vtx_taken && c.vtx_t_valid;
   out.vtx_t = out.vtx_t_valid ? sign_extend(c.vtx_t, 12) : 0;
   out.time = event_time(bank, c.vtx_taken, c.vtx_t_valid, c.vtx_t);
-  out.physics = run_physics(bank, masked, frames, zbin, out.time.e);
+  out.oot_en = bank.oot_en;
+  out.oot_thr = bank.oot_thr;
+  out.oot_frac = bank.oot_frac;
+
+  // The kept map counts only for the crossing launched right after it, and never at crossing 0
+  const bool used = c.crossing != 0 && kept_.valid && kept_.launch + 11 == c.launch;
+  out.physics = run_physics(bank, masked, frames, zbin, out.time.e, used ? &kept_.et_sub : nullptr);
   const Physics& p = out.physics;
+  kept_.valid = true;
+  kept_.launch = c.launch;
+  kept_.et_sub = p.et_sub;
 
   uint64_t mask = 0;
   for (int lane = 0; lane < kLanes; ++lane)
@@ -335,8 +345,9 @@ void Model::readout(uint64_t seq) {
       f[1 + 3 * j] = (1u << 31) | (uint32_t(jet.timed) << 30) | (uint32_t(jet.prompt) << 29) |
                      (uint32_t(jet.delayed) << 28) | (uint32_t(jet.early) << 27) |
                      (uint32_t(jet.row) << 22) | (uint32_t(jet.col) << 17) | (jet.et & 0x1FFFF);
-      f[2 + 3 * j] = (jet.et_bin << 18) | (uint32_t(jet.time) & 0x3FFFF);
-      f[3 + 3 * j] = jet.spread & 0xFFFF;
+      f[2 + 3 * j] = (uint32_t(jet.vetoed) << 31) | ((jet.e_prev >> 16 & 1) << 30) |
+                     (jet.et_bin << 18) | (uint32_t(jet.time) & 0x3FFFF);
+      f[3 + 3 * j] = ((jet.e_prev & 0xFFFF) << 16) | (jet.spread & 0xFFFF);
     }
     switch (k) {
       case 0:
@@ -351,7 +362,8 @@ void Model::readout(uint64_t seq) {
                 (uint32_t(out.time.from_vtx) << 15);
         break;
       default:
-        f[10] = (uint32_t(p.seeds.size()) & 0x7F) | ((p.prompt & 0xF) << 7);
+        f[10] = (uint32_t(p.seeds.size()) & 0x7F) | ((p.prompt & 0xF) << 7) |
+                ((p.vetoed & 0xF) << 11) | (uint32_t(p.prev_used) << 15);
         break;
     }
     f = seal_frame(f);
@@ -363,6 +375,7 @@ void Model::readout(uint64_t seq) {
   mon.prompt += p.prompt;
   mon.delayed += p.delayed;
   mon.early += p.early;
+  mon.vetoed += p.vetoed;
   if (any_masked) ++mon.errxing;
   if (out.time.from_vtx) ++mon.vtxtime;
   for (int lane = 0; lane < kLanes; ++lane)
@@ -398,7 +411,7 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
                    paddr != kRecover;
     if (write && paddr == kOrbitLen && (pwdata & 0xFFF) < 32) error = true;
     if (write && paddr == kRecover && (pwdata & 0xFFF) == 0) error = true;
-  } else if ((paddr >= kWindow && paddr <= kVtxTOffset) || in_range(paddr, kZEdge, 15) ||
+  } else if ((paddr >= kWindow && paddr <= kOotFrac) || in_range(paddr, kZEdge, 15) ||
              in_range(paddr, kEtEdge, 15)) {
     if (write && paddr == kFracMin && (pwdata & 0x1FF) > 256) error = true;
   } else if (in_range(paddr, kOffset, kOffsetEntries) || in_range(paddr, kWalk, kWalkEntries) ||
@@ -407,7 +420,7 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
     kind = kWaited;
   } else if (paddr == kMonCtrl) {
     volatile_reg = true;
-  } else if ((paddr >= kSnapOrbit && paddr <= kSnapVtxTime) ||
+  } else if ((paddr >= kSnapOrbit && paddr <= kSnapVetoed) ||
              (in_range(paddr, kSnapLaneErr, 8 * kLanes) && ((paddr - kSnapLaneErr) / 4) % 8 < 6) ||
              in_range(paddr, kHist, 64 * kRows)) {
     kind = kWaited;
@@ -498,6 +511,12 @@ uint32_t Model::read_register(uint32_t paddr) const {
       return shadow.vtx_time_en;
     case kVtxTOffset:
       return shadow.vtx_t_offset;
+    case kOotEn:
+      return shadow.oot_en;
+    case kOotThr:
+      return shadow.oot_thr;
+    case kOotFrac:
+      return shadow.oot_frac;
     case kMonCtrl:
       return uint32_t(snap_armed_ || snap_pending_);
     case kSnapOrbit:
@@ -516,6 +535,8 @@ uint32_t Model::read_register(uint32_t paddr) const {
       return snap->errxing;
     case kSnapVtxTime:
       return snap->vtxtime;
+    case kSnapVetoed:
+      return snap->vetoed;
     case kSpyCtrl:
       return spy_ctrl_;
     case kSpySticky0:
@@ -626,6 +647,15 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
         continue;
       case kVtxTOffset:
         bank.vtx_t_offset = data & 0xFFFF;
+        continue;
+      case kOotEn:
+        bank.oot_en = data & 1;
+        continue;
+      case kOotThr:
+        bank.oot_thr = data & 0x1FFFF;
+        continue;
+      case kOotFrac:
+        bank.oot_frac = data & 0x3FF;
         continue;
       default:
         break;

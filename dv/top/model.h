@@ -27,6 +27,7 @@ constexpr int kWeightEntries = 4096;
 constexpr int kThrEntries = 384;
 
 using Frame = std::array<uint32_t, kWords>;
+using TowerMap = std::array<std::array<uint32_t, kCols>, kRows>;
 
 // Address map
 namespace addr {
@@ -37,19 +38,21 @@ constexpr uint32_t kOrbitLenActive = 0x00030;
 constexpr uint32_t kWindow = 0x00100, kSeedThr = 0x00104, kPuEn = 0x00108, kT0 = 0x0010C;
 constexpr uint32_t kEMin = 0x00110, kTMax = 0x00114, kFracMin = 0x00118, kHistShift = 0x0011C;
 constexpr uint32_t kVtxTimeEn = 0x00120, kVtxTOffset = 0x00124;
+constexpr uint32_t kOotEn = 0x00128, kOotThr = 0x0012C, kOotFrac = 0x00130;
 constexpr uint32_t kZEdge = 0x00140, kEtEdge = 0x00180;
 constexpr uint32_t kOffset = 0x10000, kWalk = 0x18000, kPath = 0x1C000, kWeight = 0x20000;
 constexpr uint32_t kThrDelayed = 0x24000, kThrEarly = 0x24800;
 constexpr uint32_t kMonCtrl = 0x30000, kSnapOrbit = 0x30004, kSnapSkipped = 0x30008;
 constexpr uint32_t kSnapCrossings = 0x3000C, kSnapPrompt = 0x30010, kSnapDelayed = 0x30014;
 constexpr uint32_t kSnapEarly = 0x30018, kSnapErrXing = 0x3001C, kSnapVtxTime = 0x30020;
+constexpr uint32_t kSnapVetoed = 0x30024;
 constexpr uint32_t kSnapLaneErr = 0x30100;
 constexpr uint32_t kHist = 0x40000;
 constexpr uint32_t kSpyCtrl = 0x50000, kSpySticky0 = 0x50004, kSpySticky1 = 0x50008;
 constexpr uint32_t kSpyData = 0x80000, kSpyVtx = 0xB0000;
 }  // namespace addr
 
-constexpr uint32_t kVersionValue = 0x00010002;
+constexpr uint32_t kVersionValue = 0x00010003;
 
 uint8_t crc8_bits(uint8_t crc, uint32_t value, int bits);
 uint8_t frame_crc(const Frame& frame);
@@ -74,6 +77,7 @@ uint32_t jet_spread(const Moments& m);
 struct Bank {
   uint32_t window = 0, seed_thr = 0, pu_en = 0, t0 = 0, e_min = 0, t_max = 4096, frac_min = 0,
            hist_shift = 0, vtx_time_en = 0, vtx_t_offset = 0;
+  uint32_t oot_en = 0, oot_thr = 0, oot_frac = 0;
   std::array<uint32_t, 15> z_edge{};
   std::array<uint32_t, 15> et_edge{};
   std::vector<uint32_t> offset = std::vector<uint32_t>(kOffsetEntries, 0);
@@ -100,18 +104,21 @@ struct Jet {
   int32_t time;
   uint32_t spread;
   uint32_t et_bin;
-  bool timed, delayed, early, prompt;
+  uint32_t e_prev;
+  bool timed, late, vetoed, delayed, early, prompt;
 };
 
 // Everything one crossing's physics gives
 struct Physics {
-  std::array<std::array<uint32_t, kCols>, kRows> et{};
-  std::array<std::array<uint32_t, kCols>, kRows> et_sub{};
+  TowerMap et{};
+  TowerMap et_sub{};
+  TowerMap prev{};  // previous-crossing map P, zero when it does not count
+  bool prev_used = false;
   std::array<std::array<Moments, kCols>, kRows> tower{};
   std::vector<CellTrace> cells;
   std::vector<int> seeds;  // raster index
   std::vector<Jet> jets;   // reported, rank order
-  uint32_t delayed = 0, early = 0, prompt = 0, ht = 0;
+  uint32_t delayed = 0, vetoed = 0, early = 0, prompt = 0, ht = 0;
   std::array<std::array<uint32_t, 64>, kRows> hist{};
   int half = 1;
 };
@@ -123,8 +130,10 @@ struct EventTime {
 };
 EventTime event_time(const Bank& bank, bool vtx_taken, bool t_valid, uint32_t t);
 
+// previous is the ET' map of the crossing before, or null when it does not count
 Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
-                    const std::array<Frame, kLanes>& frames, uint32_t zbin, int32_t event_time);
+                    const std::array<Frame, kLanes>& frames, uint32_t zbin, int32_t event_time,
+                    const TowerMap* previous = nullptr);
 uint32_t z_bin(const Bank& bank, int32_t z);
 
 // SPY_VTX entry of a taken vertex, or 0
@@ -177,10 +186,12 @@ struct OutFrame {
   EventTime time;
   std::array<bool, kLanes> masked{};
   std::array<uint32_t, kLanes> kinds{};
+  uint32_t oot_en = 0, oot_thr = 0, oot_frac = 0;  // of the crossing's bank
 };
 
 struct MonCounts {
   uint32_t crossings = 0, prompt = 0, delayed = 0, early = 0, errxing = 0, vtxtime = 0;
+  uint32_t vetoed = 0;
   std::array<std::array<uint32_t, 6>, kLanes> lane_err{};
   std::array<std::array<uint32_t, 64>, kRows> hist{};
 };
@@ -365,6 +376,14 @@ class Model {
   std::array<uint32_t, kLanes> recover_count_{};
   std::map<uint64_t, Cross> cross_;
   std::deque<std::pair<int64_t, uint64_t>> readouts_;
+
+  // ET' of the last crossing read out, kept for the next one
+  struct Kept {
+    bool valid = false;
+    int64_t launch = 0;
+    TowerMap et_sub{};
+  };
+  Kept kept_;
 
   // Monitor
   std::map<uint32_t, MonCounts> mon_;

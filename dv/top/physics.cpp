@@ -61,6 +61,7 @@ uint32_t jet_spread(const Moments& m) {
 void Bank::reset_registers() {
   window = seed_thr = pu_en = t0 = e_min = frac_min = hist_shift = 0;
   vtx_time_en = vtx_t_offset = 0;
+  oot_en = oot_thr = oot_frac = 0;
   t_max = 4096;
   z_edge.fill(0);
   et_edge.fill(0);
@@ -93,7 +94,8 @@ static int64_t floor_shift(int64_t value, int shift) {
 }
 
 Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
-                    const std::array<Frame, kLanes>& frames, uint32_t zbin, int32_t event_time) {
+                    const std::array<Frame, kLanes>& frames, uint32_t zbin, int32_t event_time,
+                    const TowerMap* previous) {
   Physics p;
 
   // Towers and cells
@@ -161,6 +163,14 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
     }
   }
 
+  // Previous-crossing map, without the towers that this crossing cannot see
+  p.prev_used = previous != nullptr;
+  if (previous) {
+    for (int row = 0; row < kRows; ++row)
+      for (int col = 0; col < kCols; ++col)
+        if (!masked[6 * (row / 4) + col / 4]) p.prev[row][col] = (*previous)[row][col];
+  }
+
   // Seeds
   const int half = 1 + int(bank.window & 3);
   p.half = half;
@@ -196,6 +206,7 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
   if (candidates.size() > kMaxJets) candidates.resize(kMaxJets);
 
   // Jet timing and classification
+  const uint32_t oot_thr = bank.oot_thr & 0x1FFFF, oot_frac = bank.oot_frac & 0x3FF;
   for (const Candidate& c : candidates) {
     Jet jet{};
     jet.row = c.row;
@@ -209,6 +220,7 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
         jet.m.s2 += m.s2;
         jet.m.e += m.e;
         jet.m.et += m.et;
+        jet.e_prev += p.prev[c.row + dr][c.col + dc];
       }
     }
     jet.time = jet_time(jet.m);
@@ -219,13 +231,17 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
     const int32_t thr_early = sign_extend(bank.thr_early[16 * c.row + jet.et_bin], 18);
     jet.timed = jet.m.s0 > 0 && jet.m.e > 0 &&
                 int64_t(256) * jet.m.et >= int64_t(bank.frac_min & 0x1FF) * jet.m.e;
-    jet.delayed = jet.timed && jet.time > thr_delayed;
-    jet.early = jet.timed && !jet.delayed && jet.time < thr_early;
-    jet.prompt = jet.timed && !jet.delayed && !jet.early;
+    jet.late = jet.timed && jet.time > thr_delayed;
+    jet.vetoed = jet.late && (bank.oot_en & 1) && p.prev_used && jet.e_prev >= oot_thr &&
+                 uint64_t(256) * jet.e_prev >= uint64_t(oot_frac) * jet.et;
+    jet.delayed = jet.late && !jet.vetoed;
+    jet.early = jet.timed && !jet.late && jet.time < thr_early;
+    jet.prompt = jet.timed && !jet.late && !jet.early;
     if (jet.delayed) {
       ++p.delayed;
       p.ht += jet.et;
     }
+    if (jet.vetoed) ++p.vetoed;
     if (jet.early) ++p.early;
     if (jet.prompt) ++p.prompt;
     p.jets.push_back(jet);

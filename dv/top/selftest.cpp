@@ -1,7 +1,8 @@
 // Model pieces checked on their own, without the RTL
 #include <cmath>
-#include <map>
 #include <cstdio>
+#include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -486,6 +487,382 @@ static void check_exchange() {
   expect(!out[1].masked[0] && !out[2].masked[0] && out[3].masked[0], "lane 0 masks");
 }
 
+static void set_tower(std::array<Frame, kLanes>& frames, int row, int col, uint32_t et) {
+  const int lane = 6 * (row / 4) + col / 4, tower = 4 * (row % 4) + col % 4;
+  const int bit = 10 * tower;
+  Frame& f = frames[lane];
+  f[1 + bit / 32] &= ~uint32_t(0x3FFull << (bit % 32));
+  f[1 + bit / 32] |= uint32_t(uint64_t(et) << (bit % 32));
+  if (bit % 32 > 22) {
+    f[2 + bit / 32] &= ~uint32_t(0x3FF >> (32 - bit % 32));
+    f[2 + bit / 32] |= et >> (32 - bit % 32);
+  }
+}
+
+static void add_cell(std::array<Frame, kLanes>& frames, int row, int col, uint32_t energy,
+                     uint32_t traw) {
+  const int lane = 6 * (row / 4) + col / 4, tower = 4 * (row % 4) + col % 4;
+  Frame& f = frames[lane];
+  const uint32_t count = f[0] >> 12 & 7;
+  f[6 + count] = (traw << 19) | (energy << 7) | uint32_t(tower);
+  f[0] = (f[0] & ~0x7000u) | ((count + 1) << 12);
+}
+
+static const Jet* jet_at(const Physics& p, int row, int col) {
+  for (const Jet& jet : p.jets)
+    if (jet.row == row && jet.col == col) return &jet;
+  return nullptr;
+}
+
+// E_prev at the example of Previous-crossing energy
+static void check_previous_energy() {
+  Bank bank;
+  bank.seed_thr = 10;
+  std::array<bool, kLanes> masked{};
+  std::array<Frame, kLanes> frames{};
+  TowerMap previous{};
+  previous[10][11] = 200;
+  previous[10][12] = 100;
+  set_tower(frames, 11, 11, 50);
+  set_tower(frames, 11, 5, 40);
+
+  Physics p = run_physics(bank, masked, frames, 0, 0, &previous);
+  const Jet* jet = jet_at(p, 11, 11);
+  expect(p.prev_used && jet && jet->e_prev == 300, "seed 11,11 with W = 3 gets E_prev 300");
+  jet = jet_at(p, 11, 5);
+  expect(jet && jet->e_prev == 0, "a seed away from the previous jet gets 0");
+
+  masked[15] = true;
+  p = run_physics(bank, masked, frames, 0, 0, &previous);
+  jet = jet_at(p, 11, 11);
+  expect(jet && jet->e_prev == 200, "lane 15 masked in crossing N leaves 200");
+  expect(p.prev[10][12] == 0 && p.prev[10][11] == 200, "P zero on the masked lane only");
+  masked[15] = false;
+
+  p = run_physics(bank, masked, frames, 0, 0, nullptr);
+  jet = jet_at(p, 11, 11);
+  expect(!p.prev_used && jet && jet->e_prev == 0, "no previous map gives 0");
+
+  frames = {};
+  set_tower(frames, 11, 9, 50);
+  p = run_physics(bank, masked, frames, 0, 0, &previous);
+  jet = jet_at(p, 11, 9);
+  expect(jet && jet->e_prev == 0, "seed 11,9 with W = 3 reaches columns 8 to 10 and gets 0");
+  bank.window = 1;
+  p = run_physics(bank, masked, frames, 0, 0, &previous);
+  jet = jet_at(p, 11, 9);
+  expect(jet && jet->e_prev == 200, "seed 11,9 with W = 5 reaches column 11 and gets 200");
+
+  // A full 9 x 9 window of the crossing before
+  bank.window = 3;
+  for (auto& row : previous) row.fill(1023);
+  p = run_physics(bank, masked, frames, 0, 0, &previous);
+  jet = jet_at(p, 11, 9);
+  expect(jet && jet->e_prev == 82863, "a 9 x 9 window of full towers gives 82,863");
+}
+
+// The veto at the example of Classification and at its edges
+static void check_veto() {
+  Bank bank;
+  bank.seed_thr = 10;
+  bank.weight[100] = 1;
+  bank.oot_en = 1;
+  bank.oot_thr = 50;
+  std::array<bool, kLanes> masked{};
+  std::array<Frame, kLanes> frames{};
+  set_tower(frames, 11, 11, 300);
+  add_cell(frames, 11, 11, 100, 50);
+  TowerMap previous{};
+  previous[10][11] = 90;
+
+  auto run = [&](const TowerMap* prev) {
+    const Physics p = run_physics(bank, masked, frames, 0, 0, prev);
+    expect(p.jets.size() == 1, "one jet");
+    return p;
+  };
+  bank.oot_frac = 76;
+  Physics p = run(&previous);
+  const Jet& a = p.jets[0];
+  expect(a.et == 300 && a.e_prev == 90 && a.time == 800 && a.late, "late jet of ET 300, E_prev 90");
+  expect(a.vetoed && !a.delayed && !a.prompt && !a.early, "OOT_FRAC 76 vetoes (23,040 >= 22,800)");
+  expect(p.vetoed == 1 && p.delayed == 0 && p.ht == 0, "a vetoed jet adds to neither count nor HT");
+
+  bank.oot_frac = 77;
+  p = run(&previous);
+  expect(!p.jets[0].vetoed && p.jets[0].delayed && p.vetoed == 0 && p.delayed == 1 && p.ht == 300,
+         "OOT_FRAC 77 keeps the jet delayed (23,040 < 23,100)");
+
+  bank.oot_frac = 0;
+  bank.oot_thr = 90;
+  expect(run(&previous).jets[0].vetoed, "OOT_THR equal to E_prev vetoes");
+  bank.oot_thr = 91;
+  expect(run(&previous).jets[0].delayed, "OOT_THR above E_prev keeps the jet");
+  bank.oot_thr = 0;
+  bank.oot_en = 0;
+  p = run(&previous);
+  expect(p.jets[0].delayed && !p.jets[0].vetoed && p.jets[0].e_prev == 90,
+         "OOT_EN clear vetoes nothing and still reports E_prev");
+
+  // No previous map: nothing vetoed even with both cuts at 0
+  bank.oot_en = 1;
+  p = run(nullptr);
+  expect(p.jets[0].delayed && !p.jets[0].vetoed && p.vetoed == 0,
+         "no jet vetoed when the previous map does not count");
+
+  // Early and prompt jets are never vetoed
+  for (auto& v : bank.thr_delayed) v = 5000;
+  p = run(&previous);
+  expect(p.jets[0].prompt && !p.jets[0].vetoed && p.prompt == 1, "a prompt jet is not vetoed");
+  for (auto& v : bank.thr_early) v = 5000;
+  p = run(&previous);
+  expect(p.jets[0].early && !p.jets[0].vetoed && p.early == 1, "an early jet is not vetoed");
+
+  // An untimed jet is none of the four
+  for (auto& v : bank.thr_delayed) v = 0;
+  bank.weight[100] = 0;
+  p = run(&previous);
+  expect(!p.jets[0].timed && !p.jets[0].late && !p.jets[0].vetoed && p.vetoed == 0,
+         "an untimed jet is not vetoed");
+
+  // Fields masked to their widths
+  bank.weight[100] = 1;
+  bank.oot_thr = 0x20000 | 90;
+  bank.oot_frac = 0x400 | 76;
+  expect(run(&previous).jets[0].vetoed, "OOT_THR and OOT_FRAC use bits 16:0 and 9:0");
+}
+
+// Model run from its ports: every lane sends the frames that make_frames gives, at skew 0, and
+// the register writes go in before synchronization
+struct PortRun {
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  std::function<bool(int lane, int n, Frame& frame)> make_frame;
+  int crossings = 40;
+  std::vector<OutFrame> out;
+  std::map<uint32_t, MonCounts> monitor;
+  std::vector<std::string> errors;
+  std::vector<uint32_t> reads;  // values of the reads among the writes (address | 1)
+};
+
+static void run_ports(PortRun& run) {
+  Model m(240, 32);
+  const int64_t t0 = 4 + 2 * int64_t(run.writes.size()) + 20;
+  std::map<int64_t, std::array<std::pair<int, uint32_t>, kLanes>> words;
+  for (int n = 0; n < run.crossings; ++n) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      Frame f{};
+      if (!run.make_frame(lane, n, f)) continue;
+      for (int i = 0; i < kWords; ++i) words[t0 + 11 * n + i][lane] = {i == 0 ? 2 : 1, f[i]};
+    }
+  }
+  size_t next = 0;
+  int phase = 0;
+  const int64_t end = t0 + 11 * run.crossings + 300;
+  for (int64_t k = 1; k < end; ++k) {
+    PortsIn in;
+    in.rst_n = true;
+    in.bc0 = k == t0;
+    auto hit = words.find(k);
+    for (int lane = 0; lane < kLanes && hit != words.end(); ++lane) {
+      const int flag = hit->second[lane].first;
+      if (flag) in.lane_valid |= uint64_t(1) << lane;
+      if (flag == 2) in.lane_sof |= uint64_t(1) << lane;
+      in.lane_data[lane] = hit->second[lane].second;
+    }
+    if (next < run.writes.size() && k > 3) {
+      const bool read = run.writes[next].first & 1;
+      in.psel = true;
+      in.penable = phase == 1;
+      in.pwrite = !read;
+      in.paddr = run.writes[next].first & ~3u;
+      in.pwdata = run.writes[next].second;
+      in.pstrb = 0xF;
+    }
+    const ApbOut apb = m.respond(in);
+    m.step(in, apb);
+    if (in.psel) {
+      if (phase == 0) {
+        phase = 1;
+      } else if (apb.pready) {
+        if (!in.pwrite) run.reads.push_back(apb.pslverr ? 0xDEAD0000u : apb.prdata);
+        phase = 0;
+        ++next;
+      }
+    }
+    while (!m.expected.empty()) {
+      run.out.push_back(m.expected.front());
+      m.expected.pop_front();
+    }
+  }
+  run.monitor = m.monitor();
+  run.errors = m.errors;
+}
+
+static uint32_t e_prev_of(const Frame& f, int j) {
+  return (f[2 + 3 * j] >> 30 & 1) << 16 | f[3 + 3 * j] >> 16;
+}
+
+// Crossing to crossing through the ports: the kept map, crossing 0, a lane masked in crossing
+// N only, the frame fields, SNAP_VETOED and the registers
+static void check_veto_ports() {
+  // Even crossings leave ET' 200 at 10,11 and 100 at 10,12, odd ones have a late jet at 11,11.
+  // Lane 15 misses crossing 5, so it is masked in crossings 5 to 21 (RECOVER_COUNT 16).
+  PortRun run;
+  run.writes = {{addr::kOrbitLen, 32},     {addr::kSeedThr, 10},       {addr::kWeight + 400, 1},
+                {addr::kOotEn, 0xFFFFFFFF}, {addr::kOotThr, 250},       {addr::kOotFrac, 256},
+                {addr::kOotEn | 1, 0},      {addr::kOotThr | 1, 0},     {addr::kOotFrac | 1, 0},
+                {addr::kVersion | 1, 0},    {0x134 | 1, 0},             {addr::kSnapVetoed | 1, 0}};
+  run.crossings = 36;
+  run.make_frame = [](int lane, int n, Frame& f) {
+    if (lane == 15 && n == 5) return false;
+    std::array<Frame, kLanes> frames{};
+    if (n % 2 == 0) {
+      set_tower(frames, 10, 11, 200);
+      set_tower(frames, 10, 12, 100);
+    } else {
+      set_tower(frames, 11, 11, 300);
+      add_cell(frames, 11, 11, 100, 50);
+    }
+    f = frames[lane];
+    f[0] |= uint32_t(n % 32);
+    f = seal_frame(f);
+    return true;
+  };
+  run_ports(run);
+  expect(run.errors.empty(), "no model complaint in the veto run");
+  expect(run.reads.size() == 6 && run.reads[0] == 1 && run.reads[1] == 250 &&
+             run.reads[2] == 256 && run.reads[3] == 0x00010003 && run.reads[4] == 0xDEAD0000u &&
+             run.reads[5] == 0xDEAD0000u,
+         "OOT registers read back, VERSION 0x00010003, 0x134 and SNAP_VETOED errors");
+  expect(run.out.size() >= 36, "frames of the veto run");
+  if (run.out.size() < 36) return;
+
+  uint32_t vetoed_orbit0 = 0;
+  for (int n = 0; n < 36; ++n) {
+    const auto& w = run.out[n].words;
+    const std::string at = "crossing " + std::to_string(n) + ": ";
+    const bool used = n % 32 != 0;
+    expect((w[3][10] >> 15 & 1) == uint32_t(used), at + "previous crossing used bit");
+    expect((w[3][10] >> 16) == 0, at + "word 10 lane 3 bits 31:16 reserved");
+    if (n % 2 == 0) {
+      // The jet at 10,11 sees the odd crossing's 300 at 11,11
+      expect(e_prev_of(w[0], 0) == (used ? 300u : 0u), at + "even crossing E_prev");
+      expect((w[0][2] >> 31) == 0 && (w[3][10] >> 11 & 15) == 0, at + "prompt jet not vetoed");
+      continue;
+    }
+    const bool lane15 = n >= 5 && n <= 21;
+    const uint32_t e_prev = lane15 ? 200 : 300;
+    const bool vetoed = e_prev >= 250;
+    expect(e_prev_of(w[0], 0) == e_prev, at + "odd crossing E_prev " +
+                                              std::to_string(e_prev_of(w[0], 0)));
+    expect((w[0][2] >> 31) == uint32_t(vetoed) && (w[0][1] >> 28 & 1) == uint32_t(!vetoed),
+           at + "vetoed or delayed");
+    expect((w[3][10] >> 11 & 15) == uint32_t(vetoed), at + "vetoed count");
+    expect((w[0][10] >> 28) == uint32_t(!vetoed) && (w[0][10] & 0x1FFFFF) == (vetoed ? 0u : 300u),
+           at + "delayed count and HT without the vetoed jet");
+    expect((w[0][2] >> 22 & 0xFF) == 0, at + "J1 bits 29:22 reserved");
+    if (n < 32 && vetoed) ++vetoed_orbit0;
+  }
+  auto orbit0 = run.monitor.find(0);
+  expect(orbit0 != run.monitor.end() && orbit0->second.vetoed == vetoed_orbit0 &&
+             vetoed_orbit0 == 7,
+         "orbit 0 counts its 7 vetoed jets (crossings 1, 3 and 23 to 31)");
+}
+
+// A 9 x 9 window of full towers through the ports, with OOT_THR above 16 bits
+static void check_full_window_ports() {
+  for (uint32_t thr : {70000u, 82863u, 82864u}) {
+    PortRun run;
+    run.writes = {{addr::kOrbitLen, 32}, {addr::kWindow, 3},  {addr::kSeedThr, 10},
+                  {addr::kWeight + 400, 1}, {addr::kOotEn, 1}, {addr::kOotThr, thr},
+                  {addr::kOotFrac, 1023}};
+    run.crossings = 4;
+    run.make_frame = [](int lane, int n, Frame& f) {
+      std::array<Frame, kLanes> frames{};
+      if (n % 2 == 0) {
+        for (int row = 0; row < kRows; ++row)
+          for (int col = 0; col < kCols; ++col) set_tower(frames, row, col, 1023);
+      } else {
+        set_tower(frames, 11, 11, 500);
+        add_cell(frames, 11, 11, 100, 50);
+      }
+      f = frames[lane];
+      f[0] |= uint32_t(n);
+      f = seal_frame(f);
+      return true;
+    };
+    run_ports(run);
+    expect(run.errors.empty() && run.out.size() >= 4, "frames of the full-window run");
+    if (run.out.size() < 4) continue;
+    const Frame& f = run.out[1].words[0];
+    const bool vetoed = thr <= 82863;
+    expect(e_prev_of(f, 0) == 82863 && (f[2] >> 30 & 1) == 1 && (f[3] >> 16) == (82863 & 0xFFFF),
+           "E_prev 82,863 with bit 16 in J1 and bits 15:0 in J2");
+    expect((f[2] >> 31) == uint32_t(vetoed),
+           "OOT_THR " + std::to_string(thr) + (vetoed ? " vetoes" : " keeps the jet"));
+  }
+}
+
+// Leakage, the empty crossing and the truth that the generator records
+static void check_leakage() {
+  Rng config(5);
+  const Bank bank = make_bank(config, BankSettings{});
+  EventSettings settings;
+  settings.prompt_jets = 3;
+
+  // With the default probability of 0 a previous event changes nothing
+  Rng a(9), b(9);
+  const Event first = generate_event(a, bank, settings);
+  Rng c(9);
+  generate_event(c, bank, settings);
+  const Event plain = generate_event(a, bank, settings);
+  const Event after = generate_event(c, bank, settings, &first);
+  expect(plain.et == after.et && after.after_previous && !after.leakage &&
+             after.jets.size() == plain.jets.size() && a.bits() == c.bits(),
+         "no leakage and no extra draw at probability 0");
+  (void)b;
+
+  // Every jet of the crossing before comes back at oot_fraction, without pile-up or jets of its own
+  settings.oot_probability = 1;
+  settings.oot_fraction = 0.5;
+  settings.pileup = 0;
+  Rng d(3);
+  Event source;
+  while (source.jets.empty()) source = generate_event(d, bank, settings);
+  const Event gap = generate_event(d, bank, settings, &source, true);
+  expect(gap.empty && !gap.vertex && gap.pileup == 0 && gap.leakage, "empty crossing with leakage");
+  expect(gap.previous_jets.size() == source.jets.size(), "previous jets recorded");
+  size_t leaked = 0;
+  bool delays = true, places = true;
+  for (const Event::JetTruth& jet : gap.jets) {
+    if (!jet.leakage) continue;
+    ++leaked;
+    delays = delays && jet.delay >= 200 && jet.delay <= 500;
+    bool found = false;
+    for (const Event::JetTruth& s : source.jets)
+      found = found || (s.row == jet.row && s.col == jet.col);
+    places = places && found;
+  }
+  expect(leaked == source.jets.size() && leaked == gap.jets.size(),
+         "one leakage jet for every jet before, none of its own");
+  expect(delays && places, "leakage at the source jets' places with delays of 200 to 500");
+  double source_sum = 0, gap_sum = 0;
+  for (const auto& row : source.et)
+    for (uint32_t v : row) source_sum += v;
+  for (const auto& row : gap.et)
+    for (uint32_t v : row) gap_sum += v;
+  expect(source_sum > 0 && std::abs(gap_sum - 0.5 * source_sum) <= 0.02 * source_sum + 50,
+         "leaked ET is half of the jets' ET");
+  bool same_towers = true;
+  for (int row = 0; row < kRows; ++row)
+    for (int col = 0; col < kCols; ++col)
+      if (gap.et[row][col] > 0 && source.et[row][col] == 0) same_towers = false;
+  expect(same_towers, "leakage only in the towers of the jets before");
+
+  // Leakage jets do not leak again
+  const Event next = generate_event(d, bank, settings, &gap, true);
+  expect(next.leakage && next.jets.empty(), "leakage of leakage is not generated");
+}
+
 int main() {
   check_receiver();
   check_exchange();
@@ -494,6 +871,11 @@ int main() {
   check_physics();
   check_event_time();
   check_vertex_ports();
+  check_previous_energy();
+  check_veto();
+  check_veto_ports();
+  check_full_window_ports();
+  check_leakage();
   std::printf("model_selftest: %d checks, %d failed\n", checks, failures);
   std::printf("model_selftest: %d passed, %d failed\n", failures ? 0 : 1, failures ? 1 : 0);
   return failures ? 1 : 0;
