@@ -91,6 +91,15 @@ included. The generator's banks set ``VTX_T_OFFSET`` to T0 + 250, so the two eve
 are centred alike, and leave ``VTX_TIME_EN`` at 0. Only the tests that say so below
 enable vertex time.
 
+The generator can also bring back half of the energy of every jet of the crossing before,
+in the same towers and 2 to 5 ns late (leakage), and can leave a crossing empty as the
+abort gap is. The tests of the out-of-time veto that use it set ``OOT_THR`` to 40 and
+``OOT_FRAC`` to 256, as the physics test explains. Every veto test also recomputes, for
+each reported jet, ``E_prev`` from the towers it sent for the crossing before, with the
+pile-up rule and the masks of both crossings, and the jet's flags from its reported time and
+its bank's thresholds. It checks the "previous crossing used" bit and the counts and HT of
+word 10 the same way, independently of the transaction model.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -164,13 +173,18 @@ enable vertex time.
      - every error kind with masks and recovery, skew limits, a lane stuck past an orbit
    * - ``commit_sweep``
      - commits under traffic through every window size, every weight curve, every vertex
-       bin and the threshold extremes. Four of the six banks set ``VTX_TIME_EN``, the two
-       extreme ones with ``VTX_T_OFFSET`` at −32,768 and 32,767, and the vertex times
-       alternate between 2,047, −2,048 and the generator's, with one vertex in five sent
-       without a time. Both parameters are read back from the shadow bank, and a
-       ``VTX_T_OFFSET`` write after each swap must be held like the other banked writes.
-       The event-time bit must be set on some crossings of the banks with ``VTX_TIME_EN``
-       set and on none of the others
+       bin and the threshold extremes, with leakage into half of the crossings. Four of the
+       six banks set ``VTX_TIME_EN``, the two extreme ones with ``VTX_T_OFFSET`` at −32,768
+       and 32,767, and the vertex times alternate between 2,047, −2,048 and the generator's,
+       with one vertex in five sent without a time. Four banks set ``OOT_EN``. The two
+       extreme banks take opposite ends of every range, ``OOT_THR`` and ``OOT_FRAC`` at 0 and
+       at 131,071 and 1,023 among them, and the others take thresholds near the physics
+       settings. Every banked parameter of the new release is read back from the shadow bank,
+       and a ``VTX_T_OFFSET`` and an ``OOT_FRAC`` write after each swap must be held like the
+       other banked writes. The event-time bit must be set on some crossings of the banks
+       with ``VTX_TIME_EN`` set and on none of the others, and jets must be vetoed on the
+       banks with ``OOT_EN`` set only. The veto adds 42 register accesses to the test's
+       43,000 or so LUT writes, which set its run time
    * - ``reset_mid_traffic``
      - reset under traffic and restart
    * - ``monitor``
@@ -290,6 +304,100 @@ enable vertex time.
        for crossing 0 with a time on edges 1 to 6, before synchronization, which crossing 0
        must ignore, and vertex time is loaded before ``bc0_i``. Every crossing must show the
        vertex-taken and event-time bits of the vertex it was sent and its bank
+   * - ``oot_veto_physics``
+     - the same 1,280 crossings (20 orbits of 64) run with ``OOT_EN`` clear and then, after a
+       commit, set. Every crossing takes leakage from the one before, the last of every orbit
+       is empty, and half the crossings carry a genuine delayed jet. A late jet counts as made
+       by leakage when a leakage jet lies within one tower of its seed and no collision jet
+       within W, and as genuine when a delayed collision jet lies within one tower of its
+       seed and every jet that the generator placed in the crossing before lies at a
+       Chebyshev distance of at least W. The test prints the settings and both figures, and
+       fails unless the veto removes at least 90 % of the jets made by leakage and at least
+       95 % of the genuine ones keep their delayed flag. Both halves must report the same
+       jets, and none may be vetoed with ``OOT_EN`` clear.
+
+       We set the thresholds from the leakage model. Leakage brings back a fraction f of a
+       jet's energy, so a jet made by it has about f times the ET that the crossing before
+       left in its window, and ``E_prev`` / ET is about 1/f (2 at f = 0.5). A genuine jet away
+       from the jets of the crossing before sees only pile-up left over by the subtraction.
+       ``OOT_FRAC`` 256 vetoes from ``E_prev`` = ET on, a factor 1/f below the leakage. A
+       leakage seed needs ``SEED_THR`` (24) in a tower that held at least 24 / f = 48 in the
+       crossing before, so ``OOT_THR`` 40 passes every leakage jet and keeps small genuine
+       jets whose window holds some pile-up of the crossing before
+   * - ``oot_thr_boundary``
+     - a delayed jet of one cell at 10,10 after a crossing that left ``OOT_THR`` or one less
+       in its window, for ``OOT_THR`` of 300, 1 and 9,207 (nine full towers). The jet must
+       report that ``E_prev``, and be vetoed at ``OOT_THR`` and kept as delayed one below
+   * - ``oot_frac_boundary``
+     - ``OOT_THR`` 0 and 256·``E_prev`` exactly ``OOT_FRAC``·ET (ET 512 with ``E_prev`` 200 at
+       ``OOT_FRAC`` 100, and ET 768 with 3,069 at 1,023), alternating with one count of
+       ``E_prev`` less, which must not veto. The specification's example (ET 300,
+       ``E_prev`` 90, ``OOT_THR`` 50) must be vetoed at ``OOT_FRAC`` 76 and kept at 77
+   * - ``oot_extremes``
+     - four delayed jets at W = 9 whose windows held 0, 400, 399 and 81 full towers (82,863)
+       in the crossing before, against ETs of 100, 100, 100 and 1,023, with ``OOT_THR`` and
+       ``OOT_FRAC`` at 0 and at their largest values (131,071 and 1,023) in all four pairs.
+       The largest values are written with every bit set and must read back as their fields.
+       Both at 0 veto all four, 131,071 none, and ``OOT_FRAC`` 1,023 alone the jets with 400
+       and 82,863
+   * - ``oot_disabled``
+     - ``OOT_EN`` clear with both thresholds at 0, which would veto every late jet. No jet may
+       be vetoed, and the delayed jets must report their ``E_prev`` (300 and more, and 0 for a
+       jet far away) with the "previous crossing used" bit set. A commit then sets
+       ``OOT_EN``, which must veto every late jet, and another clears it again
+   * - ``oot_full_window``
+     - a 9 × 9 window of full towers (1,023) in crossing N−1 and a delayed jet at its centre
+       in crossing N, W = 9. The jet must report ``E_prev`` 82,863 with bit 16 in J1 and bits
+       15:0 in J2, and be vetoed at ``OOT_THR`` 70,000 and 82,863 and kept at 82,864. A round
+       at 65,536 covers the bit 16 boundary of the threshold
+   * - ``oot_mask_previous``
+     - the specification's example: crossing N−1 leaves 200 at 10,11 (lane 14) and 100 at
+       10,12 (lane 15), and the delayed jet of N at 11,11 must report ``E_prev`` 300, and be
+       vetoed at ``OOT_THR`` 250. A CRC error every eight crossings, with ``RECOVER_COUNT``
+       2, masks lane 15 for three crossings, so the first crossing that uses it again follows
+       one that had it masked, and there ``E_prev`` must be 200 and the jet kept
+   * - ``oot_mask_current``
+     - a genuine delayed jet at 11,12 (lane 15) whose window reaches 300 that crossing N−1
+       left at 10,11 (lane 14) and 40 at 10,13. Lane 14 fails its CRC in crossing N every
+       eight crossings (``RECOVER_COUNT`` 1). With lane 14 good the jet must report 340 and
+       be vetoed at ``OOT_THR`` 250. With lane 14 masked in N, or in N−1, it must report 40
+       and keep its delayed flag
+   * - ``oot_first_crossings``
+     - every crossing full of energy (600 on every tower and a delayed jet of 1,023 at 10,10)
+       with ``OOT_EN`` set and both thresholds at 0. Crossing 0 must report ``E_prev`` 0,
+       no veto and the "previous crossing used" bit clear, and crossing 1 ``E_prev`` 5,823
+       and the veto. Both are checked at the orbit wraps, after the first synchronization,
+       after a reset under traffic (with the veto loaded again before ``bc0_i``) and after a
+       resync in the middle of an orbit
+   * - ``oot_boundary_change``
+     - ``OOT_EN`` and the window changed at the same orbit boundary as a CRC error on lane 4
+       in the last and first crossings, four times, under generator traffic with leakage and
+       both thresholds at 0. A delayed jet of its own in the last two and first two crossings
+       of every orbit must be vetoed on the last crossing of a bank with ``OOT_EN`` set and
+       never on crossing 0. Both boundary crossings must show their own bank, window and
+       error flag, and only the last the "previous crossing used" bit
+   * - ``oot_playback``
+     - capture of an orbit with leakage and the veto on, and its playback while the live
+       lanes carry other crossings. Every output word of the played orbit must equal the
+       capture's, and the capture must hold vetoed jets and jets with ``E_prev``. The veto
+       checks of played crossings use the towers of the captured ones
+   * - ``oot_snapshot``
+     - ``SNAP_VETOED`` and ``SNAP_DELAYED`` of a snapshot against the vetoed and delayed jets of
+       its orbit's frames, the snapshot held over two orbit boundaries with both unchanged and
+       ``SNAP_SKIPPED`` counting, a read with PSLVERR after the release, a second snapshot of a
+       later orbit, and one of an orbit on a bank with ``OOT_EN`` clear, which must give 0
+   * - ``oot_reset_traffic``
+     - a reset at a random phase under traffic with leakage and the veto on. The three
+       registers must read 0 after it, and the veto is loaded again before ``bc0_i``. A second
+       reset is followed by ``bc0_i`` at edge 3 with the reset values, so no jet may be vetoed
+       while ``E_prev`` is still reported. The first frame after each reset must be crossing 0
+       without the previous crossing, and vetoes must occur in the first two phases
+   * - ``oot_apb_after_reset``
+     - reads and writes of ``OOT_EN``, ``OOT_THR`` and ``OOT_FRAC``, some with every bit set, and
+       a read and a write of ``SNAP_VETOED`` (PSLVERR while no snapshot is held), each burst
+       with its setup phase at edge 3 after reset, followed back to back by reads of reset
+       values and of the data written. Reset also falls between the setup and access edges of
+       a write to each register, and during a held write to ``OOT_THR``, which must not land
    * - ``accept`` (``make accept``)
      - 20,000 back-to-back crossings with five cell records on all 36 lanes and a pile-up
        drawn for each crossing from 0 to 200 interactions, 200 included. The run prints its
@@ -297,7 +405,9 @@ enable vertex time.
        crossing gives its frame, one latency of at most 264 cycles holds on every crossing
        and every jet time lies within one output LSB of the double-precision model. Vertex
        time is on, with the generator's default fractions, and the event-time bit must be
-       set on exactly the crossings that were sent a vertex with a valid time
+       set on exactly the crossings that were sent a vertex with a valid time. Every
+       crossing takes leakage from the one before, the veto is on with the physics settings,
+       and jets must be vetoed
 
 Chip-level tests
 ----------------
@@ -335,7 +445,9 @@ the edge of the chip carry random words, which the strap must keep out.
      - 0x15 (φ−, η−, η−φ−)
 
 One generator covers the 40 × 40 towers of the chip, so a jet near an inner boundary is seen
-by every block whose region it reaches. Pile-up and jet rates are given per region, as in the
+by every block whose region it reaches. It brings back leakage of the chip crossing before
+into every crossing, as the block's generator does, and every block runs with the veto on
+at the physics settings, in every chip test. Pile-up and jet rates are given per region, as in the
 top-level tests, and scaled to the chip's area. Each of the 100 blocks of 4 × 4 towers enters
 the chip on exactly one link. The harness finds that link from the source-select rule, and
 fails when a block has no link or two, or when an exchange lane does not lead to the link of
@@ -368,7 +480,8 @@ its model agree.
        strap in ``STATUS.HALO_SRC``, mask no lane, and report a jet whose window holds
        exchanged towers in at least one crossing in ten. The test prints how many jets did.
        Every block gets the same vertex and time, and must set the event-time bit on exactly
-       the crossings that were sent a vertex with a valid time
+       the crossings that were sent a vertex with a valid time. Every block must veto jets,
+       some of them with exchanged towers in the window
    * - ``chip_reset_one``
      - one block, drawn from the seed, is reset for 60 to 100 cycles from a random phase of
        crossing 10, with ``rst_ni`` falling between edges, at ORBIT_LEN 64 and RECOVER_COUNT
@@ -389,7 +502,8 @@ its model agree.
        settings and the figures of each block, and fails unless every output word of the
        four blocks equals its model's, every crossing gives its frame, one latency of at
        most 264 cycles holds on every crossing, no lane is masked and every jet time lies
-       within one output LSB of the double-precision model. Vertex time is on
+       within one output LSB of the double-precision model. Vertex time is on, and every
+       block must veto jets
 
 Every block writes the same coverage file when the harness ends, so ``make coverage``
 counts the chip tests through block A only.
@@ -431,6 +545,11 @@ of its module.
    * - ``c_window_3`` to ``c_window_9``
      - ``tsk_jetfind``
      - a crossing found with each of the four window sizes (four points)
+   * - ``c_prev_lane_masked_now``
+     - ``tsk_jetfind``
+     - a crossing other than 0 that follows the one before, with a lane masked that was
+       unmasked and had a tower with energy in the crossing before (its towers must leave the
+       previous map)
    * - ``c_seeds_none``
      - ``tsk_sort``
      - a crossing with no seed
@@ -446,6 +565,19 @@ of its module.
    * - ``c_jet_delayed``, ``c_jet_early``
      - ``tsk_classify``
      - a delayed and an early jet
+   * - ``c_jet_vetoed``
+     - ``tsk_classify``
+     - a vetoed jet
+   * - ``c_oot_kept_by_thr``, ``c_oot_kept_by_frac``
+     - ``tsk_classify``
+     - a delayed jet on a crossing with ``OOT_EN`` set and the previous map used, kept because
+       ``E_prev`` is below ``OOT_THR``, and kept by the fraction cut alone
+   * - ``c_e_prev_over_16_bits``
+     - ``tsk_classify``
+     - a jet with ``E_prev`` above 65,535
+   * - ``c_oot_prev_unused``
+     - ``tsk_classify``
+     - a crossing with ``OOT_EN`` set whose previous map does not count
    * - ``c_swap_at_boundary``
      - ``tsk_ctrl_timer``
      - a committed bank swap at the launch of a crossing 0 while synchronized

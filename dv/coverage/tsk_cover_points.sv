@@ -187,23 +187,75 @@ bind tsk_tcorr_slice tsk_cover_tcorr u_cover (
 module tsk_cover_jetfind
   import tsk_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic start_i,
-    input win_e window_i
+    input logic           clk_i,
+    input logic           rst_ni,
+    input logic           valid_i,
+    input logic     [2:0] group_i,
+    input et_rows_t       rows_i,
+    input ctx_t           ctx_i,
+    input win_e           window_i
 );
 
-  `TSK_COVER_POINT(c_window_3, start_i && window_i == Win3)
-  `TSK_COVER_POINT(c_window_5, start_i && window_i == Win5)
-  `TSK_COVER_POINT(c_window_7, start_i && window_i == Win7)
-  `TSK_COVER_POINT(c_window_9, start_i && window_i == Win9)
+  logic start;
+
+  assign start = valid_i && group_i == '0;
+
+  `TSK_COVER_POINT(c_window_3, start && window_i == Win3)
+  `TSK_COVER_POINT(c_window_5, start && window_i == Win5)
+  `TSK_COVER_POINT(c_window_7, start && window_i == Win7)
+  `TSK_COVER_POINT(c_window_9, start && window_i == Win9)
+
+  // Lanes with a non-zero tower in the crossing so far, and in the one before at its start
+  lane_mask_t beat_energy;
+  lane_mask_t energy_q;
+  lane_mask_t energy_d;
+  seq_t       seq_q;
+  logic       seen_q;
+
+  always_comb begin
+    beat_energy = '0;
+    for (int row = 0; row < RowsPerGroup; row++) begin
+      for (int col = 0; col < NumCols; col++) begin
+        int unsigned lane;
+        lane = tower_lane(int'(group_i) * RowsPerGroup + row, col);
+        if (rows_i[row][col] != '0) beat_energy[lane] = 1'b1;
+      end
+    end
+    beat_energy &= ~ctx_i.lane_mask;
+    energy_d = start ? beat_energy : energy_q | beat_energy;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      energy_q <= '0;
+      seq_q    <= '0;
+      seen_q   <= 1'b0;
+    end else if (valid_i) begin
+      energy_q <= energy_d;
+      if (start) begin
+        seq_q  <= ctx_i.seq;
+        seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // A crossing other than 0 right after the one before, with a lane masked now that had a
+  // tower with energy then, whose towers the previous map must leave out
+  logic counting;
+
+  assign counting = start && seen_q && ctx_i.xing != '0 && ctx_i.seq == seq_q + 1'b1;
+
+  `TSK_COVER_POINT(c_prev_lane_masked_now, counting && (ctx_i.lane_mask & energy_q) != '0)
 
 endmodule
 
 bind tsk_jetfind tsk_cover_jetfind u_cover (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .start_i (et_valid_i && et_group_i == '0),
+    .valid_i (et_valid_i),
+    .group_i (et_group_i),
+    .rows_i  (et_rows_i),
+    .ctx_i   (et_ctx_i),
     .window_i(cfg_i[et_ctx_i.bank].window)
 );
 
@@ -231,27 +283,85 @@ bind tsk_sort tsk_cover_sort u_cover (
 );
 
 // Classifier
-module tsk_cover_classify (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic untimed_i,
-    input logic delayed_i,
-    input logic early_i
+module tsk_cover_classify
+  import tsk_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     valid_i,
+    input fjet_t [JetsPerCycle-1:0] jets_i,
+    input logic                     summary_valid_i,
+    input ctx_t                     ctx_i,
+    input cfg_t                     cfg_i
 );
 
-  `TSK_COVER_POINT(c_jet_untimed, untimed_i)
-  `TSK_COVER_POINT(c_jet_delayed, delayed_i)
-  `TSK_COVER_POINT(c_jet_early, early_i)
+  localparam int unsigned ProductW = OotFracW + JetEtW;
+
+  // 256·E_prev below OOT_FRAC·ET
+  function automatic logic frac_fails(input fjet_t jet, input cfg_t cfg);
+    logic [ProductW-1:0] scaled;
+    logic [ProductW-1:0] product;
+    scaled  = ProductW'(jet.e_prev) << 8;
+    product = ProductW'(cfg.oot_frac) * ProductW'(jet.et);
+    return scaled < product;
+  endfunction
+
+  logic untimed;
+  logic delayed;
+  logic early;
+  logic vetoed;
+  logic kept_by_thr;
+  logic kept_by_frac;
+  logic e_prev_wide;
+  logic veto_on;
+
+  assign veto_on = cfg_i.oot_en && ctx_i.prev_used;
+
+  always_comb begin
+    untimed      = 1'b0;
+    delayed      = 1'b0;
+    early        = 1'b0;
+    vetoed       = 1'b0;
+    kept_by_thr  = 1'b0;
+    kept_by_frac = 1'b0;
+    e_prev_wide  = 1'b0;
+    for (int k = 0; k < JetsPerCycle; k++) begin
+      untimed |= jets_i[k].valid && !jets_i[k].timed;
+      delayed |= jets_i[k].delayed;
+      early |= jets_i[k].early;
+      vetoed |= jets_i[k].vetoed;
+      e_prev_wide |= jets_i[k].valid && jets_i[k].e_prev > JetEtW'(16'hFFFF);
+      if (jets_i[k].delayed && veto_on) begin
+        if (jets_i[k].e_prev < cfg_i.oot_thr) kept_by_thr = 1'b1;
+        else if (frac_fails(jets_i[k], cfg_i)) kept_by_frac = 1'b1;
+      end
+    end
+  end
+
+  `TSK_COVER_POINT(c_jet_untimed, valid_i && untimed)
+  `TSK_COVER_POINT(c_jet_delayed, valid_i && delayed)
+  `TSK_COVER_POINT(c_jet_early, valid_i && early)
+  `TSK_COVER_POINT(c_jet_vetoed, valid_i && vetoed)
+
+  // A delayed jet on a crossing whose veto is on, kept by each of the two cuts
+  `TSK_COVER_POINT(c_oot_kept_by_thr, valid_i && kept_by_thr)
+  `TSK_COVER_POINT(c_oot_kept_by_frac, valid_i && kept_by_frac)
+
+  `TSK_COVER_POINT(c_e_prev_over_16_bits, valid_i && e_prev_wide)
+
+  // OOT_EN set on a crossing whose previous map does not count
+  `TSK_COVER_POINT(c_oot_prev_unused, summary_valid_i && cfg_i.oot_en && !ctx_i.prev_used)
 
 endmodule
 
 bind tsk_classify tsk_cover_classify u_cover (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .untimed_i(fjet_valid_o && (fjet_o[0].valid && !fjet_o[0].timed ||
-                                fjet_o[1].valid && !fjet_o[1].timed)),
-    .delayed_i(fjet_valid_o && (fjet_o[0].delayed || fjet_o[1].delayed)),
-    .early_i(fjet_valid_o && (fjet_o[0].early || fjet_o[1].early))
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .valid_i        (fjet_valid_o),
+    .jets_i         (fjet_o),
+    .summary_valid_i(summary_valid_o),
+    .ctx_i          (fjet_ctx_o),
+    .cfg_i          (cfg_i[fjet_ctx_o.bank])
 );
 
 // Crossing timer

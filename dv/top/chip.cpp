@@ -7,6 +7,8 @@
 #include <exception>
 #include <map>
 
+#include "tests.h"
+
 namespace tsk {
 
 using namespace addr;
@@ -154,7 +156,11 @@ Chip::Chip(const std::string& test, uint64_t seed, int64_t max_cycles)
 
   // One calibration for the chip, so a shared cell corrects to the same time everywhere
   Rng config(seed ^ 0x5A5A);
-  const Bank base = make_bank(config, BankSettings{});
+  BankSettings veto;
+  veto.oot_en = 1;
+  veto.oot_thr = kOotPhysicsThr;
+  veto.oot_frac = kOotPhysicsFrac;
+  const Bank base = make_bank(config, veto);
   std::vector<uint32_t> offset(kChipBlocks * kChipBlocks * 128);
   for (auto& v : offset) v = uint32_t(config.uniform(-150, 150)) & 0xFFFF;
   for (int i = 0; i < kInstances; ++i) {
@@ -185,6 +191,8 @@ Chip::Chip(const std::string& test, uint64_t seed, int64_t max_cycles)
     env[i]->events.pileup = 0;
     env[i]->events.prompt_jets = 0;
   }
+  // Every chip test runs with leakage into every crossing and the veto on
+  settings.events.oot_probability = 1;
 }
 
 int Chip::block_of(int index, int lane) const {
@@ -297,7 +305,9 @@ void Chip::step() {
     if (crossing == 0)
       for (auto& e : env) e->bc0_at(next);
     if (traffic_) {
-      events_.emplace_back(next, generate());
+      const bool follows = !events_.empty() && events_.back().first == next - 11;
+      ChipEvent ev = generate(follows ? &events_.back().second : nullptr);
+      events_.emplace_back(next, std::move(ev));
       if (on_event) on_event(events_.back().second);
       while (events_.size() > 64) events_.pop_front();
       // Links keep running while an instance is not synchronized
@@ -358,6 +368,9 @@ void Chip::post_bank(int index, bool luts) {
   post_write(index, kHistShift, b.hist_shift);
   post_write(index, kVtxTimeEn, b.vtx_time_en);
   post_write(index, kVtxTOffset, b.vtx_t_offset);
+  post_write(index, kOotEn, b.oot_en);
+  post_write(index, kOotThr, b.oot_thr);
+  post_write(index, kOotFrac, b.oot_frac);
   for (int i = 0; i < 15; ++i) {
     post_write(index, kZEdge + 4 * i, b.z_edge[i]);
     post_write(index, kEtEdge + 4 * i, b.et_edge[i]);
@@ -425,7 +438,7 @@ void Chip::bring_up(uint32_t length, uint32_t recover) {
 
 // Stimulus
 
-ChipEvent Chip::generate() {
+ChipEvent Chip::generate(const ChipEvent* previous) {
   const EventSettings& s = settings.events;
   const Bank& b = bank[0];
   ChipEvent ev;
@@ -469,11 +482,30 @@ ChipEvent Chip::generate() {
                                      : band;
     }
     const double total = 40 + rng.exponential(150);
+    Event::JetTruth jet{row, col, t - vertex_time};
     for (int dr = -2; dr <= 2; ++dr)
       for (int dc = -2; dc <= 2; ++dc) {
         const double share = std::exp(-0.9 * (dr * dr + dc * dc));
-        deposit(row + dr, col + dc, total * share * 0.32 * (0.8 + 0.4 * rng.real()), t);
+        const double et = total * share * 0.32 * (0.8 + 0.4 * rng.real());
+        deposit(row + dr, col + dc, et, t);
+        jet.towers.push_back({row + dr, col + dc, et});
       }
+    ev.jets.push_back(std::move(jet));
+  }
+
+  // Leakage of the jets of the crossing before, as the block's generator gives it
+  ev.leakage = previous && s.oot_probability > 0 && rng.chance(s.oot_probability);
+  if (ev.leakage) {
+    for (const Event::JetTruth& source : previous->jets) {
+      if (source.leakage) continue;
+      const double delay = rng.uniform(s.oot_delay_min, s.oot_delay_max);
+      Event::JetTruth jet{source.row, source.col, delay, true};
+      for (const Event::Deposit& d : source.towers) {
+        deposit(d.row, d.col, s.oot_fraction * d.et, vertex_time + delay);
+        jet.towers.push_back({d.row, d.col, s.oot_fraction * d.et});
+      }
+      ev.jets.push_back(std::move(jet));
+    }
   }
 
   for (int row = 0; row < kChipTowers; ++row)
@@ -697,7 +729,7 @@ void test_chip_traffic(Chip& chip) {
 
   const int half = int(chip.bank[0].window) + 1;
   std::array<uint64_t, kInstances> frames{}, flagged{}, jets{}, exchanged{}, from_vertex{},
-      time_wrong{};
+      time_wrong{}, vetoed{}, vetoed_exchanged{};
   uint64_t untraced = 0;
   for (int i = 0; i < kInstances; ++i) {
     chip.env[i]->on_frame = [&, i](const OutFrame& expect,
@@ -731,6 +763,9 @@ void test_chip_traffic(Chip& chip) {
               if (in.source[6 * (r / 4) + c / 4] != kNoStream && global->et[in.row + r][in.col + c])
                 uses = true;
           if (uses) ++exchanged[i];
+          const bool veto = seen[k][2 + 3 * j] >> 31;
+          vetoed[i] += veto;
+          vetoed_exchanged[i] += veto && uses;
         }
     };
   }
@@ -751,6 +786,12 @@ void test_chip_traffic(Chip& chip) {
                 static_cast<unsigned long long>(jets[i]),
                 static_cast<unsigned long long>(exchanged[i]),
                 static_cast<unsigned long long>(from_vertex[i]));
+    std::printf("chip_traffic: %c: %llu jets vetoed, %llu of them with exchanged towers in the "
+                "window\n",
+                chip.inst[i].name, static_cast<unsigned long long>(vetoed[i]),
+                static_cast<unsigned long long>(vetoed_exchanged[i]));
+    chip.check(vetoed[i] > 0 && vetoed_exchanged[i] > 0,
+               std::string(1, chip.inst[i].name) + " vetoes, some with exchanged towers");
     all_jets += jets[i];
     all_exchanged += exchanged[i];
     chip.check(frames[i] >= kCrossings, std::string(1, chip.inst[i].name) + " frame per crossing");
@@ -1013,6 +1054,9 @@ void test_chip_accept(Chip& chip) {
               static_cast<unsigned long long>(generated), static_cast<unsigned long long>(all_full),
               kPileupMax, pileup_low, pileup_high, static_cast<unsigned long long>(at_max),
               kPileupMax);
+  std::printf("chip_accept: leakage of %.2f of every jet into the next crossing, veto on with "
+              "OOT_THR %u and OOT_FRAC %u in every block\n",
+              chip.settings.events.oot_fraction, chip.bank[0].oot_thr, chip.bank[0].oot_frac);
   chip.check(generated >= kCrossings, "at least 20,000 crossings generated");
   chip.check(all_full == generated, "five cell records on every link of every crossing");
   chip.check(at_max > 0 && pileup_high == kPileupMax, "crossings at the largest pile-up");
@@ -1022,6 +1066,11 @@ void test_chip_accept(Chip& chip) {
     const std::string who(1, chip.inst[i].name);
     std::string latencies;
     for (int64_t l : e.latencies) latencies += " " + std::to_string(l);
+    std::printf("chip_accept: %s: %llu jets vetoed, E_prev and the veto of %llu jets against the "
+                "double-precision model\n",
+                who.c_str(), static_cast<unsigned long long>(e.vetoed_seen),
+                static_cast<unsigned long long>(e.e_prev_compared));
+    chip.check(e.vetoed_seen > 0, who + " jets made by leakage vetoed");
     std::printf("chip_accept: %s: %llu frames, %llu launch gaps, %llu words compared, %llu differ, "
                 "%llu flagged, latency%s, %llu jet times, worst difference %.4f LSB\n",
                 who.c_str(), static_cast<unsigned long long>(c.frames),

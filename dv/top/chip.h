@@ -33,6 +33,9 @@ struct ChipEvent {
   int32_t vtx_t = 0;
   double collision = 0;
   int pileup = 0;
+  // Jets in chip towers, leakage of the crossing before among them
+  std::vector<Event::JetTruth> jets;
+  bool leakage = false;
 };
 
 struct ChipSettings {
@@ -98,7 +101,8 @@ class Chip {
 
  private:
   void install_hooks(int index);
-  ChipEvent generate();
+  // previous is the chip event launched just before, or null
+  ChipEvent generate(const ChipEvent* previous);
   Event view(int index, const ChipEvent& ev) const;
   void decoy(LaneFrame& frame);
   void drive_links(int index, int64_t launch, uint32_t crossing);
