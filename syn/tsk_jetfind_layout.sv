@@ -2,8 +2,9 @@
 //
 // Only the first LiveCols columns of the ET map reach the unit and the others are tied to
 // zero, so synthesis drops the strip, seed and slot logic of the core columns they alone
-// feed. The crossing context, the beat control, the group shift register and the candidate
-// outputs of the unit stay live.
+// feed. The previous-crossing store keeps the same columns, because a stored column that
+// only ever takes zeros still holds its flops. The crossing context, the beat control, the
+// group shift register and the candidate outputs of the unit stay live.
 module tsk_jetfind_layout
   import tsk_pkg::*;
 #(
@@ -40,7 +41,9 @@ module tsk_jetfind_layout
     end
   end
 
-  tsk_jetfind u_jetfind (
+  tsk_jetfind #(
+      .StoredCols(LiveCols)
+  ) u_jetfind (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .et_valid_i  (et_valid_i),

@@ -2,12 +2,16 @@
 //
 // The ET map streams in as eight beats of three rows. Each beat is pile-up corrected and
 // reduced to phi strip sums and maxima, and a shift register of five groups then gives the
-// seed test and the eta sums of the center group every row it can reach. The seeds of row
-// groups 1 to 6 leave as six beats of 16 candidate slots, 15 cycles after the first beat.
+// seed test and the eta sums of the center group every row it can reach. The corrected map
+// is also kept for one crossing, and a second plane of window sums over the previous
+// crossing's map runs in step with the first. The seeds of row groups 1 to 6 leave as six
+// beats of 16 candidate slots, 15 cycles after the first beat.
 module tsk_jetfind
   import tsk_pkg::*;
   import tsk_jetfind_pkg::*;
-(
+#(
+    parameter int unsigned StoredCols = NumCols
+) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
@@ -82,6 +86,22 @@ module tsk_jetfind
       .lane_mask_i(et_ctx_i.lane_mask),
       .beat_o     (pileup_beat),
       .et_rows_o  (corrected_rows)
+  );
+
+  // Previous-crossing map
+  et_rows_t prev_rows;
+  logic [1:0] prev_used;
+
+  tsk_jetfind_store #(
+      .StoredCols(StoredCols)
+  ) u_store (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .beat_i     (beat_in),
+      .ctx_i      (ctx_q),
+      .et_rows_i  (corrected_rows),
+      .prev_rows_o(prev_rows),
+      .prev_used_o(prev_used)
   );
 
   // Phi strips
@@ -163,6 +183,17 @@ module tsk_jetfind
       .jet_et_o   (jet_et)
   );
 
+  // Window sums of the previous map
+  jet_et_t e_prev;
+
+  tsk_jetfind_plane u_plane (
+      .clk_i          (clk_i),
+      .strip_window_i (pileup_beat.window),
+      .et_rows_i      (prev_rows),
+      .center_window_i(shift_beat_q[CenterDelay].window),
+      .window_sum_o   (e_prev)
+  );
+
   // Candidate slots
   /* verilator lint_off UNUSEDSIGNAL */
   beat_t out_beat;
@@ -176,6 +207,7 @@ module tsk_jetfind
       .seed_i      (seed),
       .seed_rank_i (seed_rank),
       .jet_et_i    (jet_et),
+      .e_prev_i    (e_prev),
       .beat_o      (out_beat),
       .cand_o      (cand_o),
       .seed_count_o(group_seeds)
@@ -184,7 +216,11 @@ module tsk_jetfind
   assign cand_valid_o = out_beat.valid && out_beat.group >= FirstGroup
       && out_beat.group <= LastCandGroup;
   assign cand_group_o = out_beat.group;
-  assign cand_ctx_o = ctx_q[out_beat.entry];
+
+  always_comb begin
+    cand_ctx_o = ctx_q[out_beat.entry];
+    cand_ctx_o.prev_used = prev_used[out_beat.entry];
+  end
 
   // Input stream checks
   logic [SinceW-1:0] since_start_q;
@@ -219,6 +255,15 @@ module tsk_jetfind
   // Output stream checks
   `TSK_ASSERT_KNOWN(a_cand_valid_known, cand_valid_o)
   `TSK_ASSERT(a_cand_next_beat, cand_more |=> cand_valid_o && cand_group_o == $past(cand_next))
+
+  // A crossing without a previous map has no previous-crossing energy
+  logic [SlotsPerGroup-1:0] slot_prev;
+
+  for (genvar j = 0; j < SlotsPerGroup; j++) begin : g_slot_prev
+    assign slot_prev[j] = cand_o[j].e_prev != '0;
+  end
+
+  `TSK_ASSERT_NEVER(a_prev_unused_zero, cand_valid_o && !cand_ctx_o.prev_used && |slot_prev)
 
 `ifndef SYNTHESIS
   // Fixed latency
