@@ -45,6 +45,9 @@ module tsk_ctrl_cfg
       RegHistShift: result.hist_shift = data[HistShiftW-1:0];
       RegVtxTimeEn: result.vtx_time_en = data[0];
       RegVtxTOffset: result.vtx_t_offset = data[T0W-1:0];
+      RegOotEn: result.oot_en = data[0];
+      RegOotThr: result.oot_thr = data[JetEtW-1:0];
+      RegOotFrac: result.oot_frac = data[OotFracW-1:0];
       RegZEdge: begin
         for (int i = 0; i < NumZEdges; i++)
         if (edge_index == EdgeW'(i)) result.z_edge[i] = data[ZW-1:0];
@@ -113,6 +116,9 @@ module tsk_ctrl_cfg
     if (read_sel_i[RegHistShift]) read_data_o |= 32'(shadow.hist_shift);
     if (read_sel_i[RegVtxTimeEn]) read_data_o |= 32'(shadow.vtx_time_en);
     if (read_sel_i[RegVtxTOffset]) read_data_o |= 32'($unsigned(shadow.vtx_t_offset));
+    if (read_sel_i[RegOotEn]) read_data_o |= 32'(shadow.oot_en);
+    if (read_sel_i[RegOotThr]) read_data_o |= 32'(shadow.oot_thr);
+    if (read_sel_i[RegOotFrac]) read_data_o |= 32'(shadow.oot_frac);
     if (read_sel_i[RegZEdge]) read_data_o |= 32'(z_edge);
     if (read_sel_i[RegEtEdge]) read_data_o |= 32'(et_edge);
   end
@@ -128,6 +134,26 @@ module tsk_ctrl_cfg
   assign edge_write = write_i.valid && (write_i.regsel == RegZEdge || write_i.regsel == RegEtEdge);
 
   `TSK_ASSERT(a_edge_range, edge_write |-> write_i.edge_index < EdgeW'(NumZEdges))
+
+  // A write leaves the other bank alone, and the veto parameters move only with their own write
+  logic [1:0] bank_written;
+  logic [2:0] oot_written;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_written[bank] = write_i.valid &&
+          (write_i.bank == BankSelBoth || 32'(write_i.bank) == bank);
+    end
+    oot_written[0] = write_i.valid && write_i.regsel == RegOotEn;
+    oot_written[1] = write_i.valid && write_i.regsel == RegOotThr;
+    oot_written[2] = write_i.valid && write_i.regsel == RegOotFrac;
+  end
+
+  `TSK_ASSERT(a_bank0_kept, !bank_written[0] |=> $stable(cfg_q[0]))
+  `TSK_ASSERT(a_bank1_kept, !bank_written[1] |=> $stable(cfg_q[1]))
+  `TSK_ASSERT(a_oot_en_kept, !oot_written[0] |=> $stable({cfg_q[0].oot_en, cfg_q[1].oot_en}))
+  `TSK_ASSERT(a_oot_thr_kept, !oot_written[1] |=> $stable({cfg_q[0].oot_thr, cfg_q[1].oot_thr}))
+  `TSK_ASSERT(a_oot_frac_kept, !oot_written[2] |=> $stable({cfg_q[0].oot_frac, cfg_q[1].oot_frac}))
 `endif
 
 endmodule

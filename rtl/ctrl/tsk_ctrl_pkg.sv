@@ -3,7 +3,7 @@ package tsk_ctrl_pkg;
 
   import tsk_pkg::*;
 
-  localparam logic [31:0] VersionValue = 32'h0001_0002;
+  localparam logic [31:0] VersionValue = 32'h0001_0003;
   localparam int unsigned AddrW = 20;
   localparam int unsigned ErrBits = 6;
   localparam int unsigned StatusSpyPlaying = 8;
@@ -49,6 +49,9 @@ package tsk_ctrl_pkg;
   localparam logic [AddrW-1:0] AddrHistShift = 20'h0011C;
   localparam logic [AddrW-1:0] AddrVtxTimeEn = 20'h00120;
   localparam logic [AddrW-1:0] AddrVtxTOffset = 20'h00124;
+  localparam logic [AddrW-1:0] AddrOotEn = 20'h00128;
+  localparam logic [AddrW-1:0] AddrOotThr = 20'h0012C;
+  localparam logic [AddrW-1:0] AddrOotFrac = 20'h00130;
   localparam logic [AddrW-1:0] AddrZEdge = 20'h00140;
   localparam logic [AddrW-1:0] AddrEtEdge = 20'h00180;
   localparam logic [AddrW-1:0] AddrMonCtrl = 20'h30000;
@@ -71,7 +74,7 @@ package tsk_ctrl_pkg;
   localparam logic [AddrW-1:0] BaseSpy = 20'h80000;
   localparam logic [AddrW-1:0] BaseSpyVtx = 20'hB0000;
 
-  localparam int unsigned SnapCountRegs = 6;
+  localparam int unsigned SnapCountRegs = 7;
   localparam int unsigned LaneErrStride = 8;
   localparam int unsigned HistEntries = NumRows * HistBins;
   localparam int unsigned SpyWords = NumLanes * SpyLaneStride * 2;
@@ -102,6 +105,9 @@ package tsk_ctrl_pkg;
     RegHistShift,
     RegVtxTimeEn,
     RegVtxTOffset,
+    RegOotEn,
+    RegOotThr,
+    RegOotFrac,
     RegZEdge,
     RegEtEdge,
     RegMonCtrl,
@@ -155,6 +161,9 @@ package tsk_ctrl_pkg;
       RegHistShift: '{AddrHistShift, 1, Banked},
       RegVtxTimeEn: '{AddrVtxTimeEn, 1, Banked},
       RegVtxTOffset: '{AddrVtxTOffset, 1, Banked},
+      RegOotEn: '{AddrOotEn, 1, Banked},
+      RegOotThr: '{AddrOotThr, 1, Banked},
+      RegOotFrac: '{AddrOotFrac, 1, Banked},
       RegZEdge: '{AddrZEdge, NumZEdges, Banked},
       RegEtEdge: '{AddrEtEdge, NumEtEdges, Banked},
       RegMonCtrl: '{AddrMonCtrl, 1, Plain},

@@ -78,7 +78,7 @@ module tsk_monitor
   `include "tsk_assert.svh"
 
   localparam int unsigned CountW = 16;
-  localparam int unsigned FlagCounts = 6;
+  localparam int unsigned FlagCounts = 7;
   localparam int unsigned FirstFlagIndex = 3;
   localparam int unsigned FirstLaneIndex = 64;
   localparam int unsigned KindsPerLane = 8;
@@ -90,14 +90,15 @@ module tsk_monitor
 
   typedef logic [CountW-1:0] count_t;
 
-  // Index order of SNAP_CROSSINGS to SNAP_VTXTIME
+  // Index order of SNAP_CROSSINGS to SNAP_VETOED
   typedef enum logic [2:0] {
     CntCrossings,
     CntPrompt,
     CntDelayed,
     CntEarly,
     CntErrXing,
-    CntVtxTime
+    CntVtxTime,
+    CntVetoed
   } flag_count_e;
 
   // Flag event counters
@@ -119,6 +120,7 @@ module tsk_monitor
       flag_live_q[CntEarly] <= flag_base[CntEarly] + count_t'(flag_i.n_early);
       flag_live_q[CntErrXing] <= flag_base[CntErrXing] + count_t'(flag_i.err_flag);
       flag_live_q[CntVtxTime] <= flag_base[CntVtxTime] + count_t'(flag_i.time_from_vtx);
+      flag_live_q[CntVetoed] <= flag_base[CntVetoed] + count_t'(flag_i.n_vetoed);
     end
   end
 
@@ -346,6 +348,7 @@ module tsk_monitor
     launch_ctx_i.vtx_valid,
     launch_ctx_i.zbin,
     launch_ctx_i.time_from_vtx,
+    launch_ctx_i.prev_used,
     corr_ctx_i.xing,
     corr_ctx_i.seq,
     corr_ctx_i.seq_mod3,
@@ -355,6 +358,7 @@ module tsk_monitor
     corr_ctx_i.vtx_valid,
     corr_ctx_i.zbin,
     corr_ctx_i.time_from_vtx,
+    corr_ctx_i.prev_used,
     err_ctx_i.xing,
     err_ctx_i.seq,
     err_ctx_i.seq_mod3,
@@ -364,6 +368,7 @@ module tsk_monitor
     err_ctx_i.vtx_valid,
     err_ctx_i.zbin,
     err_ctx_i.time_from_vtx,
+    err_ctx_i.prev_used,
     flag_ctx_i.xing,
     flag_ctx_i.seq,
     flag_ctx_i.seq_mod3,
@@ -372,7 +377,8 @@ module tsk_monitor
     flag_ctx_i.err,
     flag_ctx_i.vtx_valid,
     flag_ctx_i.zbin,
-    flag_ctx_i.time_from_vtx
+    flag_ctx_i.time_from_vtx,
+    flag_ctx_i.prev_used
   };
 
   // Snapshot copies stay frozen while held. Verilator takes the disable condition of an
@@ -396,8 +402,29 @@ module tsk_monitor
   `TSK_ASSERT(a_flag_snap_free,
               flag_valid_i && flag_ctx_i.first && flag_ctx_i.snap |-> !flag_held_q)
   `TSK_ASSERT(a_err_snap_free, err_valid_i && err_ctx_i.first && err_ctx_i.snap |-> !err_held_q)
+  `TSK_ASSERT(a_flag_snap_frozen, flag_held_q |=> $stable(flag_snap_q))
   `TSK_ASSERT_NEVER(a_ack_clash, lut_rsp_q.ack && lut_rsp_spy.ack)
   `TSK_ASSERT(a_ack_pulse, lut_rsp_q.ack |=> !lut_rsp_q.ack)
+
+  // A crossing's flag counts cover at most its reported jets, and the vetoed count moves only
+  // by the count of each crossing
+  logic [JetCountW+1:0] flag_jets;
+  logic flag_first;
+  logic flag_later;
+  count_t vetoed_live;
+  count_t vetoed_added;
+
+  assign flag_jets = (JetCountW + 2)'(flag_i.n_prompt) + (JetCountW + 2)'(flag_i.n_delayed) +
+      (JetCountW + 2)'(flag_i.n_early) + (JetCountW + 2)'(flag_i.n_vetoed);
+  assign flag_first = flag_valid_i && flag_ctx_i.first;
+  assign flag_later = flag_valid_i && !flag_ctx_i.first;
+  assign vetoed_live = flag_live_q[CntVetoed];
+  assign vetoed_added = count_t'(flag_i.n_vetoed);
+
+  `TSK_ASSERT(a_flag_jets, flag_valid_i |-> flag_jets <= (JetCountW + 2)'(NumJets))
+  `TSK_ASSERT(a_vetoed_idle, !flag_valid_i |=> $stable(vetoed_live))
+  `TSK_ASSERT(a_vetoed_step, flag_later |=> vetoed_live == $past(vetoed_live + vetoed_added))
+  `TSK_ASSERT(a_vetoed_restart, flag_first |=> vetoed_live == $past(vetoed_added))
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -128,8 +128,8 @@ module tsk_out
         2'd0: begin
           word = {1'b1, jet.timed, jet.prompt, jet.delayed, jet.early, jet.eta, jet.phi, jet.et};
         end
-        2'd1: word = {10'b0, jet.et_bin, jet.time_q};
-        default: word = {16'b0, jet.spread};
+        2'd1: word = {jet.vetoed, jet.e_prev[JetEtW-1], 8'b0, jet.et_bin, jet.time_q};
+        default: word = {jet.e_prev[15:0], jet.spread};
       endcase
     end
     return word;
@@ -137,14 +137,14 @@ module tsk_out
 
   function automatic logic [31:0] last_word(
       input logic [1:0] lane, input lane_mask_t lane_mask, input lane_err_t err,
-      input logic vtx_valid, input zbin_t zbin, input logic time_from_vtx, input summary_t summary,
-      input logic [SeedCountW-1:0] seed_count);
+      input logic vtx_valid, input zbin_t zbin, input logic time_from_vtx, input logic prev_used,
+      input summary_t summary, input logic [SeedCountW-1:0] seed_count);
     logic [31:0] word;
     case (lane)
       2'd0: word = {summary.n_delayed, summary.n_early, 3'b000, summary.ht_delayed};
       2'd1: word = lane_mask[31:0];
       2'd2: word = {16'b0, time_from_vtx, zbin, vtx_valid, err, lane_mask[NumLanes-1:32]};
-      default: word = {21'b0, summary.n_prompt, seed_count};
+      default: word = {16'b0, prev_used, summary.n_vetoed, summary.n_prompt, seed_count};
     endcase
     return word;
   endfunction
@@ -229,6 +229,7 @@ module tsk_out
         ctx_q.vtx_valid,
         ctx_q.zbin,
         ctx_q.time_from_vtx,
+        ctx_q.prev_used,
         summary_q,
         seed_q
       );
@@ -302,7 +303,8 @@ module tsk_out
     launch_ctx_i.err,
     launch_ctx_i.vtx_valid,
     launch_ctx_i.zbin,
-    launch_ctx_i.time_from_vtx
+    launch_ctx_i.time_from_vtx,
+    launch_ctx_i.prev_used
   };
 
   always_comb begin
@@ -522,6 +524,7 @@ module tsk_out
             info_q.ctx.vtx_valid,
             info_q.ctx.zbin,
             info_q.ctx.time_from_vtx,
+            info_q.ctx.prev_used,
             info_q.summary,
             info_q.seed_count
           );
@@ -551,6 +554,7 @@ module tsk_out
         flag_q.n_prompt <= info_rd.summary.n_prompt;
         flag_q.n_delayed <= info_rd.summary.n_delayed;
         flag_q.n_early <= info_rd.summary.n_early;
+        flag_q.n_vetoed <= info_rd.summary.n_vetoed;
       end else begin
         flag_ctx_q <= '0;
         flag_ctx_q.xing <= send_launch_q.xing;
@@ -601,6 +605,27 @@ module tsk_out
   `TSK_ASSERT_NEVER(a_frame_in_time, frame_missing)
   `TSK_ASSERT(a_frame_crossing, start_q && frame_ok |-> info_rd.ctx.xing == send_launch_q.xing)
   `TSK_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
+
+`ifndef SYNTHESIS
+  // Vetoed jets against their flags and the crossing's count
+  logic [JetsPerCycle-1:0] vetoed_clash;
+  logic [JetCountW-1:0] vetoed_count;
+
+  always_comb begin
+    for (int j = 0; j < JetsPerCycle; j++) begin
+      vetoed_clash[j] = fjet_i[j].valid && fjet_i[j].vetoed &&
+          (!fjet_i[j].timed || fjet_i[j].prompt || fjet_i[j].delayed || fjet_i[j].early);
+    end
+    vetoed_count = '0;
+    for (int r = 0; r < NumJets; r++) begin
+      vetoed_count += JetCountW'(jets_q[r].valid && jets_q[r].vetoed);
+    end
+  end
+
+  `TSK_ASSERT_NEVER(a_vetoed_alone, fjet_valid_i && vetoed_clash != '0)
+  `TSK_ASSERT(a_vetoed_count, info_pend_q |-> summary_q.n_vetoed == vetoed_count)
+  `TSK_ASSERT(a_vetoed_needs_prev, info_pend_q && !ctx_q.prev_used |-> summary_q.n_vetoed == '0)
+`endif
   // verilator lint_on SYNCASYNCNET
 
 endmodule
