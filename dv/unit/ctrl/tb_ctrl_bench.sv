@@ -322,6 +322,9 @@ module tb_ctrl_bench
     c.hist_shift = m_cfg[bank][7][2:0];
     c.vtx_time_en = m_cfg[bank][ParamVtxTimeEn][0];
     c.vtx_t_offset = m_cfg[bank][ParamVtxTOffset][15:0];
+    c.oot_en = m_cfg[bank][ParamOotEn][0];
+    c.oot_thr = m_cfg[bank][ParamOotThr][16:0];
+    c.oot_frac = m_cfg[bank][ParamOotFrac][9:0];
     for (int i = 0; i < 15; i++) begin
       c.z_edge[i]  = m_cfg[bank][ParamZEdge0+i][11:0];
       c.et_edge[i] = m_cfg[bank][ParamEtEdge0+i][16:0];

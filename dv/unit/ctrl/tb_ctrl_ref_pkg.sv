@@ -4,7 +4,7 @@ package tb_ctrl_ref_pkg;
   import tsk_pkg::*;
 
   localparam int unsigned IdValue = 32'h5453_4B31;
-  localparam int unsigned VersionValue = 32'h0001_0002;
+  localparam int unsigned VersionValue = 32'h0001_0003;
   localparam int ResetOrbitLen = 3564;
   localparam int ResetRecoverCount = 16;
   localparam int OrbitLenMin = 32;
@@ -53,16 +53,19 @@ package tb_ctrl_ref_pkg;
     int index;
   } ref_map_t;
 
-  // Banked parameters in address order: ten scalars, then the z and ET edges
-  localparam int NumScalars = 10;
+  // Banked parameters in address order: thirteen scalars, then the z and ET edges
+  localparam int NumScalars = 13;
   localparam int NumParams = NumScalars + 2 * 15;
   localparam int ParamFracMin = 6;
   localparam int ParamTMax = 5;
   localparam int ParamVtxTimeEn = 8;
   localparam int ParamVtxTOffset = 9;
-  localparam int ParamZEdge0 = 10;
-  localparam int ParamEtEdge0 = 25;
-  localparam int ScalarBits[NumScalars] = '{2, 10, 1, 16, 12, 13, 9, 3, 1, 16};
+  localparam int ParamOotEn = 10;
+  localparam int ParamOotThr = 11;
+  localparam int ParamOotFrac = 12;
+  localparam int ParamZEdge0 = 13;
+  localparam int ParamEtEdge0 = 28;
+  localparam int ScalarBits[NumScalars] = '{2, 10, 1, 16, 12, 13, 9, 3, 1, 16, 1, 17, 10};
 
   function automatic int param_bits(int param);
     if (param < NumScalars) return ScalarBits[param];
@@ -165,8 +168,8 @@ package tb_ctrl_ref_pkg;
     if (word >= 32'h24800 && word < 32'h24800 + 4 * 384)
       return lut_window(LutThrEarly, word, 32'h24800);
 
-    // Snapshot counters: SNAP_CROSSINGS to SNAP_VTXTIME, then 36 lanes of 6 error kinds
-    if ((word >= 32'h3000C && word <= 32'h30020) ||
+    // Snapshot counters: SNAP_CROSSINGS to SNAP_VETOED, then 36 lanes of 6 error kinds
+    if ((word >= 32'h3000C && word <= 32'h30024) ||
         (word >= 32'h30100 && word < 32'h30100 + 4 * 8 * 36 && ((word - 32'h30100) / 4) % 8 < 6)) begin
       m = lut_window(LutMon, word, 32'h30000);
       m.read_only = 1'b1;
@@ -211,7 +214,7 @@ package tb_ctrl_ref_pkg;
   endfunction
 
   // Register header values, as the specification gives them, in the order of tb_ctrl_regs.c
-  localparam int HeaderItems = 96;
+  localparam int HeaderItems = 103;
   localparam int unsigned HeaderExpected[HeaderItems] = '{
       32'h00000,
       32'h00004,
@@ -236,6 +239,9 @@ package tb_ctrl_ref_pkg;
       32'h0011C,
       32'h00120,
       32'h00124,
+      32'h00128,
+      32'h0012C,
+      32'h00130,
       32'h00178,
       32'h001B8,
       32'h10000,
@@ -256,6 +262,7 @@ package tb_ctrl_ref_pkg;
       32'h3000C,
       32'h3001C,
       32'h30020,
+      32'h30024,
       32'h30574,
       32'h417FC,
       32'h50000,
@@ -270,7 +277,7 @@ package tb_ctrl_ref_pkg;
       383,
       1023,
       32'h5453_4B31,
-      32'h0001_0002,
+      32'h0001_0003,
       3564,
       16,
       4096,
@@ -291,6 +298,9 @@ package tb_ctrl_ref_pkg;
       32'h7,
       32'h1,
       32'hFFFF,
+      32'h1,
+      32'h1_FFFF,
+      32'h3FF,
       32'hFFF,
       32'h1_FFFF,
       32'hFFFF,

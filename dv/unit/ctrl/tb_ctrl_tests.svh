@@ -19,11 +19,15 @@ localparam logic [19:0] AddrEMin = 20'h00110;
 localparam logic [19:0] AddrFracMin = 20'h00118;
 localparam logic [19:0] AddrVtxTimeEn = 20'h00120;
 localparam logic [19:0] AddrVtxTOffset = 20'h00124;
+localparam logic [19:0] AddrOotEn = 20'h00128;
+localparam logic [19:0] AddrOotThr = 20'h0012C;
+localparam logic [19:0] AddrOotFrac = 20'h00130;
 localparam logic [19:0] AddrMonCtrl = 20'h30000;
 localparam logic [19:0] AddrSnapOrbit = 20'h30004;
 localparam logic [19:0] AddrSnapSkipped = 20'h30008;
 localparam logic [19:0] AddrSnapCrossings = 20'h3000C;
 localparam logic [19:0] AddrSnapVtxTime = 20'h30020;
+localparam logic [19:0] AddrSnapVetoed = 20'h30024;
 localparam logic [19:0] AddrSpyCtrl = 20'h50000;
 localparam logic [19:0] BaseWeight = 20'h20000;
 
@@ -369,7 +373,7 @@ task automatic test_errors();
   unmapped = '{
       20'h00034,
       20'h000FC,
-      20'h00128,
+      20'h00134,
       20'h0013C,
       20'h0017C,
       20'h001BC,
@@ -382,7 +386,7 @@ task automatic test_errors();
       20'h24600,
       20'h24E00,
       20'h25000,
-      20'h30024,
+      20'h30028,
       20'h300FC,
       20'h30118,
       20'h3011C,
@@ -421,6 +425,7 @@ task automatic test_errors();
       AddrSnapSkipped,
       AddrSnapCrossings,
       AddrSnapVtxTime,
+      AddrSnapVetoed,
       20'h30100,
       20'h40000
   };
@@ -444,6 +449,7 @@ task automatic test_errors();
   expect_error(1'b0, AddrSnapSkipped, 0, 4'h0, "SNAP_SKIPPED without snapshot");
   expect_error(1'b0, AddrSnapCrossings, 0, 4'h0, "SNAP_CROSSINGS without snapshot");
   expect_error(1'b0, AddrSnapVtxTime, 0, 4'h0, "SNAP_VTXTIME without snapshot");
+  expect_error(1'b0, AddrSnapVetoed, 0, 4'h0, "SNAP_VETOED without snapshot");
   expect_error(1'b0, 20'h30100 + 4 * (8 * 35 + 5), 0, 4'h0, "SNAP_LANEERR without snapshot");
   expect_error(1'b0, 20'h40000 + 4 * (64 * 23 + 63), 0, 4'h0, "HIST without snapshot");
 
@@ -735,6 +741,55 @@ task automatic test_swap_timing();
   wait_until(next_swap + OutLatency + 2);
 endtask
 
+// The veto parameters in each bank: field, reserved bits, and a write held after a swap
+task automatic test_oot_registers();
+  int swap;
+  bit active;
+  logic [31:0] status;
+  cfg_t kept;
+
+  section("OOT_EN, OOT_THR and OOT_FRAC in both banks");
+  read_status(status);
+  active = status[StatusBank];
+  settle();
+  kept = cfg[active];
+
+  // Every bit written to the shadow bank, only the field kept
+  write_reg(AddrOotEn, 32'hFFFF_FFFF);
+  write_reg(AddrOotThr, 32'hFFFF_FFFF);
+  write_reg(AddrOotFrac, 32'hFFFF_FFFF);
+  expect_read(AddrOotEn, 32'h1, "OOT_EN keeps bit 0");
+  expect_read(AddrOotThr, 32'h1_FFFF, "OOT_THR keeps bits 16:0");
+  expect_read(AddrOotFrac, 32'h3FF, "OOT_FRAC keeps bits 9:0");
+  settle();
+  check(
+      cfg[!active].oot_en && cfg[!active].oot_thr == 17'h1_FFFF && cfg[!active].oot_frac == 10'h3FF,
+      "veto parameters in the shadow bank");
+  check(cfg[active] == kept, "veto writes leave the active bank alone");
+
+  // After the swap the other bank is the shadow, and its writes wait for the hold
+  write_reg(AddrCtrl, 32'h1);
+  swap = next_zero(last_result.done);
+  setup_at(swap + 1);
+  write_reg(AddrOotThr, 32'hFFFE_0123);
+  check(last_result.done >= swap + OutLatency, $sformatf(
+        "OOT_THR write after the swap at %0d done at %0d, before the hold ended",
+        swap,
+        last_result.done
+        ));
+  write_reg(AddrOotEn, 32'hFFFF_FFFE);
+  write_reg(AddrOotFrac, 32'h0000_5955);
+  expect_read(AddrOotEn, 32'h0, "OOT_EN of the new shadow bank");
+  expect_read(AddrOotThr, 32'h0_0123, "OOT_THR of the new shadow bank");
+  expect_read(AddrOotFrac, 32'h155, "OOT_FRAC of the new shadow bank");
+  settle();
+  check(!cfg[active].oot_en && cfg[active].oot_thr == 17'h0_0123 && cfg[active].oot_frac == 10'h155,
+        "veto parameters in the new shadow bank");
+  check(
+      cfg[!active].oot_en && cfg[!active].oot_thr == 17'h1_FFFF && cfg[!active].oot_frac == 10'h3FF,
+      "veto parameters kept in the active bank");
+endtask
+
 task automatic test_synced_luts();
   logic [31:0] status;
   section("LUT access for every window, shadow bank");
@@ -821,6 +876,8 @@ task automatic test_snapshot();
   read_reg(AddrSnapCrossings, data);
   read_reg(AddrSnapVtxTime, data);
   check(lut_log[$].req.id == LutMon && lut_log[$].req.index == 8, "SNAP_VTXTIME read forwarded");
+  read_reg(AddrSnapVetoed, data);
+  check(lut_log[$].req.id == LutMon && lut_log[$].req.index == 9, "SNAP_VETOED read forwarded");
   read_reg(20'h30100 + 4 * (8 * 35 + 5), data);
   read_reg(20'h40000 + 4 * (64 * 23 + 63), data);
   read_reg(20'h40000, data);
@@ -830,7 +887,7 @@ task automatic test_snapshot();
   expect_error(1'b0, 20'h30118, 0, 4'h0, "SNAP_LANEERR error kind 6");
   expect_error(1'b0, 20'h3011C, 0, 4'h0, "SNAP_LANEERR error kind 7");
   expect_error(1'b0, 20'h30580, 0, 4'h0, "SNAP_LANEERR lane 36");
-  expect_error(1'b0, 20'h30024, 0, 4'h0, "past SNAP_VTXTIME");
+  expect_error(1'b0, 20'h30028, 0, 4'h0, "past SNAP_VETOED");
   expect_error(1'b0, 20'h41800, 0, 4'h0, "HIST ring 24");
   clear_err();
 
@@ -1263,7 +1320,7 @@ task automatic random_access();
     window = config_luts[$urandom_range(NumConfigLuts-1, 0)];
     addr   = window.base + 20'(4 * $urandom_range(window.entries - 1, 0));
   end else if (pick < 65) begin
-    addr = $urandom_range(1, 0) != 0 ? 20'h30000 + 20'(4 * $urandom_range(7, 1)) :
+    addr = $urandom_range(1, 0) != 0 ? 20'h30000 + 20'(4 * $urandom_range(10, 1)) :
         20'h40000 + 20'(4 * $urandom_range(1535, 0));
   end else if (pick < 70) begin
     addr = $urandom_range(1, 0) != 0 ? 20'h80000 + 20'(4 * $urandom_range(2000, 0)) :
@@ -1326,6 +1383,7 @@ initial begin
   test_unsynced_writes();
   test_sync_and_commit();
   test_swap_timing();
+  test_oot_registers();
   test_synced_luts();
   test_bc0_check();
   test_snapshot();

@@ -168,6 +168,7 @@ module tb_monitor;
     int unsigned early;
     int unsigned err_xing;
     int unsigned vtx_time;
+    int unsigned vetoed;
     int unsigned lane_err[NumLanes][NumErrKinds];
     int unsigned hist[NumRows][HistBins];
   } orbit_t;
@@ -265,6 +266,8 @@ module tb_monitor;
     f.flag.n_delayed = JetCountW'($urandom_range(12 - int'(f.flag.n_prompt)));
     f.flag.n_early =
         JetCountW'($urandom_range(12 - int'(f.flag.n_prompt) - int'(f.flag.n_delayed)));
+    f.flag.n_vetoed = JetCountW'(
+        $urandom_range(12 - int'(f.flag.n_prompt) - int'(f.flag.n_delayed) - int'(f.flag.n_early)));
     flag_items.push_back(f);
     orbits[orbit].crossings++;
     orbits[orbit].prompt += 32'(f.flag.n_prompt);
@@ -272,6 +275,7 @@ module tb_monitor;
     orbits[orbit].early += 32'(f.flag.n_early);
     orbits[orbit].err_xing += 32'(f.flag.err_flag);
     orbits[orbit].vtx_time += 32'(f.flag.time_from_vtx);
+    orbits[orbit].vetoed += 32'(f.flag.n_vetoed);
 
     // Error event
     e.due = cycle + longint'(ErrDelay);
@@ -453,13 +457,17 @@ module tb_monitor;
     Full
   } depth_e;
 
+  int unsigned vetoed_orbits;
+
   task automatic check_counters(input int o, input orbit_t ref_orbit);
+    if (ref_orbit.vetoed != 0) vetoed_orbits++;
     read_expect(LutMon, 3, ref_orbit.crossings, $sformatf("orbit %0d crossings", o));
     read_expect(LutMon, 4, ref_orbit.prompt, $sformatf("orbit %0d prompt", o));
     read_expect(LutMon, 5, ref_orbit.delayed, $sformatf("orbit %0d delayed", o));
     read_expect(LutMon, 6, ref_orbit.early, $sformatf("orbit %0d early", o));
     read_expect(LutMon, 7, ref_orbit.err_xing, $sformatf("orbit %0d error crossings", o));
     read_expect(LutMon, 8, ref_orbit.vtx_time, $sformatf("orbit %0d vertex-time crossings", o));
+    read_expect(LutMon, 9, ref_orbit.vetoed, $sformatf("orbit %0d vetoed jets", o));
   endtask
 
   task automatic check_snapshot(input int o, input orbit_t ref_orbit, input depth_e depth);
@@ -501,7 +509,7 @@ module tb_monitor;
                 "orbit %0d lane 35 kind 5 at the end", o));
 
     // Unmapped entries and writes are refused
-    lut_access(1'b0, LutMon, 9, '0, rdata, err);
+    lut_access(1'b0, LutMon, 10, '0, rdata, err);
     check(err, "read of an unmapped monitor entry not refused");
     lut_access(1'b0, LutMon, 64 + 8 * 3 + 6, '0, rdata, err);
     check(err, "read of error kind 6 not refused");
@@ -752,6 +760,7 @@ module tb_monitor;
     end
     snap_request = 1'b0;
     check(hot_crossings != 0, "no crossing with every cell in one bin");
+    check(vetoed_orbits != 0, "no snapshot held a vetoed jet");
 
     spy_test();
     $display("tb_monitor: %0d playback words and %0d vertices replayed", play_checked,

@@ -134,8 +134,11 @@ module tb_out_harness
             f.words[k][1+3*j][26:22] = jet.eta;
             f.words[k][1+3*j][21:17] = jet.phi;
             f.words[k][1+3*j][16:0] = jet.et;
+            f.words[k][2+3*j][31] = jet.vetoed;
+            f.words[k][2+3*j][30] = jet.e_prev[16];
             f.words[k][2+3*j][21:18] = jet.et_bin;
             f.words[k][2+3*j][17:0] = jet.time_q;
+            f.words[k][3+3*j][31:16] = jet.e_prev[15:0];
             f.words[k][3+3*j][15:0] = jet.spread;
           end
         end
@@ -154,8 +157,10 @@ module tb_out_harness
             f.words[k][10][15]    = x.ctx.time_from_vtx;
           end
           default: begin
-            f.words[k][10][6:0]  = x.seeds;
-            f.words[k][10][10:7] = x.totals.n_prompt;
+            f.words[k][10][6:0]   = x.seeds;
+            f.words[k][10][10:7]  = x.totals.n_prompt;
+            f.words[k][10][14:11] = x.totals.n_vetoed;
+            f.words[k][10][15]    = x.ctx.prev_used;
           end
         endcase
       end
@@ -168,6 +173,7 @@ module tb_out_harness
       f.flag.n_prompt = x.totals.n_prompt;
       f.flag.n_delayed = x.totals.n_delayed;
       f.flag.n_early = x.totals.n_early;
+      f.flag.n_vetoed = x.totals.n_vetoed;
       f.flag.time_from_vtx = x.ctx.time_from_vtx;
       f.ctx = x.ctx;
     end else begin
@@ -176,10 +182,26 @@ module tb_out_harness
     return f;
   endfunction
 
-  function automatic fjet_t random_jet(input bit valid);
+  // A timed jet has exactly one of the four flags, and is vetoed only when the previous map
+  // counts. Empty ranks keep random contents, which the frame must not show.
+  function automatic fjet_t random_jet(input bit valid, input bit prev_used);
     fjet_t j;
+    int kind;
     j = fjet_t'(JetBits'({$urandom(), $urandom(), $urandom()}));
     j.valid = valid;
+    if (valid) begin
+      {j.prompt, j.delayed, j.early, j.vetoed} = '0;
+      kind = $urandom_range(prev_used ? 3 : 2);
+      if (j.timed) begin
+        case (kind)
+          0: j.prompt = 1'b1;
+          1: j.delayed = 1'b1;
+          2: j.early = 1'b1;
+          default: j.vetoed = 1'b1;
+        endcase
+      end
+      j.e_prev = JetEtW'($urandom_range(82_863));
+    end
     return j;
   endfunction
 
@@ -190,6 +212,9 @@ module tb_out_harness
   int unsigned full_seen;
   int unsigned error_flag_seen;
   int unsigned vtx_time_seen;
+  int unsigned prev_used_seen;
+  int unsigned vetoed_seen;
+  int unsigned e_prev_high_seen;
   int unsigned late_expected;
   int unsigned late_seen;
   int unsigned resync_seen;
@@ -271,7 +296,9 @@ module tb_out_harness
       x.ctx.vtx_valid = 1'($urandom());
       x.ctx.zbin = zbin_t'($urandom());
       x.ctx.time_from_vtx = 1'($urandom());
+      x.ctx.prev_used = xing != 0 && $urandom_range(3) != 0;
       if (x.ctx.time_from_vtx) vtx_time_seen++;
+      if (x.ctx.prev_used) prev_used_seen++;
       case (n % 7)
         0: n_jets = 0;
         1: n_jets = NumJets;
@@ -279,9 +306,15 @@ module tb_out_harness
       endcase
       if (n_jets == 0) empty_seen++;
       if (n_jets == NumJets) full_seen++;
-      foreach (x.jets[r]) x.jets[r] = random_jet(r < n_jets);
+      foreach (x.jets[r]) x.jets[r] = random_jet(r < n_jets, x.ctx.prev_used);
       x.totals = summary_t'(SummaryBits'({$urandom(), $urandom()}));
-      x.seeds  = SeedCountW'(n_jets == NumJets ? $urandom_range(NumJets, 64) : n_jets);
+      x.totals.n_vetoed = '0;
+      foreach (x.jets[r]) begin
+        if (x.jets[r].valid && x.jets[r].vetoed) x.totals.n_vetoed++;
+        if (x.jets[r].valid && x.jets[r].e_prev[16]) e_prev_high_seen++;
+      end
+      vetoed_seen += 32'(x.totals.n_vetoed);
+      x.seeds = SeedCountW'(n_jets == NumJets ? $urandom_range(NumJets, 64) : n_jets);
       if (x.ctx.lane_mask != '0) error_flag_seen++;
 
       // Late frames land one or two cycles past the last cycle that works
@@ -320,7 +353,8 @@ module tb_out_harness
     check(expect_flag.size() == 0, "flag events missing at the end");
     check(
         empty_seen != 0 && full_seen != 0 && error_flag_seen != 0 && resync_seen != 0 &&
-              vtx_time_seen != 0 && vtx_time_seen != Crossings,
+              vtx_time_seen != 0 && vtx_time_seen != Crossings && prev_used_seen != 0 &&
+              prev_used_seen != Crossings && vetoed_seen != 0 && e_prev_high_seen != 0,
         "frame kinds not covered");
     if (Late) begin
       check(late_seen == late_expected, $sformatf(
