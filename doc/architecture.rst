@@ -170,12 +170,20 @@ finds the ET bin, the timed-energy fraction and the flags, and sums the crossing
 and HT. The output unit builds the four lane frames with their CRCs as soon as the summary
 arrives and holds them in a 32-slot buffer by sequence number until their start cycle.
 
+The buffer stores each jet as the classifier hands it over, vetoed bit and ``E_prev``
+included, and the words are cut from it only as they are sent. A row of four jets is 352
+bits wide, so the 128 rows take 2 × 6 register-file macros. The vetoed count of the summary
+and the "previous crossing used" bit of the context go into word 10 of lane 3, and the count
+also goes to the monitor with the flag event. The CRC trees cover these bits like any others.
+
 Monitor
 ~~~~~~~
 
 Every event stream (cells, lane errors, jet flags) rotates its counters on the
 first-of-orbit mark of its own crossings and freezes on the snapshot mark, so a snapshot
-always holds one whole orbit. Each slice has three histogram banks (live, snapshot,
+always holds one whole orbit. The flag stream keeps seven counters, from crossings to vetoed
+jets, in the order of their snapshot registers, and a read of ``SNAP_VETOED`` is served from
+the same select as the other six. Each slice has three histogram banks (live, snapshot,
 clearing) with forwarding across every increment in flight. The input spy sits between the
 source select and the receiver and records or replays the lane words the receiver sees, so
 a playback needs no neighbour. Its vertex memory keeps the taken vertex of each crossing with
@@ -193,6 +201,13 @@ from the address port. Accesses to the LUT, histogram and spy windows become req
 LUT bus, issued at the end of the setup phase, which the owning unit serves in a cycle
 without a datapath read. The write hold after a swap and the
 waits after a resync are counted from the launches, using ``OUT_LATENCY``.
+
+Every local register is one row of the register table in the control package, with its
+address, its number of words and whether it is read-only, banked or a snapshot register.
+The decode and the read select are both built from that table, so a banked parameter such as
+``OOT_EN``, ``OOT_THR`` or ``OOT_FRAC`` needs only its row, its field in the bank write and its
+read line in the configuration module. The holds and the writes to both banks before
+synchronization then apply to it with no further change.
 
 Memories
 --------
