@@ -1,4 +1,4 @@
-// Jet finder against a reference of pile-up, seeds and window sums on the whole map
+// Jet finder against a reference of pile-up, seeds, window sums and previous-crossing energy
 module tb_jetfind;
 
   import tsk_pkg::*;
@@ -9,9 +9,22 @@ module tb_jetfind;
   localparam int unsigned MaxTowerEt = (1 << TowerEtW) - 1;
   localparam int unsigned MaxRingSum = NumCols * MaxTowerEt;
 
+  localparam int unsigned MaxPoints = 5;
+
   typedef int unsigned et_map_t[NumRows][NumCols];
   typedef cand_t [CandGroups-1:0][SlotsPerGroup-1:0] cand_beats_t;
 
+  // Seeds whose E_prev the specification gives directly
+  typedef struct {
+    int unsigned count;
+    int unsigned eta[MaxPoints];
+    int unsigned phi[MaxPoints];
+    int unsigned e_prev[MaxPoints];
+  } points_t;
+
+  // A crossing takes the next sequence count plus seq_step unless seq_given is set. A reset
+  // before it waits until every crossing has left, and abort_after resets the block that
+  // many cycles after the crossing's first beat, so it gives no candidates.
   typedef struct {
     et_map_t et;
     ctx_t ctx;
@@ -19,12 +32,18 @@ module tb_jetfind;
     int unsigned seed_thr;
     bit pu_en;
     int unsigned gap;
+    int unsigned seq_step;
+    bit seq_given;
+    bit reset_before;
+    int unsigned abort_after;
+    points_t points;
     string name;
   } crossing_t;
 
   typedef struct {
     cand_beats_t beats;
     ctx_t ctx;
+    points_t points;
     int unsigned start_cycle;
     string name;
   } expected_t;
@@ -67,6 +86,20 @@ module tb_jetfind;
   int unsigned in_flight[2];
   int unsigned seeds_seen;
   int unsigned max_group_seeds;
+  int unsigned crossings_used;
+  int unsigned crossings_unused;
+  int unsigned seeds_with_prev;
+  int unsigned max_e_prev;
+  seq_t last_seq;
+
+  expected_t current;
+  int unsigned next_group = FirstCandGroup;
+  bit [MaxPoints-1:0] points_found;
+
+  // The map kept for the next crossing, as the specification defines it
+  bit have_prev;
+  seq_t prev_seq;
+  et_map_t prev_map;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -81,15 +114,9 @@ module tb_jetfind;
     return (row / 4) * 6 + col / 4;
   endfunction
 
-  // Reference from the pile-up, window and seed rules
-  function automatic cand_beats_t reference(input crossing_t crossing);
-    cand_beats_t beats;
-    int unsigned corrected[NumRows][NumCols];
-    int unsigned slots[CandGroups];
-    int half;
-    beats = '0;
-    half  = int'(crossing.window) + 1;
-
+  // Reference of the pile-up rule
+  function automatic et_map_t corrected_map(input crossing_t crossing);
+    et_map_t corrected;
     for (int r = 0; r < NumRows; r++) begin
       int unsigned count;
       int unsigned sum;
@@ -109,18 +136,43 @@ module tb_jetfind;
         else corrected[r][c] = 0;
       end
     end
+    return corrected;
+  endfunction
+
+  // Previous-crossing map of a crossing, zero when the kept map does not count for it
+  function automatic et_map_t previous_map(input crossing_t crossing, input bit used);
+    et_map_t map;
+    for (int r = 0; r < NumRows; r++) begin
+      for (int c = 0; c < NumCols; c++) begin
+        map[r][c] = (used && !crossing.ctx.lane_mask[lane_of(r, c)]) ? prev_map[r][c] : 0;
+      end
+    end
+    return map;
+  endfunction
+
+  // Reference of the window, seed and E_prev rules
+  function automatic cand_beats_t reference(input crossing_t crossing, input et_map_t corrected,
+                                            input et_map_t previous);
+    cand_beats_t beats;
+    int unsigned slots[CandGroups];
+    int half;
+    beats = '0;
+    half  = int'(crossing.window) + 1;
 
     for (int r = CoreLo; r <= CoreHi; r++) begin
       for (int c = CoreLo; c <= CoreHi; c++) begin
         bit seed;
         int unsigned jet;
+        int unsigned e_prev;
         seed = corrected[r][c] >= crossing.seed_thr;
-        jet  = 0;
+        jet = 0;
+        e_prev = 0;
         for (int dr = -half; dr <= half; dr++) begin
           for (int dc = -half; dc <= half; dc++) begin
             int unsigned other;
             other = corrected[r+dr][c+dc];
             jet += other;
+            e_prev += previous[r+dr][c+dc];
             if (dr < 0 || (dr == 0 && dc < 0)) seed = seed && corrected[r][c] > other;
             else if (dr != 0 || dc != 0) seed = seed && corrected[r][c] >= other;
           end
@@ -136,6 +188,7 @@ module tb_jetfind;
             beats[g][slots[g]].et = JetEtW'(jet);
             beats[g][slots[g]].eta = RowW'(r);
             beats[g][slots[g]].phi = ColW'(c);
+            beats[g][slots[g]].e_prev = JetEtW'(e_prev);
             slots[g]++;
           end
         end
@@ -151,13 +204,14 @@ module tb_jetfind;
     ctx.seq = SeqW'($urandom());
     ctx.seq_mod3 = 2'($urandom_range(2));
     ctx.bank = 1'($urandom());
-    ctx.first = 1'($urandom());
     ctx.snap = 1'($urandom());
     ctx.lane_mask = '0;
     ctx.err = NumErrKinds'($urandom());
     ctx.vtx_valid = 1'($urandom());
     ctx.zbin = ZBinW'($urandom());
     ctx.time_from_vtx = 1'($urandom());
+    ctx.first = $urandom_range(3) == 0;
+    ctx.prev_used = 1'b0;
     return ctx;
   endfunction
 
@@ -172,6 +226,11 @@ module tb_jetfind;
     crossing.seed_thr = seed_thr;
     crossing.pu_en = pu_en;
     crossing.gap = 0;
+    crossing.seq_step = 1;
+    crossing.seq_given = 1'b0;
+    crossing.reset_before = 1'b0;
+    crossing.abort_after = 0;
+    crossing.points.count = 0;
     crossing.name = name;
     return crossing;
   endfunction
@@ -204,6 +263,179 @@ module tb_jetfind;
       copy.window = w;
       stimulus.push_back(copy);
     end
+  endtask
+
+  function automatic void add_point(inout crossing_t crossing, input int unsigned eta,
+                                    input int unsigned phi, input int unsigned e_prev);
+    crossing.points.eta[crossing.points.count] = eta;
+    crossing.points.phi[crossing.points.count] = phi;
+    crossing.points.e_prev[crossing.points.count] = e_prev;
+    crossing.points.count++;
+  endfunction
+
+  function automatic crossing_t follower(input string name, input int unsigned window,
+                                         input int unsigned seed_thr, input bit pu_en);
+    crossing_t crossing;
+    crossing = new_crossing(name, window, seed_thr, pu_en);
+    crossing.ctx.first = 1'b0;
+    return crossing;
+  endfunction
+
+  task automatic add_pair(input crossing_t previous, input crossing_t crossing);
+    stimulus.push_back(previous);
+    stimulus.push_back(crossing);
+  endtask
+
+  // Previous-crossing energy. A crossing made by follower() is not crossing 0 and takes the
+  // next sequence count, so the map of the crossing pushed before it counts.
+  task automatic previous_directed();
+    crossing_t previous;
+    crossing_t crossing;
+
+    // Worked example of the specification
+    previous = new_crossing("example, previous crossing", 0, 100, 1'b0);
+    previous.et[10][11] = 200;
+    previous.et[10][12] = 100;
+
+    crossing = follower("example at (11, 11)", 0, 100, 1'b0);
+    crossing.et[11][11] = 500;
+    add_point(crossing, 11, 11, 300);
+    add_pair(previous, crossing);
+
+    crossing.name = "example, lane 15 masked";
+    crossing.points.count = 0;
+    mask_lane(crossing, 15);
+    add_point(crossing, 11, 11, 200);
+    add_pair(previous, crossing);
+
+    crossing = new_crossing("example, crossing 0", 0, 100, 1'b0);
+    crossing.ctx.first = 1'b1;
+    crossing.et[11][11] = 500;
+    add_point(crossing, 11, 11, 0);
+    add_pair(previous, crossing);
+
+    crossing = follower("example at (11, 9)", 0, 100, 1'b0);
+    crossing.et[11][9] = 500;
+    add_point(crossing, 11, 9, 0);
+    add_pair(previous, crossing);
+
+    crossing.window = 1;
+    crossing.points.count = 0;
+    add_point(crossing, 11, 9, 200);
+    add_pair(previous, crossing);
+
+    // Full towers, so every window reaches its largest sum
+    previous = new_crossing("full 9 x 9 block, previous crossing", 3, MaxTowerEt, 1'b0);
+    block(previous, 8, 8, 9, 9, MaxTowerEt);
+    crossing = follower("full 9 x 9 block", 3, 100, 1'b0);
+    crossing.et[12][12] = 600;
+    add_point(crossing, 12, 12, 81 * MaxTowerEt);
+    add_pair(previous, crossing);
+
+    previous = new_crossing("full map, previous crossing", 3, 1, 1'b1);
+    fill(previous, MaxTowerEt, MaxTowerEt);
+    for (int w = 0; w < 4; w++) begin
+      int unsigned side;
+      side = 2 * w + 3;
+      crossing = follower("full map, core corners", w, 100, 1'b1);
+      crossing.et[CoreLo][CoreLo] = 600;
+      crossing.et[CoreLo][CoreHi] = 601;
+      crossing.et[CoreHi][CoreLo] = 602;
+      crossing.et[CoreHi][CoreHi] = 603;
+      crossing.et[12][12] = 604;
+      add_point(crossing, CoreLo, CoreLo, side * side * MaxTowerEt);
+      add_point(crossing, CoreLo, CoreHi, side * side * MaxTowerEt);
+      add_point(crossing, CoreHi, CoreLo, side * side * MaxTowerEt);
+      add_point(crossing, CoreHi, CoreHi, side * side * MaxTowerEt);
+      add_point(crossing, 12, 12, side * side * MaxTowerEt);
+      add_pair(previous, crossing);
+    end
+
+    // Lane 14 masked in N-1 only, in N only, and lane 15 in N with lane 14 in N-1
+    for (int w = 0; w < 4; w++) begin
+      for (int where = 0; where < 3; where++) begin
+        previous = new_crossing("masked lanes, previous crossing", 3 - w, 60, 1'b1);
+        fill(previous, 1, 300);
+        previous.et[9][10] = 900;
+        previous.et[12][13] = 800;
+        crossing = follower("", w, 60, 1'b1);
+        fill(crossing, 0, 50);
+        crossing.et[10][10] = 700;
+        crossing.et[9][14]  = 650;
+        crossing.et[14][7]  = 640;
+        crossing.et[6][16]  = 630;
+        case (where)
+          0: begin
+            crossing.name = "lane 14 masked in N-1 only";
+            mask_lane(previous, 14);
+          end
+          1: begin
+            crossing.name = "lane 14 masked in N only";
+            mask_lane(crossing, 14);
+          end
+          default: begin
+            crossing.name = "lane 14 masked in N-1, lane 15 in N";
+            mask_lane(previous, 14);
+            mask_lane(crossing, 15);
+          end
+        endcase
+        add_pair(previous, crossing);
+      end
+    end
+
+    // Back to back on both banks, with crossing 0 in the middle
+    for (int n = 0; n < 10; n++) begin
+      crossing =
+          follower($sformatf("back to back with crossing 0, %0d", n), n % 4, 40 + n, 1'(n % 2));
+      crossing.ctx.bank = 1'(n / 2);
+      crossing.ctx.first = n == 4;
+      fill(crossing, 0, 60);
+      for (int k = 0; k < 6; k++) begin
+        crossing.et[$urandom_range(CoreHi, CoreLo)][$urandom_range(CoreHi, CoreLo)] =
+            $urandom_range(MaxTowerEt, 100);
+      end
+      if (n == 6) mask_lane(crossing, 20);
+      if (n == 7) mask_lane(crossing, 21);
+      stimulus.push_back(crossing);
+    end
+
+    // Sequence counts that do not follow, and one that wraps
+    crossing = follower("sequence count two ahead", 2, 40, 1'b1);
+    fill(crossing, 0, 400);
+    crossing.seq_step = 2;
+    stimulus.push_back(crossing);
+    crossing.name = "sequence count repeated";
+    crossing.seq_step = 0;
+    stimulus.push_back(crossing);
+    crossing.name = "sequence count 0xffff";
+    crossing.seq_given = 1'b1;
+    crossing.ctx.seq = '1;
+    stimulus.push_back(crossing);
+    crossing.name = "sequence count wraps to 0";
+    crossing.seq_given = 1'b0;
+    crossing.seq_step = 1;
+    stimulus.push_back(crossing);
+
+    // A reset between crossings, and one that aborts a crossing while the store takes it.
+    // The crossing after the abort repeats its sequence count, so a tag that survived the
+    // reset would still match.
+    crossing = follower("after a reset", 1, 40, 1'b1);
+    fill(crossing, 0, 400);
+    crossing.reset_before = 1'b1;
+    stimulus.push_back(crossing);
+    crossing.name = "after the first crossing after a reset";
+    crossing.reset_before = 1'b0;
+    stimulus.push_back(crossing);
+    crossing.name = "aborted by a reset";
+    crossing.abort_after = tsk_jetfind_pkg::PileupStages + NumRowGroups - 2;
+    stimulus.push_back(crossing);
+    crossing.name = "after an aborted crossing";
+    crossing.abort_after = 0;
+    crossing.seq_step = 0;
+    stimulus.push_back(crossing);
+    crossing.name = "after the crossing after an abort";
+    crossing.seq_step = 1;
+    stimulus.push_back(crossing);
   endtask
 
   // Directed crossings
@@ -365,6 +597,7 @@ module tb_jetfind;
       crossing_t   crossing;
       int unsigned hi;
       int unsigned thr;
+      int unsigned step_kind;
       case ($urandom_range(
           3
       ))
@@ -384,6 +617,13 @@ module tb_jetfind;
         for (int k = $urandom_range(3, 1); k > 0; k--) mask_lane(crossing, $urandom_range(35));
       end
       crossing.gap = ($urandom_range(4) == 0) ? $urandom_range(30) : 0;
+      step_kind = $urandom_range(15);
+      case (step_kind)
+        0: crossing.seq_step = 0;
+        1: crossing.seq_step = 2;
+        2: crossing.seq_step = $urandom_range((1 << SeqW) - 1);
+        default: crossing.seq_step = 1;
+      endcase
       stimulus.push_back(crossing);
     end
   endtask
@@ -404,52 +644,61 @@ module tb_jetfind;
     end
   endtask
 
+  // Reset with no crossing in flight, or while one is, which then gives no candidates
+  task automatic reset_block(input bit drain);
+    if (drain) begin
+      while (expected.size() != 0 || next_group != FirstCandGroup) @(negedge clk);
+      repeat (CyclesPerCrossing) @(negedge clk);
+    end
+    rst_n = 1'b0;
+    have_prev = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+  endtask
+
   // Driver, a crossing every 11 cycles plus its gap. Settings of a bank change only while no
   // crossing of that bank is in flight.
   initial begin
     void'($urandom(Seed));
     reciprocal_check();
     directed();
+    previous_directed();
     random_crossings();
 
     // Fields the jet finder does not use are left random
     for (int bank = 0; bank < 2; bank++) begin
-      logic [16*32-1:0] bits;
-      bits = {
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom()
-      };
-      cfg[bank] = bits[$bits(cfg_t)-1:0];
+      logic [$bits(cfg_t)-1:0] bits;
+      for (int b = 0; b < $bits(cfg_t); b++) bits[b] = 1'($urandom());
+      cfg[bank] = bits;
     end
+    last_seq = SeqW'($urandom());
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
     foreach (stimulus[n]) begin
+      crossing_t crossing;
       expected_t want;
       cfg_t settings;
       logic bank;
+      bit used;
+      et_map_t corrected;
 
-      bank = stimulus[n].ctx.bank;
+      crossing = stimulus[n];
+      if (!crossing.seq_given) crossing.ctx.seq = last_seq + SeqW'(crossing.seq_step);
+      last_seq = crossing.ctx.seq;
+      if (crossing.reset_before) reset_block(1'b1);
+      if (crossing.abort_after != 0) begin
+        while (expected.size() != 0 || next_group != FirstCandGroup) @(negedge clk);
+      end
+
+      bank = crossing.ctx.bank;
       settings = cfg[bank];
-      settings.window = win_e'(stimulus[n].window);
-      settings.seed_thr = TowerEtW'(stimulus[n].seed_thr);
-      settings.pu_en = stimulus[n].pu_en;
+      settings.window = win_e'(crossing.window);
+      settings.seed_thr = TowerEtW'(crossing.seed_thr);
+      settings.pu_en = crossing.pu_en;
       #1;
       while (settings != cfg[bank] && in_flight[bank] != 0) begin
         @(negedge clk);
@@ -457,28 +706,42 @@ module tb_jetfind;
       end
       cfg[bank] = settings;
 
-      want.beats = reference(stimulus[n]);
-      want.ctx = stimulus[n].ctx;
+      used = have_prev && !crossing.ctx.first && SeqW'(prev_seq + 1'b1) == crossing.ctx.seq;
+      corrected = corrected_map(crossing);
+      want.beats = reference(crossing, corrected, previous_map(crossing, used));
+      want.ctx = crossing.ctx;
+      want.ctx.prev_used = used;
+      want.points = crossing.points;
       want.start_cycle = cycle;
-      want.name = $sformatf("%s, W %0d", stimulus[n].name, 2 * stimulus[n].window + 3);
-      expected.push_back(want);
-      in_flight[bank]++;
+      want.name = $sformatf("%s, W %0d", crossing.name, 2 * crossing.window + 3);
+      if (crossing.abort_after == 0) begin
+        expected.push_back(want);
+        in_flight[bank]++;
+        have_prev = 1'b1;
+        prev_seq  = crossing.ctx.seq;
+        prev_map  = corrected;
+      end
 
       for (int g = 0; g < NumRowGroups; g++) begin
         et_valid = 1'b1;
         et_group = 3'(g);
         for (int k = 0; k < RowsPerGroup; k++) begin
           for (int c = 0; c < NumCols; c++) begin
-            et_rows[k][c] = TowerEtW'(stimulus[n].et[RowsPerGroup*g+k][c]);
+            et_rows[k][c] = TowerEtW'(crossing.et[RowsPerGroup*g+k][c]);
           end
         end
-        et_ctx = stimulus[n].ctx;
+        et_ctx = crossing.ctx;
         @(negedge clk);
       end
       et_valid = 1'b0;
       et_rows  = 'x;
       et_ctx   = 'x;
-      repeat (CyclesPerCrossing - NumRowGroups + stimulus[n].gap) @(negedge clk);
+      if (crossing.abort_after != 0) begin
+        repeat (crossing.abort_after - NumRowGroups) @(negedge clk);
+        reset_block(1'b0);
+      end else begin
+        repeat (CyclesPerCrossing - NumRowGroups + crossing.gap) @(negedge clk);
+      end
     end
 
     repeat (60) @(negedge clk);
@@ -490,9 +753,6 @@ module tb_jetfind;
   end
 
   // Monitor, six beats per crossing
-  expected_t   current;
-  int unsigned next_group = FirstCandGroup;
-
   always @(negedge clk) begin
     if (rst_n && next_group != FirstCandGroup) begin
       check(cand_valid && int'(cand_group) == next_group, $sformatf(
@@ -509,6 +769,9 @@ module tb_jetfind;
           check(1'b0, "candidates without a crossing");
         end else begin
           current = expected.pop_front();
+          points_found = '0;
+          if (current.ctx.prev_used) crossings_used++;
+          else crossings_unused++;
           this_latency = cycle - current.start_cycle;
           if (latency < 0) latency = this_latency;
           check(this_latency == latency, $sformatf(
@@ -525,25 +788,54 @@ module tb_jetfind;
         want = current.beats[g-FirstCandGroup][s];
         same = cand[s].valid == want.valid;
         if (want.valid) same = same && cand[s] == want;
+        else same = same && cand[s].e_prev == '0;
         group_seeds += int'(want.valid);
         check(same, $sformatf(
-              "%s: group %0d slot %0d is %0d et %0d at (%0d, %0d), expected %0d et %0d at (%0d, %0d)",
+              "%s: group %0d slot %0d is %0d et %0d e_prev %0d at (%0d, %0d), expected %0d et %0d e_prev %0d at (%0d, %0d)",
               current.name,
               g,
               s,
               cand[s].valid,
               cand[s].et,
+              cand[s].e_prev,
               cand[s].eta,
               cand[s].phi,
               want.valid,
               want.et,
+              want.e_prev,
               want.eta,
               want.phi
               ));
+        if (cand[s].valid) begin
+          if (cand[s].e_prev != '0) seeds_with_prev++;
+          if (int'(cand[s].e_prev) > int'(max_e_prev)) max_e_prev = int'(cand[s].e_prev);
+          for (int p = 0; p < int'(current.points.count); p++) begin
+            if (int'(cand[s].eta) == current.points.eta[p]
+                && int'(cand[s].phi) == current.points.phi[p]) begin
+              points_found[p] = 1'b1;
+              check(int'(cand[s].e_prev) == current.points.e_prev[p], $sformatf(
+                    "%s: E_prev %0d at (%0d, %0d), the specification gives %0d",
+                    current.name,
+                    cand[s].e_prev,
+                    cand[s].eta,
+                    cand[s].phi,
+                    current.points.e_prev[p]
+                    ));
+            end
+          end
+        end
       end
       seeds_seen += group_seeds;
       if (group_seeds > max_group_seeds) max_group_seeds = group_seeds;
       if (g == FirstCandGroup + CandGroups - 1) begin
+        for (int p = 0; p < int'(current.points.count); p++) begin
+          check(points_found[p], $sformatf(
+                "%s: no seed at (%0d, %0d)",
+                current.name,
+                current.points.eta[p],
+                current.points.phi[p]
+                ));
+        end
         next_group = FirstCandGroup;
         in_flight[current.ctx.bank]--;
       end else begin
@@ -558,8 +850,14 @@ module tb_jetfind;
     check(expected.size() == 0, $sformatf("%0d crossings gave no candidates", expected.size()));
     check(max_group_seeds == SlotsPerGroup, $sformatf(
           "fullest group had only %0d seeds", max_group_seeds));
+    check(crossings_used > 0 && crossings_unused > 0, $sformatf(
+          "previous map used in %0d crossings and unused in %0d", crossings_used, crossings_unused
+          ));
+    check(max_e_prev == 81 * MaxTowerEt, $sformatf("largest E_prev was %0d", max_e_prev));
     $display("jetfind latency %0d cycles, %0d crossings, %0d seeds", latency, stimulus.size(),
              seeds_seen);
+    $display("previous map used in %0d crossings and unused in %0d, %0d seeds with E_prev",
+             crossings_used, crossings_unused, seeds_with_prev);
     $display("tb_jetfind: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_jetfind: %0d checks failed", failed);
     $finish;
