@@ -144,6 +144,22 @@ three-row group are compacted into 16 slots in raster order. The sorter sorts ea
 then merges beats pairwise to keep the 12 highest, with ties going to the lower raster
 index.
 
+The corrected rows of every crossing are also written into a store of eight row-group
+entries (5,760 flops, not reset). Entry b is read a cycle before beat b of crossing N leaves
+the pile-up stage and is overwritten by that beat a cycle later, so crossing N always reads
+the beat of crossing N−1, and the registered read lines up with the current rows. The
+store's tag, a valid bit and a sequence number under reset, is written with the last beat. A
+cycle before its first read, a crossing compares the tag with its own sequence number and
+first-of-orbit mark, at least two cycles after the crossing before it wrote the tag. When
+the previous map does not count, the read register takes zeros, as it does for the towers of
+lanes masked in the current crossing, so the unreset data never leaves the store. A second
+plane repeats the strip sums, the group shift register and the eta sums without the maxima
+and the seed test. It takes its window sizes from the current plane's beats and hands
+``E_prev`` to the compaction next to the jet ET, so the candidates still leave 15 cycles
+after the first beat. The store, its read register and the second plane add about 15,400
+flops. The store is built from flops and not from RAM macros, because it is read and written
+720 bits wide at every beat.
+
 Jet timing
 ~~~~~~~~~~
 
