@@ -428,7 +428,8 @@ module tsk_rx
           err: err_any,
           vtx_valid: fill_ctx_q.vtx_valid,
           zbin: fill_ctx_q.zbin,
-          time_from_vtx: time_from_vtx
+          time_from_vtx: time_from_vtx,
+          prev_used: 1'b0
       };
       err_o <= lane_err;
       mask_q <= mask;
