@@ -2,9 +2,11 @@
 //
 // Each beat brings the two timed jets of one rank pair. We bin the jet ET against the bank's
 // edges, read the delayed and early thresholds of (seed row, bin) from the jet lane's own copy
-// of the threshold tables, and flag the jet delayed, early or prompt. LUT bus accesses use the
-// table ports in the cycles in which no pair is being looked up. The crossing summary leaves one
-// cycle after the beat of pair 5.
+// of the threshold tables, and flag the jet delayed, early or prompt. A late jet is vetoed
+// instead of delayed when its crossing had a previous map and E_prev passes both out-of-time
+// cuts, which are formed beside the timed fraction. LUT bus accesses use the table ports in the
+// cycles in which no pair is being looked up. The crossing summary leaves one cycle after the
+// beat of pair 5.
 module tsk_classify
   import tsk_pkg::*;
 (
@@ -37,6 +39,7 @@ module tsk_classify
   localparam int unsigned ThrWords = 2 * ThrEntries;
   localparam int unsigned ThrAddrW = $clog2(ThrWords);
   localparam int unsigned ProdW = FracW + JetEW;
+  localparam int unsigned OotProdW = OotFracW + JetEtW;
   localparam int unsigned NumTables = 2;
   localparam int unsigned LastPair = PairsPerCrossing - 1;
 
@@ -51,7 +54,7 @@ module tsk_classify
   // and the bin is ORed in without a carry.
   `TSK_ASSERT_INIT(a_bank_offset_aligned, ThrEntries % (2 ** EtBinW) == 0)
 
-  // Stage 1: edge compares, fraction and row base
+  // Stage 1: edge compares, fractions, out-of-time threshold and row base
   logic s1_valid_q;
   logic [2:0] s1_pair_q;
   ctx_t s1_ctx_q;
@@ -60,6 +63,9 @@ module tsk_classify
   logic [JetsPerCycle-1:0][NumEtEdges-1:0] s1_ge_q;
   // One copy of FRAC_MIN per jet, each feeding only its own product
   logic [JetsPerCycle-1:0][FracW-1:0] s1_frac_q;
+  logic [JetsPerCycle-1:0][OotFracW-1:0] s1_oot_frac_q;
+  logic [JetsPerCycle-1:0] s1_oot_thr_ok_q;
+  logic s1_oot_on_q;
   thr_addr_t [JetsPerCycle-1:0] s1_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,16 +81,19 @@ module tsk_classify
       s1_jet_q  <= tjet_i;
       for (int j = 0; j < JetsPerCycle; j++) begin
         s1_frac_q[j] <= cfg_i[tjet_ctx_i.bank].frac_min;
+        s1_oot_frac_q[j] <= cfg_i[tjet_ctx_i.bank].oot_frac;
+        s1_oot_thr_ok_q[j] <= tjet_i[j].e_prev >= cfg_i[tjet_ctx_i.bank].oot_thr;
         for (int i = 0; i < NumEtEdges; i++) begin
           s1_ge_q[j][i] <= tjet_i[j].et >= cfg_i[tjet_ctx_i.bank].et_edge[i];
         end
         s1_base_q[j] <= thr_addr(tjet_ctx_i.bank, {tjet_i[j].eta, EtBinW'(0)});
       end
+      s1_oot_on_q <= cfg_i[tjet_ctx_i.bank].oot_en && tjet_ctx_i.prev_used;
     end
   end
 
-  // Stage 2: bin, fraction product, table address. The product is compared on the way into
-  // stage 3, which only needs the timed bit with the thresholds.
+  // Stage 2: bin, fraction products, table address. The products are compared on the way into
+  // stage 3, which only needs the timed bit and the veto cut with the thresholds.
   logic s2_valid_q;
   logic [2:0] s2_pair_q;
   ctx_t s2_ctx_q;
@@ -94,10 +103,14 @@ module tsk_classify
   logic [JetsPerCycle-1:0][ProdW-1:0] s2_prod_q;
   logic [JetsPerCycle-1:0][ProdW-1:0] s2_scaled_q;
   logic [JetsPerCycle-1:0] s2_may_time_q;
+  logic [JetsPerCycle-1:0][OotProdW-1:0] s2_oot_prod_q;
+  logic [JetsPerCycle-1:0][OotProdW-1:0] s2_prev_scaled_q;
+  logic [JetsPerCycle-1:0] s2_may_veto_q;
 
   fjet_t [JetsPerCycle-1:0] s1_fjet;
   thr_addr_t [JetsPerCycle-1:0] s1_addr;
   logic [JetsPerCycle-1:0][ProdW-1:0] s1_prod;
+  logic [JetsPerCycle-1:0][OotProdW-1:0] s1_oot_prod;
 
   always_comb begin
     for (int j = 0; j < JetsPerCycle; j++) begin
@@ -106,6 +119,7 @@ module tsk_classify
       bin = '0;
       for (int i = 0; i < NumEtEdges; i++) bin += EtBinW'(s1_ge_q[j][i]);
       s1_prod[j] = ProdW'(s1_frac_q[j]) * ProdW'(s1_jet_q[j].e);
+      s1_oot_prod[j] = OotProdW'(s1_oot_frac_q[j]) * OotProdW'(s1_jet_q[j].et);
 
       s1_fjet[j] = '0;
       if (s1_jet_q[j].valid) begin
@@ -116,6 +130,7 @@ module tsk_classify
         s1_fjet[j].phi = s1_jet_q[j].phi;
         s1_fjet[j].time_q = s1_jet_q[j].time_q;
         s1_fjet[j].spread = s1_jet_q[j].spread;
+        s1_fjet[j].e_prev = s1_jet_q[j].e_prev;
       end
       s1_addr[j] = s1_base_q[j] | thr_addr_t'(bin);
     end
@@ -137,6 +152,9 @@ module tsk_classify
         s2_prod_q[j] <= s1_prod[j];
         s2_scaled_q[j] <= ProdW'({s1_jet_q[j].e_timed, 8'b0});
         s2_may_time_q[j] <= s1_jet_q[j].valid && s1_jet_q[j].s0_pos && (s1_jet_q[j].e != '0);
+        s2_oot_prod_q[j] <= s1_oot_prod[j];
+        s2_prev_scaled_q[j] <= OotProdW'({s1_jet_q[j].e_prev, 8'b0});
+        s2_may_veto_q[j] <= s1_oot_on_q && s1_oot_thr_ok_q[j];
       end
     end
   end
@@ -224,6 +242,7 @@ module tsk_classify
   ctx_t s3_ctx_q;
   logic [SeedCountW-1:0] s3_seed_q;
   fjet_t [JetsPerCycle-1:0] s3_jet_q;
+  logic [JetsPerCycle-1:0] s3_oot_cut_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s3_valid_q <= 1'b0;
@@ -238,11 +257,13 @@ module tsk_classify
       s3_jet_q  <= s2_jet_q;
       for (int j = 0; j < JetsPerCycle; j++) begin
         s3_jet_q[j].timed <= s2_may_time_q[j] && (s2_scaled_q[j] >= s2_prod_q[j]);
+        s3_oot_cut_q[j]   <= s2_may_veto_q[j] && (s2_prev_scaled_q[j] >= s2_oot_prod_q[j]);
       end
     end
   end
 
   fjet_t [JetsPerCycle-1:0] s3_fjet;
+  logic  [JetsPerCycle-1:0] s3_late;
 
   always_comb begin
     for (int j = 0; j < JetsPerCycle; j++) begin
@@ -251,11 +272,12 @@ module tsk_classify
 
       thr_delayed = thr_rdata[j][0];
       thr_early = thr_rdata[j][1];
+      s3_late[j] = s3_jet_q[j].timed && (s3_jet_q[j].time_q > thr_delayed);
       s3_fjet[j] = s3_jet_q[j];
-      s3_fjet[j].delayed = s3_jet_q[j].timed && (s3_jet_q[j].time_q > thr_delayed);
-      s3_fjet[j].early = s3_jet_q[j].timed && !s3_fjet[j].delayed &&
-          (s3_jet_q[j].time_q < thr_early);
-      s3_fjet[j].prompt = s3_jet_q[j].timed && !s3_fjet[j].delayed && !s3_fjet[j].early;
+      s3_fjet[j].vetoed = s3_late[j] && s3_oot_cut_q[j];
+      s3_fjet[j].delayed = s3_late[j] && !s3_oot_cut_q[j];
+      s3_fjet[j].early = s3_jet_q[j].timed && !s3_late[j] && (s3_jet_q[j].time_q < thr_early);
+      s3_fjet[j].prompt = s3_jet_q[j].timed && !s3_late[j] && !s3_fjet[j].early;
     end
   end
 
@@ -298,6 +320,7 @@ module tsk_classify
       run_next.n_delayed += JetCountW'(fjet_q[j].delayed);
       run_next.n_early += JetCountW'(fjet_q[j].early);
       run_next.n_prompt += JetCountW'(fjet_q[j].prompt);
+      run_next.n_vetoed += JetCountW'(fjet_q[j].vetoed);
       if (fjet_q[j].delayed) run_next.ht_delayed += HtW'(fjet_q[j].et);
     end
   end
@@ -328,6 +351,40 @@ module tsk_classify
   `TSK_ASSERT(a_lut_ack_held, lut_rsp_q.ack |-> lut_req_i.valid)
   `TSK_ASSERT_KNOWN(a_fjet_valid_known, fjet_valid_o)
   `TSK_ASSERT_KNOWN(a_summary_valid_known, summary_valid_o)
+
+`ifndef SYNTHESIS
+  // E_prev of the jets that entered FlagStages cycles ago. Verilator shares the history of a
+  // $past between the iterations of a generate loop, so the history is kept here instead.
+  localparam int unsigned FlagStages = 4;
+
+  logic [FlagStages-1:0][JetsPerCycle-1:0][JetEtW-1:0] e_prev_in_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < JetsPerCycle; j++) begin
+      e_prev_in_q[0][j] <= tjet_i[j].valid ? tjet_i[j].e_prev : '0;
+    end
+    e_prev_in_q[FlagStages-1:1] <= e_prev_in_q[FlagStages-2:0];
+  end
+
+  // Classes and the veto
+  for (genvar j = 0; j < JetsPerCycle; j++) begin : g_check
+    logic [3:0] flags;
+    logic signed [ThrW-1:0] thr_delayed;
+
+    assign flags = {fjet_q[j].delayed, fjet_q[j].vetoed, fjet_q[j].early, fjet_q[j].prompt};
+    assign thr_delayed = thr_rdata[j][0];
+
+    `TSK_ASSERT(a_class_one, fjet_valid_q && fjet_q[j].timed |-> $onehot(flags))
+    `TSK_ASSERT(a_class_none, fjet_valid_q && !fjet_q[j].timed |-> flags == '0)
+    `TSK_ASSERT(
+        a_veto_late,
+        s3_valid_q && s3_fjet[j].vetoed |-> s3_jet_q[j].timed && (s3_jet_q[j].time_q > thr_delayed))
+    `TSK_ASSERT(a_veto_prev_used, fjet_valid_q && !fjet_ctx_q.prev_used |-> !fjet_q[j].vetoed)
+    `TSK_ASSERT(a_veto_enable, fjet_valid_q && !cfg_i[fjet_ctx_q.bank].oot_en |-> !fjet_q[j].vetoed)
+    `TSK_ASSERT(a_e_prev_kept, fjet_valid_q |-> fjet_q[j].e_prev == e_prev_in_q[FlagStages-1][j])
+  end
+`endif
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule

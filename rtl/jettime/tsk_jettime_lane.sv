@@ -196,6 +196,7 @@ module tsk_jettime_lane
         phi: read_rank.phi,
         e: '0,
         e_timed: '0,
+        e_prev: read_rank.e_prev,
         index: count_q,
         ring: active_seq_q[RingIndexW-1:0]
     };
@@ -254,7 +255,8 @@ module tsk_jettime_lane
           time_q: calc_time,
           spread: calc_spread,
           e: calc_info.e,
-          e_timed: calc_info.e_timed
+          e_timed: calc_info.e_timed,
+          e_prev: calc_info.e_prev
       };
     end
   end
@@ -341,5 +343,39 @@ module tsk_jettime_lane
   `TSK_ASSERT(
       a_rank_place,
       reading_q && read_rank.valid |-> (read_rank.eta >= group_row) && (read_rank.eta <= group_row + RowW'(2)) && (read_rank.eta >= RowW'(CoreLo)) && (read_rank.eta <= RowW'(CoreHi)) && (read_rank.phi >= ColW'(CoreLo)) && (read_rank.phi <= ColW'(CoreHi)))
+
+`ifndef SYNTHESIS
+  // The lane finishes its crossings in the order their ranks came, so a copy of the ranks in
+  // that order gives the rank behind every result
+  rank_t [RingDepth-1:0][NumJets-1:0] rank_seen_q;
+  logic [RingIndexW-1:0] seen_write_q;
+  logic [RingIndexW-1:0] seen_read_q;
+  // The tag does not reach the result
+  // verilator lint_off UNUSEDSIGNAL
+  rank_t seen;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_write_q <= '0;
+      seen_read_q  <= '0;
+    end else begin
+      if (rank_valid_i) seen_write_q <= seen_write_q + 1'b1;
+      if (calc_valid && (calc_info.index == JetIndexW'(LastJet))) seen_read_q <= seen_read_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rank_valid_i) rank_seen_q[seen_write_q] <= rank_i;
+  end
+
+  assign seen = rank_seen_q[seen_read_q][calc_info.index];
+
+  `TSK_ASSERT(
+      a_result_rank,
+      calc_valid && seen.valid |-> result.valid && (result.et == seen.et) && (result.eta == seen.eta) && (result.phi == seen.phi) && (result.e_prev == seen.e_prev))
+  `TSK_ASSERT(a_result_empty, calc_valid && !seen.valid |-> result == '0)
+  `TSK_ASSERT(a_result_order, calc_valid |-> seen_read_q != seen_write_q)
+`endif
 
 endmodule

@@ -317,6 +317,32 @@ module tsk_sort
 
   `TSK_ASSERT(a_ctx_entry_free,
               start |-> !busy_q[entry_q] || (rank_valid_o && final_q[MergeStages].entry == entry_q))
+
+  // Every rank carries the fields of the candidate its tag names
+  cand_t [1:0][NumCandSlots-1:0] cand_seen_q;
+  logic rank_field_error;
+
+  always_ff @(posedge clk_i) begin
+    if (cand_valid_i) begin
+      for (int j = 0; j < SlotsPerGroup; j++) begin
+        cand_seen_q[entry_q][{cand_group_i-FirstGroup, BeatRankW'(j)}] <= cand_i[j];
+      end
+    end
+  end
+
+  always_comb begin
+    cand_t seen;
+    rank_field_error = 1'b0;
+    for (int i = 0; i < NumJets; i++) begin
+      seen = cand_seen_q[final_q[MergeStages].entry][rank_o[i].tag];
+      if (rank_o[i].valid && (!seen.valid || seen.et != rank_o[i].et || seen.eta != rank_o[i].eta
+          || seen.phi != rank_o[i].phi || seen.e_prev != rank_o[i].e_prev)) begin
+        rank_field_error = 1'b1;
+      end
+    end
+  end
+
+  `TSK_ASSERT_NEVER(a_rank_fields, rank_valid_o && rank_field_error)
 `endif
 
 endmodule
