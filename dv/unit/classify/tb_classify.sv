@@ -73,32 +73,50 @@ module tb_classify;
   // Threshold tables as software loaded them: [table][bank][index], table 0 delayed
   logic signed [ThrW-1:0] thr_model[2][2][ThrEntries];
 
+  function automatic int et_bin(input logic bank, input logic [JetEtW-1:0] et);
+    int bin;
+    bin = 0;
+    for (int i = 0; i < NumEtEdges; i++) if (cfg[bank].et_edge[i] <= et) bin++;
+    return bin;
+  endfunction
+
+  // Both out-of-time cuts, each with >=
+  function automatic bit oot_cuts(input logic bank, input tjet_t jet);
+    return longint'(jet.e_prev) >= longint'(cfg[bank].oot_thr) &&
+        256 * longint'(jet.e_prev) >= longint'(cfg[bank].oot_frac) * longint'(jet.et);
+  endfunction
+
   // Reference classification
-  function automatic fjet_t ref_jet(input tjet_t jet, input logic bank);
+  function automatic fjet_t ref_jet(input tjet_t jet, input logic bank, input logic prev_used);
     fjet_t f;
     int bin;
     longint lhs;
     longint rhs;
     int index;
+    bit late;
+    bit vetoed;
 
     f = '0;
     if (!jet.valid) return f;
-    bin = 0;
-    for (int i = 0; i < NumEtEdges; i++) if (cfg[bank].et_edge[i] <= jet.et) bin++;
+    bin = et_bin(bank, jet.et);
     lhs = 256 * longint'(jet.e_timed);
     rhs = longint'(cfg[bank].frac_min) * longint'(jet.e);
     index = 16 * int'(jet.eta) + bin;
     f.valid = 1'b1;
     f.timed = jet.s0_pos && jet.e > 0 && lhs >= rhs;
-    f.delayed = f.timed && jet.time_q > thr_model[0][bank][index];
-    f.early = f.timed && !f.delayed && jet.time_q < thr_model[1][bank][index];
-    f.prompt = f.timed && !f.delayed && !f.early;
+    late = f.timed && jet.time_q > thr_model[0][bank][index];
+    vetoed = late && cfg[bank].oot_en && prev_used && oot_cuts(bank, jet);
+    f.vetoed = vetoed;
+    f.delayed = late && !vetoed;
+    f.early = f.timed && !late && jet.time_q < thr_model[1][bank][index];
+    f.prompt = f.timed && !late && !f.early;
     f.et_bin = EtBinW'(bin);
     f.et = jet.et;
     f.eta = jet.eta;
     f.phi = jet.phi;
     f.time_q = jet.time_q;
     f.spread = jet.spread;
+    f.e_prev = jet.e_prev;
     return f;
   endfunction
 
@@ -184,7 +202,32 @@ module tb_classify;
   beat_t expect_beat[$];
   sum_t  expect_sum [$];
 
-  // Jet generator, biased to land on edges, thresholds and the fraction boundary
+  // E_prev at or next to OOT_THR or the smallest E_prev that passes OOT_FRAC, or past 16 bits
+  function automatic logic [JetEtW-1:0] make_e_prev(input logic bank, input logic [JetEtW-1:0] et);
+    longint v;
+    longint frac_edge;
+    frac_edge = (longint'(cfg[bank].oot_frac) * longint'(et) + 255) / 256;
+    case ($urandom_range(
+        8
+    ))
+      0: v = longint'(cfg[bank].oot_thr);
+      1: v = longint'(cfg[bank].oot_thr) - 1;
+      2: v = longint'(cfg[bank].oot_thr) + 1;
+      3: v = frac_edge;
+      4: v = frac_edge - 1;
+      5: v = longint'($urandom_range(131071, 65536));
+      6: v = 0;
+      7: v = 131071;
+      default: v = longint'($urandom_range(131071));
+    endcase
+    if (v < 0) v = 0;
+    if (v > 131071) v = 131071;
+    return JetEtW'(v);
+  endfunction
+
+  // Jet generator, biased to land on edges, thresholds and the fraction boundaries. Mode 2
+  // makes most jets late and puts some ET on a multiple of 256, where the OOT_FRAC boundary
+  // is met exactly.
   function automatic tjet_t make_jet(input logic bank, input bit valid, input int mode);
     tjet_t j;
     int bin;
@@ -208,6 +251,8 @@ module tb_classify;
     j.e = JetEW'($urandom_range(9) == 0 ? 0 : $urandom_range(1, 200000));
     j.e_timed = JetEW'($urandom_range(int'(j.e)));
     j.spread = SpreadW'($urandom());
+    if (mode == 2 && $urandom_range(2) == 0) j.et = JetEtW'(256 * $urandom_range(128, 1));
+    j.e_prev = make_e_prev(bank, j.et);
 
     // Fraction exactly at, just above or just below FRAC_MIN
     if (mode == 1 && j.e != 0) begin
@@ -218,8 +263,7 @@ module tb_classify;
     end
 
     // Time at or next to a threshold
-    bin = 0;
-    for (int i = 0; i < NumEtEdges; i++) if (cfg[bank].et_edge[i] <= j.et) bin++;
+    bin   = et_bin(bank, j.et);
     index = 16 * int'(j.eta) + bin;
     thr   = thr_model[$urandom_range(1)][bank][index];
     case ($urandom_range(
@@ -230,6 +274,10 @@ module tb_classify;
       2: j.time_q = thr - 18'sd1;
       default: j.time_q = JetTimeW'($urandom());
     endcase
+    if (mode == 2 && $urandom_range(3) != 0) begin
+      thr = thr_model[0][bank][index];
+      if (thr != 18'sh1FFFF) j.time_q = thr + JetTimeW'($urandom_range(1, 2));
+    end
     return j;
   endfunction
 
@@ -238,6 +286,9 @@ module tb_classify;
     cfg[b].frac_min = FracW'($urandom_range(256));
     if ($urandom_range(4) == 0) cfg[b].frac_min = '0;
     if ($urandom_range(4) == 0) cfg[b].frac_min = FracW'(256);
+    cfg[b].oot_en   = $urandom_range(3) != 0;
+    cfg[b].oot_thr  = JetEtW'($urandom_range(2000));
+    cfg[b].oot_frac = OotFracW'($urandom_range(300));
     for (int i = 0; i < NumEtEdges; i++) begin
       cfg[b].et_edge[i] = JetEtW'($urandom_range(1, 2000));
       if (i == 3 && b == 1) cfg[b].et_edge[i] = '0;
@@ -249,15 +300,69 @@ module tb_classify;
   // Crossing driver
   int unsigned seq;
   int unsigned bin_seen[2][16];
-  int unsigned flags_seen[4];
+  int unsigned flags_seen[5];
   int unsigned frac_edge_seen;
 
-  task automatic send_crossing(input logic bank, input int unsigned n_jets, input int mode);
-    tjet_t jets[NumJets];
-    fjet_t refs[NumJets];
+  // Veto cases the test must reach
+  typedef enum int {
+    VetoAtThr,
+    KeptBelowThr,
+    VetoAtFrac,
+    KeptBelowFrac,
+    VetoThrZero,
+    VetoThrMax,
+    VetoFracZero,
+    VetoFracMax,
+    KeptFracMax,
+    KeptDisabled,
+    KeptNoPrevious,
+    VetoWideEPrev,
+    KeptWideEPrev,
+    NumVetoCases
+  } veto_case_e;
+
+  int unsigned veto_seen[NumVetoCases];
+
+  function automatic void count_veto_cases(input logic bank, input logic prev_used,
+                                           input tjet_t jet, input fjet_t f);
+    longint e_prev;
+    longint thr;
+    longint product;
+    bit late;
+    bit thr_ok;
+    bit frac_ok;
+    e_prev = longint'(jet.e_prev);
+    thr = longint'(cfg[bank].oot_thr);
+    product = longint'(cfg[bank].oot_frac) * longint'(jet.et);
+    late = f.delayed || f.vetoed;
+    thr_ok = e_prev >= thr;
+    frac_ok = 256 * e_prev >= product;
+    if (f.vetoed && e_prev == thr) veto_seen[VetoAtThr]++;
+    if (f.vetoed && 256 * e_prev == product) veto_seen[VetoAtFrac]++;
+    if (f.vetoed && thr == 0) veto_seen[VetoThrZero]++;
+    if (f.vetoed && thr == 131071) veto_seen[VetoThrMax]++;
+    if (f.vetoed && cfg[bank].oot_frac == 0) veto_seen[VetoFracZero]++;
+    if (f.vetoed && cfg[bank].oot_frac == 1023) veto_seen[VetoFracMax]++;
+    if (f.vetoed && e_prev > 65535) veto_seen[VetoWideEPrev]++;
+    if (late && cfg[bank].oot_en && prev_used) begin
+      if (e_prev == thr - 1 && frac_ok) veto_seen[KeptBelowThr]++;
+      if (thr_ok && 256 * e_prev < product && 256 * (e_prev + 1) >= product) begin
+        veto_seen[KeptBelowFrac]++;
+      end
+      if (thr_ok && !frac_ok && cfg[bank].oot_frac == 1023) veto_seen[KeptFracMax]++;
+    end
+    if (late && !cfg[bank].oot_en && prev_used && thr_ok && frac_ok) veto_seen[KeptDisabled]++;
+    if (late && cfg[bank].oot_en && !prev_used && thr == 0 && cfg[bank].oot_frac == 0) begin
+      veto_seen[KeptNoPrevious]++;
+    end
+    if (f.delayed && e_prev > 65535) veto_seen[KeptWideEPrev]++;
+  endfunction
+
+  // One crossing of given jets, with its expected beats and summary
+  task automatic send_jets(input logic bank, input tjet_t jets[NumJets], input logic prev_used,
+                           input logic [SeedCountW-1:0] seeds, output fjet_t refs[NumJets]);
     summary_t sum;
     ctx_t ctx;
-    logic [SeedCountW-1:0] seeds;
 
     ctx = '0;
     ctx.xing = XingW'(seq % 3564);
@@ -267,22 +372,26 @@ module tb_classify;
     ctx.first = (seq % 3564) == 0;
     ctx.lane_mask = NumLanes'({$urandom(), $urandom()});
     ctx.zbin = ZBinW'($urandom());
-    seeds = SeedCountW'(n_jets + (n_jets == NumJets ? $urandom_range(50) : 0));
+    ctx.prev_used = prev_used;
     sum = '0;
     for (int r = 0; r < NumJets; r++) begin
-      jets[r] = make_jet(bank, r < int'(n_jets), mode);
-      refs[r] = ref_jet(jets[r], bank);
+      refs[r] = ref_jet(jets[r], bank, prev_used);
       if (refs[r].valid) begin
         bin_seen[r%2][refs[r].et_bin]++;
-        flags_seen[{refs[r].delayed, refs[r].early} == 0 ? (refs[r].prompt ? 1 : 0) :
-                   (refs[r].delayed ? 2 : 3)]++;
+        if (refs[r].vetoed) flags_seen[4]++;
+        else if (refs[r].delayed) flags_seen[2]++;
+        else if (refs[r].early) flags_seen[3]++;
+        else if (refs[r].prompt) flags_seen[1]++;
+        else flags_seen[0]++;
         if (jets[r].e != 0 && 256 * longint'(jets[r].e_timed) ==
             longint'(cfg[bank].frac_min) * longint'(jets[r].e))
           frac_edge_seen++;
+        count_veto_cases(bank, prev_used, jets[r], refs[r]);
       end
       sum.n_delayed += JetCountW'(refs[r].delayed);
       sum.n_early += JetCountW'(refs[r].early);
       sum.n_prompt += JetCountW'(refs[r].prompt);
+      sum.n_vetoed += JetCountW'(refs[r].vetoed);
       if (refs[r].delayed) sum.ht_delayed += HtW'(jets[r].et);
     end
 
@@ -311,6 +420,17 @@ module tb_classify;
     seq++;
   endtask
 
+  task automatic send_crossing(input logic bank, input int unsigned n_jets, input int mode,
+                               input logic prev_used);
+    tjet_t jets[NumJets];
+    fjet_t refs[NumJets];
+    logic [SeedCountW-1:0] seeds;
+
+    seeds = SeedCountW'(n_jets + (n_jets == NumJets ? $urandom_range(50) : 0));
+    for (int r = 0; r < NumJets; r++) jets[r] = make_jet(bank, r < int'(n_jets), mode);
+    send_jets(bank, jets, prev_used, seeds, refs);
+  endtask
+
   // Output checker
   always @(negedge clk) begin
     if (rst_n) begin
@@ -327,8 +447,10 @@ module tb_classify;
               check(fjet[j] == b.jet[j], $sformatf(
                     "pair %0d jet %0d: got %p, expected %p", b.pair, j, fjet[j], b.jet[j]));
             end else begin
-              check(!fjet[j].valid && !fjet[j].prompt && !fjet[j].delayed && !fjet[j].early,
-                    $sformatf("pair %0d jet %0d: empty rank carries a flag", b.pair, j));
+              check(
+                  !fjet[j].valid && !fjet[j].prompt && !fjet[j].delayed && !fjet[j].early &&
+                    !fjet[j].vetoed,
+                  $sformatf("pair %0d jet %0d: empty rank carries a flag", b.pair, j));
             end
           end
         end
@@ -360,6 +482,55 @@ module tb_classify;
       index = $urandom_range(ThrEntries - 1);
       if ($urandom_range(2) == 0) thr_read_check(t, int'(!stream_bank), index);
       else thr_write(t, bank_sel_e'(!stream_bank), index, ThrW'($urandom()));
+    end
+  endtask
+
+  // Crossings with one set of out-of-time parameters on the stream's bank
+  task automatic oot_phase(input logic enable, input int unsigned thr, input int unsigned frac,
+                           input logic prev_used);
+    while (expect_beat.size() != 0) @(negedge clk);
+    cfg[stream_bank].oot_en   = enable;
+    cfg[stream_bank].oot_thr  = JetEtW'(thr);
+    cfg[stream_bank].oot_frac = OotFracW'(frac);
+    for (int n = 0; n < 24; n++) begin
+      send_crossing(stream_bank, 12, n % 4 == 0 ? 0 : 2, prev_used);
+      repeat (n % 2 == 0 ? 4 : 0) @(negedge clk);
+    end
+  endtask
+
+  // The example of the specification: a late jet of ET 300 with E_prev 90 and OOT_THR 50 is
+  // vetoed at OOT_FRAC 76 and stays delayed at 77
+  task automatic spec_example();
+    tjet_t jets[NumJets];
+    fjet_t refs[NumJets];
+    int index;
+
+    while (expect_beat.size() != 0) @(negedge clk);
+    foreach (jets[r]) jets[r] = '0;
+    jets[0].valid = 1'b1;
+    jets[0].et = JetEtW'(300);
+    jets[0].eta = RowW'(9);
+    jets[0].phi = ColW'(12);
+    jets[0].s0_pos = 1'b1;
+    jets[0].e = JetEW'(1000);
+    jets[0].e_timed = JetEW'(1000);
+    jets[0].time_q = JetTimeW'(100);
+    jets[0].spread = SpreadW'(7);
+    jets[0].e_prev = JetEtW'(90);
+    index = 16 * 9 + et_bin(stream_bank, jets[0].et);
+    thr_write(0, bank_sel_e'(stream_bank), index, ThrW'(0));
+    thr_write(1, bank_sel_e'(stream_bank), index, ThrW'(-1000));
+
+    for (int frac = 76; frac <= 77; frac++) begin
+      while (expect_beat.size() != 0) @(negedge clk);
+      cfg[stream_bank].oot_en   = 1'b1;
+      cfg[stream_bank].oot_thr  = JetEtW'(50);
+      cfg[stream_bank].oot_frac = OotFracW'(frac);
+      send_jets(stream_bank, jets, 1'b1, SeedCountW'(1), refs);
+      check(
+          refs[0].vetoed == (frac == 76) && refs[0].delayed == (frac == 77), $sformatf(
+          "reference at OOT_FRAC %0d: vetoed %0d delayed %0d", frac, refs[0].vetoed, refs[0].delayed
+          ));
     end
   endtask
 
@@ -410,13 +581,28 @@ module tb_classify;
             lut_lock.put(1);
           end
           send_crossing(stream_bank, n % 13 == 0 ? 0 : (n % 3 == 0 ? $urandom_range(11) : 12),
-                        n % 2);
+                        n % 3, n % 7 != 0);
           gap = n < 3 * Crossings / 4 ? 11 - 7 : $urandom_range(2);
           repeat (gap) @(negedge clk);
         end
         stream_done = 1'b1;
       end
     join
+
+    // Out-of-time settings at their limits, each changed while no crossing is in flight
+    oot_phase(1'b1, 0, 0, 1'b1);
+    oot_phase(1'b1, 0, 0, 1'b0);
+    oot_phase(1'b0, 0, 0, 1'b1);
+    oot_phase(1'b0, 131071, 1023, 1'b1);
+    oot_phase(1'b1, 131071, 0, 1'b1);
+    oot_phase(1'b1, 0, 1023, 1'b1);
+    oot_phase(1'b1, 131071, 1023, 1'b1);
+    oot_phase(1'b1, $urandom_range(100000, 1), 0, 1'b1);
+    oot_phase(1'b1, 0, $urandom_range(1022, 1), 1'b1);
+    for (int k = 0; k < 4; k++) begin
+      oot_phase(1'b1, $urandom_range(3000), $urandom_range(1023), 1'b1);
+    end
+    spec_example();
 
     repeat (20) @(negedge clk);
     check(expect_beat.size() == 0 && expect_sum.size() == 0,
@@ -428,8 +614,12 @@ module tb_classify;
         check(bin_seen[l][b] != 0, $sformatf("ET bin %0d never seen in jet lane %0d", b, l));
       end
     end
-    for (int f = 0; f < 4; f++)
+    for (int f = 0; f < 5; f++)
     check(flags_seen[f] != 0, $sformatf("flag class %0d never seen", f));
+    for (int v = 0; v < NumVetoCases; v++) begin
+      check(veto_seen[v] != 0, $sformatf("veto case %s never seen", veto_case_e'(v)));
+      $display("tb_classify: veto case %s seen %0d times", veto_case_e'(v), veto_seen[v]);
+    end
     check(frac_edge_seen != 0, "fraction boundary never hit");
     $display("tb_classify: %0d LUT accesses, %0d jets at the fraction boundary", lut_accesses,
              frac_edge_seen);

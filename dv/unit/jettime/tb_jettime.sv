@@ -56,6 +56,19 @@ module tb_jettime;
     return lo + longint'(r % span);
   endfunction
 
+  // E_prev of a seed, often at the ends of its 17 bits or past 16
+  function automatic logic [JetEtW-1:0] rand_e_prev();
+    case ($urandom_range(
+        5
+    ))
+      0: return '0;
+      1: return '1;
+      2: return JetEtW'($urandom_range(65536, 82863));
+      3: return JetEtW'(65535);
+      default: return JetEtW'($urandom());
+    endcase
+  endfunction
+
   // Reference arithmetic from the specification
   function automatic longint ref_time(input longint s0, input longint s1);
     longint num;
@@ -131,6 +144,7 @@ module tb_jettime;
     longint spread;
     longint want_t;
     longint want_spread;
+    longint e_prev;
     string  what;
   } calc_case_t;
 
@@ -279,6 +293,8 @@ module tb_jettime;
       calc_info = '0;
       calc_info.valid = 1'b1;
       calc_info.et = JetEtW'(i);
+      calc_info.e_prev = rand_e_prev();
+      calc_cases[i].e_prev = longint'(calc_info.e_prev);
       calc_expect.push_back(calc_cases[i]);
       if ($urandom_range(3) == 0) begin
         @(negedge clk);
@@ -299,6 +315,8 @@ module tb_jettime;
         calc_case_t c;
         c = calc_expect.pop_front();
         check(calc_out_info.et == JetEtW'(seen), $sformatf("calc order: jet %0d", seen));
+        check(calc_out_info.e_prev == JetEtW'(c.e_prev), $sformatf(
+              "calc jet %0d: E_prev %0d, expected %0d", seen, calc_out_info.e_prev, c.e_prev));
         check(
             calc_time == JetTimeW'(c.t) && calc_spread == SpreadW'(c.spread)
               && calc_s0_pos == (c.s0 != 0),
@@ -688,6 +706,7 @@ module tb_jettime;
     j.spread = SpreadW'(ref_spread(s0, s1, s2));
     j.e = JetEW'(e);
     j.e_timed = JetEW'(et);
+    j.e_prev = rk.e_prev;
     return j;
   endfunction
 
@@ -698,6 +717,7 @@ module tb_jettime;
     int unsigned rows[$];
     int unsigned cols[$];
     longint unsigned et[$];
+    logic [JetEtW-1:0] e_prev[$];
     int unsigned tag[$];
     int unsigned slot_count[CandGroups];
     int unsigned raster[$];
@@ -724,11 +744,13 @@ module tb_jettime;
           g = rows[k] / RowsPerGroup - FirstCandGroup;
           if (slot_count[g] >= SlotsPerGroup) $fatal(1, "generator: group %0d overfull", g);
           et.push_back(($urandom_range(4) == 0) ? 64'(1000) : 64'($urandom_range(131071)));
+          e_prev.push_back(rand_e_prev());
           xing_cand[x][g][slot_count[g]] = '{
               valid: 1'b1,
               et: JetEtW'(et[$]),
               eta: RowW'(rows[k]),
-              phi: ColW'(cols[k])
+              phi: ColW'(cols[k]),
+              e_prev: e_prev[$]
           };
           tag.push_back(SlotsPerGroup * g + slot_count[g]);
           raster.push_back(p);
@@ -751,7 +773,8 @@ module tb_jettime;
           tag: TagW'(tag[best]),
           et: JetEtW'(et[best]),
           eta: RowW'(raster[best] / NumCols),
-          phi: ColW'(raster[best] % NumCols)
+          phi: ColW'(raster[best] % NumCols),
+          e_prev: e_prev[best]
       };
       et[best] = 0;
       raster[best] = NumTowers + best;
@@ -862,6 +885,8 @@ module tb_jettime;
   end
 
   // Output beats against the expected crossings, in order
+  int unsigned wide_e_prev_seen = 0;
+
   initial begin : unit_monitor
     int unsigned x;
     int unsigned pair;
@@ -890,6 +915,9 @@ module tb_jettime;
                 tjet[k],
                 xing_expect[x][n]
                 ));
+          if (xing_expect[x][n].valid && xing_expect[x][n].e_prev > JetEtW'(65535)) begin
+            wide_e_prev_seen++;
+          end
         end
         if (pair == 0) begin
           int unsigned p;
@@ -922,6 +950,8 @@ module tb_jettime;
     wait (calc_done && root_done && div_done && unit_done);
     repeat (20) @(negedge clk);
     check(!tjet_valid, "beat after the last crossing");
+    check(wide_e_prev_seen != 0, "no jet with E_prev above 65,535");
+    $display("%0d jets with E_prev above 65,535", wide_e_prev_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
     $finish;

@@ -55,6 +55,7 @@ module tb_sort;
   int unsigned failed;
   int unsigned cycle;
   int latency = -1;
+  int unsigned wide_e_prev_seen;
   bit driving_done;
   crossing_t stimulus[$];
   expected_t expected[$];
@@ -85,6 +86,7 @@ module tb_sort;
           entry.et = crossing.cands[g][s].et;
           entry.eta = crossing.cands[g][s].eta;
           entry.phi = crossing.cands[g][s].phi;
+          entry.e_prev = crossing.cands[g][s].e_prev;
           found.push_back(entry);
           result.seed_count++;
         end
@@ -124,7 +126,21 @@ module tb_sort;
     ctx.vtx_valid = 1'($urandom());
     ctx.zbin = ZBinW'($urandom());
     ctx.time_from_vtx = 1'($urandom());
+    ctx.prev_used = 1'($urandom());
     return ctx;
+  endfunction
+
+  // E_prev of a candidate, often at the ends of its 17 bits or just past 16
+  function automatic logic [JetEtW-1:0] random_e_prev();
+    case ($urandom_range(
+        5
+    ))
+      0: return '0;
+      1: return '1;
+      2: return JetEtW'(65535);
+      3: return JetEtW'(65536);
+      default: return JetEtW'($urandom());
+    endcase
   endfunction
 
   // Candidates of beat g at distinct core positions of its rows, in raster order
@@ -157,6 +173,7 @@ module tb_sort;
           crossing.cands[g][slot].et = JetEtW'($urandom_range(et_hi, et_lo));
           crossing.cands[g][slot].eta = RowW'(3 * (g + 1) + k);
           crossing.cands[g][slot].phi = ColW'(CoreLo + i);
+          crossing.cands[g][slot].e_prev = random_e_prev();
           slot++;
         end
       end
@@ -234,6 +251,7 @@ module tb_sort;
             crossing.cands[g][slot].et = JetEtW'($urandom_range(20, 10));
             crossing.cands[g][slot].eta = RowW'(row);
             crossing.cands[g][slot].phi = ColW'(col);
+            crossing.cands[g][slot].e_prev = random_e_prev();
             slot++;
           end
         end
@@ -248,6 +266,24 @@ module tb_sort;
           crossing.cands[g][s] = stimulus[$].cands[g][s];
           crossing.cands[g][s].et = JetEtW'(333);
         end
+      end
+    end
+    stimulus.push_back(crossing);
+
+    // Ranking ignores E_prev
+    crossing = new_crossing("equal ET, E_prev falling in raster order", 0);
+    for (int g = 0; g < CandGroups; g++) begin
+      place(crossing, g, 3, 500, 500);
+      for (int s = 0; s < 3; s++) crossing.cands[g][s].e_prev = JetEtW'(131071 - 3 * g - s);
+    end
+    stimulus.push_back(crossing);
+
+    crossing = new_crossing("E_prev against ET", 0);
+    for (int g = 0; g < CandGroups; g++) begin
+      place(crossing, g, 4, 1, 1);
+      for (int s = 0; s < 4; s++) begin
+        crossing.cands[g][s].et = JetEtW'(100 + 4 * g + s);
+        crossing.cands[g][s].e_prev = JetEtW'(131071 - 1000 * (4 * g + s));
       end
     end
     stimulus.push_back(crossing);
@@ -347,6 +383,7 @@ module tb_sort;
           if (want.ranks[i].valid) same = same && rank[i] == want.ranks[i];
           check(same, $sformatf(
                 "%s: rank %0d is %p, expected %p", want.name, i, rank[i], want.ranks[i]));
+          if (want.ranks[i].valid && want.ranks[i].e_prev > JetEtW'(65535)) wide_e_prev_seen++;
         end
       end
     end
@@ -356,7 +393,9 @@ module tb_sort;
   initial begin
     wait (driving_done);
     check(expected.size() == 0, $sformatf("%0d crossings gave no ranks", expected.size()));
-    $display("sort latency %0d cycles", latency);
+    check(wide_e_prev_seen != 0, "no rank with E_prev above 65,535");
+    $display("sort latency %0d cycles, %0d ranks with E_prev above 65,535", latency,
+             wide_e_prev_seen);
     $display("tb_sort: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_sort: %0d checks failed", failed);
     $finish;
