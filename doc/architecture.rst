@@ -142,7 +142,8 @@ by eta sums for the crossing's window, and the seed test compares each core towe
 window using ``>`` toward earlier raster positions and ``≥`` toward later ones. Seeds of each
 three-row group are compacted into 16 slots in raster order. The sorter sorts each beat,
 then merges beats pairwise to keep the 12 highest, with ties going to the lower raster
-index.
+index. ``E_prev`` rides in every rank entry through the beat sort and both merges, but the
+sort keys are still built from the jet ET and the tag alone, so it never changes the order.
 
 The corrected rows of every crossing are also written into a store of eight row-group
 entries (5,760 flops, not reset). Entry b is read a cycle before beat b of crossing N leaves
@@ -176,15 +177,29 @@ entries per crossing through a 4-to-1 pick. Two lanes take alternate crossings. 
 has its capture buffers, a time divider (one quotient bit per stage), the exact
 ``V = S0·S2 − S1²`` from 16 × 16 products that are formed in 8 × 8 pieces from their own
 copies of the factors and joined a stage later, a spread divider of 33 stages and a 16-stage
-integer square root. The results leave as six pairs.
+integer square root. The results leave as six pairs. The rank's ``E_prev`` travels with the
+winner's ET and position in the record that rides beside the dividers, and leaves in the
+timed jet on the same schedule.
 
 Classifier and output
 ~~~~~~~~~~~~~~~~~~~~~
 
 Each jet lane has its own copy of the delayed and early threshold tables. The classifier
 finds the ET bin, the timed-energy fraction and the flags, and sums the crossing's counts
-and HT. The output unit builds the four lane frames with their CRCs as soon as the summary
-arrives and holds them in a 32-slot buffer by sequence number until their start cycle.
+and HT.
+
+The out-of-time veto is built beside the timed fraction and adds no stage. As a pair enters,
+``E_prev`` is compared with ``OOT_THR`` of the crossing's bank. The next stage forms the
+10 × 17 product ``OOT_FRAC·ET`` next to the ``FRAC_MIN`` product, and its 27-bit compare with
+256 · ``E_prev`` goes into the third stage together with ``OOT_EN`` and the "previous crossing
+used" bit of the context. When the thresholds arrive there, the late test against
+``THR_DELAYED`` is split into delayed and vetoed by one more gate, and early and prompt are
+taken from a jet that is not late. Vetoed jets have their own count in the summary and are
+left out of the delayed count and HT. The classifier's latency is unchanged, so the pipeline
+depth stays at 137 cycles.
+
+The output unit builds the four lane frames with their CRCs as soon as the summary arrives
+and holds them in a 32-slot buffer by sequence number until their start cycle.
 
 The buffer stores each jet as the classifier hands it over, vetoed bit and ``E_prev``
 included, and the words are cut from it only as they are sent. A row of four jets is 352
