@@ -22,6 +22,13 @@ FEATURES = {
             rtl/ctrl/tsk_ctrl_cfg.sv rtl/ctrl/tsk_ctrl_pkg.sv rtl/top""".split(),
         "leave_out": ["1c5d8aa", "38cbdec"],
     },
+    "oot": {
+        "since": "27216a3",
+        "paths": """rtl/jetfind rtl/sort_out rtl/jettime/tsk_jettime_lane.sv
+            rtl/jettime/tsk_jettime_pkg.sv rtl/classify rtl/monitor/tsk_monitor.sv
+            rtl/ctrl/tsk_ctrl_cfg.sv rtl/ctrl/tsk_ctrl_pkg.sv rtl/rx/tsk_rx.sv""".split(),
+        "leave_out": [],
+    },
 }
 PER_KIND = 15
 SEED = b"torsk-l1t mutants"
@@ -222,12 +229,23 @@ def git_diff(*revisions, paths):
             number += 1
 
 
+def later(name):
+    """Features that started from a release after this feature's own."""
+    since = FEATURES[name]["since"]
+    return [other for other, feature in FEATURES.items()
+            if feature["since"] != since and subprocess.run(
+                ["git", "merge-base", "--is-ancestor", since, feature["since"]]).returncode == 0]
+
+
 def feature_lines(name):
     """Code lines of the feature's paths added since its release, as file, number and code."""
     feature = FEATURES[name]
     other = {(file, text.split("//")[0].strip())
              for commit in feature["leave_out"]
              for file, _, text in git_diff(f"{commit}^", commit, paths=feature["paths"])}
+
+    # A line that a later feature added belongs to that feature alone
+    other |= {(file, code) for newer in later(name) for file, _, code in feature_lines(newer)}
     added = {}
     for file, number, _ in git_diff(feature["since"], paths=feature["paths"]):
         added.setdefault(file, set()).add(number)
