@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Mutant runs on copies of the RTL, under $BUILD/mutants: run.sh --all, or run.sh UNIT...
+# Mutant runs on copies of the RTL, under $BUILD/mutants: run.sh --all, or run.sh UNIT|ID...
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -98,7 +98,9 @@ if [[ -z $units ]]; then
   exit 0
 fi
 
-rows=$(awk -F'\t' -v units=" $(echo $units) " 'NR > 1 && index(units, " " $2 " ")' "$table")
+# A number names one row, any other word a unit
+rows=$(awk -F'\t' -v units=" $(echo $units) " \
+  'NR > 1 && (index(units, " " $2 " ") || index(units, " " $1 " "))' "$table")
 if [[ -z $rows ]]; then
   echo "mutants: no row for" $units
   exit 0
