@@ -4282,7 +4282,7 @@ void test_oot_first_crossings(Env& env) {
   // Reset under traffic, the veto loaded again before bc0_i
   env.reset(4);
   env.run(2);
-  env.apb_write(kOrbitLen, kOrbitLen);
+  env.apb_write(addr::kOrbitLen, kOrbitLen);
   env.load_bank(bank, true, false);
   env.check(env.apb_read(kOotEn) == 1 && env.apb_read(kOotThr) == 0 && env.apb_read(kOotFrac) == 0,
             "veto loaded before synchronization");
