@@ -188,15 +188,24 @@ Each jet lane has its own copy of the delayed and early threshold tables. The cl
 finds the ET bin, the timed-energy fraction and the flags, and sums the crossing's counts
 and HT.
 
+The timed fraction compares 256 · ``E_timed`` with the 9 × 18 product ``FRAC_MIN·E``. Each jet
+takes its own copy of ``FRAC_MIN`` as the pair enters. In the second stage the nine partial
+product rows, one per bit of ``FRAC_MIN``, are reduced by four levels of full adders to two
+carry-save rows, which are registered. No carry runs along a row there. On the way into the
+third stage the compare forms 256 · ``E_timed`` minus both rows with one more level of full
+adders and a single 28-bit carry chain, and keeps only its sign. The whole product, with its
+final add, missed the clock in one stage, and adding the two rows ahead of the compare would
+put two carry chains into one cycle.
+
 The out-of-time veto is built beside the timed fraction and adds no stage. As a pair enters,
-``E_prev`` is compared with ``OOT_THR`` of the crossing's bank. The next stage forms the
-10 × 17 product ``OOT_FRAC·ET`` next to the ``FRAC_MIN`` product, and its 27-bit compare with
-256 · ``E_prev`` goes into the third stage together with ``OOT_EN`` and the "previous crossing
-used" bit of the context. When the thresholds arrive there, the late test against
-``THR_DELAYED`` is split into delayed and vetoed by one more gate, and early and prompt are
-taken from a jet that is not late. Vetoed jets have their own count in the summary and are
-left out of the delayed count and HT. The classifier's latency is unchanged, so the pipeline
-depth stays at 137 cycles.
+``E_prev`` is compared with ``OOT_THR`` of the crossing's bank, and each jet takes its own copy
+of ``OOT_FRAC``. The second stage reduces the ten rows of the 10 × 17 product ``OOT_FRAC·ET``
+to two carry-save rows next to the ``FRAC_MIN`` rows, and their compare with 256 · ``E_prev``
+goes into the third stage together with ``OOT_EN`` and the "previous crossing used" bit of the
+context. When the thresholds arrive there, the late test against ``THR_DELAYED`` is split into
+delayed and vetoed by one more gate, and early and prompt are taken from a jet that is not
+late. Vetoed jets have their own count in the summary and are left out of the delayed count and
+HT. The classifier's latency is unchanged, so the pipeline depth stays at 137 cycles.
 
 The output unit builds the four lane frames with their CRCs as soon as the summary arrives
 and holds them in a 32-slot buffer by sequence number until their start cycle.

@@ -4,9 +4,10 @@
 // edges, read the delayed and early thresholds of (seed row, bin) from the jet lane's own copy
 // of the threshold tables, and flag the jet delayed, early or prompt. A late jet is vetoed
 // instead of delayed when its crossing had a previous map and E_prev passes both out-of-time
-// cuts, which are formed beside the timed fraction. LUT bus accesses use the table ports in the
-// cycles in which no pair is being looked up. The crossing summary leaves one cycle after the
-// beat of pair 5.
+// cuts, which are formed beside the timed fraction. Both fraction products are left as
+// carry-save rows and only resolved by their compares a stage later. LUT bus accesses use the
+// table ports in the cycles in which no pair is being looked up. The crossing summary leaves
+// one cycle after the beat of pair 5.
 module tsk_classify
   import tsk_pkg::*;
 (
@@ -40,10 +41,12 @@ module tsk_classify
   localparam int unsigned ThrAddrW = $clog2(ThrWords);
   localparam int unsigned ProdW = FracW + JetEW;
   localparam int unsigned OotProdW = OotFracW + JetEtW;
+  localparam int unsigned CompareW = ((ProdW > OotProdW) ? ProdW : OotProdW) + 1;
   localparam int unsigned NumTables = 2;
   localparam int unsigned LastPair = PairsPerCrossing - 1;
 
   typedef logic [ThrAddrW-1:0] thr_addr_t;
+  typedef logic [CompareW-1:0] compare_t;
 
   // Table word of an entry index in a bank. Bank 1 sits above the 384 entries of bank 0.
   function automatic thr_addr_t thr_addr(input logic bank, input logic [ThrIndexW-1:0] index);
@@ -54,6 +57,22 @@ module tsk_classify
   // and the bin is ORed in without a carry.
   `TSK_ASSERT_INIT(a_bank_offset_aligned, ThrEntries % (2 ** EtBinW) == 0)
 
+  // Whether value >= row0 + row1, from the sign of value - row0 - row1. That is value + ~row0
+  // + ~row1 + 2, whose three words are reduced to two first, so the compare is a single carry
+  // chain and not an add followed by a compare. One of the two ones fills the free low bit of
+  // the carry row and the other is the carry in.
+  function automatic logic covers(input compare_t value, input compare_t row0,
+                                  input compare_t row1);
+    compare_t sum;
+    compare_t carry;
+    compare_t difference;
+
+    sum = value ^ ~row0 ^ ~row1;
+    carry = (((value & ~row0) | (value & ~row1) | (~row0 & ~row1)) << 1) | compare_t'(1);
+    difference = sum + carry + compare_t'(1);
+    return !difference[CompareW-1];
+  endfunction
+
   // Stage 1: edge compares, fractions, out-of-time threshold and row base
   logic s1_valid_q;
   logic [2:0] s1_pair_q;
@@ -61,7 +80,7 @@ module tsk_classify
   logic [SeedCountW-1:0] s1_seed_q;
   tjet_t [JetsPerCycle-1:0] s1_jet_q;
   logic [JetsPerCycle-1:0][NumEtEdges-1:0] s1_ge_q;
-  // One copy of FRAC_MIN per jet, each feeding only its own product
+  // One copy of FRAC_MIN and OOT_FRAC per jet, each feeding only its own product
   logic [JetsPerCycle-1:0][FracW-1:0] s1_frac_q;
   logic [JetsPerCycle-1:0][OotFracW-1:0] s1_oot_frac_q;
   logic [JetsPerCycle-1:0] s1_oot_thr_ok_q;
@@ -92,25 +111,56 @@ module tsk_classify
     end
   end
 
-  // Stage 2: bin, fraction products, table address. The products are compared on the way into
-  // stage 3, which only needs the timed bit and the veto cut with the thresholds.
+  // Stage 2: bin, table address, and the partial product rows of both fraction products,
+  // reduced to two carry-save rows each. The rows are compared on the way into stage 3, which
+  // only needs the timed bit and the veto cut with the thresholds.
   logic s2_valid_q;
   logic [2:0] s2_pair_q;
   ctx_t s2_ctx_q;
   logic [SeedCountW-1:0] s2_seed_q;
   fjet_t [JetsPerCycle-1:0] s2_jet_q;
   thr_addr_t [JetsPerCycle-1:0] s2_addr_q;
-  logic [JetsPerCycle-1:0][ProdW-1:0] s2_prod_q;
+  logic [JetsPerCycle-1:0][1:0][ProdW-1:0] s2_prod_q;
   logic [JetsPerCycle-1:0][ProdW-1:0] s2_scaled_q;
   logic [JetsPerCycle-1:0] s2_may_time_q;
-  logic [JetsPerCycle-1:0][OotProdW-1:0] s2_oot_prod_q;
+  logic [JetsPerCycle-1:0][1:0][OotProdW-1:0] s2_oot_prod_q;
   logic [JetsPerCycle-1:0][OotProdW-1:0] s2_prev_scaled_q;
   logic [JetsPerCycle-1:0] s2_may_veto_q;
 
   fjet_t [JetsPerCycle-1:0] s1_fjet;
   thr_addr_t [JetsPerCycle-1:0] s1_addr;
-  logic [JetsPerCycle-1:0][ProdW-1:0] s1_prod;
-  logic [JetsPerCycle-1:0][OotProdW-1:0] s1_oot_prod;
+  logic [JetsPerCycle-1:0][1:0][ProdW-1:0] s1_prod;
+  logic [JetsPerCycle-1:0][1:0][OotProdW-1:0] s1_oot_prod;
+
+  // Partial product rows, one per fraction bit
+  for (genvar j = 0; j < JetsPerCycle; j++) begin : g_product
+    logic [FracW-1:0][ProdW-1:0] rows;
+    logic [OotFracW-1:0][OotProdW-1:0] oot_rows;
+
+    for (genvar i = 0; i < FracW; i++) begin : g_row
+      assign rows[i] = s1_frac_q[j][i] ? ProdW'(s1_jet_q[j].e) << i : '0;
+    end
+
+    for (genvar i = 0; i < OotFracW; i++) begin : g_oot_row
+      assign oot_rows[i] = s1_oot_frac_q[j][i] ? OotProdW'(s1_jet_q[j].et) << i : '0;
+    end
+
+    tsk_classify_carry_save #(
+        .Rows (FracW),
+        .Width(ProdW)
+    ) u_prod (
+        .row_i(rows),
+        .row_o(s1_prod[j])
+    );
+
+    tsk_classify_carry_save #(
+        .Rows (OotFracW),
+        .Width(OotProdW)
+    ) u_oot_prod (
+        .row_i(oot_rows),
+        .row_o(s1_oot_prod[j])
+    );
+  end
 
   always_comb begin
     for (int j = 0; j < JetsPerCycle; j++) begin
@@ -118,8 +168,6 @@ module tsk_classify
 
       bin = '0;
       for (int i = 0; i < NumEtEdges; i++) bin += EtBinW'(s1_ge_q[j][i]);
-      s1_prod[j] = ProdW'(s1_frac_q[j]) * ProdW'(s1_jet_q[j].e);
-      s1_oot_prod[j] = OotProdW'(s1_oot_frac_q[j]) * OotProdW'(s1_jet_q[j].et);
 
       s1_fjet[j] = '0;
       if (s1_jet_q[j].valid) begin
@@ -236,6 +284,22 @@ module tsk_classify
 
   assign lut_rsp_o = lut_rsp_q;
 
+  // Fractions against the carry-save rows
+  logic [JetsPerCycle-1:0] s2_frac_ok;
+  logic [JetsPerCycle-1:0] s2_oot_frac_ok;
+
+  always_comb begin
+    for (int j = 0; j < JetsPerCycle; j++) begin
+      s2_frac_ok[j] = covers(compare_t'(s2_scaled_q[j]), compare_t'(s2_prod_q[j][0]),
+                             compare_t'(s2_prod_q[j][1]));
+      s2_oot_frac_ok[j] = covers(
+        compare_t'(s2_prev_scaled_q[j]),
+        compare_t'(s2_oot_prod_q[j][0]),
+        compare_t'(s2_oot_prod_q[j][1])
+      );
+    end
+  end
+
   // Stage 3: thresholds arrive
   logic s3_valid_q;
   logic [2:0] s3_pair_q;
@@ -256,8 +320,8 @@ module tsk_classify
       s3_seed_q <= s2_seed_q;
       s3_jet_q  <= s2_jet_q;
       for (int j = 0; j < JetsPerCycle; j++) begin
-        s3_jet_q[j].timed <= s2_may_time_q[j] && (s2_scaled_q[j] >= s2_prod_q[j]);
-        s3_oot_cut_q[j]   <= s2_may_veto_q[j] && (s2_prev_scaled_q[j] >= s2_oot_prod_q[j]);
+        s3_jet_q[j].timed <= s2_may_time_q[j] && s2_frac_ok[j];
+        s3_oot_cut_q[j]   <= s2_may_veto_q[j] && s2_oot_frac_ok[j];
       end
     end
   end
@@ -382,6 +446,22 @@ module tsk_classify
     `TSK_ASSERT(a_veto_prev_used, fjet_valid_q && !fjet_ctx_q.prev_used |-> !fjet_q[j].vetoed)
     `TSK_ASSERT(a_veto_enable, fjet_valid_q && !cfg_i[fjet_ctx_q.bank].oot_en |-> !fjet_q[j].vetoed)
     `TSK_ASSERT(a_e_prev_kept, fjet_valid_q |-> fjet_q[j].e_prev == e_prev_in_q[FlagStages-1][j])
+  end
+
+  // The carry-save rows add up to the exact products, with no carry lost past their width
+  for (genvar j = 0; j < JetsPerCycle; j++) begin : g_check_rows
+    logic [ProdW:0] prod_sum;
+    logic [ProdW:0] prod_exact;
+    logic [OotProdW:0] oot_prod_sum;
+    logic [OotProdW:0] oot_prod_exact;
+
+    assign prod_sum = (ProdW + 1)'(s1_prod[j][0]) + (ProdW + 1)'(s1_prod[j][1]);
+    assign prod_exact = (ProdW + 1)'(s1_frac_q[j]) * (ProdW + 1)'(s1_jet_q[j].e);
+    assign oot_prod_sum = (OotProdW + 1)'(s1_oot_prod[j][0]) + (OotProdW + 1)'(s1_oot_prod[j][1]);
+    assign oot_prod_exact = (OotProdW + 1)'(s1_oot_frac_q[j]) * (OotProdW + 1)'(s1_jet_q[j].et);
+
+    `TSK_ASSERT(a_prod_rows, s1_valid_q |-> prod_sum == prod_exact)
+    `TSK_ASSERT(a_oot_prod_rows, s1_valid_q |-> oot_prod_sum == oot_prod_exact)
   end
 `endif
 
