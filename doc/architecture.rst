@@ -181,6 +181,14 @@ integer square root. The results leave as six pairs. The rank's ``E_prev`` trave
 winner's ET and position in the record that rides beside the dividers, and leaves in the
 timed jet on the same schedule.
 
+A winner's sums come from one of the 16 capture banks through a one-hot pick, which gates a
+whole moment word of 139 bits. Each bank's select is registered once per slice of the moment
+word, like the window selects, so no copy drives more than 28 gates. The dividers' first stage
+registers the picked sums as they are. The time dividend ``32·S1 + S0`` and ``|S1|`` are formed
+in the next stage together with the factor copies, so neither carry chain follows the pick. The
+dividend's sign then selects its magnitude in a stage of its own, because it drives every bit,
+so the time divider starts three cycles after the read.
+
 Classifier and output
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -28,31 +28,55 @@ module tsk_jettime_calc
 
   `include "tsk_assert.svh"
 
+  // The sums come from the lane's bank pick, so they are registered as they are, and the time
+  // dividend and |S1| are formed a stage later
+  logic a_valid_q;
+  logic a_s0_pos_q;
+  logic [JetS0W-1:0] a_s0_q;
+  logic signed [JetS1W-1:0] a_s1_q;
+  logic [JetS2W-1:0] a_s2_q;
+  jet_info_t a_info_q;
+
+  always_ff @(posedge clk_i) begin
+    a_s0_pos_q <= s0_i != '0;
+    a_s0_q     <= s0_i;
+    a_s1_q     <= s1_i;
+    a_s2_q     <= s2_i;
+    a_info_q   <= info_i;
+  end
+
   // Time dividend and |S1|
   logic signed [TimeNumW:0] numerator;
   logic [JetS1W-1:0] s1_abs;
 
-  assign numerator = ((TimeNumW + 1)'(s1_i) <<< 5) + (TimeNumW + 1)'($signed({1'b0, s0_i}));
-  assign s1_abs = s1_i[JetS1W-1] ? $unsigned(-s1_i) : $unsigned(s1_i);
+  assign numerator = ((TimeNumW + 1)'(a_s1_q) <<< 5) + (TimeNumW + 1)'($signed({1'b0, a_s0_q}));
+  assign s1_abs = a_s1_q[JetS1W-1] ? $unsigned(-a_s1_q) : $unsigned(a_s1_q);
 
-  logic a_valid_q;
-  logic a_neg_q;
-  logic [TimeNumW-1:0] a_mag_q;
-  logic a_s0_pos_q;
-  logic [JetS0W-1:0] a_s0_q;
-  logic [JetS2W-1:0] a_s2_q;
-  logic [JetS1W-1:0] a_s1_abs_q;
-  jet_info_t a_info_q;
+  logic f_valid_q;
+  logic signed [TimeNumW:0] f_num_q;
+  logic [JetS0W-1:0] f_s0_q;
+  logic f_s0_pos_q;
+  jet_info_t f_info_q;
 
-  // Floor division of a negative dividend n is ~floor(~n / d), so only the bits flip
   always_ff @(posedge clk_i) begin
-    a_neg_q    <= numerator[TimeNumW];
-    a_mag_q    <= numerator[TimeNumW] ? ~numerator[TimeNumW-1:0] : numerator[TimeNumW-1:0];
-    a_s0_pos_q <= s0_i != '0;
-    a_s0_q     <= s0_i;
-    a_s2_q     <= s2_i;
-    a_s1_abs_q <= s1_abs;
-    a_info_q   <= info_i;
+    f_num_q <= numerator;
+    f_s0_q  <= a_s0_q;
+  end
+
+  // The dividend's sign selects every bit of its magnitude, so that select takes a stage of its
+  // own instead of following the carry chain. Floor division of a negative dividend n is
+  // ~floor(~n / d), so only the bits flip.
+  logic t_valid_q;
+  logic t_neg_q;
+  logic [TimeNumW-1:0] t_mag_q;
+  logic [JetS0W-1:0] t_s0_q;
+  logic t_s0_pos_q;
+
+  always_ff @(posedge clk_i) begin
+    t_neg_q <= f_num_q[TimeNumW];
+    t_mag_q <= f_num_q[TimeNumW] ? ~f_num_q[TimeNumW-1:0] : f_num_q[TimeNumW-1:0];
+    t_s0_q <= f_s0_q;
+    t_s0_pos_q <= f_s0_pos_q;
   end
 
   // Time divider
@@ -69,10 +93,10 @@ module tsk_jettime_calc
   ) u_time_div (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (a_valid_q),
-      .num_i    (a_mag_q),
-      .den_i    ({a_s0_q, 1'b0}),
-      .payload_i({a_neg_q, a_s0_pos_q}),
+      .valid_i  (t_valid_q),
+      .num_i    (t_mag_q),
+      .den_i    ({t_s0_q, 1'b0}),
+      .payload_i({t_neg_q, t_s0_pos_q}),
       .valid_o  (time_valid),
       .quo_o    (time_quo),
       .payload_o(time_flags)
@@ -97,11 +121,9 @@ module tsk_jettime_calc
 
   // Factor copies. Every product reads its own copy of each factor, kept apart in synthesis,
   // because a factor register that drives several products misses the clock. The copies take
-  // a stage of their own, so no product waits for the fanout of the input.
-  logic f_valid_q;
-  logic f_s0_pos_q;
-  jet_info_t f_info_q;
-
+  // a stage of their own, so no product waits for the fanout of the input. |S1| is formed on
+  // the way into its copies.
+  //
   // Copies by product: a0 of p00, p01, p02, z00, z01; a1 of p10, p11, p12, z01, z11; b0 of
   // p00, p10; b1 of p01, p11; b2 of p02, p12; c0 of q00, q01, q02; c1 of q01, q11, q12; c2 of
   // q02, q12, q22
@@ -127,9 +149,9 @@ module tsk_jettime_calc
       b2_copy_q[k] <= 16'(a_s2_q[JetS2W-1:32]);
     end
     for (int unsigned k = 0; k < 3; k++) begin
-      c0_copy_q[k] <= a_s1_abs_q[15:0];
-      c1_copy_q[k] <= a_s1_abs_q[31:16];
-      c2_copy_q[k] <= a_s1_abs_q[JetS1W-1:32];
+      c0_copy_q[k] <= s1_abs[15:0];
+      c1_copy_q[k] <= s1_abs[31:16];
+      c2_copy_q[k] <= s1_abs[JetS1W-1:32];
     end
   end
 
@@ -454,6 +476,7 @@ module tsk_jettime_calc
     if (!rst_ni) begin
       a_valid_q  <= 1'b0;
       f_valid_q  <= 1'b0;
+      t_valid_q  <= 1'b0;
       b1_valid_q <= 1'b0;
       b2_valid_q <= 1'b0;
       c_valid_q  <= 1'b0;
@@ -462,6 +485,7 @@ module tsk_jettime_calc
     end else begin
       a_valid_q  <= valid_i;
       f_valid_q  <= a_valid_q;
+      t_valid_q  <= f_valid_q;
       b1_valid_q <= f_valid_q;
       b2_valid_q <= b1_valid_q;
       c_valid_q  <= b2_valid_q;

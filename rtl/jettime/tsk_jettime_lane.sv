@@ -174,8 +174,11 @@ module tsk_jettime_lane
     end
   end
 
+  // The bank pick gates a whole moment word, so each bank's select is registered once per
+  // slice of the word, which holds a copy to about 28 loads. An empty rank picks no bank and
+  // enters the dividers as zeros.
   logic read_live_q;
-  logic [BankIndexW-1:0] read_bank_q;
+  mom_en_t [NumBanks-1:0] read_pick_q;
   logic [1:0] read_pos_q;
   logic read_tag_q;
   jet_info_t read_info_q;
@@ -186,7 +189,9 @@ module tsk_jettime_lane
   end
 
   always_ff @(posedge clk_i) begin
-    read_bank_q <= read_bank;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      read_pick_q[b] <= {MomSlices{read_rank.valid && (read_bank == BankIndexW'(b))}};
+    end
     read_pos_q <= {core_row[0], core_col[0]};
     read_tag_q <= active_seq_q[$clog2(CaptureDepth)];
     read_info_q <= '{
@@ -211,8 +216,14 @@ module tsk_jettime_lane
   logic calc_s0_pos;
   jet_info_t calc_info;
 
-  // Empty ranks read no bank, so they enter the dividers as zeros
-  assign entry = read_info_q.valid ? bank_rdata[read_bank_q] : '0;
+  always_comb begin
+    entry = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      entry.mom |= mom_gate(read_pick_q[b], bank_rdata[b].mom);
+      entry.pos |= bank_rdata[b].pos & {2{read_pick_q[b][0]}};
+      entry.tag |= bank_rdata[b].tag & read_pick_q[b][0];
+    end
+  end
 
   always_comb begin
     calc_info_in = read_info_q;
@@ -329,6 +340,16 @@ module tsk_jettime_lane
   `TSK_ASSERT_NEVER(a_rank_overrun, rank_valid_i && pending_q)
   `TSK_ASSERT(a_rank_seq,
               start |-> filled_seq_q[rank_slot] == (rank_valid_i ? rank_seq_i : rank_seq_q))
+
+  // Winner pick, one bank for a valid rank and none for an empty one
+  logic [NumBanks-1:0] read_pick_first;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_pick_first
+    assign read_pick_first[b] = read_pick_q[b][0];
+  end
+
+  `TSK_ASSERT(a_read_pick, read_live_q |-> $onehot0(read_pick_first)
+                           && ((|read_pick_first) == read_info_q.valid))
   `TSK_ASSERT(
       a_rank_seed,
       read_live_q && read_info_q.valid |-> (entry.pos == read_pos_q) && (entry.tag == read_tag_q))

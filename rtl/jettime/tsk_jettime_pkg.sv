@@ -39,10 +39,11 @@ package tsk_jettime_pkg;
   localparam int unsigned SpreadQuoW = 2 * SpreadW + 1;
   localparam int unsigned RootInW = 2 * SpreadW;
 
-  // Stages from the capture read data to the result
+  // Stages from the capture read data to the result. The time divider starts three stages
+  // after the read data.
   localparam int unsigned FrontStages = 7;
   localparam int unsigned CalcLatency = FrontStages + SpreadQuoW + SpreadW;
-  localparam int unsigned TimeDelay = CalcLatency - 1 - TimeQuoW;
+  localparam int unsigned TimeDelay = CalcLatency - 3 - TimeQuoW;
 
   // Rank slot whose result starts the output beats, so that every pair is ready in time
   localparam int unsigned OutStartJet = NumJets / 2;
