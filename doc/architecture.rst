@@ -69,14 +69,14 @@ Cycle numbers below count from the timer's launch of crossing N inside the block
      - first moment beat from the accumulator
    * - 49
      - rank beat from the sorter
-   * - 123
+   * - 124
      - first timed-jet pair from jet timing
-   * - 127, 133
+   * - 128, 134
      - first flagged pair and the summary from the classifier
    * - ``OUT_LATENCY − 2``
      - first word of the frame leaves the output unit
 
-The pipeline depth at the ports is therefore 137 cycles, and the output unit needs its data
+The pipeline depth at the ports is therefore 138 cycles, and the output unit needs its data
 two cycles before the frame starts. ``OUT_LATENCY`` is 240 by default, which leaves room for
 more pipelining without a change in the frame timing.
 
@@ -127,17 +127,32 @@ length tables (only the entries of its lanes and rings) and of the weight table.
 correction is done in a width that cannot overflow and saturated once. It subtracts the
 crossing's ``E`` from one register that is loaded at the crossing's first slot. A slice
 reads it a cycle after its cell, so even a cell in slot 10 reads it before the next
-crossing loads its own, and no slice needs a copy per crossing. The weighting forms
-``w``, ``w·t`` and ``w·t²`` with one multiply per stage. The accumulator keeps the five moments
-of every tower in two copies chosen by sequence parity, with a touched bit per tower so a
-crossing starts from zero without a clear pass, and forwards the running sum when
-consecutive cells hit the same tower.
+crossing loads its own, and no slice needs a copy per crossing.
+
+The weighting forms ``w·t`` and ``w·t²`` from their partial product rows, one row per bit of
+``t`` or ``t²``. One stage reduces the rows to two carry-save rows and adds their low half,
+and the next stage adds the high half with its carry, so neither stage holds a whole carry
+chain.
+
+The accumulator keeps the five moments of every tower in two copies chosen by sequence parity,
+with a touched bit per tower so a crossing starts from zero without a clear pass. A cell reads
+its tower in one cycle, adds in the next and writes the registered sum in the third. When a
+cell hits the tower of the cell just before it, the add takes that cell's sum from the last-sum
+register. When it hits the tower of the cell two before it, the read takes the sum being
+written in place of the tower. The sum is registered twice, so the register that feeds it back
+to the add does not also drive the 32 tower registers. The forward select is registered in
+eight copies, one per 16-bit slice of the moment word. Each field adds in segments of 12 bits,
+every upper segment formed for both carries in. The carry into a segment follows from the two
+carries out of the segment below through one AND-OR, so no carry ripples across a whole field.
+The last cell of a crossing is written in the first cycle of the read-out. The touched bits
+that the read-out selects take in that cycle already count its tower, and its sum is in place
+when the data stage reads it.
 
 Jet finder and sorter
 ~~~~~~~~~~~~~~~~~~~~~
 
-The jet finder works on the ET rows as they stream in. A ring's pile-up mean uses a
-constant reciprocal table, split over two stages of multiplies. Phi strip sums are followed
+The jet finder works on the ET rows as they stream in. A ring's pile-up mean is its sum
+times a reciprocal from a constant table, indexed by the count. Phi strip sums are followed
 by eta sums for the crossing's window, and the seed test compares each core tower with its
 window using ``>`` toward earlier raster positions and ``≥`` toward later ones. Seeds of each
 three-row group are compacted into 16 slots in raster order. The sorter sorts each beat,
@@ -161,25 +176,56 @@ after the first beat. The store, its read register and the second plane add abou
 flops. The store is built from flops and not from RAM macros, because it is read and written
 720 bits wide at every beat.
 
+The pile-up subtraction takes six stages for each row of a beat while the raw rows wait in
+a delay line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - towers of unmasked lanes below the seed threshold
+   * - 2
+     - sums of four such towers, and their count
+   * - 3
+     - ring sum, and the reciprocal for the count
+   * - 4
+     - the sum times each half of the reciprocal
+   * - 5
+     - the two products added and shifted into rho, and the towers at or above the threshold
+   * - 6
+     - ``ET − rho`` for the other towers, set to zero on a borrow
+
+Rho is registered before the subtract, because each of its bits feeds all 24 columns of its
+row. With the shift in the subtract stage, the buffer tree behind the shift and the compare
+left that stage with little slack in whole-design synthesis.
+
 Jet timing
 ~~~~~~~~~~
 
-The moment rows pass through the same kind of strip and eta sums. The crossing's bank picks
-its window as the moment beat enters the unit, and the window is decoded into registers
-there, a cycle ahead of the strips, so no window sum waits for the bank select. The strip
-selects and the eta window decode each gate a whole moment word, so they are kept in one
-register per slice of the word (28 bits, or 14 for the selects of finished rows), which
-holds each copy to about 30 gate loads. The term enables of the unit edge keep one copy per
-block sum, because more registers there deepened the clock tree of the edge's layout past
-what hold repair can buy at its inputs. Because seeds are at least two towers apart, every
-2 × 2 block of core towers holds at most one seed, so the window sums are captured into 64
-entries per crossing through a 4-to-1 pick. Two lanes take alternate crossings. Each lane
-has its capture buffers, a time divider (one quotient bit per stage), the exact
-``V = S0·S2 − S1²`` from 16 × 16 products that are formed in 8 × 8 pieces from their own
-copies of the factors and joined a stage later, a spread divider of 33 stages and a 16-stage
-integer square root. The results leave as six pairs. The rank's ``E_prev`` travels with the
-winner's ET and position in the record that rides beside the dividers, and leaves in the
-timed jet on the same schedule.
+The moment rows pass through the same kind of strip and eta sums. The crossing's bank picks its
+window as the moment beat enters the unit, and the window is decoded into registers there, a
+cycle ahead of the strips, so no window sum waits for the bank select. The strip selects and
+the eta window decode each gate a whole moment word, so they are kept in one register per slice
+of the word (28 bits, or 14 for the selects of finished rows), which holds each copy to about
+30 gate loads. The term enables of the unit edge keep one copy per block sum, because more
+registers there deepened the clock tree of the edge's layout past what hold repair can buy at
+its inputs. Because seeds are at least two towers apart, every 2 × 2 block of core towers holds
+at most one seed, so the window sums are captured into 64 entries per crossing through a 4-to-1
+pick. The three rows finished in a beat are registered with their seeds, and the pick into the
+capture registers follows a cycle later, so no stage holds both an eta sum and the pick. The
+seed select of the pick is registered per word slice like the window selects. Every four-term
+add of the strips and eta sums takes its terms to two carry-save rows and adds them in segments
+of 8 bits like the accumulator, so the carries into the segments of a field follow each other
+one AND-OR apart. With 12-bit segments that were picked one after the other, every carry waited
+for a whole segment of selects, and the eta sums ended in about 700 ps of them. Two lanes take
+alternate crossings. Each lane has its capture buffers, a time divider (one quotient bit per
+stage), the exact ``V = S0·S2 − S1²`` from 16 × 16 products that are formed in 8 × 8 pieces
+from their own copies of the factors and joined a stage later, a spread divider of 33 stages
+and a 16-stage integer square root. The results leave as six pairs. The rank's ``E_prev``
+travels with the winner's ET and position in the record that rides beside the dividers, and
+leaves in the timed jet on the same schedule.
 
 A winner's sums come from one of the 16 capture banks through a one-hot pick, which gates a
 whole moment word of 139 bits. Each bank's select is registered once per slice of the moment
@@ -188,6 +234,21 @@ registers the picked sums as they are. The time dividend ``32·S1 + S0`` and ``|
 in the next stage together with the factor copies, so neither carry chain follows the pick. The
 dividend's sign then selects its magnitude in a stage of its own, because it drives every bit,
 so the time divider starts three cycles after the read.
+
+A moment beat reaches the capture banks five cycles after it enters the unit, so a
+crossing's last capture is written 12 cycles after its first moment beat. The ranks come 5
+cycles after that first beat and wait for the last capture, the lane starts its winner reads
+in the next cycle, and the first timed-jet pair leaves 80 cycles after the first moment
+beat. A lane can take the ranks up to ``11·CaptureDepth − 7`` cycles after the first moment
+beat (15 with two capture buffers), because later reads would overrun the next capture into
+the same buffer.
+
+Both dividers are non-restoring and find one quotient bit per stage. A stage adds or
+subtracts the divisor in segments of 12 bits, each upper segment formed for both carries
+in, and only the one-bit chain of segment carries runs on to the sign of the new remainder.
+The stage registers the low segment, both sums of each upper segment and the carries into
+them, and the next stage picks the segments as it reads the remainder. With the pick at the
+end of its own stage, every carry drove a dozen selects and the chain took most of a cycle.
 
 Classifier and output
 ~~~~~~~~~~~~~~~~~~~~~
@@ -213,7 +274,7 @@ goes into the third stage together with ``OOT_EN`` and the "previous crossing us
 context. When the thresholds arrive there, the late test against ``THR_DELAYED`` is split into
 delayed and vetoed by one more gate, and early and prompt are taken from a jet that is not
 late. Vetoed jets have their own count in the summary and are left out of the delayed count and
-HT. The classifier's latency is unchanged, so the pipeline depth stays at 137 cycles.
+HT. The classifier's latency is unchanged, so it adds nothing to the pipeline depth.
 
 The output unit builds the four lane frames with their CRCs as soon as the summary arrives
 and holds them in a 32-slot buffer by sequence number until their start cycle.
@@ -242,13 +303,16 @@ Control
 ~~~~~~~
 
 The control unit holds the crossing timer, both configuration banks and the APB slave.
-The slave decodes and checks every access in its setup phase into registers, and the access
-phase works from those registers alone. A register access therefore completes with no wait
-state while ``pready_o`` and ``pslverr_o`` come from a few gates after those registers, not
-from the address port. Accesses to the LUT, histogram and spy windows become requests on one
-LUT bus, issued at the end of the setup phase, which the owning unit serves in a cycle
-without a datapath read. The write hold after a swap and the
-waits after a resync are counted from the launches, using ``OUT_LATENCY``.
+The slave registers the address, controls and write data in the setup phase with no logic in
+front of those registers, because the APB inputs arrive late in the cycle. The shadow bank and
+the hold condition are taken in the same cycle, since a write keeps both from its acceptance.
+The first access cycle decodes and checks the registered address. A register write completes
+there, with ``pready_o`` and ``pslverr_o`` taken through the decode but not through the read
+data mux. A read registers its data and its error in the first access cycle and answers from
+those registers in the second, which costs it one wait state. Accesses to the LUT, histogram
+and spy windows become requests on one LUT bus, issued at the end of the first access cycle,
+which the owning unit serves in a cycle without a datapath read. The write hold after a swap
+and the waits after a resync are counted from the launches, using ``OUT_LATENCY``.
 
 Every local register is one row of the register table in the control package, with its
 address, its number of words and whether it is read-only, banked or a snapshot register.
