@@ -183,8 +183,8 @@ word 10 the same way, independently of the transaction model.
        and a ``VTX_T_OFFSET`` and an ``OOT_FRAC`` write after each swap must be held like the
        other banked writes. The event-time bit must be set on some crossings of the banks
        with ``VTX_TIME_EN`` set and on none of the others, and jets must be vetoed on the
-       banks with ``OOT_EN`` set only. The veto adds 42 register accesses to the test's
-       43,000 or so LUT writes, which set its run time
+       banks with ``OOT_EN`` set only. The veto adds 24 register accesses to the test's
+       43,000 or so APB accesses and leaves its run time unchanged
    * - ``reset_mid_traffic``
      - reset under traffic and restart
    * - ``monitor``
