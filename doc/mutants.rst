@@ -13,9 +13,10 @@ Running the mutants
 -------------------
 
 ``dv/mutants/run.sh --all`` runs every row, and ``dv/mutants/run.sh rx acc`` runs the rows of
-the named units. ``make mutants`` runs the units listed in ``dv/mutants/units.txt``, which holds
-the units whose own tests pass, so a unit's mutants join CI as soon as its tests do. The jobs
-run in parallel, one on each core.
+the named units. A number names a single row, so ``dv/mutants/run.sh 48 49`` runs just those
+two. ``make mutants`` runs the units listed in ``dv/mutants/units.txt``, which holds the units
+whose own tests pass, so a unit's mutants join CI as soon as its tests do. The jobs run in
+parallel, one on each core.
 
 For every row the script copies ``rtl/`` and the test's folder into ``build/mutants/<id>/``,
 changes the line and runs the test through the Makefile's own unit-test rule, so the simulator
@@ -145,6 +146,22 @@ lines could be mutated but lies outside every unit's file list, because the runn
 unit tests. The top's own lines (``rtl/top/tsk_top.sv``) are ports, declarations and
 connections, which are never candidates.
 
+The out-of-time veto is the second feature, drawn with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --feature oot --count 6
+
+Its release is 1.2, whose RTL is that of ``27216a3``. The paths are the jet finder, the sorter
+and output, the jet timing lane and package, the classifier, the monitor's top, the
+configuration registers and their package, and the receiver's top (``tsk_rx.sv``). No other
+change has touched them since, so no commit is left out. Its mutable lines lie in the jet
+finder, the classifier, the configuration registers, the monitor and the receiver, while its
+lines in the sorter, the output and the jet timing only carry fields and hold no operator of
+the list. Because the vertex time's paths overlap these, a line that a feature with a later
+release added is left out of the earlier feature's lines, so every line belongs to one
+feature only.
+
 Equivalent mutants and waivers
 ------------------------------
 
@@ -191,13 +208,18 @@ waived.
 Results
 -------
 
-The table below is the last run of ``make mutants`` (``dv/mutants/run.sh`` on the units of
-``dv/mutants/units.txt``), with all nine unit tests involved passing on the unchanged RTL.
-Lines are given as drawn, and most have moved since. Rows 3, 13, 16 and 26 of the first draw
-left the table because their lines were rewritten, and a second draw added rows 31 to 34. Rows
-35 to 41 are the halo exchange's own draw, of which row 39 left with its line, and rows 42 to
-47 are the vertex time's draw. Release 1.1 had 36 rows, with 34 killed and 2 waived. Of the 42
-rows now 38 are killed, 2 are proved equivalent (46 and 47) and 2 are waived (7 and 28).
+Rows 1 to 47 below are the last run of ``make mutants`` (``dv/mutants/run.sh`` on the units
+of ``dv/mutants/units.txt``), with all unit tests involved passing on the unchanged RTL. Rows
+48 to 53 come from a run of those six rows alone (``dv/mutants/run.sh 48 49 50 51 52 53``), in
+which the classifier and jet finder tests passed on the unchanged RTL. Lines are given as
+drawn, and most have moved since. Rows 3, 13, 16 and 26 of the first draw left the table
+because their lines were rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are
+the halo exchange's own draw, of which row 39 left with its line, rows 42 to 47 are the vertex
+time's draw and rows 48 to 53 the out-of-time veto's. The classifier joined
+``dv/mutants/units.txt`` with its first rows. Release 1.1 had 36 rows, with 34 killed and 2
+waived, and release 1.2 had 42, with 38 killed, 2 proved equivalent and 2 waived. Of the 48
+rows now 43 are killed, 2 are proved equivalent (46 and 47) and 2 are waived (7 and 28).
+Mutant 49 survives and is neither killed nor proved yet, so ``make mutants`` fails on it.
 
 .. list-table::
    :header-rows: 1
@@ -504,6 +526,48 @@ rows now 38 are killed, 2 are proved equivalent (46 and 47) and 2 are waived (7 
      - ``vtx_t: '0``
      - ``vtx_t: '1``
      - survived, proved equivalent (miter)
+   * - 48
+     - control
+     - unit/classify
+     - ``classify/tsk_classify.sv:279``
+     - ``s3_fjet[j].early = s3_jet_q[j].timed && !s3_late[j] && (s3_jet_q[j].time_q < thr_early);``
+     - ``s3_fjet[j].early = s3_jet_q[j].timed && s3_late[j] && (s3_jet_q[j].time_q < thr_early);``
+     - killed
+   * - 49
+     - control
+     - unit/jetfind
+     - ``jetfind/tsk_jetfind_store.sv:86``
+     - ``used_q <= '0;``
+     - ``used_q <= '1;``
+     - survived, not proved
+   * - 50
+     - control
+     - unit/classify
+     - ``classify/tsk_classify.sv:91``
+     - ``s1_oot_on_q <= cfg_i[tjet_ctx_i.bank].oot_en && tjet_ctx_i.prev_used;``
+     - ``s1_oot_on_q <= cfg_i[tjet_ctx_i.bank].oot_en || tjet_ctx_i.prev_used;``
+     - killed
+   * - 51
+     - datapath
+     - unit/jetfind
+     - ``jetfind/tsk_jetfind_plane.sv:112``
+     - ``part_sum_q[1] <= EtaPartW'(pair_sum[2]) + EtaPartW'(pair_sum[3]);``
+     - ``part_sum_q[1] <= EtaPartW'(pair_sum[2]) - EtaPartW'(pair_sum[3]);``
+     - killed
+   * - 52
+     - datapath
+     - unit/jetfind
+     - ``jetfind/tsk_jetfind_plane.sv:117``
+     - ``sum_q <= JetEtW'(part_sum_q[0]) + JetEtW'(part_sum_q[1]) + JetEtW'(part_sum_q[2]);``
+     - ``sum_q <= JetEtW'(part_sum_q[0]) - JetEtW'(part_sum_q[1]) + JetEtW'(part_sum_q[2]);``
+     - killed
+   * - 53
+     - datapath
+     - unit/classify
+     - ``classify/tsk_classify.sv:278``
+     - ``s3_fjet[j].delayed = s3_late[j] && !s3_oot_cut_q[j];``
+     - ``s3_fjet[j].delayed = s3_late[j] || !s3_oot_cut_q[j];``
+     - killed
 
 Mutant 7 sets ``w1_valid_q`` to one at reset in the histogram slice. For one cycle after reset
 ``r3_fwd2_q`` can then pick the forwarded word, and the wrong sum moves on through ``w1_data_q``
@@ -535,3 +599,29 @@ differ while the bit is low, and the checker gave no answer, from reset or from 
 all of ``tsk_rx`` or with the lanes as black boxes, within budgets of 600 s to 1,200 s. The
 miter of ``tsk_rx``, with the 36 lanes as black boxes, is proved in about 30 s. The same miter
 reports the killed mutants 42 and 43 as not equivalent.
+
+The three classifier mutants are killed by the testbench's own checks of the jet flags and the
+summary counts, and the classifier's assertions fail on them as well. Mutants 51 and 52 give
+wrong ``E_prev`` sums, which the jet finder's reference finds.
+
+Mutant 49 sets both previous-crossing-used bits of the jet finder's store to one at reset
+instead of zero. We expect it to be equivalent, but it is not proved. A bit is written by the
+first beat of each crossing of its entry, a cycle before that crossing's first read of the
+store. Its only other reader is the sorter, which takes the bit from the candidates' context
+with the first candidate beat, 11 cycles after the write. The receiver is the only source of the
+jet finder's beats, and it starts every crossing at group 0, after a reset too, so the reset
+value is never read. At the jet finder's own ports the mutant does differ, since the context
+shows the unwritten bit while no candidate is valid. The specification leaves the context open
+in those cycles, and the unit test checks it only with valid candidates, so no test can rightly
+kill the mutant.
+
+A proof therefore needs the receiver, the jet finder and the sorter together, as in
+``dv/mutants/tsk_mutant_jetfind_prev.sv``. We tried the miter of that top, with the receiver's
+lanes, the second sum plane and the sorter's beat sort and merges as black boxes. It has about
+66,500 flops, and ``dprove`` gave no answer within 1,800 s. Signal correspondence with up to 24
+frames of induction brings it down to about 30,500 flops without solving it, and BMC from the
+all-zero start finds no difference in 35 cycles, the last of them alone taking about 700 s. The
+proof is hard for two reasons. An invariant that excludes the difference must follow a crossing
+from the receiver's read through the store's tag stage to the sorter, about 20 cycles. The
+store's read register is compared at the plane's pins, and it keeps the stored map, and with it
+the whole pile-up datapath, in the cone of the miter.
