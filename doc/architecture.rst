@@ -250,14 +250,6 @@ The stage registers the low segment, both sums of each upper segment and the car
 them, and the next stage picks the segments as it reads the remainder. With the pick at the
 end of its own stage, every carry drove a dozen selects and the chain took most of a cycle.
 
-A winner's sums come from one of the 16 capture banks through a one-hot pick, which gates a
-whole moment word of 139 bits. Each bank's select is registered once per slice of the moment
-word, like the window selects, so no copy drives more than 28 gates. The dividers' first stage
-registers the picked sums as they are. The time dividend ``32·S1 + S0`` and ``|S1|`` are formed
-in the next stage together with the factor copies, so neither carry chain follows the pick. The
-dividend's sign then selects its magnitude in a stage of its own, because it drives every bit,
-so the time divider starts three cycles after the read.
-
 Classifier and output
 ~~~~~~~~~~~~~~~~~~~~~
 
