@@ -157,7 +157,24 @@ by eta sums for the crossing's window, and the seed test compares each core towe
 window using ``>`` toward earlier raster positions and ``≥`` toward later ones. Seeds of each
 three-row group are compacted into 16 slots in raster order. The sorter sorts each beat,
 then merges beats pairwise to keep the 12 highest, with ties going to the lower raster
-index.
+index. ``E_prev`` rides in every rank entry through the beat sort and both merges, but the
+sort keys are still built from the jet ET and the tag alone, so it never changes the order.
+
+The corrected rows of every crossing are also written into a store of eight row-group
+entries (5,760 flops, not reset). Entry b is read a cycle before beat b of crossing N leaves
+the pile-up stage and is overwritten by that beat a cycle later, so crossing N always reads
+the beat of crossing N−1, and the registered read lines up with the current rows. The
+store's tag, a valid bit and a sequence number under reset, is written with the last beat. A
+cycle before its first read, a crossing compares the tag with its own sequence number and
+first-of-orbit mark, at least two cycles after the crossing before it wrote the tag. When
+the previous map does not count, the read register takes zeros, as it does for the towers of
+lanes masked in the current crossing, so the unreset data never leaves the store. A second
+plane repeats the strip sums, the group shift register and the eta sums without the maxima
+and the seed test. It takes its window sizes from the current plane's beats and hands
+``E_prev`` to the compaction next to the jet ET, so the candidates still leave 15 cycles
+after the first beat. The store, its read register and the second plane add about 15,400
+flops. The store is built from flops and not from RAM macros, because it is read and written
+720 bits wide at every beat.
 
 The pile-up subtraction takes six stages for each row of a beat while the raw rows wait in
 a delay line.
@@ -206,7 +223,17 @@ for a whole segment of selects, and the eta sums ended in about 700 ps of them. 
 alternate crossings. Each lane has its capture buffers, a time divider (one quotient bit per
 stage), the exact ``V = S0·S2 − S1²`` from 16 × 16 products that are formed in 8 × 8 pieces
 from their own copies of the factors and joined a stage later, a spread divider of 33 stages
-and a 16-stage integer square root. The results leave as six pairs.
+and a 16-stage integer square root. The results leave as six pairs. The rank's ``E_prev``
+travels with the winner's ET and position in the record that rides beside the dividers, and
+leaves in the timed jet on the same schedule.
+
+A winner's sums come from one of the 16 capture banks through a one-hot pick, which gates a
+whole moment word of 139 bits. Each bank's select is registered once per slice of the moment
+word, like the window selects, so no copy drives more than 28 gates. The dividers' first stage
+registers the picked sums as they are. The time dividend ``32·S1 + S0`` and ``|S1|`` are formed
+in the next stage together with the factor copies, so neither carry chain follows the pick. The
+dividend's sign then selects its magnitude in a stage of its own, because it drives every bit,
+so the time divider starts three cycles after the read.
 
 A moment beat reaches the capture banks five cycles after it enters the unit, so a
 crossing's last capture is written 12 cycles after its first moment beat. The ranks come 5
@@ -222,14 +249,6 @@ in, and only the one-bit chain of segment carries runs on to the sign of the new
 The stage registers the low segment, both sums of each upper segment and the carries into
 them, and the next stage picks the segments as it reads the remainder. With the pick at the
 end of its own stage, every carry drove a dozen selects and the chain took most of a cycle.
-
-A winner's sums come from one of the 16 capture banks through a one-hot pick, which gates a
-whole moment word of 139 bits. Each bank's select is registered once per slice of the moment
-word, like the window selects, so no copy drives more than 28 gates. The dividers' first stage
-registers the picked sums as they are. The time dividend ``32·S1 + S0`` and ``|S1|`` are formed
-in the next stage together with the factor copies, so neither carry chain follows the pick. The
-dividend's sign then selects its magnitude in a stage of its own, because it drives every bit,
-so the time divider starts three cycles after the read.
 
 Classifier and output
 ~~~~~~~~~~~~~~~~~~~~~
@@ -247,15 +266,33 @@ adders and a single 28-bit carry chain, and keeps only its sign. The whole produ
 final add, missed the clock in one stage, and adding the two rows ahead of the compare would
 put two carry chains into one cycle.
 
+The out-of-time veto is built beside the timed fraction and adds no stage. As a pair enters,
+``E_prev`` is compared with ``OOT_THR`` of the crossing's bank, and each jet takes its own copy
+of ``OOT_FRAC``. The second stage reduces the ten rows of the 10 × 17 product ``OOT_FRAC·ET``
+to two carry-save rows next to the ``FRAC_MIN`` rows, and their compare with 256 · ``E_prev``
+goes into the third stage together with ``OOT_EN`` and the "previous crossing used" bit of the
+context. When the thresholds arrive there, the late test against ``THR_DELAYED`` is split into
+delayed and vetoed by one more gate, and early and prompt are taken from a jet that is not
+late. Vetoed jets have their own count in the summary and are left out of the delayed count and
+HT. The classifier's latency is unchanged, so it adds nothing to the pipeline depth.
+
 The output unit builds the four lane frames with their CRCs as soon as the summary arrives
 and holds them in a 32-slot buffer by sequence number until their start cycle.
+
+The buffer stores each jet as the classifier hands it over, vetoed bit and ``E_prev``
+included, and the words are cut from it only as they are sent. A row of four jets is 352
+bits wide, so the 128 rows take 2 × 6 register-file macros. The vetoed count of the summary
+and the "previous crossing used" bit of the context go into word 10 of lane 3, and the count
+also goes to the monitor with the flag event. The CRC trees cover these bits like any others.
 
 Monitor
 ~~~~~~~
 
 Every event stream (cells, lane errors, jet flags) rotates its counters on the
 first-of-orbit mark of its own crossings and freezes on the snapshot mark, so a snapshot
-always holds one whole orbit. Each slice has three histogram banks (live, snapshot,
+always holds one whole orbit. The flag stream keeps seven counters, from crossings to vetoed
+jets, in the order of their snapshot registers, and a read of ``SNAP_VETOED`` is served from
+the same select as the other six. Each slice has three histogram banks (live, snapshot,
 clearing) with forwarding across every increment in flight. The input spy sits between the
 source select and the receiver and records or replays the lane words the receiver sees, so
 a playback needs no neighbour. Its vertex memory keeps the taken vertex of each crossing with
@@ -276,6 +313,13 @@ those registers in the second, which costs it one wait state. Accesses to the LU
 and spy windows become requests on one LUT bus, issued at the end of the first access cycle,
 which the owning unit serves in a cycle without a datapath read. The write hold after a swap
 and the waits after a resync are counted from the launches, using ``OUT_LATENCY``.
+
+Every local register is one row of the register table in the control package, with its
+address, its number of words and whether it is read-only, banked or a snapshot register.
+The decode and the read select are both built from that table, so a banked parameter such as
+``OOT_EN``, ``OOT_THR`` or ``OOT_FRAC`` needs only its row, its field in the bank write and its
+read line in the configuration module. The holds and the writes to both banks before
+synchronization then apply to it with no further change.
 
 Memories
 --------
