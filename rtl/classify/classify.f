@@ -1,2 +1,1 @@
-rtl/classify/tsk_classify_carry_save.sv
 rtl/classify/tsk_classify.sv

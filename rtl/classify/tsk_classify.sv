@@ -145,7 +145,7 @@ module tsk_classify
       assign oot_rows[i] = s1_oot_frac_q[j][i] ? OotProdW'(s1_jet_q[j].et) << i : '0;
     end
 
-    tsk_classify_carry_save #(
+    tsk_carry_save #(
         .Rows (FracW),
         .Width(ProdW)
     ) u_prod (
@@ -153,7 +153,7 @@ module tsk_classify
         .row_o(s1_prod[j])
     );
 
-    tsk_classify_carry_save #(
+    tsk_carry_save #(
         .Rows (OotFracW),
         .Width(OotProdW)
     ) u_oot_prod (

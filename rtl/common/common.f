@@ -3,3 +3,4 @@ rtl/common/tsk_rst_sync.sv
 rtl/common/tsk_ram_sp.sv
 rtl/common/tsk_ram_1r1w.sv
 rtl/common/tsk_add4.sv
+rtl/common/tsk_carry_save.sv

@@ -187,7 +187,7 @@ module tsk_weight_slice
     end
   end
 
-  tsk_weight_carry_save #(
+  tsk_carry_save #(
       .Rows (TimeRows),
       .Width($bits(weighted_t))
   ) u_weighted_rows (
@@ -195,7 +195,7 @@ module tsk_weight_slice
       .row_o(weighted3)
   );
 
-  tsk_weight_carry_save #(
+  tsk_carry_save #(
       .Rows (SquareW),
       .Width(Wt2W)
   ) u_squared_rows (

@@ -1,4 +1,3 @@
 rtl/weight/tsk_weight_lut.sv
-rtl/weight/tsk_weight_carry_save.sv
 rtl/weight/tsk_weight_slice.sv
 rtl/weight/tsk_weight.sv

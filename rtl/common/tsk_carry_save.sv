@@ -3,7 +3,7 @@
 // Each level takes every three rows to a sum row and a carry row, and passes the one or two
 // rows left over, until two rows remain. Their sum wraps at Width bits like the sum of the
 // rows. There is no carry-propagate add here, so the depth grows with the log of the rows.
-module tsk_weight_carry_save #(
+module tsk_carry_save #(
     parameter int unsigned Rows  = 3,
     parameter int unsigned Width = 8
 ) (
