@@ -1,9 +1,5 @@
 +incdir+rtl/common
-rtl/common/tsk_pkg.sv
-rtl/common/tsk_rst_sync.sv
-rtl/common/tsk_ram_sp.sv
-rtl/common/tsk_ram_1r1w.sv
-rtl/common/tsk_add4.sv
+-f rtl/common/common.f
 -f rtl/ctrl/ctrl.f
 -f rtl/xchg/xchg.f
 -f rtl/rx/rx.f
