@@ -222,9 +222,9 @@ module tb_rx;
   endfunction
 
   function automatic cfg_t random_cfg();
-    bit [511:0] bits;
-    for (int index = 0; index < 16; index++) bits[32*index+:32] = $urandom();
-    return cfg_t'(bits[$bits(cfg_t)-1:0]);
+    bit [$bits(cfg_t)-1:0] bits;
+    for (int index = 0; index < $bits(cfg_t); index++) bits[index] = 1'($urandom());
+    return cfg_t'(bits);
   endfunction
 
   function automatic health_t random_health_bits();
@@ -977,6 +977,8 @@ module tb_rx;
     value.vtx_valid = r_vtx_taken[n];
     value.zbin = zbin_of(r_vtx_z[n], r_cfg[r_ctx[n].bank]);
     value.time_from_vtx = r_cfg[r_ctx[n].bank].vtx_time_en && r_vtx_taken[n] && r_vtx_t_valid[n];
+    // The jet finder sets the previous-crossing bit, so it leaves the receiver clear
+    value.prev_used = 1'b0;
     o_ctx[n] = value;
     o_event[n] = event_of(n, r_cfg[r_ctx[n].bank]);
     o_mask[n] = mask;
