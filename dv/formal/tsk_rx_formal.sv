@@ -353,6 +353,10 @@ module tsk_rx_formal
         assert (et_valid && et_group == '0);
       end
 
+      // ET beats of groups 0 to 7 in the eight cycles from each readout, and no other beat
+      assert (et_valid == (shown_q && result_age_q < 4'(NumRowGroups)));
+      if (et_valid) assert (et_group == 3'(result_age_q));
+
       // The frame's words, in the ET rows and the cell slots of that readout only
       if (result_q) begin
         if (masked) assert (towers[11:0] == '0);

@@ -246,6 +246,12 @@ module tsk_rx_props
       err_valid_o |-> et_valid_o && et_group_o == '0 ##1 et_valid_o && et_group_o == 3'd1)
   else $error("[%m] assertion %s failed", "a_readout_et_beats");
 
+  a_et_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      et_valid_o == (shown_q && result_age_q < 4'(NumRowGroups)) &&
+      (!et_valid_o || et_group_o == 3'(result_age_q)))
+  else $error("[%m] assertion %s failed", "a_et_beats");
+
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     localparam int unsigned Slice = lane / 2;
     localparam int unsigned FirstStep = (lane % 2) * CellsPerFrame;
