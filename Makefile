@@ -183,7 +183,7 @@ pnr:
 # Mutants of the units in dv/mutants/units.txt, each on its own copy of rtl/, and the proofs
 # of the survivors in dv/mutants/equivalent.txt
 mutants:
-	$(call need,$(SIM_TOOL_$(SIM)) timeout $(SYNTH_TOOL) $(EQUIV_TOOL) yosys yosys-abc)
+	$(call need,$(SIM_TOOL_$(SIM)) timeout $(SYNTH_TOOL) $(EQUIV_TOOL) yosys yosys-abc sby)
 	@BUILD=$(BUILD) $(mutant_checker_env) dv/mutants/run.sh \
 	  $$(grep -Ev '^[[:space:]]*(#|$$)' dv/mutants/units.txt)
 

@@ -172,7 +172,7 @@ survives, ``run.sh`` repeats the proof on the two copies of the run
 (``build/mutants/base-<test>/`` and ``build/mutants/<id>/``, with the work in
 ``build/mutants/proof/<id>/``), and the row is equivalent only when the proof passes. A black
 box is compared at its pins alone, so the script first checks that its source is the same in
-both copies. There are two proofs.
+both copies. There are three proofs.
 
 .. list-table::
    :header-rows: 1
@@ -188,10 +188,20 @@ both copies. There are two proofs.
        becomes ports, so both sides share its outputs and the miter compares its inputs. ABC's
        ``dprove`` solves it from the state with every flop at zero, with every input, the reset
        among them, free from the first cycle.
+   * - ``shadow``
+     - ``dv/mutants/shadow.sh`` requires the two copies to differ in one module, reads the
+       mutated one again as ``<module>_mutant`` with the unchanged RTL, and proves the top's
+       assertions with SymbiYosys by k-induction at depth 20 (``SHADOW_DEPTH``). The top places
+       the module and its mutated copy side by side on the same inputs and asserts that their
+       outputs agree wherever the design reads them. The script fails when the top does not
+       place the mutated copy, and a timeout (``SHADOW_TIMEOUT``, 300 s) or an undecided
+       induction is a failure as well.
 
 We use the checker first. The miter stands in where the checker gives no answer, which it does
 when a mutant changes a register value that is never read while it differs, because the
-checker then finds no relation between the two copies' registers.
+checker then finds no relation between the two copies' registers. The shadow proof is for a
+module whose outputs do differ, but only in cycles in which nothing reads them, inside a unit
+too large for a miter of two whole copies.
 
 A proof may need a top of its own. When a mutated output is read by one other unit only, the
 top is a small harness in ``dv/mutants/`` that connects the two as ``tsk_top`` does and makes
@@ -211,15 +221,15 @@ Results
 Rows 1 to 47 below are the last run of ``make mutants`` (``dv/mutants/run.sh`` on the units
 of ``dv/mutants/units.txt``), with all unit tests involved passing on the unchanged RTL. Rows
 48 to 53 come from a run of those six rows alone (``dv/mutants/run.sh 48 49 50 51 52 53``), in
-which the classifier and jet finder tests passed on the unchanged RTL. Lines are given as
+which the classifier and jet finder tests passed on the unchanged RTL, and row 49's proof from
+``dv/mutants/run.sh 49``. Lines are given as
 drawn, and most have moved since. Rows 3, 13, 16 and 26 of the first draw left the table
 because their lines were rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are
 the halo exchange's own draw, of which row 39 left with its line, rows 42 to 47 are the vertex
 time's draw and rows 48 to 53 the out-of-time veto's. The classifier joined
 ``dv/mutants/units.txt`` with its first rows. Release 1.1 had 36 rows, with 34 killed and 2
 waived, and release 1.2 had 42, with 38 killed, 2 proved equivalent and 2 waived. Of the 48
-rows now 43 are killed, 2 are proved equivalent (46 and 47) and 2 are waived (7 and 28).
-Mutant 49 survives and is neither killed nor proved yet, so ``make mutants`` fails on it.
+rows now 43 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 and 28).
 
 .. list-table::
    :header-rows: 1
@@ -539,7 +549,7 @@ Mutant 49 survives and is neither killed nor proved yet, so ``make mutants`` fai
      - ``jetfind/tsk_jetfind_store.sv:86``
      - ``used_q <= '0;``
      - ``used_q <= '1;``
-     - survived, not proved
+     - survived, proved equivalent (shadow)
    * - 50
      - control
      - unit/classify
@@ -605,23 +615,41 @@ summary counts, and the classifier's assertions fail on them as well. Mutants 51
 wrong ``E_prev`` sums, which the jet finder's reference finds.
 
 Mutant 49 sets both previous-crossing-used bits of the jet finder's store to one at reset
-instead of zero. We expect it to be equivalent, but it is not proved. A bit is written by the
-first beat of each crossing of its entry, a cycle before that crossing's first read of the
-store. Its only other reader is the sorter, which takes the bit from the candidates' context
-with the first candidate beat, 11 cycles after the write. The receiver is the only source of the
-jet finder's beats, and it starts every crossing at group 0, after a reset too, so the reset
-value is never read. At the jet finder's own ports the mutant does differ, since the context
-shows the unwritten bit while no candidate is valid. The specification leaves the context open
-in those cycles, and the unit test checks it only with valid candidates, so no test can rightly
-kill the mutant.
+instead of zero. A bit is written by the first beat of each crossing of its entry, a cycle
+before that crossing's first read of the store. At the jet finder's own ports the mutant does
+differ, since the candidates' context shows the bit of an unwritten entry while no candidate
+is valid. The specification leaves the context open in those cycles, and the unit test checks
+it only with valid candidates, so no test can rightly kill the mutant.
 
-A proof therefore needs the receiver, the jet finder and the sorter together, as in
-``dv/mutants/tsk_mutant_jetfind_prev.sv``. We tried the miter of that top, with the receiver's
-lanes, the second sum plane and the sorter's beat sort and merges as black boxes. It has about
-66,500 flops, and ``dprove`` gave no answer within 1,800 s. Signal correspondence with up to 24
-frames of induction brings it down to about 30,500 flops without solving it, and BMC from the
-all-zero start finds no difference in 35 cycles, the last of them alone taking about 700 s. The
-proof is hard for two reasons. An invariant that excludes the difference must follow a crossing
-from the receiver's read through the store's tag stage to the sorter, about 20 cycles. The
-store's read register is compared at the plane's pins, and it keeps the stored map, and with it
-the whole pile-up datapath, in the cone of the miter.
+The shadow proof places the unchanged store and the mutated one side by side in
+``dv/mutants/tsk_mutant_jetfind_prev.sv``, next to a whole jet finder whose beats and contexts
+both stores take. The store's inputs never depend on its outputs, and the used bits are read
+in two places only: by the map read (``read_used``) and through ``prev_used_o`` into the
+candidates' context. The top asserts that ``read_used`` is the same in both stores in every
+cycle, and that the bit of the outgoing beat's entry is the same whenever a candidate beat is
+valid. The previous map therefore reaches the second sum plane unchanged, and the context
+differs only while no candidate is valid. The sorter takes the context with its first
+candidate beat, and jet timing reads only its sequence count, so nothing after the jet finder
+changes.
+
+The jet finder's beats come from a source in the top. A crossing is groups 0 to 7 in
+consecutive cycles, and the next one may start in any cycle after group 7. Rows, contexts and
+settings are free, and so are the rows written to the two stores. This covers what the
+receiver sends, which its own proof shows to be groups 0 to 7 in the eight cycles from each
+readout and no other beat (``a_et_beats`` in ``dv/formal/tsk_rx_formal.sv``, with its twin in
+``dv/formal/tsk_rx_props.sv``), with readouts at least 11 cycles apart. The source matters:
+when it may follow group 7 with any other group, the proof finds a difference at step 15,
+where a crossing of the other entry reads the map before its bit was written.
+
+Reset is asserted in the first cycle and free afterwards. Five more assertions state that the
+beat position and tag registers agree in the two stores. The proof passes by k-induction at
+depth 20 with yices in about 40 s, most of it spent reading the jet finder. The induction
+fails at depth 12, because a candidate beat leaves the jet finder 14 cycles after it arrives,
+and passes from depth 16. A copy of the store that writes the inverted bit fails the base case
+at step 7.
+
+We first tried a miter of the receiver, jet finder and sorter with the receiver's lanes, the
+second sum plane and the sorter's beat sort and merges as black boxes. It has about 66,500
+flops, and ``dprove`` gave no answer within 1,800 s. Without the receiver, Yosys still takes
+about six minutes to read each copy, because the whole datapath stays in the miter, which is
+too long for ``make mutants``.

@@ -118,8 +118,8 @@ start=$(date +%s)
 } | xargs -0 -n 6 -P "$(nproc)" bash -c 'run_job "$@"' run_job
 
 # A survivor of equivalent.txt is proved against the unchanged copy of its test, by the
-# equivalence checker or by the miter of miter.sh. A black box must have the same source in both
-# copies, because the proof compares only its pins.
+# equivalence checker, by the miter of miter.sh or beside its original by shadow.sh. A black box
+# must have the same source in both copies, because the proof compares only its pins.
 prove() {
   local id=$1 name=$2 method top list boxes box file
   read -r _ method top list boxes < <(awk -v id="$id" '$1 == id' "$equivalents")
@@ -136,6 +136,8 @@ prove() {
       "$MUTANT_CHECKER" "$WORK/base-$name" "$WORK/$id" "$top" "$list" "$WORK/proof/$id" $boxes ;;
     miter)
       dv/mutants/miter.sh "$WORK/base-$name" "$WORK/$id" "$top" "$list" "$WORK/proof/$id" $boxes ;;
+    shadow)
+      dv/mutants/shadow.sh "$WORK/base-$name" "$WORK/$id" "$top" "$list" "$WORK/proof/$id" ;;
     *)
       echo "mutants: unknown proof '$method' for mutant $id" >&2
       return 1 ;;
