@@ -46,6 +46,8 @@ but not counted. The wall-clock limit is ``MUTANT_TIMEOUT``, 300 s by default. T
      - the run reached ``MUTANT_TIMEOUT``
    * - line gone
      - no line of the file holds the old text any more
+   * - uncounted
+     - the row's test fails on the unchanged copy, so its result says nothing about the mutant
 
 Before it changes anything, the script checks that the recorded line still holds the old text.
 RTL moves while the team works, so a line found elsewhere in the same file is used and

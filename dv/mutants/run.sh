@@ -159,7 +159,8 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
   IFS=$'\t' read -r state seconds note <"$WORK/$id/state"
   IFS=$'\t' read -r base _ <"$WORK/base-${test#unit/}/state"
   if [[ $base != passed ]]; then
-    note="not counted, $test fails unchanged${note:+, $note}"
+    state=uncounted
+    note="$test fails unchanged${note:+, $note}"
     [[ ${1:-} == --all ]] || status=1
   elif grep -qx "$id" <<<"$waived"; then
     note="waived${note:+, $note}"
@@ -180,5 +181,6 @@ done <<<"$rows"
 column -t -s $'\t' "$summary"
 echo "mutants: $(grep -c $'\tkilled\t' "$summary" || true) of $(($(wc -l <"$summary") - 1)) killed," \
   "$(grep -c $'\tequivalent\t' "$summary" || true) proved equivalent," \
-  "$(grep -c $'\twaived' "$summary" || true) waived in $(($(date +%s) - start)) s"
+  "$(grep -c $'\twaived' "$summary" || true) waived," \
+  "$(grep -c $'\tuncounted\t' "$summary" || true) not counted in $(($(date +%s) - start)) s"
 exit "$status"
