@@ -46,5 +46,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# At the default density global routing of tsk_mon_hist found 2 % of the die short of tracks,
+# up to 140 % of what detailed routing can fill, so its cells are spread further
+ifeq ($(DESIGN_NAME),tsk_mon_hist)
+export PLACE_DENSITY = 0.50
+endif
+
 # Pins on every track, because a sub-module top has thousands of ports on a small die
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
