@@ -108,6 +108,35 @@ pile-up rule and the masks of both crossings, and the jet's flags from its repor
 its bank's thresholds. It checks the "previous crossing used" bit and the counts and HT of
 word 10 the same way, independently of the transaction model.
 
+Bringing up the block with every LUT entry loaded takes about 107,000 cycles, because each
+LUT access waits for a cycle in which the datapath does not read that LUT. The simulator runs
+the harness at about 600 cycles per second, so a full load costs three minutes in every test
+that does one, which keeps CI far from its half hour. Most tests therefore run the generator
+in its sparse mode, as the chip tests do. Every cell is then on depth 0 and its energy lies
+in the middle of a step of 64 (32, 96 and so on up to 4,064). Such cells read only 1,088 of
+the 12,800 OFFSET, WALK, PATH and WEIGHT entries, and bring-up loads those with every
+register and the whole threshold tables, 1,856 LUT writes in about 13,500 cycles. The model
+still takes its banks from the APB writes and the outputs are compared word for word, so the
+sparse mode narrows the cells that the test sends and changes no check. The tests that use it
+are ``window_lane_error``, the four ``orbit_len`` tests, ``bc0_first_cycle``,
+``lane_errors``, ``skew``, ``stuck_orbit``, ``commit_sweep``, ``reset_mid_traffic``,
+``monitor``, ``resync_bc0``, ``spy_capture``, ``snapshot_boundary``, ``health_boundary``,
+``playback_late_header``, the seven ``halo_`` tests, ``apb_back_to_back``,
+``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``, ``oot_boundary_change``,
+``oot_playback``, ``oot_snapshot`` and ``oot_reset_traffic``. None of them is about the
+contents of the tables or about the physics of cell times.
+
+The tests about the tables and the physics keep the full load and draw cells over every depth
+and energy: ``traffic``, ``load_then_traffic``, ``vtx_time_physics``, ``oot_veto_physics`` and
+``accept``. The directed tests load only the entries that their own cells use.
+
+A test that commits a new configuration (``commit_sweep``, and the retunes of the vertex-time
+and veto tests) writes only the registers and LUT entries in which it differs from what the
+shadow bank holds. The harness keeps the contents of each bank from the rule that a write
+goes to the shadow bank, or to both banks while the block is not synchronized. After every
+load it checks that no swap, synchronization or resync fell within the load and that the
+model's banks hold what the harness recorded.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -168,7 +197,8 @@ word 10 the same way, independently of the transaction model.
        bank's last frame has been sent (``OUT_LATENCY`` cycles after the swap), with
        ``STATUS.HOLD`` high before them and low after. A ``T0`` read whose first access cycle
        is the swap cycle must return the bank that was the shadow bank before the swap, and
-       the read after it the other bank. Every access is timed by its kind, as above
+       the read after it the other bank. Every access is timed by its kind, as above. A LUT
+       entry read without a write ahead of it is one that the sparse load wrote
    * - ``apb_after_reset``
      - a read, a register write, a banked write, a LUT write, a LUT read and an access ending
        with PSLVERR, each with its setup phase at edge 3 after reset and followed back to back
@@ -195,8 +225,10 @@ word 10 the same way, independently of the transaction model.
        and a ``VTX_T_OFFSET`` and an ``OOT_FRAC`` write after each swap must be held like the
        other banked writes. The event-time bit must be set on some crossings of the banks
        with ``VTX_TIME_EN`` set and on none of the others, and jets must be vetoed on the
-       banks with ``OOT_EN`` set only. The veto adds 24 register accesses to the test's
-       43,000 or so APB accesses and leaves its run time unchanged
+       banks with ``OOT_EN`` set only. The cells are those of the sparse mode, so each weight
+       curve is seen through the 64 WEIGHT entries that they read, and each step writes only
+       what differs from the shadow bank (the threshold tables only on the steps to and from
+       the extremes)
    * - ``reset_mid_traffic``
      - reset under traffic and restart
    * - ``monitor``

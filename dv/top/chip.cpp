@@ -358,47 +358,10 @@ void Chip::post_bank(int index, bool luts) {
     e.loaded[0] = e.loaded[1] = b;
   else
     e.loaded[e.model.active_bank() ^ 1] = b;
-  post_write(index, kWindow, b.window);
-  post_write(index, kSeedThr, b.seed_thr);
-  post_write(index, kPuEn, b.pu_en);
-  post_write(index, kT0, b.t0);
-  post_write(index, kEMin, b.e_min);
-  post_write(index, kTMax, b.t_max);
-  post_write(index, kFracMin, b.frac_min);
-  post_write(index, kHistShift, b.hist_shift);
-  post_write(index, kVtxTimeEn, b.vtx_time_en);
-  post_write(index, kVtxTOffset, b.vtx_t_offset);
-  post_write(index, kOotEn, b.oot_en);
-  post_write(index, kOotThr, b.oot_thr);
-  post_write(index, kOotFrac, b.oot_frac);
-  for (int i = 0; i < 15; ++i) {
-    post_write(index, kZEdge + 4 * i, b.z_edge[i]);
-    post_write(index, kEtEdge + 4 * i, b.et_edge[i]);
-  }
+  for (uint32_t address : bank_registers()) post_write(index, address, *bank_field(b, address));
   if (!luts) return;
-  auto entry = [&](uint32_t base, const std::vector<uint32_t>& table, uint32_t index) {
-    e.apb_post(true, base + 4 * index, table[index], 0xF, 0);
-  };
-  auto lut = [&](uint32_t base, const std::vector<uint32_t>& table) {
-    for (uint32_t i = 0; i < table.size(); ++i) entry(base, table, i);
-  };
-  if (settings.sparse_luts) {
-    for (uint32_t lane = 0; lane < kLanes; ++lane)
-      for (uint32_t tower = 0; tower < 16; ++tower) entry(kOffset, b.offset, 128 * lane + 8 * tower);
-    for (uint32_t energy = kEnergyStep / 2; energy < 4096; energy += kEnergyStep) {
-      entry(kWalk, b.walk, energy >> 2);
-      entry(kWeight, b.weight, energy);
-    }
-    for (uint32_t ring = 0; ring < kRows; ++ring)
-      for (uint32_t zbin = 0; zbin < 16; ++zbin) entry(kPath, b.path, 128 * ring + zbin);
-  } else {
-    lut(kOffset, b.offset);
-    lut(kWalk, b.walk);
-    lut(kPath, b.path);
-    lut(kWeight, b.weight);
-  }
-  lut(kThrDelayed, b.thr_delayed);
-  lut(kThrEarly, b.thr_early);
+  for (uint32_t address : lut_entries(settings.sparse_luts))
+    e.apb_post(true, address, *bank_field(b, address), 0xF, 0);
 }
 
 bool Chip::apb_idle() const {

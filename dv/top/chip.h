@@ -17,7 +17,6 @@ constexpr int kInstances = 4;
 constexpr int kChipTowers = 40;
 constexpr int kChipBlocks = 10;
 constexpr int kNoStream = -1;
-constexpr uint32_t kEnergyStep = 64;  // cell energy grid of sparse_luts
 
 // In-stream that a lane takes under a strap, from the source-select rule
 int chip_lane_source(uint32_t strap, int lane);

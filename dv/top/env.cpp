@@ -532,50 +532,47 @@ void Env::apb_write(uint32_t addr, uint32_t data, int expect_err, uint32_t strb)
                                              std::to_string(t->slverr));
 }
 
-void Env::load_bank(const Bank& b, bool registers, bool luts) {
-  using namespace addr;
-  if (!model.synced()) {
-    loaded[0] = loaded[1] = b;
-  } else {
-    loaded[model.active_bank() ^ 1] = b;
+int Env::write_banks() const { return model.synced() ? 1 << (model.active_bank() ^ 1) : 3; }
+
+// Writes every address with its value in bank, and records it in the banks written
+void Env::load(const Bank& b, const std::vector<uint32_t>& addresses) {
+  const int banks = write_banks();
+  const bool saved = apb_random_idle;
+  for (uint32_t a : addresses) {
+    // LUT entries go back to back, registers with random idle cycles
+    apb_random_idle = saved && a < addr::kOffset;
+    apb_post(true, a, *bank_field(b, a), 0xF, -1);
+    for (int bank = 0; bank < 2; ++bank)
+      if (banks >> bank & 1) *bank_field(loaded[bank], a) = *bank_field(b, a);
   }
-  auto w = [this](uint32_t a, uint32_t d) { apb_post(true, a, d, 0xF, -1); };
-  if (registers) {
-    w(kWindow, b.window);
-    w(kSeedThr, b.seed_thr);
-    w(kPuEn, b.pu_en);
-    w(kT0, b.t0);
-    w(kEMin, b.e_min);
-    w(kTMax, b.t_max);
-    w(kFracMin, b.frac_min);
-    w(kHistShift, b.hist_shift);
-    w(kVtxTimeEn, b.vtx_time_en);
-    w(kVtxTOffset, b.vtx_t_offset);
-    w(kOotEn, b.oot_en);
-    w(kOotThr, b.oot_thr);
-    w(kOotFrac, b.oot_frac);
-    for (int i = 0; i < 15; ++i) {
-      w(kZEdge + 4 * i, b.z_edge[i]);
-      w(kEtEdge + 4 * i, b.et_edge[i]);
-    }
-  }
-  if (luts) {
-    const bool saved = apb_random_idle;
-    apb_random_idle = false;
-    for (int i = 0; i < kOffsetEntries; ++i) w(kOffset + 4 * i, b.offset[i]);
-    for (int i = 0; i < kWalkEntries; ++i) w(kWalk + 4 * i, b.walk[i]);
-    for (int i = 0; i < kPathEntries; ++i) w(kPath + 4 * i, b.path[i]);
-    for (int i = 0; i < kWeightEntries; ++i) w(kWeight + 4 * i, b.weight[i]);
-    for (int i = 0; i < kThrEntries; ++i) w(kThrDelayed + 4 * i, b.thr_delayed[i]);
-    for (int i = 0; i < kThrEntries; ++i) w(kThrEarly + 4 * i, b.thr_early[i]);
-    apb_random_idle = saved;
-  }
+  apb_random_idle = saved;
   apb_wait();
+
+  // The generator builds times from loaded, so it must hold what the writes left in each bank
+  check(write_banks() == banks, "no swap, synchronization or resync during a load");
+  for (int bank = 0; bank < 2; ++bank) {
+    if (!(banks >> bank & 1)) continue;
+    int wrong = 0;
+    for (uint32_t a : addresses)
+      wrong += *bank_field(loaded[bank], a) != *bank_field(model.bank(bank), a);
+    check(wrong == 0, "bank " + std::to_string(bank) + " holds what was loaded, " +
+                          std::to_string(wrong) + " locations differ");
+  }
+}
+
+void Env::load_bank(const Bank& b, bool registers, bool luts) {
+  std::vector<uint32_t> addresses;
+  if (registers) addresses = bank_registers();
+  if (luts) {
+    const std::vector<uint32_t> entries = lut_entries(events.sparse_luts);
+    addresses.insert(addresses.end(), entries.begin(), entries.end());
+  }
+  load(b, addresses);
 }
 
 void Env::load_bank_sparse(const Bank& b, const std::vector<Event>& sample) {
   using namespace addr;
-  load_bank(b, true, false);
+  load(b, bank_registers());
   std::set<uint32_t> entries;
   for (const Event& ev : sample) {
     for (int lane = 0; lane < kLanes; ++lane) {
@@ -584,7 +581,8 @@ void Env::load_bank_sparse(const Bank& b, const std::vector<Event>& sample) {
         entries.insert(kOffset + 4 * (128 * lane + 8 * c.tower + c.depth));
         entries.insert(kWalk + 4 * (c.energy >> 2));
         entries.insert(kWeight + 4 * c.energy);
-        for (int zbin = 0; zbin < 16; ++zbin) entries.insert(kPath + 4 * (128 * ring + 16 * c.depth + zbin));
+        for (int zbin = 0; zbin < 16; ++zbin)
+          entries.insert(kPath + 4 * (128 * ring + 16 * c.depth + zbin));
       }
     }
   }
@@ -592,18 +590,22 @@ void Env::load_bank_sparse(const Bank& b, const std::vector<Event>& sample) {
     entries.insert(kThrDelayed + 4 * i);
     entries.insert(kThrEarly + 4 * i);
   }
-  for (uint32_t a : entries) {
-    const Bank* src = &b;
-    uint32_t value = 0;
-    if (a >= kThrEarly) value = src->thr_early[(a - kThrEarly) / 4];
-    else if (a >= kThrDelayed) value = src->thr_delayed[(a - kThrDelayed) / 4];
-    else if (a >= kWeight) value = src->weight[(a - kWeight) / 4];
-    else if (a >= kPath) value = src->path[(a - kPath) / 4];
-    else if (a >= kWalk) value = src->walk[(a - kWalk) / 4];
-    else value = src->offset[(a - kOffset) / 4];
-    apb_post(true, a, value, 0xF, 0);
+  load(b, std::vector<uint32_t>(entries.begin(), entries.end()));
+}
+
+void Env::load_changes(const Bank& next) {
+  const int banks = write_banks();
+  std::vector<uint32_t> changed;
+  std::vector<uint32_t> addresses = bank_registers();
+  const std::vector<uint32_t> entries = lut_entries(events.sparse_luts);
+  addresses.insert(addresses.end(), entries.begin(), entries.end());
+  for (uint32_t a : addresses) {
+    bool differs = false;
+    for (int bank = 0; bank < 2; ++bank)
+      differs |= (banks >> bank & 1) && *bank_field(loaded[bank], a) != *bank_field(next, a);
+    if (differs) changed.push_back(a);
   }
-  apb_wait();
+  load(next, changed);
 }
 
 int64_t Env::wait_launch(uint32_t crossing, int64_t limit) {

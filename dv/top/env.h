@@ -142,8 +142,15 @@ class Env {
   uint32_t apb_read(uint32_t addr, int expect_err = 0);
   void apb_write(uint32_t addr, uint32_t data, int expect_err = 0, uint32_t strb = 0xF);
   void apb_wait();
+  // A load goes to the shadow bank, or to both banks while the block is not synchronized.
+  // With events.sparse_luts, only the LUT entries of the sparse mode are written.
   void load_bank(const Bank& bank, bool registers = true, bool luts = true);
   void load_bank_sparse(const Bank& bank, const std::vector<Event>& events);
+  // Writes the registers and LUT entries in which bank differs from what is loaded where the
+  // writes go
+  void load_changes(const Bank& bank);
+  // Banks that a banked write posted now lands in, bit 0 for bank 0
+  int write_banks() const;
 
   // Traffic
   void traffic(bool on) {
@@ -220,6 +227,7 @@ class Env {
   void fail(const std::string& text);
   void check_assertions();
   void check_xchg(const PortsIn& in);
+  void load(const Bank& bank, const std::vector<uint32_t>& addresses);
 
   std::string test_;
   int assertion_cycles_ = 0;

@@ -27,6 +27,75 @@ void fill_weight(Bank& bank, WeightCurve curve) {
   }
 }
 
+namespace {
+
+bool in_table(uint32_t address, uint32_t base, uint32_t entries) {
+  return address >= base && address < base + 4 * entries && !(address & 3);
+}
+
+template <typename B, typename Field>
+Field* field_of(B& bank, uint32_t a) {
+  using namespace addr;
+  for (const auto& r : kBankedRegisters)
+    if (r.addr == a) return &(bank.*r.field);
+  if (in_table(a, kZEdge, 15)) return &bank.z_edge[(a - kZEdge) / 4];
+  if (in_table(a, kEtEdge, 15)) return &bank.et_edge[(a - kEtEdge) / 4];
+  if (in_table(a, kOffset, kOffsetEntries)) return &bank.offset[(a - kOffset) / 4];
+  if (in_table(a, kWalk, kWalkEntries)) return &bank.walk[(a - kWalk) / 4];
+  if (in_table(a, kPath, kPathEntries)) return &bank.path[(a - kPath) / 4];
+  if (in_table(a, kWeight, kWeightEntries)) return &bank.weight[(a - kWeight) / 4];
+  if (in_table(a, kThrDelayed, kThrEntries)) return &bank.thr_delayed[(a - kThrDelayed) / 4];
+  if (in_table(a, kThrEarly, kThrEntries)) return &bank.thr_early[(a - kThrEarly) / 4];
+  return nullptr;
+}
+
+}  // namespace
+
+uint32_t* bank_field(Bank& bank, uint32_t address) {
+  return field_of<Bank, uint32_t>(bank, address);
+}
+
+const uint32_t* bank_field(const Bank& bank, uint32_t address) {
+  return field_of<const Bank, const uint32_t>(bank, address);
+}
+
+std::vector<uint32_t> bank_registers() {
+  std::vector<uint32_t> list;
+  for (const auto& r : kBankedRegisters) list.push_back(r.addr);
+  for (uint32_t i = 0; i < 15; ++i) {
+    list.push_back(addr::kZEdge + 4 * i);
+    list.push_back(addr::kEtEdge + 4 * i);
+  }
+  return list;
+}
+
+std::vector<uint32_t> lut_entries(bool sparse) {
+  using namespace addr;
+  std::vector<uint32_t> list;
+  auto table = [&](uint32_t base, uint32_t entries) {
+    for (uint32_t i = 0; i < entries; ++i) list.push_back(base + 4 * i);
+  };
+  if (sparse) {
+    for (uint32_t lane = 0; lane < kLanes; ++lane)
+      for (uint32_t tower = 0; tower < 16; ++tower)
+        list.push_back(kOffset + 4 * (128 * lane + 8 * tower));
+    for (uint32_t energy = kEnergyStep / 2; energy < 4096; energy += kEnergyStep) {
+      list.push_back(kWalk + 4 * (energy >> 2));
+      list.push_back(kWeight + 4 * energy);
+    }
+    for (uint32_t ring = 0; ring < kRows; ++ring)
+      for (uint32_t zbin = 0; zbin < 16; ++zbin) list.push_back(kPath + 4 * (128 * ring + zbin));
+  } else {
+    table(kOffset, kOffsetEntries);
+    table(kWalk, kWalkEntries);
+    table(kPath, kPathEntries);
+    table(kWeight, kWeightEntries);
+  }
+  table(kThrDelayed, kThrEntries);
+  table(kThrEarly, kThrEntries);
+  return list;
+}
+
 Bank make_bank(Rng& rng, const BankSettings& s) {
   Bank bank;
   bank.window = s.window & 3;
@@ -187,6 +256,10 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const E
       cell.depth = rng.uniform(0, 7);
       const double e = energy[row][col] * 4 * (0.5 + rng.real());
       cell.energy = std::min<uint32_t>(4095, uint32_t(std::lround(e)));
+      if (s.sparse_luts) {
+        cell.depth = 0;
+        cell.energy = cell.energy / kEnergyStep * kEnergyStep + kEnergyStep / 2;
+      }
       cell.saturated = rng.chance(s.saturate) || cell.energy >= 4095;
       const double sigma = s.cell_sigma + s.cell_sigma_energy / std::sqrt(1.0 + cell.energy);
       const int32_t t = int32_t(std::lround(time[row][col] + rng.gauss(0, sigma)));

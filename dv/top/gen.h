@@ -30,6 +30,8 @@ class Rng {
 
 enum class WeightCurve { kEnergy, kEnergySquared, kInverseVariance, kFlat };
 
+constexpr uint32_t kEnergyStep = 64;  // cell energy grid of the sparse mode
+
 struct BankSettings {
   uint32_t window = 1;
   uint32_t seed_thr = 24;
@@ -54,6 +56,31 @@ struct BankSettings {
 // Registers and LUTs of one bank with plausible contents
 Bank make_bank(Rng& rng, const BankSettings& settings);
 void fill_weight(Bank& bank, WeightCurve curve);
+
+// The banked physics registers, with the field the register tables give and where a bank
+// keeps it
+struct BankedRegister {
+  uint32_t addr, mask;
+  uint32_t Bank::*field;
+};
+
+inline constexpr BankedRegister kBankedRegisters[] = {
+    {addr::kWindow, 0x3, &Bank::window},         {addr::kSeedThr, 0x3FF, &Bank::seed_thr},
+    {addr::kPuEn, 0x1, &Bank::pu_en},            {addr::kT0, 0xFFFF, &Bank::t0},
+    {addr::kEMin, 0xFFF, &Bank::e_min},          {addr::kTMax, 0x1FFF, &Bank::t_max},
+    {addr::kFracMin, 0x1FF, &Bank::frac_min},    {addr::kHistShift, 0x7, &Bank::hist_shift},
+    {addr::kVtxTimeEn, 0x1, &Bank::vtx_time_en}, {addr::kVtxTOffset, 0xFFFF, &Bank::vtx_t_offset},
+    {addr::kOotEn, 0x1, &Bank::oot_en},          {addr::kOotThr, 0x1FFFF, &Bank::oot_thr},
+    {addr::kOotFrac, 0x3FF, &Bank::oot_frac}};
+
+// The field of a bank that a banked register or LUT entry holds, or null
+uint32_t* bank_field(Bank& bank, uint32_t address);
+const uint32_t* bank_field(const Bank& bank, uint32_t address);
+
+// Addresses of a whole bank in load order: the registers, and the LUT entries. The sparse LUT
+// list holds the entries that cells of the sparse mode read, and every threshold entry.
+std::vector<uint32_t> bank_registers();
+std::vector<uint32_t> lut_entries(bool sparse);
 
 struct EventSettings {
   int pileup = 120;          // interactions per crossing
@@ -82,6 +109,10 @@ struct EventSettings {
   double oot_fraction = 0.5;
   int oot_delay_min = 200;  // time LSB, 2 ns
   int oot_delay_max = 500;
+  // Cells on depth 0 with energies in the middle of steps of kEnergyStep, as in the chip tests.
+  // A bank then needs only the LUT entries of lut_entries(true), 1,856 of 13,568, and the
+  // harness loads only those, which saves about 94,000 cycles of bring-up.
+  bool sparse_luts = false;
 };
 
 // Energies and cells of one crossing, before framing

@@ -1027,7 +1027,6 @@ void test_commit_sweep(Env& env) {
   };
   int swaps = 0;
   for (const Step& st : steps) {
-    const int shadow = env.model.active_bank() ^ 1;
     Bank b = env.loaded[env.model.active_bank()];
     b.window = st.window;
     b.vtx_time_en = st.vtx_time_en;
@@ -1067,14 +1066,7 @@ void test_commit_sweep(Env& env) {
       b.oot_thr = kOotPhysicsThr + 20 * uint32_t(swaps);
       b.oot_frac = kOotPhysicsFrac - 32 * uint32_t(swaps);
     }
-    env.load_bank(b, true, false);
-    const bool saved = env.apb_random_idle;
-    for (int i = 0; i < kWeightEntries; ++i) env.apb_post(true, kWeight + 4 * i, b.weight[i]);
-    for (int i = 0; i < kThrEntries; ++i) env.apb_post(true, kThrDelayed + 4 * i, b.thr_delayed[i]);
-    for (int i = 0; i < kThrEntries; ++i) env.apb_post(true, kThrEarly + 4 * i, b.thr_early[i]);
-    env.apb_wait();
-    env.apb_random_idle = saved;
-    env.loaded[shadow] = b;
+    env.load_changes(b);
     env.check(env.apb_read(kWindow) == st.window, "shadow WINDOW read back");
     env.check(env.apb_read(kVtxTimeEn) == st.vtx_time_en, "shadow VTX_TIME_EN read back");
     env.check(env.apb_read(kVtxTOffset) == b.vtx_t_offset, "shadow VTX_T_OFFSET read back");
@@ -1099,6 +1091,10 @@ void test_commit_sweep(Env& env) {
               "VTX_T_OFFSET write held until the old bank drains");
     env.check(held_frac->end >= env.model.hold_until() - 2,
               "OOT_FRAC write held until the old bank drains");
+    Bank& old = env.loaded[env.model.active_bank() ^ 1];
+    old.seed_thr = b.seed_thr;
+    old.vtx_t_offset = b.vtx_t_offset;
+    old.oot_frac = b.oot_frac;
     env.run(11 * 50);
   }
   env.traffic(false);
@@ -1125,7 +1121,8 @@ void test_reset_mid_traffic(Env& env) {
   env.run(OUT_LATENCY + 40);
   env.check(env.apb_read(kStatus) == 0, "not synchronized after reset");
   env.check(env.apb_read(kWindow) == 0 && env.apb_read(kTMax) == 4096, "registers back to reset");
-  env.check(env.apb_read(kOffset + 4 * 77) == bank.offset[77], "LUT contents kept");
+  // Entry 72 (lane 0, tower 9, depth 0) is one that the sparse load writes
+  env.check(env.apb_read(kOffset + 4 * 72) == bank.offset[72], "LUT contents kept");
   env.apb_write(kOrbitLen, 300);
   env.load_bank(bank, true, false);
   env.traffic(true);
@@ -2256,22 +2253,6 @@ bool is_register(uint32_t a) {
          a == kSpyCtrl;
 }
 
-// The banked physics registers, with the field the register tables give and where a bank
-// keeps it
-struct BankedRegister {
-  uint32_t addr, mask;
-  uint32_t Bank::*field;
-};
-
-constexpr BankedRegister kBankedRegisters[] = {
-    {kWindow, 0x3, &Bank::window},        {kSeedThr, 0x3FF, &Bank::seed_thr},
-    {kPuEn, 0x1, &Bank::pu_en},           {kT0, 0xFFFF, &Bank::t0},
-    {kEMin, 0xFFF, &Bank::e_min},         {kTMax, 0x1FFF, &Bank::t_max},
-    {kFracMin, 0x1FF, &Bank::frac_min},   {kHistShift, 0x7, &Bank::hist_shift},
-    {kVtxTimeEn, 0x1, &Bank::vtx_time_en}, {kVtxTOffset, 0xFFFF, &Bank::vtx_t_offset},
-    {kOotEn, 0x1, &Bank::oot_en},         {kOotThr, 0x1FFFF, &Bank::oot_thr},
-    {kOotFrac, 0x3FF, &Bank::oot_frac}};
-
 // Field of a read-write location, as the register tables give it
 uint32_t field_mask(uint32_t a) {
   switch (a) {
@@ -2295,28 +2276,27 @@ uint32_t field_mask(uint32_t a) {
   return 0;
 }
 
-// The field of a bank that a banked register or LUT entry holds
-uint32_t* bank_field(Bank& b, uint32_t a) {
-  for (const auto& r : kBankedRegisters)
-    if (r.addr == a) return &(b.*r.field);
-  if (in_table(a, kZEdge, 15)) return &b.z_edge[(a - kZEdge) / 4];
-  if (in_table(a, kEtEdge, 15)) return &b.et_edge[(a - kEtEdge) / 4];
-  if (in_table(a, kOffset, kOffsetEntries)) return &b.offset[(a - kOffset) / 4];
-  if (in_table(a, kWalk, kWalkEntries)) return &b.walk[(a - kWalk) / 4];
-  if (in_table(a, kPath, kPathEntries)) return &b.path[(a - kPath) / 4];
-  if (in_table(a, kWeight, kWeightEntries)) return &b.weight[(a - kWeight) / 4];
-  if (in_table(a, kThrDelayed, kThrEntries)) return &b.thr_delayed[(a - kThrDelayed) / 4];
-  if (in_table(a, kThrEarly, kThrEntries)) return &b.thr_early[(a - kThrEarly) / 4];
-  return nullptr;
+// A random entry of the LUT at base. After a sparse load only the entries of the sparse mode
+// hold known values, so a sparse draw takes one of those.
+uint32_t random_entry(Rng& rng, uint32_t base, uint32_t entries, bool sparse = false) {
+  static const std::vector<uint32_t> known = [] {
+    std::vector<uint32_t> list = lut_entries(true);
+    std::sort(list.begin(), list.end());
+    return list;
+  }();
+  if (!sparse) return base + 4 * rng.uniform(0, int(entries) - 1);
+  const auto first = std::lower_bound(known.begin(), known.end(), base);
+  const auto last = std::lower_bound(first, known.end(), base + 4 * entries);
+  return *(first + rng.uniform(0, int(last - first) - 1));
 }
 
 // A random location of a banked table, one of the six LUTs or one of the edge registers
-uint32_t random_banked(Rng& rng, bool lut) {
+uint32_t random_banked(Rng& rng, bool lut, bool sparse = false) {
   switch (rng.uniform(0, lut ? 5 : 7)) {
-    case 0: return kOffset + 4 * rng.uniform(0, kOffsetEntries - 1);
-    case 1: return kWalk + 4 * rng.uniform(0, kWalkEntries - 1);
-    case 2: return kPath + 4 * rng.uniform(0, kPathEntries - 1);
-    case 3: return kWeight + 4 * rng.uniform(0, kWeightEntries - 1);
+    case 0: return random_entry(rng, kOffset, kOffsetEntries, sparse);
+    case 1: return random_entry(rng, kWalk, kWalkEntries, sparse);
+    case 2: return random_entry(rng, kPath, kPathEntries, sparse);
+    case 3: return random_entry(rng, kWeight, kWeightEntries, sparse);
     case 4: return kThrDelayed + 4 * rng.uniform(0, kThrEntries - 1);
     case 5: return kThrEarly + 4 * rng.uniform(0, kThrEntries - 1);
     case 6: return kZEdge + 4 * rng.uniform(0, 14);
@@ -2494,6 +2474,7 @@ void test_apb_back_to_back(Env& env) {
   bring_up(env, 32, standard_bank(env));
   env.run(11 * 40);
   auto shadow = [&]() -> Bank& { return env.loaded[env.model.active_bank() ^ 1]; };
+  const bool sparse = env.events.sparse_luts;
 
   // Plain registers
   {
@@ -2521,7 +2502,7 @@ void test_apb_back_to_back(Env& env) {
   // PSLVERR next to good accesses
   {
     Burst b(env, stats);
-    const uint32_t walk = kWalk + 4 * local.uniform(0, kWalkEntries - 1);
+    const uint32_t walk = random_entry(local, kWalk, kWalkEntries, sparse);
     b.write(kErr, 0x10);
     b.bad_read(0x34);
     b.read(kId, 0x54534B31);
@@ -2575,7 +2556,7 @@ void test_apb_back_to_back(Env& env) {
       if (!addresses.empty() && local.chance(0.4))
         a = addresses[local.uniform(0, int(addresses.size()) - 1)];
       else
-        a = random_banked(local, local.chance(0.7));
+        a = random_banked(local, local.chance(0.7), sparse);
       addresses.push_back(a);
       if (local.chance(0.5)) {
         const uint32_t d = local.bits();
@@ -2595,7 +2576,7 @@ void test_apb_back_to_back(Env& env) {
   env.traffic(false);
   env.run(11 * 3);
   const uint32_t seed_thr = 0x155, t0 = 0x8123, walk_early = 0x0AAA, walk_held = 0x1555;
-  const uint32_t walk = kWalk + 4 * local.uniform(0, kWalkEntries - 1);
+  const uint32_t walk = random_entry(local, kWalk, kWalkEntries, sparse);
   const uint32_t walk_index = (walk - kWalk) / 4;
   const uint32_t p = uint32_t(env.model.active_bank()), q = p ^ 1;
   Bank& bank_p = env.loaded[p];
@@ -3024,9 +3005,9 @@ bool check_vertex_fields(Env& env, const std::string& where,
   return ok;
 }
 
-// Loads the registers of the next bank into the shadow bank and waits for the swap
+// Loads what differs in the next bank into the shadow bank and waits for the swap
 void retune(Env& env, const Bank& next, int64_t limit) {
-  env.load_bank(next, true, false);
+  env.load_changes(next);
   env.apb_write(kCtrl, 1);
   const int before = env.model.active_bank();
   env.run_until([&] { return env.model.active_bank() != before; }, limit, "swap");
@@ -4912,6 +4893,15 @@ void test_oot_veto_physics(Env& env) {
   env.check(kept_share >= kMinKept, "genuine delayed jets keep their flag");
 }
 
+// Traffic on the sparse mode, for tests whose purpose does not need the whole range of cell
+// depths and energies. Their bring-up then takes about 13,500 cycles instead of 107,000.
+std::function<void(Env&)> sparse(std::function<void(Env&)> run) {
+  return [run](Env& env) {
+    env.events.sparse_luts = true;
+    run(env);
+  };
+}
+
 }  // namespace
 
 const std::vector<TestCase>& test_cases() {
@@ -4925,43 +4915,43 @@ const std::vector<TestCase>& test_cases() {
       {"saturated_cell", 120000, test_saturated_cell},
       {"time_range", 120000, test_time_range},
       {"thirteen_seeds", 120000, test_thirteen_seeds},
-      {"window_lane_error", 150000, test_window_lane_error},
-      {"orbit_len_32", 150000, [](Env& e) { test_orbit_len(e, 32); }},
-      {"orbit_len_33", 150000, [](Env& e) { test_orbit_len(e, 33); }},
-      {"orbit_len_34", 150000, [](Env& e) { test_orbit_len(e, 34); }},
-      {"orbit_len_100", 160000, [](Env& e) { test_orbit_len(e, 100); }},
+      {"window_lane_error", 150000, sparse(test_window_lane_error)},
+      {"orbit_len_32", 150000, sparse([](Env& e) { test_orbit_len(e, 32); })},
+      {"orbit_len_33", 150000, sparse([](Env& e) { test_orbit_len(e, 33); })},
+      {"orbit_len_34", 150000, sparse([](Env& e) { test_orbit_len(e, 34); })},
+      {"orbit_len_100", 160000, sparse([](Env& e) { test_orbit_len(e, 100); })},
       {"core_rows_4_5", 120000, test_core_rows},
       {"load_then_traffic", 150000, test_load_then_traffic},
-      {"bc0_first_cycle", 200000, test_bc0_first_cycle},
+      {"bc0_first_cycle", 200000, sparse(test_bc0_first_cycle)},
       {"apb_first_cycle", 5000, test_apb_first_cycle},
-      {"lane_errors", 200000, test_lane_errors},
-      {"skew", 200000, test_skew},
-      {"stuck_orbit", 200000, test_stuck_orbit},
-      {"commit_sweep", 600000, test_commit_sweep},
-      {"reset_mid_traffic", 200000, test_reset_mid_traffic},
-      {"monitor", 300000, test_monitor},
-      {"resync_bc0", 200000, test_resync},
+      {"lane_errors", 200000, sparse(test_lane_errors)},
+      {"skew", 200000, sparse(test_skew)},
+      {"stuck_orbit", 200000, sparse(test_stuck_orbit)},
+      {"commit_sweep", 600000, sparse(test_commit_sweep)},
+      {"reset_mid_traffic", 200000, sparse(test_reset_mid_traffic)},
+      {"monitor", 300000, sparse(test_monitor)},
+      {"resync_bc0", 200000, sparse(test_resync)},
       {"apb_access", 50000, test_apb_access},
-      {"spy_capture", 200000, test_spy},
-      {"snapshot_boundary", 900000, test_snapshot_boundary},
-      {"health_boundary", 200000, test_health_boundary},
-      {"playback_late_header", 300000, test_playback_late_header},
-      {"halo_source", 400000, test_halo_source},
-      {"halo_forward", 300000, test_halo_forward},
-      {"halo_skew", 200000, test_halo_skew},
-      {"halo_lane_errors", 200000, test_halo_lane_errors},
-      {"halo_neighbour_reset", 200000, test_halo_neighbour_reset},
-      {"halo_strap_change", 200000, test_halo_strap_change},
-      {"halo_playback", 300000, test_halo_playback},
-      {"apb_back_to_back", 300000, test_apb_back_to_back},
+      {"spy_capture", 200000, sparse(test_spy)},
+      {"snapshot_boundary", 900000, sparse(test_snapshot_boundary)},
+      {"health_boundary", 200000, sparse(test_health_boundary)},
+      {"playback_late_header", 300000, sparse(test_playback_late_header)},
+      {"halo_source", 400000, sparse(test_halo_source)},
+      {"halo_forward", 300000, sparse(test_halo_forward)},
+      {"halo_skew", 200000, sparse(test_halo_skew)},
+      {"halo_lane_errors", 200000, sparse(test_halo_lane_errors)},
+      {"halo_neighbour_reset", 200000, sparse(test_halo_neighbour_reset)},
+      {"halo_strap_change", 200000, sparse(test_halo_strap_change)},
+      {"halo_playback", 300000, sparse(test_halo_playback)},
+      {"apb_back_to_back", 300000, sparse(test_apb_back_to_back)},
       {"apb_after_reset", 30000, test_apb_after_reset},
-      {"apb_write_read", 300000, test_apb_write_read},
+      {"apb_write_read", 300000, sparse(test_apb_write_read)},
       {"vtx_time_fallback", 200000, test_vtx_time_fallback},
       {"vtx_time_window", 200000, test_vtx_time_window},
       {"vtx_time_extremes", 200000, test_vtx_time_extremes},
-      {"vtx_time_boundary", 250000, test_vtx_time_boundary},
+      {"vtx_time_boundary", 250000, sparse(test_vtx_time_boundary)},
       {"vtx_time_spy", 200000, test_vtx_time_spy},
-      {"vtx_time_reset", 300000, test_vtx_time_reset},
+      {"vtx_time_reset", 300000, sparse(test_vtx_time_reset)},
       {"oot_veto_physics", 300000, test_oot_veto_physics},
       {"oot_thr_boundary", 150000, test_oot_thr_boundary},
       {"oot_frac_boundary", 150000, test_oot_frac_boundary},
@@ -4971,10 +4961,10 @@ const std::vector<TestCase>& test_cases() {
       {"oot_mask_previous", 150000, test_oot_mask_previous},
       {"oot_mask_current", 150000, test_oot_mask_current},
       {"oot_first_crossings", 150000, test_oot_first_crossings},
-      {"oot_boundary_change", 250000, test_oot_boundary_change},
-      {"oot_playback", 250000, test_oot_playback},
-      {"oot_snapshot", 250000, test_oot_snapshot},
-      {"oot_reset_traffic", 300000, test_oot_reset_traffic},
+      {"oot_boundary_change", 250000, sparse(test_oot_boundary_change)},
+      {"oot_playback", 250000, sparse(test_oot_playback)},
+      {"oot_snapshot", 250000, sparse(test_oot_snapshot)},
+      {"oot_reset_traffic", 300000, sparse(test_oot_reset_traffic)},
       {"oot_apb_after_reset", 30000, test_oot_apb_after_reset},
   };
   return cases;
