@@ -1,16 +1,17 @@
 Torsk-L1T layout
 ================
 
-The whole design is about 1.7 million cells after synthesis, far more than one run of the
+The whole design is about 1.8 million cells after synthesis, far more than one run of the
 layout flow takes, so we lay it out in pieces. Each piece is a layout top, a row of
 ``syn/layout_tops.txt`` that names a module, its file list and its parameters. A unit of at
 most 40,000 cells is a layout top of its own. A larger unit is laid out through its
 sub-modules and through a reduced-size build of the unit that keeps its own logic live. Every
 top goes through the same flow settings (``syn/config.mk``) and the same constraints
-(``syn/constraints.sdc``) on ASAP7, and only the design name and the parameters change,
-apart from the few exceptions given below for ``tsk_jettime_edge``, ``tsk_xchg`` and the
-jet-timing lane. The flow is the stock OpenROAD-flow-scripts, with the router running every
-stage after synthesis. Which tool runs each step is given in Team tools, section Steps.
+(``syn/constraints.sdc``) on ASAP7, and only the design name and the parameters change, apart
+from the few exceptions given below for ``tsk_jettime_edge``, ``tsk_xchg``, ``tsk_mon_hist``
+and the two jet-timing tops laid out whole. The flow is the stock OpenROAD-flow-scripts, with
+the router running every stage after synthesis. Which tool runs each step is given in Team
+tools, section Steps.
 
 Running the layout
 ------------------
@@ -49,7 +50,7 @@ them with its macro placer. The netlist goes to the flow as ``SYNTH_NETLIST_FILE
    * - core utilization
      - 40 %, square core, 2 um margin (12 % for ``tsk_jettime_edge``)
    * - placement density
-     - 0.60
+     - 0.60 (0.50 for ``tsk_mon_hist``)
    * - macro halo
      - 2 um
    * - pin placement
@@ -75,10 +76,16 @@ top has thousands of ports on a small die. ``acc_lane`` has 4,136 pins, and
 and 3,980.
 
 ``tsk_jettime_edge`` registers the 8,928 bits of the moment rows on their way to the strips,
-so it has 20,049 port bits on 19,077 cells. At 40 % its die edge holds only 7,652 pins on M4
-and M5. On a die large enough for all of them on those two layers (4 %), the clock tree
-reached 370 ps and hold repair stopped at its buffer cap with -295.6 ps of hold. This top
-therefore gets 12 % and pins on M6 and M7 as well, which keeps the die smaller.
+so in release 1.3 it has 20,249 port bits on 19,183 cells. At 40 % its die edge holds only
+7,652 pins on M4 and M5. On a die large enough for all of them on those two layers (4 %),
+the clock tree reached 370 ps and hold repair stopped at its buffer cap with -295.6 ps of
+hold. This top therefore gets 12 % and pins on M6 and M7 as well, which keeps the die
+smaller.
+
+The histogram unit ``tsk_mon_hist`` is placed at a density of 0.50. At 0.60 its layout of
+release 1.3 stopped in global routing, which found about 2 % of the die short of tracks, with
+a demand of up to 140 % of what detailed routing can fill. With its cells spread further it
+routes with no violation (see Results).
 
 The constraints hold for the top and for every layout top, whose ports are named alike.
 
@@ -135,10 +142,12 @@ registers of the neighbouring units. The wrappers are linted and format-checked 
 
 A row built at full size can carry a cell limit of its own, as a ``cell_limit:N`` word
 after its file list. The word reaches neither synthesis nor the equivalence check, and a row
-that has both the word and parameters fails. Only the jet-timing lane has one. It holds a
-calculation of about 40,000 cells and some 46,000 cells of its own, 85,943 in all, and no
-parameter makes it smaller, so it is laid out whole under a limit of 90,000. Every other top
-keeps the limit of 40,000.
+that has both the word and parameters fails. Two rows have one, each with its reason above
+it, since no parameter makes these modules smaller. The jet-timing calculation, whose divider
+stages register their segment sums and carries, has 42,995 cells in release 1.3 and a limit
+of 45,000. The jet-timing lane holds such a calculation and carries ``E_prev`` with every
+rank, so it has 91,017 cells and a limit of 95,000. Every other top keeps the limit of
+40,000.
 
 .. list-table::
    :header-rows: 1
@@ -173,9 +182,18 @@ keeps the limit of 40,000.
    * - ``jetfind_strip``, ``jetfind_seed``, ``jetfind_pileup``, ``jetfind_compact``
      - the four stages
      - every stage of the jet finder at full size
+   * - ``jetfind_store``
+     - ``tsk_jetfind_store``
+     - the store of the previous crossing's corrected map, eight row-group entries of flops,
+       with its tag, the tag compare and the registered read
+   * - ``jetfind_plane``
+     - ``tsk_jetfind_plane``
+     - the second window-sum plane, which repeats the strip sums, the group shift register
+       and the eta sums over the stored map to give ``E_prev``
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=8``
-     - the jet finder with ET columns 0 to 7 live
+     - the jet finder with ET columns 0 to 7 live, and a store that keeps those eight
+       columns
    * - ``jettime_strip``
      - ``tsk_jettime_strip``, ``Cols=1``
      - the strip sums of jet timing over one core column
@@ -195,8 +213,8 @@ keeps the limit of 40,000.
        window decode and term enables, the choice of lane by the low sequence bit, the ring
        read at the start of a crossing's pair beats and the output registers
    * - ``jettime_lane``
-     - ``tsk_jettime_lane``, ``cell_limit:90000``
-     - one jet-timing lane with its calculation
+     - ``tsk_jettime_lane``, ``cell_limit:95000``
+     - one jet-timing lane with its calculation, its ranks carrying ``E_prev``
    * - ``mon_slice``, ``mon_hist``, ``mon_spy``, ``mon_small``
      - see Layout of the monitor
      - every module of the monitor
@@ -228,12 +246,19 @@ only just meets the clock fails again after an unrelated change. With 100 ps in 
 move leaves the design met, and the layouts, whose clock trees and wires the synthesis only
 estimates, start from stages with room.
 
-On the final RTL of release 1.2.1 it meets 2.27 ns with a worst setup slack of +167.2 ps and
-TNS 0, on 1,764,331 cells and an area of 686,604 µm². No endpoints have less than 100 ps of
-slack, and no net on a path within 100 ps of failing drives more than 32 loads
-(``fanout.rpt``). The synthesis's own estimate of the layout (wires, clock tree and port
-buffers) misses by 38 ps, on an exchange out-stream port that the layout of ``xchg``
-meets. The ten worst endpoints:
+On the final RTL of release 1.3, ``make synth`` meets 2.27 ns with a worst setup slack of
++119.1 ps and TNS 0, on 1,836,547 cells and an area of 699,067 µm². No endpoint has less
+than 100 ps of slack, and no net on a path within 100 ps of failing drives more than 32
+loads (``fanout.rpt``). Release 1.3 met the margin in its first whole-design run. The
+synthesis's own estimate of the layout (wires, clock tree and port buffers) misses by 46 ps,
+on an exchange out-stream port (``xchg_data_o[89]``) that the layout of ``xchg`` meets.
+
+The four worst endpoints are bits of the delayed HT in the classifier's running summary over
+the six beat pairs (``run_q``) and in the summary it hands on (``summary_q``). Their paths
+start at the beat-pair register. Its decode, which clears the running sum at the first pair,
+drives 36 loads, and the paths then run through the carry chain of the HT add. These paths
+have 119 ps of slack or more, so ``fanout.rpt`` does not count the net. The ten worst
+endpoints (``endpoints.rpt``):
 
 .. list-table::
    :header-rows: 1
@@ -241,39 +266,39 @@ meets. The ten worst endpoints:
    * - endpoint
      - start
      - slack (ps)
-   * - ``u_sort.u_final_merge.b_wins_q[22]``
-     - ``u_sort.final_last_q``
-     - 167.2
-   * - ``u_rx.g_lane[2].u_lane.flags_q[28]``
-     - ``u_monitor.u_spy.state_q[1]``
-     - 178.7
-   * - ``u_rx.g_lane[2].u_lane.flags_q[6]``
-     - ``u_monitor.u_spy.state_q[1]``
-     - 183.9
-   * - ``u_rx.g_lane[2].u_lane.flags_q[17]``
-     - ``u_monitor.u_spy.state_q[1]``
-     - 183.9
-   * - ``u_rx.g_lane[23].u_lane.flags_q[6]``
-     - ``u_xchg.lane_src_q[737]``
-     - 221.9
-   * - ``u_rx.g_lane[23].u_lane.flags_q[17]``
-     - ``u_xchg.lane_src_q[737]``
-     - 221.9
-   * - ``u_rx.g_lane[23].u_lane.flags_q[28]``
-     - ``u_xchg.lane_src_q[737]``
-     - 221.9
-   * - ``u_sort.u_final_merge.b_wins_q[9]``
-     - ``u_sort.final_last_q``
-     - 228.7
-   * - ``u_rx.g_lane[3].u_lane.flags_q[17]``
-     - ``u_xchg.delay_ctx_q[155]``
-     - 230.2
-   * - ``u_rx.g_lane[3].u_lane.flags_q[6]``
-     - ``u_xchg.delay_ctx_q[155]``
-     - 232.5
+   * - ``u_classify.run_q[20]``
+     - ``u_classify.fjet_pair_q[0]``
+     - 119.1
+   * - ``u_classify.summary_q[20]``
+     - ``u_classify.fjet_pair_q[0]``
+     - 139.8
+   * - ``u_classify.run_q[19]``
+     - ``u_classify.fjet_pair_q[0]``
+     - 150.6
+   * - ``u_classify.summary_q[19]``
+     - ``u_classify.fjet_pair_q[0]``
+     - 190.7
+   * - ``u_jettime.u_eta.done_q[4664]``
+     - ``u_jettime.u_strip.window_ctl_q[346]``
+     - 209.4
+   * - ``u_jettime.u_eta.done_q[4663]``
+     - ``u_jettime.u_strip.window_ctl_q[346]``
+     - 209.9
+   * - ``u_jettime.u_eta.done_q[4665]``
+     - ``u_jettime.u_strip.window_ctl_q[346]``
+     - 209.9
+   * - ``u_classify.run_q[17]``
+     - ``u_classify.fjet_pair_q[0]``
+     - 211.9
+   * - ``u_rx.g_lane[35].u_lane.flags_q[6]``
+     - ``u_xchg.lane_src_q[1127]``
+     - 212.2
+   * - ``u_rx.g_lane[35].u_lane.flags_q[17]``
+     - ``u_xchg.lane_src_q[1127]``
+     - 212.2
 
-The margin took these changes to the RTL, each one register where a cycle held too much or a
-copy of a register that drove too many loads:
+The margin was first met in release 1.2.1. It took these changes to that release's RTL, each
+one register where a cycle held too much or a copy of a register that drove too many loads:
 
 * The APB address, controls and data are registered in the setup phase with no decode, and
   decoded in the first access cycle. Reads take one wait state (doc/interface.rst, Wait
@@ -292,34 +317,44 @@ copy of a register that drove too many loads:
 * The exchange unit gives every lane its own kept copies of the strap in force, one per half
   of the lane word.
 
-These took six whole-design runs, because each change of the RTL redrew cells elsewhere. The
-first, with the APB, eta-sum, accumulator, divider, weighting and pile-up changes, gave
-−291.3 ps on the classifier's fraction product, a stage that had met the clock in release 1.2
-and was not touched. With the product split, the second gave +90.6 ps, three endpoints
-behind the exchange unit's strap select. Copies of the strap that synthesis merged back into
-one register gave +143.2 ps with an exchange netlist equal to the one before, so that step
-was the redraw alone. Kept copies, one per half word, gave −31.9 ps on the jet-timing lane's
-winner read, whose bank select drove 139 loads, and with the select copied per slice of the
-moment word −48.1 ps on a half-word strap copy whose decode drove 36 mux inputs. One kept
-copy per byte gave the figures above.
+In release 1.2.1 these took six whole-design runs, because each change of the RTL redrew
+cells elsewhere. The first, with the APB, eta-sum, accumulator, divider, weighting and
+pile-up changes, gave −291.3 ps on the classifier's fraction product, a stage that had met
+the clock in release 1.2 and was not touched. With the product split, the second gave
++90.6 ps, three endpoints behind the exchange unit's strap select. Copies of the strap that
+synthesis merged back into one register gave +143.2 ps with an exchange netlist equal to the
+one before, so that step was the redraw alone. Kept copies, one per half word, gave −31.9 ps
+on the jet-timing lane's winner read, whose bank select drove 139 loads, and with the select
+copied per slice of the moment word −48.1 ps on a half-word strap copy whose decode drove 36
+mux inputs. One kept copy per byte gave the final figures of release 1.2.1, a worst setup
+slack of +167.2 ps and TNS 0 on 1,764,331 cells and 686,604 µm², with the worst endpoint in
+the sorter's final merge.
 
 Results
 -------
 
-The table has one row for each of the 29 tops of ``syn/layout_tops.txt``. The 15 tops whose
-RTL changed in release 1.2.1 (``ctrl``, ``xchg``, ``classify``, ``acc_lane``, ``acc_small``,
-``weight_slice``, ``weight_small``, ``jetfind_pileup``, ``jetfind_small`` and the six
-jet-timing tops) were laid out again from its RTL with ``make -j3 pnr PNR_CORES=2`` and
-``LAYOUT_TOPS``, in several runs on a machine shared with synthesis and test runs, each top
-from the last RTL that changes it. The other 14 rows are those of release 1.2, whose RTL the
-release left as it was. In release 1.2 ``jettime_edge`` needed its hold repair allowed
-buffers up to its own size (``syn/cts_hold.tcl``), and ``mon_hist`` was laid out in a folder
-of its own from the byte-identical netlist after a run that was stopped in detailed routing,
-and passed in 1,188 s. Cells after layout
-include the buffers, clock tree and hold buffers that the flow adds, and leave out fillers,
-decaps and taps. The area counts the RAM macros, and the utilization is that area over the
-core area. Slacks are the worst of each corner, in ps, and a positive number is met. The time
-is that of the whole top, synthesis included.
+The table has one row for each of the 31 tops of ``syn/layout_tops.txt``, every one laid out
+from the final RTL of release 1.3 with ``make -j3 pnr PNR_CORES=2``. In that run 29 tops
+passed. The other two passed in a second run of their own with ``LAYOUT_TOPS``:
+
+* ``jettime_lane`` stopped at synthesis with 91,017 cells, over the limit of 90,000 that its
+  row gave then. Under the limit of 95,000 that it has now (see Layout tops) it passed with
+  ``PNR_CORES=3``.
+* ``mon_hist`` stopped in global routing after 761 s, at the placement density of 0.60 (see
+  How a top is built), so the flow never reached detailed routing. At 0.50 it passed, in a
+  run with ``PNR_CORES=4``.
+
+``mon_hist`` was then laid out once more from the same RTL and settings, with
+``PNR_CORES=2``, so that its routed netlist could be checked (see Equivalence of the routed
+netlists). The rerun passed with the same figures as the run before it, apart from the time,
+and its row here is from the rerun.
+
+Cells after layout include the buffers, clock tree and hold buffers that the flow adds, and
+leave out fillers, decaps and taps. The area counts the RAM macros, and the utilization is
+that area over the core area. Area, die edge, utilization and slacks are given as the
+layout's result file has them. Slacks are the worst of each corner, in ps, and a positive
+number is met. The time is that of the whole top, synthesis included, for ``jettime_lane``
+that of its second run and for ``mon_hist`` that of the rerun.
 
 .. list-table::
    :header-rows: 1
@@ -338,393 +373,420 @@ is that of the whole top, synthesis included.
      - time (s)
      - verdict
    * - ``classify``
-     - 5,902
-     - 11,846
-     - 5,806
-     - 43.6 %
-     - 119.5
-     - 557.5
-     - 54.7
-     - 906.9
-     - 16.0
+     - 7,749
+     - 14,693
+     - 6,140.6
+     - 44.0 %
+     - 122.21
+     - 516.4
+     - 51.2
+     - 905.0
+     - 18.4
      - 0
-     - 121
+     - 112
      - passed
    * - ``ctrl``
-     - 5,982
-     - 9,211
-     - 1,214
-     - 50.6 %
-     - 53.2
-     - 48.9
-     - 38.4
-     - 142.8
-     - 18.8
+     - 6,239
+     - 9,571
+     - 1,259.1
+     - 50.4 %
+     - 54.14
+     - 54.1
+     - 40.1
+     - 144.6
+     - 17.0
      - 0
-     - 262
+     - 96
      - passed
    * - ``xchg``
-     - 15,139
-     - 22,385
-     - 3,015
-     - 57.1 %
-     - 76.8
-     - 86.5
-     - 40.3
-     - 158.5
-     - 16.9
+     - 15,143
+     - 22,400
+     - 3,044.6
+     - 57.6 %
+     - 76.84
+     - 65.0
+     - 29.7
+     - 148.4
+     - 16.0
      - 0
-     - 284
+     - 108
      - passed
    * - ``out``
-     - 12,997
-     - 20,162
-     - 4,830
-     - 45.8 %
-     - 107.0
-     - 293.6
-     - 43.0
-     - 649.7
-     - 18.2
+     - 14,330
+     - 23,037
+     - 5,638.9
+     - 46.1 %
+     - 114.71
+     - 261.6
+     - 38.7
+     - 642.1
+     - 16.4
      - 0
-     - 84
+     - 172
      - passed
    * - ``sort``
-     - 28,432
-     - 37,889
-     - 4,986
-     - 48.0 %
-     - 106.1
-     - 497.0
-     - 63.7
-     - 893.8
-     - 14.7
+     - 37,942
+     - 53,680
+     - 6,966.5
+     - 49.7 %
+     - 122.61
+     - 432.5
+     - 76.1
+     - 853.2
+     - 14.0
      - 0
-     - 131
+     - 350
      - passed
    * - ``tcorr``
-     - 14,347
-     - 43,467
-     - 106,314
-     - 41.1 %
-     - 513.1
-     - 334.5
-     - 46.1
-     - 771.2
-     - 2.8
+     - 14,329
+     - 50,396
+     - 106,890.6
+     - 41.3 %
+     - 513.09
+     - 125.6
+     - 73.3
+     - 724.1
+     - 9.9
      - 0
-     - 244
+     - 348
      - passed
    * - ``rx_lane``
      - 4,629
      - 6,610
-     - 835
+     - 834.7
      - 50.1 %
-     - 44.9
+     - 44.93
      - 25.2
      - 35.4
      - 129.5
      - 18.8
      - 0
-     - 47
+     - 96
      - passed
    * - ``rx_vtx``
      - 542
      - 1,068
-     - 115
+     - 114.6
      - 62.2 %
-     - 17.7
+     - 17.72
      - 170.8
      - 50.4
      - 202.3
      - 19.6
      - 0
-     - 45
+     - 86
      - passed
    * - ``acc_lane``
      - 15,351
      - 25,167
-     - 3,092
+     - 3,092.5
      - 53.5 %
-     - 80.2
+     - 80.20
      - 532.3
      - 66.9
      - 894.9
      - 17.0
      - 0
-     - 167
+     - 208
      - passed
    * - ``acc_small``
-     - 21,789
-     - 32,797
-     - 4,160
+     - 21,803
+     - 32,669
+     - 4,162.4
      - 51.0 %
-     - 94.6
-     - 567.8
-     - 65.0
-     - 918.2
-     - 17.2
+     - 94.58
+     - 587.7
+     - 76.9
+     - 938.1
+     - 15.6
      - 0
-     - 185
+     - 234
      - passed
    * - ``rx_small``
-     - 21,455
-     - 33,483
-     - 4,224
-     - 52.1 %
-     - 94.2
-     - 253.2
-     - 42.4
-     - 780.2
-     - 17.8
+     - 21,460
+     - 33,621
+     - 4,242.2
+     - 52.4 %
+     - 94.23
+     - 276.7
+     - 33.9
+     - 794.9
+     - 16.8
      - 0
-     - 137
+     - 229
      - passed
    * - ``weight_slice``
      - 2,918
      - 4,060
-     - 14,056
+     - 14,056.0
      - 40.4 %
-     - 190.8
+     - 190.77
      - 640.8
      - 36.0
      - 886.0
      - 12.9
      - 0
-     - 226
+     - 118
      - passed
    * - ``weight_lut``
      - 209
      - 404
-     - 44
+     - 43.7
      - 61.2 %
-     - 12.6
+     - 12.60
      - 802.3
      - 44.8
      - 1035.2
      - 21.7
      - 0
-     - 74
+     - 81
      - passed
    * - ``weight_small``
-     - 13,633
-     - 21,360
-     - 56,668
+     - 13,638
+     - 21,469
+     - 56,675.2
      - 40.5 %
-     - 378.1
-     - 156.1
-     - 80.4
-     - 793.3
-     - 13.2
+     - 378.13
+     - 487.0
+     - 84.2
+     - 928.6
+     - 18.1
      - 0
-     - 462
+     - 262
      - passed
    * - ``jetfind_strip``
      - 26,771
      - 39,468
-     - 4,980
+     - 4,980.5
      - 51.4 %
-     - 102.6
+     - 102.61
      - 156.3
      - 47.9
      - 729.6
      - 15.4
      - 0
-     - 228
+     - 334
      - passed
    * - ``jetfind_seed``
      - 23,685
      - 36,006
-     - 4,468
+     - 4,467.5
      - 51.7 %
-     - 97.1
+     - 97.08
      - 234.9
      - 45.8
      - 771.1
      - 10.0
      - 0
-     - 229
+     - 333
      - passed
    * - ``jetfind_pileup``
      - 17,325
      - 30,164
-     - 3,739
+     - 3,739.3
      - 57.2 %
-     - 85.0
+     - 85.03
      - 658.1
      - 58.1
      - 970.2
      - 15.0
      - 0
-     - 194
+     - 255
      - passed
    * - ``jetfind_compact``
-     - 12,015
-     - 18,594
-     - 2,212
-     - 53.4 %
-     - 68.6
-     - 764.8
-     - 40.7
-     - 1026.1
-     - 18.5
+     - 20,554
+     - 37,529
+     - 4,219.3
+     - 58.5 %
+     - 89.12
+     - 792.9
+     - 56.4
+     - 1037.7
+     - 20.1
      - 0
-     - 221
+     - 356
+     - passed
+   * - ``jetfind_store``
+     - 22,027
+     - 36,439
+     - 4,547.6
+     - 55.4 %
+     - 94.80
+     - 868.8
+     - 37.7
+     - 1060.7
+     - 18.8
+     - 0
+     - 219
+     - passed
+   * - ``jetfind_plane``
+     - 29,392
+     - 39,132
+     - 5,625.5
+     - 47.2 %
+     - 113.45
+     - 284.3
+     - 45.8
+     - 791.9
+     - 13.4
+     - 0
+     - 203
      - passed
    * - ``jetfind_small``
-     - 24,152
-     - 34,534
-     - 4,647
-     - 50.2 %
-     - 100.3
-     - 679.0
-     - 67.5
-     - 979.0
-     - 15.2
+     - 39,824
+     - 56,241
+     - 7,662.5
+     - 49.5 %
+     - 128.60
+     - 578.3
+     - 72.8
+     - 941.7
+     - 13.1
      - 0
-     - 228
+     - 295
      - passed
    * - ``jettime_strip``
      - 30,082
      - 34,770
-     - 4,258
+     - 4,258.5
      - 47.5 %
-     - 98.9
+     - 98.92
      - 260.1
      - 49.9
      - 775.7
      - 20.6
      - 0
-     - 143
+     - 217
      - passed
    * - ``jettime_eta``
      - 35,319
      - 42,658
-     - 5,042
+     - 5,041.8
      - 45.9 %
-     - 109.0
+     - 109.01
      - 14.1
      - 60.8
      - 119.1
      - 18.0
      - 0
-     - 376
+     - 274
      - passed
    * - ``jettime_seeds``
-     - 5,683
-     - 7,623
-     - 930
-     - 49.1 %
-     - 47.7
-     - 488.0
-     - 42.6
-     - 880.4
-     - 18.2
+     - 5,663
+     - 7,610
+     - 933.7
+     - 49.2 %
+     - 47.70
+     - 531.2
+     - 45.4
+     - 903.2
+     - 19.9
      - 0
-     - 226
+     - 129
      - passed
    * - ``jettime_calc``
-     - 41,081
-     - 63,795
-     - 8,529
-     - 53.8 %
-     - 130.2
-     - 785.9
-     - 67.6
-     - 1002.4
-     - 14.7
+     - 42,995
+     - 67,818
+     - 9,046.4
+     - 54.3 %
+     - 133.27
+     - 761.9
+     - 73.8
+     - 993.2
+     - 13.9
      - 0
-     - 416
+     - 293
      - passed
    * - ``jettime_edge``
-     - 19,079
-     - 79,442
-     - 8,333
-     - 31.4 %
-     - 167.0
-     - 108.4
-     - 86.1
-     - 171.2
-     - 101.4
+     - 19,183
+     - 66,345
+     - 7,061.6
+     - 26.5 %
+     - 167.37
+     - 94.5
+     - 56.8
+     - 164.0
+     - 92.9
      - 0
-     - 302
+     - 334
      - passed
    * - ``jettime_lane``
-     - 87,069
-     - 158,263
-     - 19,692
-     - 58.5 %
-     - 187.6
-     - 565.1
-     - 61.0
-     - 929.0
-     - 13.0
+     - 91,017
+     - 171,010
+     - 21,013.6
+     - 59.6 %
+     - 192.02
+     - 519.0
+     - 69.9
+     - 908.1
+     - 10.5
      - 0
-     - 877
+     - 578
      - passed
    * - ``mon_slice``
      - 1,979
-     - 4,357
-     - 3,271
-     - 42.2 %
-     - 92.2
-     - 65.7
+     - 4,127
+     - 3,248.0
+     - 41.9 %
+     - 92.22
+     - 67.7
      - 49.4
-     - 149.6
-     - 15.4
+     - 150.5
+     - 19.1
      - 0
-     - 135
+     - 154
      - passed
    * - ``mon_hist``
-     - 33,677
-     - 75,611
-     - 58,628
-     - 42.1 %
-     - 377.4
-     - 84.0
-     - 58.9
-     - 743.0
-     - 12.0
+     - 33,930
+     - 73,042
+     - 58,297.4
+     - 41.9 %
+     - 377.34
+     - 338.4
+     - 51.4
+     - 823.2
+     - 14.5
      - 0
-     - 1188
+     - 746
      - passed
    * - ``mon_spy``
      - 6,377
      - 13,793
-     - 30,836
+     - 30,836.2
      - 40.9 %
-     - 278.6
+     - 278.61
      - 248.4
      - 87.6
      - 685.8
      - 18.3
      - 0
-     - 242
+     - 259
      - passed
    * - ``mon_small``
-     - 9,551
-     - 17,758
-     - 19,585
-     - 41.5 %
-     - 221.3
-     - 289.1
-     - 63.9
-     - 732.0
-     - 14.4
+     - 9,663
+     - 18,375
+     - 19,653.2
+     - 41.7 %
+     - 221.40
+     - 362.8
+     - 60.6
+     - 776.8
+     - 16.2
      - 0
-     - 236
+     - 205
      - passed
 
 Every die is square. Every top meets every check, every net is routed, and the flow wrote
-the merged GDS of each. Neither the flow's KLayout DRC nor LVS was run, and the top level is
-not laid out.
+the merged GDS of each. The top nearest its cell limit is ``jetfind_small``, 176 cells under
+40,000, followed by ``jettime_calc``, 2,005 under its own 45,000, and ``sort``, 2,058 under
+40,000. Neither the flow's KLayout DRC nor LVS was run, and the top level is not laid out.
 
 Layout of the monitor
 ---------------------
 
-The monitor has 80,660 cells after synthesis with the 64 x 64 register file (``make pnr``
-with a row for ``tsk_monitor``, which stops at the cell limit). It is laid out through four
-rows of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monitor/``.
+The monitor has 83,860 cells in the whole-design synthesis of release 1.3 (``u_monitor`` in
+``make synth``), more than twice the limit of a layout top. It is laid out through four rows
+of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monitor/``.
 
 .. list-table::
    :header-rows: 1
@@ -775,25 +837,24 @@ reaches, but a capture does not write them and their playback outputs stay open.
 Failures and fixes
 ------------------
 
-``tcorr`` first missed setup at WC by 33.0 ps on a path from the t0 of ``cfg_i`` to a
-slice register. The clock reaches the registers 480 ps (WC) after ``clk_i`` while an input
-may change 100 ps after the edge, so hold repair delayed every short path from an input
-with chains of hold buffers shared between slices. The unit then registered t0 once at its
-edge and passed. With the vertex time that register gave way to the event-time register,
-which the receiver's readout loads. With the second hold repair of ``syn/cts_hold.tcl`` the same effect came
-back on the cell valid bits, which the LUT agent takes into its slice mask register. The
+``tcorr`` first missed setup at WC by 33.0 ps on a path from the t0 of ``cfg_i`` to a slice
+register. The clock reaches the registers 480 ps (WC) after ``clk_i`` while an input may
+change 100 ps after the edge, so hold repair delayed every short path from an input with
+chains of hold buffers shared between slices. The unit then registered t0 once at its edge
+and passed. With the vertex time that register gave way to the event-time register, which the
+receiver's readout loads. With the second hold repair of ``syn/cts_hold.tcl`` the same effect
+came back on the cell valid bits, which the LUT agent takes into its slice mask register. The
 unit alone ended 22.0 ps short of setup at WC behind a chain of 17 hold buffers on
 ``cell_i``. In the top those inputs come from the receiver's registers, so ``tcorr`` is now
 laid out through ``tsk_tcorr_layout``, which registers every input, and meets every check.
 
 ``jettime_edge`` failed in release 1.2 at clock tree synthesis, when the vertex time added
 one bit to its crossing contexts. Its tree came out at 311 to 313 ps at WC, and hold repair
-stopped at its cap of 60 % with 7,245 endpoints still short (``RSZ-0060``). The same had
-happened when its term enables were split in release 1.1.1. Its hold repair may now add
-buffers up to 100 % of the design, the most the repair takes, and the top passes with
-79,442 cells after layout, against 68,995 in release 1.1. Its 9,000 registered inputs each
-need a chain of hold buffers, which the port clock 150 ps late does not cover at that tree
-depth.
+stopped at its cap of 60 % with 7,245 endpoints still short. The same had happened when its
+term enables were split in release 1.1.1. Its hold repair may now add buffers up to 100 % of
+the design, the most the repair takes, and the top passes. In release 1.3 it has 66,345 cells
+after layout from 19,183 after synthesis. Its 9,000 registered inputs each need a chain of
+hold buffers, which the port clock 150 ps late does not cover at that tree depth.
 
 ``out`` first failed with 456 router violations (449 on M4, 18 shorts) along the pin
 edges of the ``fakeregfile_128x64`` macros of ``u_frames``. The extraction then refused the
@@ -827,14 +888,15 @@ setting given on the command line.
 
 The 64 x 64 register file keeps every signal pin 0.072 um from its straps, so
 ``tsk_ram_1r1w`` now tiles it, one word per macro row with the write mask tied high. ``out``
-takes ten macros instead of five, and a histogram bank of 256 x 24 bits four instead of two.
-We first packed words of 32 bits or less two or more to a row, each written under its own
-part of the write mask. Synthesis, which does not buffer, then missed the clock by 3.45 ns
-at the mask pins of a histogram slice, because a mask decoded from the address drives every
-mask pin of its word slot, so the packing was taken out again. The RAM unit test covers the
-new tiling (four and sixteen macros deep, words over two and three macros, and a single tile
-of fewer than 64 rows), and the unit tests of ``ram``, ``out`` and ``monitor`` pass. So do
-the proofs of ``tsk_out.sby`` and ``tsk_rx.sby``, whose scripts read the model file.
+took ten macros instead of five (twelve since release 1.3 widened its rows to 352 bits), and
+a histogram bank of 256 x 24 bits four instead of two. We first packed words of 32 bits or
+less two or more to a row, each written under its own part of the write mask. Synthesis,
+which does not buffer, then missed the clock by 3.45 ns at the mask pins of a histogram
+slice, because a mask decoded from the address drives every mask pin of its word slot, so the
+packing was taken out again. The RAM unit test covers the new tiling (four and sixteen macros
+deep, words over two and three macros, and a single tile of fewer than 64 rows), and the unit
+tests of ``ram``, ``out`` and ``monitor`` pass. So do the proofs of ``tsk_out.sby`` and
+``tsk_rx.sby``, whose scripts read the model file.
 
 The fakeram7 macros have the same 0.024 um gap at their pin edges, yet they routed clean in
 every layout so far, with up to 78 of them in ``mon_spy``. We have not found why, so a new
@@ -880,12 +942,16 @@ top works in ``build/signoff/equiv/<name>/``, and its result line gives the verd
 layout's verdict, the cells of synthesis and of the routed netlist, the physical-only cells
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
-The table gives the layouts of the Results section, checked in place with ``make equiv``
-and ``PNR_DIR`` set to the folder of each run, on the final RTL of release 1.2.1 for the 15
-tops that it changed, three tops at a time on one thread each. The other rows are those of
-release 1.2, where the row of ``mon_hist`` comes from the folder of its layout. Cells of synthesis are those of the rerun, and routed cells count
-every instance of the final netlist. No physical-only cell was found in any final netlist.
-Times are wall times on a shared machine.
+The table gives the layouts of the Results section, checked with ``make equiv`` on the final
+RTL of release 1.3, three tops at a time on one thread each. The 30 tops other than
+``mon_hist`` were proved. The check of ``mon_hist`` was still running when the machine was
+shut down, and the build folder of that run was lost with the result lines of the 30 proofs.
+Their verdicts are known, but not their check times or how many physical-only cells
+were dropped, so the table gives no time for them. A proof only runs when the check's own
+synthesis equals the flow's netlist byte for byte, so the cells of synthesis and after
+layout are those of the Results table. ``mon_hist`` was checked on its own after its rerun
+(see Results), in the folder of that layout, and its row is from that rerun. Its synthesis
+took 24 s and the proof 53 s, and no physical-only cell was dropped.
 
 .. list-table::
    :header-rows: 1
@@ -894,181 +960,161 @@ Times are wall times on a shared machine.
      - module and parameters
      - cells, synthesis
      - cells, routed
-     - check (s)
      - result
    * - ``classify``
      - ``tsk_classify``
-     - 5,902
-     - 11,846
-     - 12
+     - 7,749
+     - 14,693
      - proved
    * - ``ctrl``
      - ``tsk_ctrl``
-     - 5,982
-     - 9,211
-     - 17
+     - 6,239
+     - 9,571
      - proved
    * - ``xchg``
      - ``tsk_xchg``
-     - 15,139
-     - 22,385
-     - 21
+     - 15,143
+     - 22,400
      - proved
    * - ``out``
      - ``tsk_out``
-     - 12,997
-     - 20,162
-     - 109
+     - 14,330
+     - 23,037
      - proved
    * - ``sort``
      - ``tsk_sort``
-     - 28,432
-     - 37,889
-     - 33
+     - 37,942
+     - 53,680
      - proved
    * - ``tcorr``
      - ``tsk_tcorr_layout``
-     - 14,347
-     - 43,467
-     - 21
+     - 14,329
+     - 50,396
      - proved
    * - ``rx_lane``
      - ``tsk_rx_lane``
      - 4,629
      - 6,610
-     - 6
      - proved
    * - ``rx_vtx``
      - ``tsk_rx_vtx``
      - 542
      - 1,068
-     - 2
      - proved
    * - ``acc_lane``
      - ``tsk_acc_lane``
      - 15,351
      - 25,167
-     - 23
      - proved
    * - ``acc_small``
      - ``tsk_acc_layout``, ``BuiltLanes=1``
-     - 21,789
-     - 32,797
-     - 28
+     - 21,803
+     - 32,669
      - proved
    * - ``rx_small``
      - ``tsk_rx_layout``, ``BuiltLanes=4``
-     - 21,455
-     - 33,483
-     - 42
+     - 21,460
+     - 33,621
      - proved
    * - ``weight_slice``
      - ``tsk_weight_slice``
      - 2,918
      - 4,060
-     - 7
      - proved
    * - ``weight_lut``
      - ``tsk_weight_lut``
      - 209
      - 404
-     - 3
      - proved
    * - ``weight_small``
      - ``tsk_weight``, ``BuiltSlices=4``
-     - 13,633
-     - 21,360
-     - 28
+     - 13,638
+     - 21,469
      - proved
    * - ``jetfind_strip``
      - ``tsk_jetfind_strip``
      - 26,771
      - 39,468
-     - 100
      - proved
    * - ``jetfind_seed``
      - ``tsk_jetfind_seed``
      - 23,685
      - 36,006
-     - 40
      - proved
    * - ``jetfind_pileup``
      - ``tsk_jetfind_pileup``
      - 17,325
      - 30,164
-     - 23
      - proved
    * - ``jetfind_compact``
      - ``tsk_jetfind_compact``
-     - 12,015
-     - 18,594
-     - 19
+     - 20,554
+     - 37,529
+     - proved
+   * - ``jetfind_store``
+     - ``tsk_jetfind_store``
+     - 22,027
+     - 36,439
+     - proved
+   * - ``jetfind_plane``
+     - ``tsk_jetfind_plane``
+     - 29,392
+     - 39,132
      - proved
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=8``
-     - 24,152
-     - 34,534
-     - 77
+     - 39,824
+     - 56,241
      - proved
    * - ``jettime_strip``
      - ``tsk_jettime_strip``, ``Cols=1``
      - 30,082
      - 34,770
-     - 50
      - proved
    * - ``jettime_eta``
      - ``tsk_jettime_eta``, ``Cols=2``
      - 35,319
      - 42,658
-     - 83
      - proved
    * - ``jettime_seeds``
      - ``tsk_jettime_seeds_layout``
-     - 5,683
-     - 7,623
-     - 7
+     - 5,663
+     - 7,610
      - proved
    * - ``jettime_calc``
      - ``tsk_jettime_calc``
-     - 41,081
-     - 63,795
-     - 111
+     - 42,995
+     - 67,818
      - proved
    * - ``jettime_edge``
      - ``tsk_jettime_edge``
-     - 19,079
-     - 79,442
-     - 15
+     - 19,183
+     - 66,345
      - proved
    * - ``jettime_lane``
      - ``tsk_jettime_lane``
-     - 87,069
-     - 158,263
-     - 259
+     - 91,017
+     - 171,010
      - proved
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
      - 1,979
-     - 4,357
-     - 2
+     - 4,127
      - proved
    * - ``mon_hist``
      - ``tsk_mon_hist``
-     - 33,677
-     - 75,611
-     - 19
-     - proved
+     - 33,930
+     - 73,042
+     - proved, 53 s
    * - ``mon_spy``
      - ``tsk_mon_spy_layout``, ``BuiltLanes=2``
      - 6,377
      - 13,793
-     - 8
      - proved
    * - ``mon_small``
      - ``tsk_monitor_layout``, ``BuiltLanes=2``, ``SpyDepth=16``
-     - 9,551
-     - 17,758
-     - 16
+     - 9,663
+     - 18,375
      - proved
 
 Every proof above holds on the routed netlist as a whole, macros at their pins. The
