@@ -111,8 +111,8 @@ the last column names the test that covers it. Tests are described in the test p
      - high
      - The timer takes the request once, at the launch of crossing 0, and marks that
        crossing's context. Every stream freezes on the mark.
-     - ``top/snapshot_boundary``, ``unit/monitor`` (streams freeze on the mark), ``unit/ctrl``
-       (the request is taken at the launch)
+     - ``top/snapshot_boundary``, ``top/snapshot_boundary_late``, ``unit/monitor`` (streams
+       freeze on the mark), ``unit/ctrl`` (the request is taken at the launch)
    * - R15
      - Lane health saved at the orbit boundary misses the last crossing before it, so a
        lane made sticky by that crossing is unmasked on playback.

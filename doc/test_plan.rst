@@ -120,10 +120,10 @@ still takes its banks from the APB writes and the outputs are compared word for 
 sparse mode narrows the cells that the test sends and changes no check. The tests that use it
 are ``window_lane_error``, the four ``orbit_len`` tests, ``bc0_first_cycle``,
 ``lane_errors``, ``skew``, ``stuck_orbit``, ``commit_sweep``, ``reset_mid_traffic``,
-``monitor``, ``resync_bc0``, ``spy_capture``, ``snapshot_boundary``, ``health_boundary``,
-``playback_late_header``, the seven ``halo_`` tests, ``apb_back_to_back``,
-``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``, ``oot_boundary_change``,
-``oot_playback``, ``oot_snapshot`` and ``oot_reset_traffic``. None of them is about the
+``monitor``, ``resync_bc0``, ``spy_capture``, both ``snapshot_boundary`` tests,
+``health_boundary``, ``playback_late_header``, the seven ``halo_`` tests,
+``apb_back_to_back``, ``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``,
+``oot_boundary_change``, ``oot_playback``, ``oot_snapshot`` and ``oot_reset_traffic``. None of them is about the
 contents of the tables or about the physics of cell times.
 
 The tests about the tables and the physics keep the full load and draw cells over every depth
@@ -237,10 +237,11 @@ model's banks hold what the harness recorded.
      - a misplaced bc0 and two resyncs under traffic, with no overlapping frames
    * - ``spy_capture``
      - capture, memory readback, playback and return to live lanes
-   * - ``snapshot_boundary``
+   * - ``snapshot_boundary``, ``snapshot_boundary_late``
      - snapshot requests placed from just before a crossing-0 launch to the cycles after it
        in which the cell, lane error and flag streams reach the boundary, each snapshot read
-       in full at ORBIT_LEN 32
+       in full at ORBIT_LEN 32. The first test places the requests up to 126 cycles after
+       the launch and the second from 128 cycles on, so that the two halves run side by side
    * - ``health_boundary``
      - a lane error seen only after the capture's first launch (skew 8) saved with the
        health, playback output equal to the capture's, and live frames cut by the switch to

@@ -1342,7 +1342,7 @@ void test_spy(Env& env) {
 
 // Snapshot requests placed around the first-of-orbit launch, where the cell, lane error and
 // flag streams cross the orbit boundary at different cycles
-void test_snapshot_boundary(Env& env) {
+void test_snapshot_boundary(Env& env, const std::vector<int>& offsets) {
   constexpr uint32_t kOrbitLen = 32;
   constexpr int64_t kOrbitCycles = 11 * kOrbitLen;
   int64_t orbit = -1;
@@ -1364,8 +1364,6 @@ void test_snapshot_boundary(Env& env) {
   env.run(kOrbitCycles * 2);
 
   // Completion cycle of the SNAP_REQ write relative to the crossing-0 launch
-  const int offsets[] = {-6,  -1,  1,   2,   20,  60,  118, 124, 126,
-                         128, 129, 130, 131, 132, 134, 140, 240, 250};
   for (const int offset : offsets) {
     env.apb_wait();
     int64_t boundary = last_x0;
@@ -4933,7 +4931,13 @@ const std::vector<TestCase>& test_cases() {
       {"resync_bc0", 200000, sparse(test_resync)},
       {"apb_access", 50000, test_apb_access},
       {"spy_capture", 200000, sparse(test_spy)},
-      {"snapshot_boundary", 900000, sparse(test_snapshot_boundary)},
+      // The request offsets are split over two tests, so that each half runs in parallel
+      {"snapshot_boundary", 500000,
+       sparse([](Env& e) { test_snapshot_boundary(e, {-6, -1, 1, 2, 20, 60, 118, 124, 126}); })},
+      {"snapshot_boundary_late", 500000,
+       sparse([](Env& e) {
+         test_snapshot_boundary(e, {128, 129, 130, 131, 132, 134, 140, 240, 250});
+       })},
       {"health_boundary", 200000, sparse(test_health_boundary)},
       {"playback_late_header", 300000, sparse(test_playback_late_header)},
       {"halo_source", 400000, sparse(test_halo_source)},
