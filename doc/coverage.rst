@@ -119,14 +119,26 @@ be moved with the code it names.
      - 2
      - ``Held`` is 1 in this design, so ``slot_of`` never takes its arm for a deeper capture
        buffer
+   * - ``rtl/common/tsk_carry_save.sv:17-36``
+     - 6
+     - ``rows_after`` and ``num_levels`` only compute the localparams of the reducer's
+       levels, so they run at elaboration
+   * - ``rtl/jettime/tsk_jettime_mom_add.sv:21-28``
+     - 5
+     - ``field_width`` only gives the widths of localparams and generate loops, so it runs
+       at elaboration
+   * - ``rtl/acc/tsk_acc_lane.sv:110-117``
+     - 5
+     - the same ``field_width`` in the accumulator lane
 
 Results
 -------
 
-The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on a clean
-clone of release 1.2, over the 13 unit testbenches and 49 top-level tests, three of them on
-a chip of four blocks, with every block of those three counted. Every test passed, and the
-run passed.
+The figures below were measured by ``make coverage`` on the final RTL of release 1.3, in a
+run of its own on a clean work tree, over the 13 unit testbenches and 62 top-level tests,
+three of them on a chip of four blocks, with every block of those three counted. Every test
+passed. The report was then made again with the last three exclusions above, which that run
+had shown to be elaboration-only functions, and the figures are those of the second report.
 
 .. list-table::
    :header-rows: 1
@@ -136,23 +148,23 @@ run passed.
      - line points
      - branch points
    * - ``rtl/acc``
-     - 100% (27/27)
-     - 100% (34/34)
+     - 100% (36/36)
+     - 100% (38/38)
    * - ``rtl/classify``
-     - 100% (27/27)
-     - 100% (40/40)
+     - 100% (32/32)
+     - 100% (46/46)
    * - ``rtl/common``
-     - 100% (13/13)
+     - 100% (15/15)
      - 100% (20/20)
    * - ``rtl/ctrl``
-     - 100% (67/67)
-     - 99.4% (167/168)
+     - 100% (72/72)
+     - 99.5% (181/182)
    * - ``rtl/jetfind``
-     - 100% (71/71)
-     - 100% (48/48)
-   * - ``rtl/jettime``
-     - 100% (92/92)
      - 100% (104/104)
+     - 100% (66/66)
+   * - ``rtl/jettime``
+     - 100% (109/109)
+     - 100% (118/118)
    * - ``rtl/monitor``
      - 100% (98/98)
      - 99.4% (157/158)
@@ -160,8 +172,8 @@ run passed.
      - 100% (53/53)
      - 100% (106/106)
    * - ``rtl/sort_out``
-     - 100% (109/109)
-     - 100% (126/126)
+     - 100% (116/116)
+     - 100% (130/130)
    * - ``rtl/tcorr``
      - 100% (26/26)
      - 100% (48/48)
@@ -170,13 +182,13 @@ run passed.
      - 100% (4/4)
    * - ``rtl/weight``
      - 100% (24/24)
-     - 100% (46/46)
+     - 100% (52/52)
    * - ``rtl/xchg``
-     - 100% (10/10)
-     - 100% (12/12)
+     - 100% (13/13)
+     - 100% (16/16)
    * - total
-     - 100% (623/623)
-     - 99.8% (912/914)
+     - 100% (704/704)
+     - 99.8% (982/984)
 
 Two branch points were never hit, and both are kept in the figures because they are real
 logic. They are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits (``skipped_inc`` in
@@ -184,17 +196,16 @@ logic. They are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits (
 24 bits (``read_sum`` in ``tsk_mon_hist``). Neither count can be reached in a simulation of
 practical length.
 
-Every one of the 41 cover points was hit. The 17 points of the halo exchange take each
+Every one of the 47 cover points was hit, the six of the out-of-time veto among them. The 17 points of the halo exchange take each
 lane's source from the strap in force by the rule of the interface specification, so the
 cover file needs nothing from the exchange's package, which the builds of the other units do
 not compile. The 16 corner points are bound into ``tsk_xchg``. The point
 ``c_skew_8_exchange`` is bound into ``tsk_top``, because it needs the receiver's window phase
 as well, so only the top-level tests can reach it.
 
-In that run ``make coverage`` ran beside ``make test`` on an 8-core machine that an
-acceptance run and one equivalence check shared for part of the time, and the whole of
-``.ci/run`` took 16 minutes. The coverage tests took 14
-minutes of it.
+In that run ``make coverage`` shared an 8-core machine with a mutant run, an acceptance run
+and top-level tests in the simulator, at a load of about 11, and its tests took 1,475 s, of
+which 748 s went to the build of the top-level harness with coverage.
 
 Release 1.1 counted only the first block of each chip-level test, because all four blocks
 wrote the same coverage file. Each block now writes a file of its own, and the figures above
