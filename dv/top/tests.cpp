@@ -4156,113 +4156,91 @@ void test_oot_full_window(Env& env) {
   env.check(check.counts.wide >= 60, "E_prev above 65,535 on many jets");
 }
 
-// The specification's example: crossing N−1 leaves 200 at 10,11 (lane 14) and 100 at 10,12
-// (lane 15), and the delayed jet of crossing N at 11,11 gets E_prev 300, or 200 with lane 15
-// masked. OOT_THR 250 tells the two apart. A CRC error masks lane 15 for crossings c to c + 2
-// (RECOVER_COUNT 2), so that crossing c + 3 uses it again after a crossing that had it masked.
-void test_oot_mask_previous(Env& env) {
+// A delayed jet on every odd crossing, with the towers of the even crossing before in its
+// window. CRC errors mask one lane of that window from time to time, in N or in N-1, and the
+// jet's E_prev is checked against OOT_THR 250 in all four cases.
+struct LaneMaskCase {
+  const char* name;
+  int lane;
+  uint32_t crc_crossing;  // crossing modulo 8 whose frame on the lane fails its CRC
+  uint32_t recover;       // RECOVER_COUNT
+  int row, col;           // the delayed jet
+  std::array<std::array<uint32_t, 3>, 2> before;  // row, column and ET in crossing N-1
+  uint32_t e_prev_good, e_prev_masked;
+  bool in_previous;  // the test aims at the lane masked in N-1 only, else in N only
+};
+
+void run_oot_mask(Env& env, const LaneMaskCase& test) {
   constexpr uint32_t kOrbitLen = 64;
-  constexpr int kLane = 15;
+  constexpr uint32_t kThr = 250;
+  const std::string lane = "lane " + std::to_string(test.lane);
   VetoCheck check(env);
   env.edit_frame = [&](LaneFrame& f) {
-    if (f.lane == kLane && f.crossing % 8 == 2) f.words[0] ^= 1u << 24;
+    if (f.lane == test.lane && f.crossing % 8 == test.crc_crossing) f.words[0] ^= 1u << 24;
   };
   env.edit_event = [&](Event& ev, uint32_t crossing) {
     clear_event(ev);
     const Bank& b = env.loaded[env.gen_bank];
     if (crossing % 2) {
-      delayed_tower(ev, b, 11, 11, 400);
+      delayed_tower(ev, b, test.row, test.col, 400);
     } else {
-      ev.et[10][11] = 200;
-      ev.et[10][12] = 100;
+      for (const auto& [row, col, et] : test.before) ev.et[row][col] = et;
     }
     check.launch(ev, crossing);
   };
   std::map<int64_t, bool> masked;
-  std::array<int, 4> cases{};  // lane 15 masked in: neither, N only, N-1 only, both
+  std::array<int, 4> cases{};  // lane masked in: neither, N only, N-1 only, both
   env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
     check.frame(expect, seen);
-    masked[expect.launch] = expect.masked[kLane];
+    masked[expect.launch] = expect.masked[test.lane];
     if (expect.crossing % 2 == 0) return;
     auto before = masked.find(expect.launch - 11);
     if (before == masked.end()) return;
-    const bool now = expect.masked[kLane];
-    const uint32_t want = now || before->second ? 200 : 300;
+    const bool now = expect.masked[test.lane];
+    const uint32_t want = now || before->second ? test.e_prev_masked : test.e_prev_good;
     SeenJet j;
-    const bool found = find_jet(seen, 11, 11, j);
-    const bool veto = want >= 250;
+    const bool found = find_jet(seen, test.row, test.col, j);
+    const bool veto = want >= kThr;
     env.check(found && j.e_prev == want && j.vetoed == veto && j.delayed == !veto,
-              "crossing " + std::to_string(expect.crossing) + " lane 15 masked " +
+              "crossing " + std::to_string(expect.crossing) + " " + lane + " masked " +
                   std::to_string(now) + " before " + std::to_string(before->second) +
                   ": E_prev " + std::to_string(j.e_prev) + " vetoed " + std::to_string(j.vetoed) +
                   ", expected E_prev " + std::to_string(want) + (veto ? " vetoed" : " kept"));
     ++cases[(now ? 1 : 0) + (before->second ? 2 : 0)];
   };
 
-  bring_up_directed(env, kOrbitLen, veto_bank(env, 0, 1, 250, 0));
-  env.apb_write(kRecover, 2);
+  bring_up_directed(env, kOrbitLen, veto_bank(env, 0, 1, kThr, 0));
+  env.apb_write(kRecover, test.recover);
   env.run(11 * 3 * kOrbitLen);
-  finish_veto_test(env, check, "oot_mask_previous");
-  std::printf("oot_mask_previous: delayed jets with lane 15 masked in neither crossing %d, in N "
-              "only %d, in N-1 only %d, in both %d\n",
-              cases[0], cases[1], cases[2], cases[3]);
-  env.check(cases[2] >= 15 && cases[0] >= 30, "jets kept with lane 15 masked in N-1 only, and "
-                                               "vetoed with it good");
-  env.check(check.counts.masked_before >= 15, "windows cut by a lane masked in N-1 only");
+  finish_veto_test(env, check, test.name);
+  std::printf("%s: delayed jets with %s masked in neither crossing %d, in N only %d, in N-1 only "
+              "%d, in both %d\n",
+              test.name, lane.c_str(), cases[0], cases[1], cases[2], cases[3]);
+  const int kept = cases[test.in_previous ? 2 : 1];
+  env.check(kept >= 15 && cases[0] >= 30, "jets kept with " + lane + " masked in " +
+                                              (test.in_previous ? "N-1 only" : "N only") +
+                                              ", and vetoed with it good");
+  if (test.in_previous)
+    env.check(check.counts.masked_before >= 15, "windows cut by a lane masked in N-1 only");
+  else
+    env.check(check.counts.masked_now >= 15, "windows cut by a lane masked in N");
+}
+
+// The specification's example: crossing N−1 leaves 200 at 10,11 (lane 14) and 100 at 10,12
+// (lane 15), and the delayed jet of crossing N at 11,11 gets E_prev 300, or 200 with lane 15
+// masked. OOT_THR 250 tells the two apart. A CRC error masks lane 15 for crossings c to c + 2
+// (RECOVER_COUNT 2), so that crossing c + 3 uses it again after a crossing that had it masked.
+void test_oot_mask_previous(Env& env) {
+  run_oot_mask(env, {"oot_mask_previous", 15, 2, 2, 11, 11, {{{10, 11, 200}, {10, 12, 100}}},
+                     300, 200, true});
 }
 
 // The window of a genuine delayed jet at 11,12 (lane 15) reaches 300 of the crossing before
 // at 10,11 (lane 14), which fails its CRC in crossing N. Only 40 at 10,13 remains, so the jet
 // is kept, while with lane 14 good it is vetoed.
 void test_oot_mask_current(Env& env) {
-  constexpr uint32_t kOrbitLen = 64;
-  constexpr int kLane = 14;
-  VetoCheck check(env);
-  env.edit_frame = [&](LaneFrame& f) {
-    if (f.lane == kLane && f.crossing % 8 == 5) f.words[0] ^= 1u << 24;
-  };
-  env.edit_event = [&](Event& ev, uint32_t crossing) {
-    clear_event(ev);
-    const Bank& b = env.loaded[env.gen_bank];
-    if (crossing % 2) {
-      delayed_tower(ev, b, 11, 12, 400);
-    } else {
-      ev.et[10][11] = 300;
-      ev.et[10][13] = 40;
-    }
-    check.launch(ev, crossing);
-  };
-  std::map<int64_t, bool> masked;
-  std::array<int, 4> cases{};  // lane 14 masked in: neither, N only, N-1 only, both
-  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
-    check.frame(expect, seen);
-    masked[expect.launch] = expect.masked[kLane];
-    if (expect.crossing % 2 == 0) return;
-    auto before = masked.find(expect.launch - 11);
-    if (before == masked.end()) return;
-    const bool now = expect.masked[kLane];
-    const uint32_t want = now || before->second ? 40 : 340;
-    SeenJet j;
-    const bool found = find_jet(seen, 11, 12, j);
-    const bool veto = want >= 250;
-    env.check(found && j.e_prev == want && j.vetoed == veto && j.delayed == !veto,
-              "crossing " + std::to_string(expect.crossing) + " lane 14 masked " +
-                  std::to_string(now) + " before " + std::to_string(before->second) +
-                  ": E_prev " + std::to_string(j.e_prev) + " vetoed " + std::to_string(j.vetoed) +
-                  ", expected E_prev " + std::to_string(want) + (veto ? " vetoed" : " kept"));
-    ++cases[(now ? 1 : 0) + (before->second ? 2 : 0)];
-  };
-
-  bring_up_directed(env, kOrbitLen, veto_bank(env, 0, 1, 250, 0));
-  env.apb_write(kRecover, 1);
-  env.run(11 * 3 * kOrbitLen);
-  finish_veto_test(env, check, "oot_mask_current");
-  std::printf("oot_mask_current: delayed jets with lane 14 masked in neither crossing %d, in N "
-              "only %d, in N-1 only %d, in both %d\n",
-              cases[0], cases[1], cases[2], cases[3]);
-  env.check(cases[1] >= 15 && cases[0] >= 30, "jets kept with lane 14 masked in N only, and "
-                                               "vetoed with it good");
-  env.check(check.counts.masked_now >= 15, "windows cut by a lane masked in N");
+  run_oot_mask(env, {"oot_mask_current", 14, 5, 1, 11, 12, {{{10, 11, 300}, {10, 13, 40}}}, 340,
+                     40, false});
 }
 
 // Both thresholds at 0 veto every late jet of a crossing that uses the crossing before, and
