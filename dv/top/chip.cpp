@@ -458,18 +458,7 @@ ChipEvent Chip::generate(const ChipEvent* previous) {
 
   // Leakage of the jets of the crossing before, as the block's generator gives it
   ev.leakage = previous && s.oot_probability > 0 && rng.chance(s.oot_probability);
-  if (ev.leakage) {
-    for (const Event::JetTruth& source : previous->jets) {
-      if (source.leakage) continue;
-      const double delay = rng.uniform(s.oot_delay_min, s.oot_delay_max);
-      Event::JetTruth jet{source.row, source.col, delay, true};
-      for (const Event::Deposit& d : source.towers) {
-        deposit(d.row, d.col, s.oot_fraction * d.et, vertex_time + delay);
-        jet.towers.push_back({d.row, d.col, s.oot_fraction * d.et});
-      }
-      ev.jets.push_back(std::move(jet));
-    }
-  }
+  if (ev.leakage) add_leakage(rng, s, previous->jets, vertex_time, deposit, ev.jets);
 
   for (int row = 0; row < kChipTowers; ++row)
     for (int col = 0; col < kChipTowers; ++col)

@@ -161,6 +161,20 @@ void draw_vertex_time(Rng& rng, const EventSettings& s, double collision, bool& 
   time = std::clamp(int32_t(std::lround(report)), -2048, 2047);
 }
 
+void add_leakage(Rng& rng, const EventSettings& s, const std::vector<Event::JetTruth>& previous,
+                 double vertex_time, const DepositFn& deposit, std::vector<Event::JetTruth>& jets) {
+  for (const Event::JetTruth& source : previous) {
+    if (source.leakage) continue;
+    const double delay = rng.uniform(s.oot_delay_min, s.oot_delay_max);
+    Event::JetTruth jet{source.row, source.col, delay, true};
+    for (const Event::Deposit& d : source.towers) {
+      deposit(d.row, d.col, s.oot_fraction * d.et, vertex_time + delay);
+      jet.towers.push_back({d.row, d.col, s.oot_fraction * d.et});
+    }
+    jets.push_back(std::move(jet));
+  }
+}
+
 Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const Event* previous,
                      bool empty) {
   Event ev;
@@ -218,18 +232,7 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const E
     ev.previous_jets = previous->jets;
     ev.leakage = s.oot_probability > 0 && rng.chance(s.oot_probability);
   }
-  if (ev.leakage) {
-    for (const Event::JetTruth& source : previous->jets) {
-      if (source.leakage) continue;
-      const double delay = rng.uniform(s.oot_delay_min, s.oot_delay_max);
-      Event::JetTruth jet{source.row, source.col, delay, true};
-      for (const Event::Deposit& d : source.towers) {
-        deposit(d.row, d.col, s.oot_fraction * d.et, vertex_time + delay);
-        jet.towers.push_back({d.row, d.col, s.oot_fraction * d.et});
-      }
-      ev.jets.push_back(std::move(jet));
-    }
-  }
+  if (ev.leakage) add_leakage(rng, s, previous->jets, vertex_time, deposit, ev.jets);
 
   for (int row = 0; row < kRows; ++row)
     for (int col = 0; col < kCols; ++col)

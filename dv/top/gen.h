@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <random>
 #include <vector>
 
@@ -159,6 +160,16 @@ void draw_vertex_time(Rng& rng, const EventSettings& settings, double collision,
 // Raw time that the bank corrects to the given true time
 int32_t raw_time(const Bank& bank, int lane, int tower, int depth, uint32_t energy, uint32_t zbin,
                  int32_t true_time);
+
+// Adds ET to a tower of a crossing's map, at the given time
+using DepositFn = std::function<void(int row, int col, double et, double time)>;
+
+// Leakage into the crossing whose collision is at vertex_time: oot_fraction of the towers of
+// every collision jet of the crossing before, late by a delay drawn per jet. Leakage jets do
+// not leak again.
+void add_leakage(Rng& rng, const EventSettings& settings,
+                 const std::vector<Event::JetTruth>& previous, double vertex_time,
+                 const DepositFn& deposit, std::vector<Event::JetTruth>& jets);
 
 // previous is the event of the crossing launched just before, or null. An empty crossing has
 // no collision and carries only leakage.
