@@ -148,24 +148,25 @@ static void check_timing() {
   }
 }
 
+static void set_tower(std::array<Frame, kLanes>& frames, int row, int col, uint32_t et) {
+  const int lane = 6 * (row / 4) + col / 4, tower = 4 * (row % 4) + col % 4;
+  const int bit = 10 * tower;
+  Frame& f = frames[lane];
+  f[1 + bit / 32] &= ~uint32_t(0x3FFull << (bit % 32));
+  f[1 + bit / 32] |= uint32_t(uint64_t(et) << (bit % 32));
+  if (bit % 32 > 22) {
+    f[2 + bit / 32] &= ~uint32_t(0x3FF >> (32 - bit % 32));
+    f[2 + bit / 32] |= et >> (32 - bit % 32);
+  }
+}
+
 static void check_physics() {
   Bank bank;
   std::array<bool, kLanes> masked{};
   std::array<Frame, kLanes> frames{};
-  auto set_et = [&](int row, int col, uint32_t et) {
-    const int lane = 6 * (row / 4) + col / 4, tower = 4 * (row % 4) + col % 4;
-    const int bit = 10 * tower;
-    Frame& f = frames[lane];
-    f[1 + bit / 32] &= ~uint32_t(0x3FFull << (bit % 32));
-    f[1 + bit / 32] |= uint32_t(uint64_t(et) << (bit % 32));
-    if (bit % 32 > 22) {
-      f[2 + bit / 32] &= ~uint32_t(0x3FF >> (32 - bit % 32));
-      f[2 + bit / 32] |= et >> (32 - bit % 32);
-    }
-  };
 
   // Tower field example: lane 7 tower 6 is row 5, column 6
-  set_et(5, 6, 321);
+  set_tower(frames, 5, 6, 321);
   Physics p = run_physics(bank, masked, frames, 0, 0);
   expect(p.et[5][6] == 321, "lane 7 tower 6 is row 5 column 6");
   expect((frames[7][1] >> 0) == 0 && ((frames[7][2] >> 28) & 0xF) == (321 & 0xF),
@@ -175,7 +176,7 @@ static void check_physics() {
   frames = {};
   bank.seed_thr = 10;
   for (int r = 8; r < 10; ++r)
-    for (int c = 8; c < 11; ++c) set_et(r, c, 50);
+    for (int c = 8; c < 11; ++c) set_tower(frames, r, c, 50);
   p = run_physics(bank, masked, frames, 0, 0);
   expect(p.seeds.size() == 1 && p.seeds[0] == 24 * 8 + 8, "plateau seed at its first tower");
   expect(p.jets.size() == 1 && p.jets[0].et == 200, "plateau jet ET");
@@ -184,9 +185,9 @@ static void check_physics() {
   frames = {};
   bank.pu_en = 1;
   bank.seed_thr = 100;
-  set_et(6, 0, 7);
-  set_et(6, 1, 8);
-  set_et(6, 23, 200);
+  set_tower(frames, 6, 0, 7);
+  set_tower(frames, 6, 1, 8);
+  set_tower(frames, 6, 23, 200);
   p = run_physics(bank, masked, frames, 0, 0);
   expect(p.et_sub[6][1] == 8 - 15 / 23 && p.et_sub[6][23] == 200, "rho floors");
   masked[7] = masked[8] = masked[9] = masked[10] = true;
@@ -485,18 +486,6 @@ static void check_exchange() {
                                                    ": " + std::to_string(out[n].kinds[1]));
   }
   expect(!out[1].masked[0] && !out[2].masked[0] && out[3].masked[0], "lane 0 masks");
-}
-
-static void set_tower(std::array<Frame, kLanes>& frames, int row, int col, uint32_t et) {
-  const int lane = 6 * (row / 4) + col / 4, tower = 4 * (row % 4) + col % 4;
-  const int bit = 10 * tower;
-  Frame& f = frames[lane];
-  f[1 + bit / 32] &= ~uint32_t(0x3FFull << (bit % 32));
-  f[1 + bit / 32] |= uint32_t(uint64_t(et) << (bit % 32));
-  if (bit % 32 > 22) {
-    f[2 + bit / 32] &= ~uint32_t(0x3FF >> (32 - bit % 32));
-    f[2 + bit / 32] |= et >> (32 - bit % 32);
-  }
 }
 
 static void add_cell(std::array<Frame, kLanes>& frames, int row, int col, uint32_t energy,
