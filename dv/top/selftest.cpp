@@ -259,6 +259,49 @@ static void check_event_time() {
          "entry with a valid time");
 }
 
+// APB master of the port-level runs: the accesses one after the other from cycle 4. An address
+// with bit 0 set is a read, whose data goes to reads, or 0xDEAD0000 on PSLVERR.
+class PortApb {
+ public:
+  explicit PortApb(const std::vector<std::pair<uint32_t, uint32_t>>& accesses)
+      : accesses_(accesses) {}
+
+  // One cycle of the model with the next access added to in, its frames moved to out
+  void step(Model& m, PortsIn& in, int64_t cycle, std::vector<OutFrame>& out) {
+    if (next_ < accesses_.size() && cycle > 3) {
+      const bool read = accesses_[next_].first & 1;
+      in.psel = true;
+      in.penable = phase_ == 1;
+      in.pwrite = !read;
+      in.paddr = accesses_[next_].first & ~3u;
+      in.pwdata = accesses_[next_].second;
+      in.pstrb = 0xF;
+    }
+    const ApbOut apb = m.respond(in);
+    m.step(in, apb);
+    if (in.psel) {
+      if (phase_ == 0) {
+        phase_ = 1;
+      } else if (apb.pready) {
+        if (!in.pwrite) reads.push_back(apb.pslverr ? 0xDEAD0000u : apb.prdata);
+        phase_ = 0;
+        ++next_;
+      }
+    }
+    while (!m.expected.empty()) {
+      out.push_back(m.expected.front());
+      m.expected.pop_front();
+    }
+  }
+
+  std::vector<uint32_t> reads;
+
+ private:
+  const std::vector<std::pair<uint32_t, uint32_t>>& accesses_;
+  size_t next_ = 0;
+  int phase_ = 0;
+};
+
 // Vertex words and the two banked parameters through the model's ports
 static void check_vertex_ports() {
   Model m(240, 32);
@@ -291,35 +334,13 @@ static void check_vertex_ports() {
   // Register writes before synchronization reach both banks
   const std::vector<std::pair<uint32_t, uint32_t>> writes = {
       {addr::kVtxTimeEn, 0xFFFFFFFF}, {addr::kVtxTOffset, 0xFFFF0064}, {addr::kT0, 0x0123}};
-  size_t next = 0;
-  int phase = 0;
+  PortApb apb(writes);
   std::vector<OutFrame> out;
   for (int64_t k = 1; k < 500; ++k) {
     PortsIn in = words[k];
     in.rst_n = true;
     in.bc0 = k == t0;
-    if (next < writes.size() && k > 3) {
-      in.psel = true;
-      in.penable = phase == 1;
-      in.pwrite = true;
-      in.paddr = writes[next].first;
-      in.pwdata = writes[next].second;
-      in.pstrb = 0xF;
-    }
-    const ApbOut apb = m.respond(in);
-    m.step(in, apb);
-    if (in.psel) {
-      if (phase == 0) {
-        phase = 1;
-      } else if (apb.pready) {
-        phase = 0;
-        ++next;
-      }
-    }
-    while (!m.expected.empty()) {
-      out.push_back(m.expected.front());
-      m.expected.pop_front();
-    }
+    apb.step(m, in, k, out);
   }
   expect(m.errors.empty(), "no model complaint with vertex times");
   expect(m.bank(0).vtx_time_en == 1 && m.bank(1).vtx_t_offset == 0x64,
@@ -643,8 +664,7 @@ static void run_ports(PortRun& run) {
       for (int i = 0; i < kWords; ++i) words[t0 + 11 * n + i][lane] = {i == 0 ? 2 : 1, f[i]};
     }
   }
-  size_t next = 0;
-  int phase = 0;
+  PortApb apb(run.writes);
   const int64_t end = t0 + 11 * run.crossings + 300;
   for (int64_t k = 1; k < end; ++k) {
     PortsIn in;
@@ -657,31 +677,9 @@ static void run_ports(PortRun& run) {
       if (flag == 2) in.lane_sof |= uint64_t(1) << lane;
       in.lane_data[lane] = hit->second[lane].second;
     }
-    if (next < run.writes.size() && k > 3) {
-      const bool read = run.writes[next].first & 1;
-      in.psel = true;
-      in.penable = phase == 1;
-      in.pwrite = !read;
-      in.paddr = run.writes[next].first & ~3u;
-      in.pwdata = run.writes[next].second;
-      in.pstrb = 0xF;
-    }
-    const ApbOut apb = m.respond(in);
-    m.step(in, apb);
-    if (in.psel) {
-      if (phase == 0) {
-        phase = 1;
-      } else if (apb.pready) {
-        if (!in.pwrite) run.reads.push_back(apb.pslverr ? 0xDEAD0000u : apb.prdata);
-        phase = 0;
-        ++next;
-      }
-    }
-    while (!m.expected.empty()) {
-      run.out.push_back(m.expected.front());
-      m.expected.pop_front();
-    }
+    apb.step(m, in, k, run.out);
   }
+  run.reads = apb.reads;
   run.monitor = m.monitor();
   run.errors = m.errors;
 }
