@@ -2455,6 +2455,17 @@ void print_stats(const char* test, const BurstStats& s) {
   std::printf("\n");
 }
 
+// Run a burst whose first setup phase is edge 3, counting the first rising edge with rst_ni high
+// as edge 1. ERR reads 0 after reset.
+void run_from_edge_3(Env& env, Burst& b, const std::string& name) {
+  const int64_t edge_3 = env.cycle + 3;
+  b.err4 = 0;
+  b.run(name, 2);
+  env.check(b.setup(0) == edge_3, name + ": first setup phase in cycle " +
+                                      std::to_string(b.setup(0)) + ", edge 3 is cycle " +
+                                      std::to_string(edge_3));
+}
+
 // Arm a commit just after a crossing-0 launch and return the launch that will swap the banks
 int64_t arm_commit(Env& env, BurstStats& stats, uint32_t status) {
   env.run_until([&] { return env.model.last_x0_launch() == env.model.cycle(); },
@@ -2673,17 +2684,6 @@ void test_apb_after_reset(Env& env) {
   const uint32_t weight = kWeight + 4 * local.uniform(0, kWeightEntries - 1);
   const uint32_t offset_value = local.bits() & 0xFFFF, weight_value = local.bits() & 0xFFFF;
 
-  // Run a burst whose first setup phase is edge 3, counting the first rising edge with rst_ni
-  // high as edge 1. ERR reads 0 after reset.
-  auto from_edge_3 = [&](Burst& b, const std::string& name) {
-    const int64_t edge_3 = env.cycle + 3;
-    b.err4 = 0;
-    b.run(name, 2);
-    env.check(b.setup(0) == edge_3, name + ": first setup phase in cycle " +
-                                        std::to_string(b.setup(0)) + ", edge 3 is cycle " +
-                                        std::to_string(edge_3));
-  };
-
   env.reset();
   {
     Burst b(env, stats);
@@ -2698,7 +2698,7 @@ void test_apb_after_reset(Env& env) {
     b.read_any(kErr);
     b.write(kErr, 0x10);
     b.read_any(kErr);
-    from_edge_3(b, "read at edge 3");
+    run_from_edge_3(env, b, "read at edge 3");
   }
 
   env.reset(1);
@@ -2708,7 +2708,7 @@ void test_apb_after_reset(Env& env) {
     b.read(kIrqEn, 0x15);
     b.read(kOrbitLen, 3564);
     b.read(offset, offset_value);
-    from_edge_3(b, "register write at edge 3");
+    run_from_edge_3(env, b, "register write at edge 3");
   }
 
   env.reset(3);
@@ -2718,7 +2718,7 @@ void test_apb_after_reset(Env& env) {
     b.read(kTMax, 100);
     b.read(kSeedThr, 0);
     b.read(kIrqEn, 0);
-    from_edge_3(b, "banked write at edge 3");
+    run_from_edge_3(env, b, "banked write at edge 3");
   }
 
   env.reset();
@@ -2728,7 +2728,7 @@ void test_apb_after_reset(Env& env) {
     b.read(weight, weight_value);
     b.read(offset, offset_value);
     b.read(kTMax, 4096);
-    from_edge_3(b, "LUT write at edge 3");
+    run_from_edge_3(env, b, "LUT write at edge 3");
   }
 
   env.reset();
@@ -2736,7 +2736,7 @@ void test_apb_after_reset(Env& env) {
     Burst b(env, stats);
     b.read(offset, offset_value);
     b.read(weight, weight_value);
-    from_edge_3(b, "LUT read at edge 3");
+    run_from_edge_3(env, b, "LUT read at edge 3");
   }
 
   env.reset();
@@ -2745,7 +2745,7 @@ void test_apb_after_reset(Env& env) {
     b.bad_write(kId, 1);
     b.read_any(kErr);
     b.read(kId, 0x54534B31);
-    from_edge_3(b, "PSLVERR at edge 3");
+    run_from_edge_3(env, b, "PSLVERR at edge 3");
   }
 
   // Reset falling between the setup edge and the access edge
@@ -2757,7 +2757,7 @@ void test_apb_after_reset(Env& env) {
     Burst b(env, stats);
     b.read(kIrqEn, 0);
     b.read(offset, offset_value);
-    from_edge_3(b, "after reset in the access phase of " + hex_of(a));
+    run_from_edge_3(env, b, "after reset in the access phase of " + hex_of(a));
   }
 
   // Reset in the wait states of a LUT read, after its request has left
@@ -2774,7 +2774,7 @@ void test_apb_after_reset(Env& env) {
     b.write(offset, offset_value ^ 1);
     b.read(offset, offset_value ^ 1);
     b.write(offset, offset_value);
-    from_edge_3(b, "after reset in the wait states of a LUT read");
+    run_from_edge_3(env, b, "after reset in the wait states of a LUT read");
   }
 
   // Reset during held writes, the first at a random point of the hold and the second just
@@ -2802,7 +2802,7 @@ void test_apb_after_reset(Env& env) {
     b.write(a, other);
     b.read(a, other & field_mask(a));
     b.read(kOrbitLen, 3564);
-    from_edge_3(b, "after reset in a held write to " + hex_of(a));
+    run_from_edge_3(env, b, "after reset in a held write to " + hex_of(a));
     env.apb_write(offset, offset_value);
   }
   print_stats("apb_after_reset", stats);
@@ -4614,14 +4614,6 @@ void test_oot_reset_traffic(Env& env) {
 // Accesses to the veto registers and SNAP_VETOED whose setup phase is edge 3 after reset
 void test_oot_apb_after_reset(Env& env) {
   BurstStats stats;
-  auto from_edge_3 = [&](Burst& b, const std::string& name) {
-    const int64_t edge_3 = env.cycle + 3;
-    b.err4 = 0;
-    b.run(name, 2);
-    env.check(b.setup(0) == edge_3, name + ": first setup phase in cycle " +
-                                        std::to_string(b.setup(0)) + ", edge 3 is cycle " +
-                                        std::to_string(edge_3));
-  };
 
   env.reset();
   {
@@ -4631,7 +4623,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.read(kOotFrac, 0);
     b.write(kOotThr, 0x1FFFF);
     b.read(kOotThr, 0x1FFFF);
-    from_edge_3(b, "OOT_EN read at edge 3");
+    run_from_edge_3(env, b, "OOT_EN read at edge 3");
   }
 
   env.reset(1);
@@ -4641,7 +4633,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.read(kOotEn, 1);
     b.read(kOotThr, 0);
     b.read(kVersion, kVersionValue);
-    from_edge_3(b, "OOT_EN write at edge 3");
+    run_from_edge_3(env, b, "OOT_EN write at edge 3");
   }
 
   env.reset(3);
@@ -4652,7 +4644,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.write(kOotFrac, 1023);
     b.read(kOotFrac, 1023);
     b.read(kOotEn, 0);
-    from_edge_3(b, "OOT_THR write at edge 3");
+    run_from_edge_3(env, b, "OOT_THR write at edge 3");
   }
 
   env.reset();
@@ -4661,7 +4653,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.write(kOotFrac, 0xFFFFFD55);
     b.read(kOotFrac, 0x155);
     b.read(kOotThr, 0);
-    from_edge_3(b, "OOT_FRAC write at edge 3");
+    run_from_edge_3(env, b, "OOT_FRAC write at edge 3");
   }
 
   env.reset();
@@ -4671,7 +4663,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.read_any(kErr);
     b.bad_write(kSnapVetoed, 1);
     b.read(kOotFrac, 0);
-    from_edge_3(b, "SNAP_VETOED read at edge 3");
+    run_from_edge_3(env, b, "SNAP_VETOED read at edge 3");
   }
 
   env.reset();
@@ -4680,7 +4672,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.bad_write(kSnapVetoed, 0);
     b.read_any(kErr);
     b.read(kOotEn, 0);
-    from_edge_3(b, "SNAP_VETOED write at edge 3");
+    run_from_edge_3(env, b, "SNAP_VETOED write at edge 3");
   }
 
   // Reset falling between the setup and access edges of a write to each register
@@ -4693,7 +4685,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.read(a, 0);
     b.write(a, field_mask(a));
     b.read(a, field_mask(a));
-    from_edge_3(b, "after reset in the access phase of a write to " + hex_of(a));
+    run_from_edge_3(env, b, "after reset in the access phase of a write to " + hex_of(a));
   }
 
   // Reset during a held write to OOT_THR, which must not land
@@ -4713,7 +4705,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.read(kStatus, 0);
     b.write(kOotThr, 0x0AAAA);
     b.read(kOotThr, 0x0AAAA);
-    from_edge_3(b, "after reset in a held write to OOT_THR");
+    run_from_edge_3(env, b, "after reset in a held write to OOT_THR");
   }
   print_stats("oot_apb_after_reset", stats);
 }
