@@ -2479,6 +2479,18 @@ int64_t arm_commit(Env& env, BurstStats& stats, uint32_t status) {
   return swap;
 }
 
+// Synchronize at ORBIT_LEN 32 and commit a bank swap, stopping one cycle after the swap,
+// whose cycle is returned
+int64_t swap_after_sync(Env& env, BurstStats& stats) {
+  env.run(2);
+  env.apb_write(kOrbitLen, 32);
+  env.bc0_at(env.cycle + 5);
+  env.run_until([&] { return env.model.synced(); }, 100, "synchronization");
+  const int64_t swap = arm_commit(env, stats, 0x1);
+  env.run(swap + 1 - env.cycle);
+  return swap;
+}
+
 void test_apb_back_to_back(Env& env) {
   BurstStats stats;
   Rng local(env.rng.bits());
@@ -2781,12 +2793,7 @@ void test_apb_after_reset(Env& env) {
   // before its end
   const uint32_t other = (offset_value ^ 0x5A5A) & 0xFFFF;
   for (int round = 0; round < 2; ++round) {
-    env.run(2);
-    env.apb_write(kOrbitLen, 32);
-    env.bc0_at(env.cycle + 5);
-    env.run_until([&] { return env.model.synced(); }, 100, "synchronization");
-    const int64_t swap = arm_commit(env, stats, 0x1);
-    env.run(swap + 1 - env.cycle);
+    const int64_t swap = swap_after_sync(env, stats);
     const uint32_t a = round == 0 ? offset : uint32_t(kSeedThr);
     auto held = env.apb_post(true, a, other, 0xF, 0);
     const int64_t fall =
@@ -4689,12 +4696,7 @@ void test_oot_apb_after_reset(Env& env) {
   }
 
   // Reset during a held write to OOT_THR, which must not land
-  env.run(2);
-  env.apb_write(kOrbitLen, 32);
-  env.bc0_at(env.cycle + 5);
-  env.run_until([&] { return env.model.synced(); }, 100, "synchronization");
-  const int64_t swap = arm_commit(env, stats, 0x1);
-  env.run(swap + 1 - env.cycle);
+  const int64_t swap = swap_after_sync(env, stats);
   auto held = env.apb_post(true, kOotThr, 0x15555, 0xF, 0);
   env.run(swap + OUT_LATENCY / 2 - env.cycle);
   env.check(held->setup == swap + 2 && !held->done, "write to OOT_THR held after the swap");
