@@ -444,16 +444,7 @@ ChipEvent Chip::generate(const ChipEvent* previous) {
       if (axis != 0) col = axis == 2 ? rng.uniform(settings.jet_band_low, settings.jet_band_high)
                                      : band;
     }
-    const double total = 40 + rng.exponential(150);
-    Event::JetTruth jet{row, col, t - vertex_time};
-    for (int dr = -2; dr <= 2; ++dr)
-      for (int dc = -2; dc <= 2; ++dc) {
-        const double share = std::exp(-0.9 * (dr * dr + dc * dc));
-        const double et = total * share * 0.32 * (0.8 + 0.4 * rng.real());
-        deposit(row + dr, col + dc, et, t);
-        jet.towers.push_back({row + dr, col + dc, et});
-      }
-    ev.jets.push_back(std::move(jet));
+    ev.jets.push_back(add_jet(rng, row, col, t, t - vertex_time, deposit));
   }
 
   // Leakage of the jets of the crossing before, as the block's generator gives it

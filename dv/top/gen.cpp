@@ -161,6 +161,20 @@ void draw_vertex_time(Rng& rng, const EventSettings& s, double collision, bool& 
   time = std::clamp(int32_t(std::lround(report)), -2048, 2047);
 }
 
+Event::JetTruth add_jet(Rng& rng, int row, int col, double time, double delay,
+                        const DepositFn& deposit) {
+  Event::JetTruth jet{row, col, delay};
+  const double total = 40 + rng.exponential(150);
+  for (int dr = -2; dr <= 2; ++dr)
+    for (int dc = -2; dc <= 2; ++dc) {
+      const double share = std::exp(-0.9 * (dr * dr + dc * dc));
+      const double et = total * share * 0.32 * (0.8 + 0.4 * rng.real());
+      deposit(row + dr, col + dc, et, time);
+      jet.towers.push_back({row + dr, col + dc, et});
+    }
+  return jet;
+}
+
 void add_leakage(Rng& rng, const EventSettings& s, const std::vector<Event::JetTruth>& previous,
                  double vertex_time, const DepositFn& deposit, std::vector<Event::JetTruth>& jets) {
   for (const Event::JetTruth& source : previous) {
@@ -214,16 +228,7 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const E
     const double t = vertex_time + delay;
     const int row = rng.uniform(2, kRows - 3);
     const int col = rng.uniform(2, kCols - 3);
-    Event::JetTruth jet{row, col, delay};
-    const double total = 40 + rng.exponential(150);
-    for (int dr = -2; dr <= 2; ++dr)
-      for (int dc = -2; dc <= 2; ++dc) {
-        const double share = std::exp(-0.9 * (dr * dr + dc * dc));
-        const double et = total * share * 0.32 * (0.8 + 0.4 * rng.real());
-        deposit(row + dr, col + dc, et, t);
-        jet.towers.push_back({row + dr, col + dc, et});
-      }
-    ev.jets.push_back(std::move(jet));
+    ev.jets.push_back(add_jet(rng, row, col, t, delay, deposit));
   }
 
   // Leakage of the crossing before. Leakage jets themselves do not leak again.

@@ -164,6 +164,10 @@ int32_t raw_time(const Bank& bank, int lane, int tower, int depth, uint32_t ener
 // Adds ET to a tower of a crossing's map, at the given time
 using DepositFn = std::function<void(int row, int col, double et, double time)>;
 
+// A jet of 5 × 5 towers around row, col, deposited at the given time, and its truth
+Event::JetTruth add_jet(Rng& rng, int row, int col, double time, double delay,
+                        const DepositFn& deposit);
+
 // Leakage into the crossing whose collision is at vertex_time: oot_fraction of the towers of
 // every collision jet of the crossing before, late by a delay drawn per jet. Leakage jets do
 // not leak again.
