@@ -161,6 +161,34 @@ void draw_vertex_time(Rng& rng, const EventSettings& s, double collision, bool& 
   time = std::clamp(int32_t(std::lround(report)), -2048, 2047);
 }
 
+Event::JetTruth add_jet(Rng& rng, int row, int col, double time, double delay,
+                        const DepositFn& deposit) {
+  Event::JetTruth jet{row, col, delay};
+  const double total = 40 + rng.exponential(150);
+  for (int dr = -2; dr <= 2; ++dr)
+    for (int dc = -2; dc <= 2; ++dc) {
+      const double share = std::exp(-0.9 * (dr * dr + dc * dc));
+      const double et = total * share * 0.32 * (0.8 + 0.4 * rng.real());
+      deposit(row + dr, col + dc, et, time);
+      jet.towers.push_back({row + dr, col + dc, et});
+    }
+  return jet;
+}
+
+void add_leakage(Rng& rng, const EventSettings& s, const std::vector<Event::JetTruth>& previous,
+                 double vertex_time, const DepositFn& deposit, std::vector<Event::JetTruth>& jets) {
+  for (const Event::JetTruth& source : previous) {
+    if (source.leakage) continue;
+    const double delay = rng.uniform(s.oot_delay_min, s.oot_delay_max);
+    Event::JetTruth jet{source.row, source.col, delay, true};
+    for (const Event::Deposit& d : source.towers) {
+      deposit(d.row, d.col, s.oot_fraction * d.et, vertex_time + delay);
+      jet.towers.push_back({d.row, d.col, s.oot_fraction * d.et});
+    }
+    jets.push_back(std::move(jet));
+  }
+}
+
 Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const Event* previous,
                      bool empty) {
   Event ev;
@@ -200,16 +228,7 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const E
     const double t = vertex_time + delay;
     const int row = rng.uniform(2, kRows - 3);
     const int col = rng.uniform(2, kCols - 3);
-    Event::JetTruth jet{row, col, delay};
-    const double total = 40 + rng.exponential(150);
-    for (int dr = -2; dr <= 2; ++dr)
-      for (int dc = -2; dc <= 2; ++dc) {
-        const double share = std::exp(-0.9 * (dr * dr + dc * dc));
-        const double et = total * share * 0.32 * (0.8 + 0.4 * rng.real());
-        deposit(row + dr, col + dc, et, t);
-        jet.towers.push_back({row + dr, col + dc, et});
-      }
-    ev.jets.push_back(std::move(jet));
+    ev.jets.push_back(add_jet(rng, row, col, t, delay, deposit));
   }
 
   // Leakage of the crossing before. Leakage jets themselves do not leak again.
@@ -218,18 +237,7 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const E
     ev.previous_jets = previous->jets;
     ev.leakage = s.oot_probability > 0 && rng.chance(s.oot_probability);
   }
-  if (ev.leakage) {
-    for (const Event::JetTruth& source : previous->jets) {
-      if (source.leakage) continue;
-      const double delay = rng.uniform(s.oot_delay_min, s.oot_delay_max);
-      Event::JetTruth jet{source.row, source.col, delay, true};
-      for (const Event::Deposit& d : source.towers) {
-        deposit(d.row, d.col, s.oot_fraction * d.et, vertex_time + delay);
-        jet.towers.push_back({d.row, d.col, s.oot_fraction * d.et});
-      }
-      ev.jets.push_back(std::move(jet));
-    }
-  }
+  if (ev.leakage) add_leakage(rng, s, previous->jets, vertex_time, deposit, ev.jets);
 
   for (int row = 0; row < kRows; ++row)
     for (int col = 0; col < kCols; ++col)

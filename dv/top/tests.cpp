@@ -2453,6 +2453,17 @@ void print_stats(const char* test, const BurstStats& s) {
   std::printf("\n");
 }
 
+// Run a burst whose first setup phase is edge 3, counting the first rising edge with rst_ni high
+// as edge 1. ERR reads 0 after reset.
+void run_from_edge_3(Env& env, Burst& b, const std::string& name) {
+  const int64_t edge_3 = env.cycle + 3;
+  b.err4 = 0;
+  b.run(name, 2);
+  env.check(b.setup(0) == edge_3, name + ": first setup phase in cycle " +
+                                      std::to_string(b.setup(0)) + ", edge 3 is cycle " +
+                                      std::to_string(edge_3));
+}
+
 // Arm a commit just after a crossing-0 launch and return the launch that will swap the banks
 int64_t arm_commit(Env& env, BurstStats& stats, uint32_t status) {
   env.run_until([&] { return env.model.last_x0_launch() == env.model.cycle(); },
@@ -2463,6 +2474,18 @@ int64_t arm_commit(Env& env, BurstStats& stats, uint32_t status) {
   b.read(kCtrl, 1, 1);
   b.read(kStatus, status | 0x2, 0x1F);
   b.run("commit");
+  return swap;
+}
+
+// Synchronize at ORBIT_LEN 32 and commit a bank swap, stopping one cycle after the swap,
+// whose cycle is returned
+int64_t swap_after_sync(Env& env, BurstStats& stats) {
+  env.run(2);
+  env.apb_write(kOrbitLen, 32);
+  env.bc0_at(env.cycle + 5);
+  env.run_until([&] { return env.model.synced(); }, 100, "synchronization");
+  const int64_t swap = arm_commit(env, stats, 0x1);
+  env.run(swap + 1 - env.cycle);
   return swap;
 }
 
@@ -2671,17 +2694,6 @@ void test_apb_after_reset(Env& env) {
   const uint32_t weight = kWeight + 4 * local.uniform(0, kWeightEntries - 1);
   const uint32_t offset_value = local.bits() & 0xFFFF, weight_value = local.bits() & 0xFFFF;
 
-  // Run a burst whose first setup phase is edge 3, counting the first rising edge with rst_ni
-  // high as edge 1. ERR reads 0 after reset.
-  auto from_edge_3 = [&](Burst& b, const std::string& name) {
-    const int64_t edge_3 = env.cycle + 3;
-    b.err4 = 0;
-    b.run(name, 2);
-    env.check(b.setup(0) == edge_3, name + ": first setup phase in cycle " +
-                                        std::to_string(b.setup(0)) + ", edge 3 is cycle " +
-                                        std::to_string(edge_3));
-  };
-
   env.reset();
   {
     Burst b(env, stats);
@@ -2696,7 +2708,7 @@ void test_apb_after_reset(Env& env) {
     b.read_any(kErr);
     b.write(kErr, 0x10);
     b.read_any(kErr);
-    from_edge_3(b, "read at edge 3");
+    run_from_edge_3(env, b, "read at edge 3");
   }
 
   env.reset(1);
@@ -2706,7 +2718,7 @@ void test_apb_after_reset(Env& env) {
     b.read(kIrqEn, 0x15);
     b.read(kOrbitLen, 3564);
     b.read(offset, offset_value);
-    from_edge_3(b, "register write at edge 3");
+    run_from_edge_3(env, b, "register write at edge 3");
   }
 
   env.reset(3);
@@ -2716,7 +2728,7 @@ void test_apb_after_reset(Env& env) {
     b.read(kTMax, 100);
     b.read(kSeedThr, 0);
     b.read(kIrqEn, 0);
-    from_edge_3(b, "banked write at edge 3");
+    run_from_edge_3(env, b, "banked write at edge 3");
   }
 
   env.reset();
@@ -2726,7 +2738,7 @@ void test_apb_after_reset(Env& env) {
     b.read(weight, weight_value);
     b.read(offset, offset_value);
     b.read(kTMax, 4096);
-    from_edge_3(b, "LUT write at edge 3");
+    run_from_edge_3(env, b, "LUT write at edge 3");
   }
 
   env.reset();
@@ -2734,7 +2746,7 @@ void test_apb_after_reset(Env& env) {
     Burst b(env, stats);
     b.read(offset, offset_value);
     b.read(weight, weight_value);
-    from_edge_3(b, "LUT read at edge 3");
+    run_from_edge_3(env, b, "LUT read at edge 3");
   }
 
   env.reset();
@@ -2743,7 +2755,7 @@ void test_apb_after_reset(Env& env) {
     b.bad_write(kId, 1);
     b.read_any(kErr);
     b.read(kId, 0x54534B31);
-    from_edge_3(b, "PSLVERR at edge 3");
+    run_from_edge_3(env, b, "PSLVERR at edge 3");
   }
 
   // Reset falling between the setup edge and the access edge
@@ -2755,7 +2767,7 @@ void test_apb_after_reset(Env& env) {
     Burst b(env, stats);
     b.read(kIrqEn, 0);
     b.read(offset, offset_value);
-    from_edge_3(b, "after reset in the access phase of " + hex_of(a));
+    run_from_edge_3(env, b, "after reset in the access phase of " + hex_of(a));
   }
 
   // Reset in the wait states of a LUT read, after its request has left
@@ -2772,19 +2784,14 @@ void test_apb_after_reset(Env& env) {
     b.write(offset, offset_value ^ 1);
     b.read(offset, offset_value ^ 1);
     b.write(offset, offset_value);
-    from_edge_3(b, "after reset in the wait states of a LUT read");
+    run_from_edge_3(env, b, "after reset in the wait states of a LUT read");
   }
 
   // Reset during held writes, the first at a random point of the hold and the second just
   // before its end
   const uint32_t other = (offset_value ^ 0x5A5A) & 0xFFFF;
   for (int round = 0; round < 2; ++round) {
-    env.run(2);
-    env.apb_write(kOrbitLen, 32);
-    env.bc0_at(env.cycle + 5);
-    env.run_until([&] { return env.model.synced(); }, 100, "synchronization");
-    const int64_t swap = arm_commit(env, stats, 0x1);
-    env.run(swap + 1 - env.cycle);
+    const int64_t swap = swap_after_sync(env, stats);
     const uint32_t a = round == 0 ? offset : uint32_t(kSeedThr);
     auto held = env.apb_post(true, a, other, 0xF, 0);
     const int64_t fall =
@@ -2800,7 +2807,7 @@ void test_apb_after_reset(Env& env) {
     b.write(a, other);
     b.read(a, other & field_mask(a));
     b.read(kOrbitLen, 3564);
-    from_edge_3(b, "after reset in a held write to " + hex_of(a));
+    run_from_edge_3(env, b, "after reset in a held write to " + hex_of(a));
     env.apb_write(offset, offset_value);
   }
   print_stats("apb_after_reset", stats);
@@ -4154,113 +4161,91 @@ void test_oot_full_window(Env& env) {
   env.check(check.counts.wide >= 60, "E_prev above 65,535 on many jets");
 }
 
-// The specification's example: crossing N−1 leaves 200 at 10,11 (lane 14) and 100 at 10,12
-// (lane 15), and the delayed jet of crossing N at 11,11 gets E_prev 300, or 200 with lane 15
-// masked. OOT_THR 250 tells the two apart. A CRC error masks lane 15 for crossings c to c + 2
-// (RECOVER_COUNT 2), so that crossing c + 3 uses it again after a crossing that had it masked.
-void test_oot_mask_previous(Env& env) {
+// A delayed jet on every odd crossing, with the towers of the even crossing before in its
+// window. CRC errors mask one lane of that window from time to time, in N or in N-1, and the
+// jet's E_prev is checked against OOT_THR 250 in all four cases.
+struct LaneMaskCase {
+  const char* name;
+  int lane;
+  uint32_t crc_crossing;  // crossing modulo 8 whose frame on the lane fails its CRC
+  uint32_t recover;       // RECOVER_COUNT
+  int row, col;           // the delayed jet
+  std::array<std::array<uint32_t, 3>, 2> before;  // row, column and ET in crossing N-1
+  uint32_t e_prev_good, e_prev_masked;
+  bool in_previous;  // the test aims at the lane masked in N-1 only, else in N only
+};
+
+void run_oot_mask(Env& env, const LaneMaskCase& test) {
   constexpr uint32_t kOrbitLen = 64;
-  constexpr int kLane = 15;
+  constexpr uint32_t kThr = 250;
+  const std::string lane = "lane " + std::to_string(test.lane);
   VetoCheck check(env);
   env.edit_frame = [&](LaneFrame& f) {
-    if (f.lane == kLane && f.crossing % 8 == 2) f.words[0] ^= 1u << 24;
+    if (f.lane == test.lane && f.crossing % 8 == test.crc_crossing) f.words[0] ^= 1u << 24;
   };
   env.edit_event = [&](Event& ev, uint32_t crossing) {
     clear_event(ev);
     const Bank& b = env.loaded[env.gen_bank];
     if (crossing % 2) {
-      delayed_tower(ev, b, 11, 11, 400);
+      delayed_tower(ev, b, test.row, test.col, 400);
     } else {
-      ev.et[10][11] = 200;
-      ev.et[10][12] = 100;
+      for (const auto& [row, col, et] : test.before) ev.et[row][col] = et;
     }
     check.launch(ev, crossing);
   };
   std::map<int64_t, bool> masked;
-  std::array<int, 4> cases{};  // lane 15 masked in: neither, N only, N-1 only, both
+  std::array<int, 4> cases{};  // lane masked in: neither, N only, N-1 only, both
   env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
     check.frame(expect, seen);
-    masked[expect.launch] = expect.masked[kLane];
+    masked[expect.launch] = expect.masked[test.lane];
     if (expect.crossing % 2 == 0) return;
     auto before = masked.find(expect.launch - 11);
     if (before == masked.end()) return;
-    const bool now = expect.masked[kLane];
-    const uint32_t want = now || before->second ? 200 : 300;
+    const bool now = expect.masked[test.lane];
+    const uint32_t want = now || before->second ? test.e_prev_masked : test.e_prev_good;
     SeenJet j;
-    const bool found = find_jet(seen, 11, 11, j);
-    const bool veto = want >= 250;
+    const bool found = find_jet(seen, test.row, test.col, j);
+    const bool veto = want >= kThr;
     env.check(found && j.e_prev == want && j.vetoed == veto && j.delayed == !veto,
-              "crossing " + std::to_string(expect.crossing) + " lane 15 masked " +
+              "crossing " + std::to_string(expect.crossing) + " " + lane + " masked " +
                   std::to_string(now) + " before " + std::to_string(before->second) +
                   ": E_prev " + std::to_string(j.e_prev) + " vetoed " + std::to_string(j.vetoed) +
                   ", expected E_prev " + std::to_string(want) + (veto ? " vetoed" : " kept"));
     ++cases[(now ? 1 : 0) + (before->second ? 2 : 0)];
   };
 
-  bring_up_directed(env, kOrbitLen, veto_bank(env, 0, 1, 250, 0));
-  env.apb_write(kRecover, 2);
+  bring_up_directed(env, kOrbitLen, veto_bank(env, 0, 1, kThr, 0));
+  env.apb_write(kRecover, test.recover);
   env.run(11 * 3 * kOrbitLen);
-  finish_veto_test(env, check, "oot_mask_previous");
-  std::printf("oot_mask_previous: delayed jets with lane 15 masked in neither crossing %d, in N "
-              "only %d, in N-1 only %d, in both %d\n",
-              cases[0], cases[1], cases[2], cases[3]);
-  env.check(cases[2] >= 15 && cases[0] >= 30, "jets kept with lane 15 masked in N-1 only, and "
-                                               "vetoed with it good");
-  env.check(check.counts.masked_before >= 15, "windows cut by a lane masked in N-1 only");
+  finish_veto_test(env, check, test.name);
+  std::printf("%s: delayed jets with %s masked in neither crossing %d, in N only %d, in N-1 only "
+              "%d, in both %d\n",
+              test.name, lane.c_str(), cases[0], cases[1], cases[2], cases[3]);
+  const int kept = cases[test.in_previous ? 2 : 1];
+  env.check(kept >= 15 && cases[0] >= 30, "jets kept with " + lane + " masked in " +
+                                              (test.in_previous ? "N-1 only" : "N only") +
+                                              ", and vetoed with it good");
+  if (test.in_previous)
+    env.check(check.counts.masked_before >= 15, "windows cut by a lane masked in N-1 only");
+  else
+    env.check(check.counts.masked_now >= 15, "windows cut by a lane masked in N");
+}
+
+// The specification's example: crossing N−1 leaves 200 at 10,11 (lane 14) and 100 at 10,12
+// (lane 15), and the delayed jet of crossing N at 11,11 gets E_prev 300, or 200 with lane 15
+// masked. OOT_THR 250 tells the two apart. A CRC error masks lane 15 for crossings c to c + 2
+// (RECOVER_COUNT 2), so that crossing c + 3 uses it again after a crossing that had it masked.
+void test_oot_mask_previous(Env& env) {
+  run_oot_mask(env, {"oot_mask_previous", 15, 2, 2, 11, 11, {{{10, 11, 200}, {10, 12, 100}}},
+                     300, 200, true});
 }
 
 // The window of a genuine delayed jet at 11,12 (lane 15) reaches 300 of the crossing before
 // at 10,11 (lane 14), which fails its CRC in crossing N. Only 40 at 10,13 remains, so the jet
 // is kept, while with lane 14 good it is vetoed.
 void test_oot_mask_current(Env& env) {
-  constexpr uint32_t kOrbitLen = 64;
-  constexpr int kLane = 14;
-  VetoCheck check(env);
-  env.edit_frame = [&](LaneFrame& f) {
-    if (f.lane == kLane && f.crossing % 8 == 5) f.words[0] ^= 1u << 24;
-  };
-  env.edit_event = [&](Event& ev, uint32_t crossing) {
-    clear_event(ev);
-    const Bank& b = env.loaded[env.gen_bank];
-    if (crossing % 2) {
-      delayed_tower(ev, b, 11, 12, 400);
-    } else {
-      ev.et[10][11] = 300;
-      ev.et[10][13] = 40;
-    }
-    check.launch(ev, crossing);
-  };
-  std::map<int64_t, bool> masked;
-  std::array<int, 4> cases{};  // lane 14 masked in: neither, N only, N-1 only, both
-  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
-    check.frame(expect, seen);
-    masked[expect.launch] = expect.masked[kLane];
-    if (expect.crossing % 2 == 0) return;
-    auto before = masked.find(expect.launch - 11);
-    if (before == masked.end()) return;
-    const bool now = expect.masked[kLane];
-    const uint32_t want = now || before->second ? 40 : 340;
-    SeenJet j;
-    const bool found = find_jet(seen, 11, 12, j);
-    const bool veto = want >= 250;
-    env.check(found && j.e_prev == want && j.vetoed == veto && j.delayed == !veto,
-              "crossing " + std::to_string(expect.crossing) + " lane 14 masked " +
-                  std::to_string(now) + " before " + std::to_string(before->second) +
-                  ": E_prev " + std::to_string(j.e_prev) + " vetoed " + std::to_string(j.vetoed) +
-                  ", expected E_prev " + std::to_string(want) + (veto ? " vetoed" : " kept"));
-    ++cases[(now ? 1 : 0) + (before->second ? 2 : 0)];
-  };
-
-  bring_up_directed(env, kOrbitLen, veto_bank(env, 0, 1, 250, 0));
-  env.apb_write(kRecover, 1);
-  env.run(11 * 3 * kOrbitLen);
-  finish_veto_test(env, check, "oot_mask_current");
-  std::printf("oot_mask_current: delayed jets with lane 14 masked in neither crossing %d, in N "
-              "only %d, in N-1 only %d, in both %d\n",
-              cases[0], cases[1], cases[2], cases[3]);
-  env.check(cases[1] >= 15 && cases[0] >= 30, "jets kept with lane 14 masked in N only, and "
-                                               "vetoed with it good");
-  env.check(check.counts.masked_now >= 15, "windows cut by a lane masked in N");
+  run_oot_mask(env, {"oot_mask_current", 14, 5, 1, 11, 12, {{{10, 11, 300}, {10, 13, 40}}}, 340,
+                     40, false});
 }
 
 // Both thresholds at 0 veto every late jet of a crossing that uses the crossing before, and
@@ -4634,14 +4619,6 @@ void test_oot_reset_traffic(Env& env) {
 // Accesses to the veto registers and SNAP_VETOED whose setup phase is edge 3 after reset
 void test_oot_apb_after_reset(Env& env) {
   BurstStats stats;
-  auto from_edge_3 = [&](Burst& b, const std::string& name) {
-    const int64_t edge_3 = env.cycle + 3;
-    b.err4 = 0;
-    b.run(name, 2);
-    env.check(b.setup(0) == edge_3, name + ": first setup phase in cycle " +
-                                        std::to_string(b.setup(0)) + ", edge 3 is cycle " +
-                                        std::to_string(edge_3));
-  };
 
   env.reset();
   {
@@ -4651,7 +4628,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.read(kOotFrac, 0);
     b.write(kOotThr, 0x1FFFF);
     b.read(kOotThr, 0x1FFFF);
-    from_edge_3(b, "OOT_EN read at edge 3");
+    run_from_edge_3(env, b, "OOT_EN read at edge 3");
   }
 
   env.reset(1);
@@ -4661,7 +4638,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.read(kOotEn, 1);
     b.read(kOotThr, 0);
     b.read(kVersion, kVersionValue);
-    from_edge_3(b, "OOT_EN write at edge 3");
+    run_from_edge_3(env, b, "OOT_EN write at edge 3");
   }
 
   env.reset(3);
@@ -4672,7 +4649,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.write(kOotFrac, 1023);
     b.read(kOotFrac, 1023);
     b.read(kOotEn, 0);
-    from_edge_3(b, "OOT_THR write at edge 3");
+    run_from_edge_3(env, b, "OOT_THR write at edge 3");
   }
 
   env.reset();
@@ -4681,7 +4658,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.write(kOotFrac, 0xFFFFFD55);
     b.read(kOotFrac, 0x155);
     b.read(kOotThr, 0);
-    from_edge_3(b, "OOT_FRAC write at edge 3");
+    run_from_edge_3(env, b, "OOT_FRAC write at edge 3");
   }
 
   env.reset();
@@ -4691,7 +4668,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.read_any(kErr);
     b.bad_write(kSnapVetoed, 1);
     b.read(kOotFrac, 0);
-    from_edge_3(b, "SNAP_VETOED read at edge 3");
+    run_from_edge_3(env, b, "SNAP_VETOED read at edge 3");
   }
 
   env.reset();
@@ -4700,7 +4677,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.bad_write(kSnapVetoed, 0);
     b.read_any(kErr);
     b.read(kOotEn, 0);
-    from_edge_3(b, "SNAP_VETOED write at edge 3");
+    run_from_edge_3(env, b, "SNAP_VETOED write at edge 3");
   }
 
   // Reset falling between the setup and access edges of a write to each register
@@ -4713,16 +4690,11 @@ void test_oot_apb_after_reset(Env& env) {
     b.read(a, 0);
     b.write(a, field_mask(a));
     b.read(a, field_mask(a));
-    from_edge_3(b, "after reset in the access phase of a write to " + hex_of(a));
+    run_from_edge_3(env, b, "after reset in the access phase of a write to " + hex_of(a));
   }
 
   // Reset during a held write to OOT_THR, which must not land
-  env.run(2);
-  env.apb_write(kOrbitLen, 32);
-  env.bc0_at(env.cycle + 5);
-  env.run_until([&] { return env.model.synced(); }, 100, "synchronization");
-  const int64_t swap = arm_commit(env, stats, 0x1);
-  env.run(swap + 1 - env.cycle);
+  const int64_t swap = swap_after_sync(env, stats);
   auto held = env.apb_post(true, kOotThr, 0x15555, 0xF, 0);
   env.run(swap + OUT_LATENCY / 2 - env.cycle);
   env.check(held->setup == swap + 2 && !held->done, "write to OOT_THR held after the swap");
@@ -4733,7 +4705,7 @@ void test_oot_apb_after_reset(Env& env) {
     b.read(kStatus, 0);
     b.write(kOotThr, 0x0AAAA);
     b.read(kOotThr, 0x0AAAA);
-    from_edge_3(b, "after reset in a held write to OOT_THR");
+    run_from_edge_3(env, b, "after reset in a held write to OOT_THR");
   }
   print_stats("oot_apb_after_reset", stats);
 }
