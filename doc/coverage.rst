@@ -134,11 +134,12 @@ be moved with the code it names.
 Results
 -------
 
-The figures below were measured by ``make coverage`` on the final RTL of release 1.3, in a
-run of its own on a clean work tree, over the 13 unit testbenches and 62 top-level tests,
-three of them on a chip of four blocks, with every block of those three counted. Every test
-passed. The report was then made again with the last three exclusions above, which that run
-had shown to be elaboration-only functions, and the figures are those of the second report.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on a clean
+clone of release 1.3, over the 13 unit testbenches and 62 top-level tests, three of them on a
+chip of four blocks, with every block of those three counted. Every test passed, and the run
+passed. An earlier run of ``make coverage`` on the same RTL had shown the last three
+exclusions above to be functions that run only at elaboration, and gave the same figures
+once they were added.
 
 .. list-table::
    :header-rows: 1
@@ -203,9 +204,9 @@ not compile. The 16 corner points are bound into ``tsk_xchg``. The point
 ``c_skew_8_exchange`` is bound into ``tsk_top``, because it needs the receiver's window phase
 as well, so only the top-level tests can reach it.
 
-In that run ``make coverage`` shared an 8-core machine with a mutant run, an acceptance run
-and top-level tests in the simulator, at a load of about 11, and its tests took 1,475 s, of
-which 748 s went to the build of the top-level harness with coverage.
+In that run ``make coverage`` ran beside ``make test`` on an 8-core machine, and the whole of
+``.ci/run`` took 29 minutes. The coverage tests took 1,480 s of it, of which about 14
+minutes went to the build of the top-level harness with coverage.
 
 Release 1.1 counted only the first block of each chip-level test, because all four blocks
 wrote the same coverage file. Each block now writes a file of its own, and the figures above
