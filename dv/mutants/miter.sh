@@ -16,22 +16,7 @@ export TMPDIR=/tmp
 rm -rf "$out"
 mkdir -p "$out"
 
-# The sources and include folders of a file list, read from the copy's own root
-expand() {
-  local root=$1 file=$2 line
-  while read -r line || [[ -n $line ]]; do
-    line=${line%%//*}
-    line=$(echo $line)
-    case $line in
-      "" | "#"*) ;;
-      -f\ *) expand "$root" "${line#-f }" ;;
-      +incdir+*)
-        line=${line#+incdir+}
-        echo "-I $root/${line%+}" ;;
-      *) echo "$root/$line" ;;
-    esac
-  done <"$root/$file"
-}
+source "$(dirname "$0")/filelist.sh"
 
 # Each side is flattened with its boxes turned into ports, so both sides share a box's outputs
 # and the miter compares its inputs

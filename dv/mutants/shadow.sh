@@ -29,26 +29,11 @@ fi
 renamed=$out/${module}_mutant.sv
 sed -E "s/^([[:space:]]*module[[:space:]]+)$module\b/\1${module}_mutant/" "$file" >"$renamed"
 
-# The sources and include folders of a file list, read from the unchanged copy
-expand() {
-  local file=$1 line
-  while read -r line || [[ -n $line ]]; do
-    line=${line%%//*}
-    line=$(echo $line)
-    case $line in
-      "" | "#"*) ;;
-      -f\ *) expand "${line#-f }" ;;
-      +incdir+*)
-        line=${line#+incdir+}
-        echo "-I $gold/${line%+}" ;;
-      *) echo "$gold/$line" ;;
-    esac
-  done <"$gold/$file"
-}
-sources=$(expand "$list" | tr '\n' ' ')
+source "$(dirname "$0")/filelist.sh"
+sources=$(expand "$gold" "$list" | tr '\n' ' ')
 
 # A top that never places the mutated copy would prove nothing about it
-top_file=$(grep -lE "^[[:space:]]*module[[:space:]]+$top\b" $(expand "$list" | grep -v '^-I') |
+top_file=$(grep -lE "^[[:space:]]*module[[:space:]]+$top\b" $(expand "$gold" "$list" | grep -v '^-I') |
   head -n 1 || true)
 if [[ -z $top_file ]] || ! grep -qE "^[[:space:]]*${module}_mutant\b" "$top_file"; then
   echo "shadow: $top does not place ${module}_mutant" >&2
