@@ -19,10 +19,7 @@ module tsk_jetfind_plane
 
   `include "tsk_assert.svh"
 
-  localparam int unsigned StripPairW = TowerEtW + 1;
-  localparam int unsigned StripPartW = TowerEtW + 2;
-  localparam int unsigned EtaPairW = StripSumW + 1;
-  localparam int unsigned EtaPartW = StripSumW + 2;
+  localparam int unsigned MaxStripSum = (2 * MaxHalf + 1) * ((1 << TowerEtW) - 1);
   localparam int unsigned MaxWindowSum = (2 * MaxHalf + 1) ** 2 * ((1 << TowerEtW) - 1);
 
   `TSK_ASSERT_INIT(a_sum_fits, MaxWindowSum < 2 ** JetEtW)
@@ -41,26 +38,25 @@ module tsk_jetfind_plane
     for (genvar i = 0; i < CoreSize; i++) begin : g_col
       localparam int unsigned Col = CoreLo + i;
 
-      logic [MaxHalf:1][StripPairW-1:0] pair_sum;
-      logic [2:0][StripPartW-1:0] part_sum_q;
-      logic [StripSumW-1:0] sum_q;
+      logic [MaxHalf:1][TowerEtW-1:0] left;
+      logic [MaxHalf:1][TowerEtW-1:0] right;
 
       for (genvar d = 1; d <= MaxHalf; d++) begin : g_pair
-        assign pair_sum[d] = strip_in_window[d] ?
-            StripPairW'(et_rows_i[k][Col-d]) + StripPairW'(et_rows_i[k][Col+d]) : '0;
+        assign left[d]  = et_rows_i[k][Col-d];
+        assign right[d] = et_rows_i[k][Col+d];
       end
 
-      always_ff @(posedge clk_i) begin
-        part_sum_q[0] <= StripPartW'(et_rows_i[k][Col]) + StripPartW'(pair_sum[1]);
-        part_sum_q[1] <= StripPartW'(pair_sum[2]) + StripPartW'(pair_sum[3]);
-        part_sum_q[2] <= StripPartW'(pair_sum[4]);
-      end
-
-      always_ff @(posedge clk_i) begin
-        sum_q <= StripSumW'(part_sum_q[0]) + StripSumW'(part_sum_q[1]) + StripSumW'(part_sum_q[2]);
-      end
-
-      assign strip_sum[k][i] = sum_q;
+      tsk_jetfind_pair_sum #(
+          .TermW(TowerEtW),
+          .SumW (StripSumW)
+      ) u_sum (
+          .clk_i      (clk_i),
+          .in_window_i(strip_in_window),
+          .center_i   (et_rows_i[k][Col]),
+          .before_i   (left),
+          .after_i    (right),
+          .sum_o      (strip_sum[k][i])
+      );
     end
   end
 
@@ -98,26 +94,26 @@ module tsk_jetfind_plane
     localparam int unsigned Center = MaxHalf + k;
 
     for (genvar i = 0; i < CoreSize; i++) begin : g_col
-      logic [MaxHalf:1][EtaPairW-1:0] pair_sum;
-      logic [2:0][EtaPartW-1:0] part_sum_q;
-      logic [JetEtW-1:0] sum_q;
+      logic [MaxHalf:1][StripSumW-1:0] above;
+      logic [MaxHalf:1][StripSumW-1:0] below;
 
       for (genvar d = 1; d <= MaxHalf; d++) begin : g_pair
-        assign pair_sum[d] = eta_in_window[d] ?
-            EtaPairW'(window_sum[Center-d][i]) + EtaPairW'(window_sum[Center+d][i]) : '0;
+        assign above[d] = window_sum[Center-d][i];
+        assign below[d] = window_sum[Center+d][i];
       end
 
-      always_ff @(posedge clk_i) begin
-        part_sum_q[0] <= EtaPartW'(window_sum[Center][i]) + EtaPartW'(pair_sum[1]);
-        part_sum_q[1] <= EtaPartW'(pair_sum[2]) + EtaPartW'(pair_sum[3]);
-        part_sum_q[2] <= EtaPartW'(pair_sum[4]);
-      end
-
-      always_ff @(posedge clk_i) begin
-        sum_q <= JetEtW'(part_sum_q[0]) + JetEtW'(part_sum_q[1]) + JetEtW'(part_sum_q[2]);
-      end
-
-      assign window_sum_o[k][i] = sum_q;
+      tsk_jetfind_pair_sum #(
+          .TermW  (StripSumW),
+          .SumW   (JetEtW),
+          .TermMax(MaxStripSum)
+      ) u_sum (
+          .clk_i      (clk_i),
+          .in_window_i(eta_in_window),
+          .center_i   (window_sum[Center][i]),
+          .before_i   (above),
+          .after_i    (below),
+          .sum_o      (window_sum_o[k][i])
+      );
     end
   end
 

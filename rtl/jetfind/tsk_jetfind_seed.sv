@@ -25,8 +25,7 @@ module tsk_jetfind_seed
 
   `include "tsk_assert.svh"
 
-  localparam int unsigned PairSumW = StripSumW + 1;
-  localparam int unsigned PartSumW = StripSumW + 2;
+  localparam int unsigned MaxStripSum = (2 * MaxHalf + 1) * ((1 << TowerEtW) - 1);
 
   beat_t [SeedStages:1] beat_q;
 
@@ -77,26 +76,26 @@ module tsk_jetfind_seed
       assign seed[k][i] = core_row && center >= beat_i.seed_thr && &beats;
 
       // Vertical sum of the strips
-      logic [MaxHalf:1][PairSumW-1:0] pair_sum;
-      logic [2:0][PartSumW-1:0] part_sum_q;
-      logic [JetEtW-1:0] jet_et_q;
+      logic [MaxHalf:1][StripSumW-1:0] above;
+      logic [MaxHalf:1][StripSumW-1:0] below;
 
       for (genvar d = 1; d <= MaxHalf; d++) begin : g_pair
-        assign pair_sum[d] = in_window[d] ?
-            PairSumW'(strip_sum_i[Center-d][i]) + PairSumW'(strip_sum_i[Center+d][i]) : '0;
+        assign above[d] = strip_sum_i[Center-d][i];
+        assign below[d] = strip_sum_i[Center+d][i];
       end
 
-      always_ff @(posedge clk_i) begin
-        part_sum_q[0] <= PartSumW'(strip_sum_i[Center][i]) + PartSumW'(pair_sum[1]);
-        part_sum_q[1] <= PartSumW'(pair_sum[2]) + PartSumW'(pair_sum[3]);
-        part_sum_q[2] <= PartSumW'(pair_sum[4]);
-      end
-
-      always_ff @(posedge clk_i) begin
-        jet_et_q <= JetEtW'(part_sum_q[0]) + JetEtW'(part_sum_q[1]) + JetEtW'(part_sum_q[2]);
-      end
-
-      assign jet_et_o[k][i] = jet_et_q;
+      tsk_jetfind_pair_sum #(
+          .TermW  (StripSumW),
+          .SumW   (JetEtW),
+          .TermMax(MaxStripSum)
+      ) u_sum (
+          .clk_i      (clk_i),
+          .in_window_i(in_window),
+          .center_i   (strip_sum_i[Center][i]),
+          .before_i   (above),
+          .after_i    (below),
+          .sum_o      (jet_et_o[k][i])
+      );
     end
   end
 

@@ -21,9 +21,7 @@ module tsk_jetfind_strip
 
   `include "tsk_assert.svh"
 
-  localparam int unsigned PairSumW = TowerEtW + 1;
-  localparam int unsigned PartSumW = TowerEtW + 2;
-
+  // The beat and the rows wait beside the sums
   beat_t [StripStages:1] beat_q;
   et_rows_t [StripStages:1] et_q;
 
@@ -51,40 +49,43 @@ module tsk_jetfind_strip
     for (genvar i = 0; i < CoreSize; i++) begin : g_col
       localparam int unsigned Col = CoreLo + i;
 
-      // Symmetric pairs, then two partial results
-      logic [MaxHalf:1][PairSumW-1:0] pair_sum;
+      // Symmetric pairs, their sum, and the maximum in the same two stages
+      logic [MaxHalf:1][TowerEtW-1:0] left;
+      logic [MaxHalf:1][TowerEtW-1:0] right;
       logic [MaxHalf:1][TowerEtW-1:0] pair_max;
-      logic [2:0][PartSumW-1:0] part_sum_q;
       logic [2:0][TowerEtW-1:0] part_max_q;
 
       for (genvar d = 1; d <= MaxHalf; d++) begin : g_pair
-        logic [TowerEtW-1:0] left;
-        logic [TowerEtW-1:0] right;
-        assign left = et_rows_i[k][Col-d];
-        assign right = et_rows_i[k][Col+d];
-        assign pair_sum[d] = in_window[d] ? PairSumW'(left) + PairSumW'(right) : '0;
-        assign pair_max[d] = in_window[d] ? max_et(left, right) : '0;
+        assign left[d] = et_rows_i[k][Col-d];
+        assign right[d] = et_rows_i[k][Col+d];
+        assign pair_max[d] = in_window[d] ? max_et(left[d], right[d]) : '0;
       end
 
+      tsk_jetfind_pair_sum #(
+          .TermW(TowerEtW),
+          .SumW (StripSumW)
+      ) u_sum (
+          .clk_i      (clk_i),
+          .in_window_i(in_window),
+          .center_i   (et_rows_i[k][Col]),
+          .before_i   (left),
+          .after_i    (right),
+          .sum_o      (strip_sum_o[k][i])
+      );
+
       always_ff @(posedge clk_i) begin
-        part_sum_q[0] <= PartSumW'(et_rows_i[k][Col]) + PartSumW'(pair_sum[1]);
-        part_sum_q[1] <= PartSumW'(pair_sum[2]) + PartSumW'(pair_sum[3]);
-        part_sum_q[2] <= PartSumW'(pair_sum[4]);
         part_max_q[0] <= max_et(et_rows_i[k][Col], pair_max[1]);
         part_max_q[1] <= max_et(pair_max[2], pair_max[3]);
         part_max_q[2] <= pair_max[4];
       end
 
       // Strip results
-      logic [StripSumW-1:0] sum_q;
-      logic [ TowerEtW-1:0] max_q;
+      logic [TowerEtW-1:0] max_q;
 
       always_ff @(posedge clk_i) begin
-        sum_q <= StripSumW'(part_sum_q[0]) + StripSumW'(part_sum_q[1]) + StripSumW'(part_sum_q[2]);
         max_q <= max_et(max_et(part_max_q[0], part_max_q[1]), part_max_q[2]);
       end
 
-      assign strip_sum_o[k][i] = sum_q;
       assign strip_max_o[k][i] = max_q;
     end
   end
