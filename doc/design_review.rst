@@ -304,3 +304,98 @@ synchronization and resync all fall at crossing 0; playback of a captured orbit 
 ``E_prev`` from crossing 1 on with lane health restored; a neighbour in reset leaves zeros in
 both models alike; one 10 × 17 multiply per jet lane fits a stage, and a classifier stage
 gives a depth of about 138 against ``OUT_LATENCY`` 240 and the limit of 264.
+
+Calibration servo
+-----------------
+
+The plan for the calibration servo was reviewed the same way, with the requirements, the whole
+plan and the interface specification of release 1.3, by a reviewer who had no part in it,
+hunting faults in ordinary operation, at limits, errors, resets and mode changes, and against
+the budgets. Three serious faults and four lesser points were found, and all were fixed in the
+plan before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 27 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - The servo gives the table back with the offset bank going from 1 to 0 at boundary G and
+       no configuration swap, so no write is held. An offset write whose setup phase is at G
+       lands in bank 1 in a slot of G+2 to G+13, while crossing ``ORBIT_LEN``−1, launched at
+       G−11, still reads bank 1 until about G+21, so one crossing mixes two offset tables.
+     - high
+     - A give-back that changes the offset bank starts the write hold of a swap, and an offset
+       write whose first access cycle is the give-back's launch still ends with PSLVERR.
+     - ``top/servo_giveback_hold``, an offset write in the first cycle after a give-back that
+       changes the offset bank
+   * - S2
+     - At ``ORBIT_LEN`` 3,564 and K = 16, a channel with 20,000 cells in the window, 30 % of
+       them early, has both 12-bit halves clamped at 4,095, so D = 0 and the channel never
+       moves although 70 % of its cells are late.
+     - high
+     - A channel's counts freeze once either half reaches 4,095, so the decision rests on the
+       step's first cells.
+     - ``top/servo_frozen`` and ``unit/monitor``, one half reaching 4,095 followed by more
+       cells of both kinds
+   * - S3
+     - An orbit captured while the servo runs is played back after later swaps have moved its
+       channels by a step or more, so its output is not reproduced, and the old offsets cannot
+       be restored.
+     - high
+     - A capture taken while the servo owns the table freezes its swaps until a playback has
+       ended or EN is written with 1, and a release during the freeze copies the frozen active
+       bank.
+     - ``top/servo_playback``, a capture and its playback while the servo runs
+   * - S4
+     - A release while unsynchronized waits for a crossing slot that never comes, so software
+       cannot load offsets before the next ``bc0_i`` and the first orbits after
+       synchronization run on the servo's values.
+     - low
+     - While unsynchronized the copy pass runs in free cycles once the last frame has been
+       sent, the table is given back at its end, and the block does not synchronize before.
+     - ``top/servo_release_unsynced``, a release while unsynchronized followed by offset
+       writes before ``bc0_i``
+   * - S5
+     - A reset in the middle of a pass makes bank 0 active, half old and half new, and
+       software cannot read what was active before.
+     - low
+     - Offset reads while owned return the active bank outside a pass and end with PSLVERR
+       during one, and the specification states that a reset which interrupts the servo
+       leaves the table to be reloaded.
+     - ``top/servo_reset_pass`` and ``top/servo_reads_owned``
+   * - S6
+     - Clearing EN in mid-accumulation with the copy pass started at once lets the cells of
+       marked crossings still in flight increment words that the pass has already cleared.
+     - low
+     - Marking stops at once, and the copy pass runs in the orbit after the release, from its
+       sixth crossing, as a normal pass does.
+     - ``top/servo_enable_disable``, a disable under traffic in mid-accumulation
+   * - S7
+     - Taking a ring-histogram bank for the servo stops the per-ring histograms whenever the
+       servo runs, which in operation is always.
+     - low
+     - The servo's counts get their own 256 × 24 RAM in each histogram slice, and the ring
+       histograms do not change.
+     - ``top/servo_monitor`` and ``top/servo_snapshot``, the monitor and snapshot tests with
+       the servo on
+
+The reviewer also checked these and found that they hold: the sign of the move; the widths of
+N, D, ``SERVO_DEAD``·N and the clamp; one 8 × 13 multiply and a 17-bit add per stage at 2.27
+ns; the channel index matching the offset table's; 512 slot-10 accesses per pass, which fit
+one orbit from an ``ORBIT_LEN`` of about 520 and give K + 17 orbits per step at 32; no
+increment arriving during a pass; the pass starting well after the last swap in a normal step;
+a software commit at the same boundary as a servo swap or an acquisition; a ``COMMIT`` after a
+release leaving the offsets unchanged; an abandoned step on resync; masked lanes, saturated
+cells and clamped times kept out of the counts; no effect on ``E_prev``, vertex time or the
+pipeline depth.
+
+Two decisions of the specification go beyond the plan. Every start of the servo's steps, at an
+acquisition and at a synchronization while owned, begins with a clearing orbit in which no
+crossing is marked, because the count RAMs are not reset and an abandoned step leaves partial
+counts. The copy pass of a release, and the pass of a step, both run from the sixth crossing of
+an orbit, so one schedule serves both.

@@ -191,7 +191,9 @@ The block then waits until both of these hold:
 
 * the last launched crossing's frame has been sent (``OUT_LATENCY + 11`` cycles after its
   launch), and
-* at least 352 cycles have passed since the last launch of a crossing 0.
+* at least 352 cycles have passed since the last launch of a crossing 0, and
+* no copy pass of the calibration servo is running (see Synchronization and reset under
+  Calibration servo).
 
 The first ``bc0_i`` after that becomes the new ``T_0``, with crossing number 0 and a new
 orbit number (the count goes on). A ``bc0_i`` pulse while waiting is ignored and is not an
@@ -518,14 +520,16 @@ Time correction
 For a valid cell record of lane ``l`` with tower ``t``, depth ``d``, energy ``E`` and raw time
 ``traw``, with ring ``r = 4·(l / 6) + t / 4`` and the crossing's z bin ``zb``::
 
-    offset = OFFSET[bank][128·l + 8·t + d]        signed 16 bits
+    offset = OFFSET[obank][128·l + 8·t + d]       signed 16 bits
     walk   = WALK[bank][E >> 2]                   signed 13 bits
     flight = PATH[bank][128·r + 16·d + zb]        unsigned 13 bits
     x      = traw − offset − walk − E − flight
     t      = min(max(x, −4096), 4095)             signed 13 bits
 
 ``E`` is the crossing's event time (see Event time under Vertex), which is ``T0[bank]`` when
-the crossing does not take its time from the vertex. ``x`` needs 18 bits and is saturated
+the crossing does not take its time from the vertex. ``obank`` is the crossing's offset bank,
+which equals ``bank`` unless the calibration servo owns the offset table (see Calibration
+servo). ``x`` needs 18 bits and is saturated
 once, so no term ever wraps. Two examples at the extremes, with offset, walk and flight 0:
 
 * ``VTX_T_OFFSET`` = 32,767 and ``vtx_t_i`` = 2,047 give ``E`` = 34,814. A cell with
@@ -824,6 +828,277 @@ registers and LUTs are held until the last launched crossing's frame has been se
 to both banks from then until the block is synchronized again. An armed commit stays armed
 across a resync and flips the bank at the first crossing 0 after it.
 
+Calibration servo
+-----------------
+
+Channel offsets drift in operation, with temperature, clock phase and ageing. The calibration
+servo measures, for every channel, whether its prompt cells arrive early or late after
+correction, and moves that channel's offset by a fixed step at orbit boundaries, through the
+two banks of the offset table, without software. Left to run, it keeps the median corrected
+time of each channel's prompt cells at zero. The block calibrates its own 4,608 channels,
+halo lanes included, and nothing crosses instances.
+
+Offset bank
+~~~~~~~~~~~
+
+The offset table has a bank bit of its own, the offset bank. Every crossing takes an offset
+bank at its launch, beside its configuration bank, and time correction reads
+``OFFSET[obank]`` with the crossing's offset bank ``obank`` (see Time correction). Every other
+table and parameter is read at the configuration bank as before.
+
+While the servo does not own the table, the offset bank of every crossing equals its
+configuration bank, and the table behaves exactly like the other tables. Once the servo owns
+it, only the servo's own swaps flip the offset bank, and software commits still flip
+everything else. ``SERVO_STATUS.OBANK`` shows the offset bank of the last launched crossing.
+
+Measurement
+~~~~~~~~~~~
+
+The servo keeps two 12-bit counts per channel, an early count L and a late count H. A
+crossing is either marked for the servo or not (see Step schedule). A cell record adds to the
+counts of its channel when:
+
+* its crossing is marked,
+* its lane is used for the crossing (an unmasked lane),
+* its saturation bit is clear,
+* its energy ``E ≥ SERVO_EMIN``, and
+* its corrected time t (as in Time correction, the value the histograms take) lies in the
+  window: ``−SERVO_WIN ≤ t < 0`` adds one to L, ``0 ≤ t < SERVO_WIN`` adds one to H.
+
+The energy and time cuts of weighting play no part. Once L or H has reached 4,095, the
+channel's counts are frozen for the rest of the step and further cells change neither, so a
+busy channel decides on its first cells and not on two saturated halves. ``SERVO_EMIN`` and
+``SERVO_WIN`` are those that the step latched (see Step schedule).
+
+Decision
+~~~~~~~~
+
+At the end of its accumulation each step decides every channel from its counts, with
+``N = L + H`` and ``D = H − L``::
+
+    move = +SERVO_STEP    if N ≥ SERVO_MIN and 256·D > SERVO_DEAD·N
+    move = −SERVO_STEP    if N ≥ SERVO_MIN and 256·(−D) > SERVO_DEAD·N
+    move = 0              otherwise
+    new  = min(max(offset + move, −32768), 32767)
+
+``offset`` is the channel's entry in the active offset bank and ``new`` is written into the
+other bank. A late channel (more cells at or after 0) gets a larger offset, because the offset
+is subtracted. Both compares are strict, so a channel with ``256·|D| = SERVO_DEAD·N`` does not
+move, and ``SERVO_DEAD`` of 0 moves every channel with ``D ≠ 0`` and ``N ≥ SERVO_MIN``.
+
+For example, with ``SERVO_STEP`` = 4, ``SERVO_DEAD`` = 32 and ``SERVO_MIN`` = 20, a channel with
+L = 30 and H = 50 has N = 80 and D = 20. Since 256 · 20 = 5,120 > 32 · 80 = 2,560, it moves up,
+and an offset of 100 becomes 104. With L = 37 and H = 43, 256 · 6 = 1,536 < 2,560 and it stays.
+With L = 2 and H = 15 it has N = 17 < 20 and stays, and counts as below ``SERVO_MIN``. With
+``SERVO_STEP`` = 255, an offset of 32,700 moving up becomes 32,767 and one of −32,600 moving
+down becomes −32,768, both counted as clamped.
+
+Each completed step publishes four counts over all channels: up moves, down moves, channels
+below ``SERVO_MIN`` and clamped offsets (a clamped offset is also an up or a down move).
+
+Parameters
+~~~~~~~~~~
+
+The servo takes six banked physics parameters (see Banked physics parameters). A step
+latches all six from the configuration bank of the crossing 0 at which it starts, and uses
+the latched values for its whole length, for the cell filter as well as for the decision, so
+a commit during a step takes effect at the next step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - parameter
+     - range
+     - use
+   * - ``SERVO_ORBITS`` (K)
+     - 1 to 16
+     - orbits of accumulation per step
+   * - ``SERVO_WIN``
+     - 1 to 4,095
+     - half width of the time window, in time LSB
+   * - ``SERVO_EMIN``
+     - 0 to 4,095
+     - smallest cell energy counted
+   * - ``SERVO_STEP``
+     - 1 to 255
+     - size of a move, in offset LSB
+   * - ``SERVO_DEAD``
+     - 0 to 255
+     - dead band, in 1/256 of N
+   * - ``SERVO_MIN``
+     - 0 to 8,191
+     - smallest N that moves a channel
+
+The enable, ``SERVO_CTRL.EN``, is a control register with one copy and acts at once.
+
+Step schedule
+~~~~~~~~~~~~~
+
+The schedule is counted in launches and orbit boundaries. A boundary is the launch of a
+crossing 0, including the one that synchronizes the block. Within an orbit of length
+``L_o`` (``ORBIT_LEN`` in use), let m count the launches from the orbit's crossing 0 on, through
+later orbits if needed, so the crossing 0 of the next orbit has m = ``L_o``. With
+``R = ⌈520 / L_o⌉``:
+
+* A pass uses the crossings m = 5 to 516 of the orbit in which it starts, 512 crossings. It
+  runs from the launch of m = 5 until the launch of m = 520, and is finished from then on.
+* The boundary that follows a pass is the crossing 0 with m = ``R·L_o``, the first at or
+  after the end of the pass.
+
+A step then runs as follows, starting at boundary ``B`` of orbit o:
+
+#. Orbits o to o + K − 1 are accumulation orbits, and every crossing launched in them is
+   marked.
+#. The pass runs in orbit o + K, from its crossing 5. For each channel it reads the active
+   offset and the counts, clears the counts, decides, and writes ``new`` into the other bank.
+#. At the boundary that follows the pass, the start of orbit o + K + R, the offset bank flips
+   (a servo swap). The crossing 0 of that boundary is the first on the new offset bank, and
+   the next step starts there with its first accumulation orbit.
+
+A step therefore takes K + R orbits: K + 1 for ``ORBIT_LEN`` of 520 and more, K + 17 at 32, and
+K + 16 at 33. Crossings that are not marked are not counted, so every step measures the
+offsets that the step before it set. A pass writes only the bank that no crossing launched
+since the last swap reads, and never before every crossing launched before that swap has read
+its offsets. A crossing has read all its offsets 32 cycles after its launch, which for the
+last crossing of an orbit is 21 cycles after the boundary, while the first write of a pass
+comes 44 cycles after the launch of its m = 5, at least 99 cycles after the last swap.
+
+Ownership
+~~~~~~~~~
+
+Writing ``SERVO_CTRL.EN`` = 1 asks for the table. At the next boundary after the write the
+servo takes it (acquisition): the crossing 0 of that boundary still takes the configuration
+bank as its offset bank, so a commit at the same boundary takes effect for the offsets as
+well, and from then on only servo swaps flip the offset bank. The orbit that starts at the
+acquisition is a clearing orbit: no crossing is marked and every count is cleared. The first
+step starts at the next boundary. Uncommitted writes to the offset table's shadow bank are
+lost, because the first pass rewrites that whole bank.
+
+For the APB, the servo owns the table from the launch cycle of the acquisition through the
+launch cycle of the give-back, both included, and every check below is made in the first
+access cycle of the access. While the servo owns the table:
+
+* offset writes end with PSLVERR and have no effect;
+* offset reads return the entry of the active offset bank (``SERVO_STATUS.OBANK``), except
+  while a pass runs (from the launch of its m = 5 to the launch of its m = 520, and for the
+  whole of an unsynchronized copy pass), when they end with PSLVERR, so that a read never
+  delays a pass;
+* the other tables and every banked register behave as before.
+
+Writing ``SERVO_CTRL.EN`` = 0 releases the table:
+
+#. Marking stops at once. A crossing launched in the cycle in which the write completes is
+   still marked, and no later one.
+#. A pass that has started finishes, and its swap happens at the boundary that follows it.
+#. A copy pass then runs: a pass with every move 0 that copies the active offset bank into
+   the other, so that both hold the same values. It runs in the orbit that starts at the
+   first boundary after the release, or, when a pass had started, in the orbit that starts
+   at that pass's swap. Its counts are cleared as by any pass, but it decides nothing and
+   publishes nothing.
+#. At the boundary that follows the copy pass the servo gives the table back (give-back): the
+   offset bank of that crossing 0 is its configuration bank, after any commit at that
+   boundary, and the table behaves as while not owned from then on.
+
+A give-back that changes the offset bank starts a write hold as a swap does (see
+Configuration banks): banked writes whose setup phase is in that launch cycle or later are
+held with ``pready_o`` low until the frame of the last crossing launched before it has been
+sent. An offset write whose first access cycle is the launch cycle of the give-back still ends
+with PSLVERR, so no offset write lands in the old offset bank while a crossing still reads it. Since both banks
+hold the same values, a ``COMMIT`` after the release leaves every offset unchanged.
+
+``SERVO_CTRL.EN`` written with 1 while a release is under way does not stop it. The table is
+given back first and taken again at the boundary after the give-back. ``SERVO_CTRL.EN``
+written with 0 before an acquisition cancels it.
+
+Capture and freeze
+~~~~~~~~~~~~~~~~~~
+
+A spy capture that starts while the servo owns the table freezes the servo from the capture's
+crossing 0 on. A servo swap at the boundary at which the capture starts still happens, so the
+captured crossings run on one offset bank. While frozen, the schedule runs on, and a pass may
+finish into the other bank, but no servo swap happens: the step waits at its boundary and
+swaps at the first boundary at which the servo is no longer frozen, where the next step
+starts. A playback therefore runs on exactly the offsets of its capture, and reproduces its
+output.
+
+``SERVO_STATUS.FROZEN`` rises in the cycle after ``STATUS.7`` rises. The freeze ends when a
+playback ends (``STATUS.8`` falls), when ``SERVO_CTRL`` is written with EN
+= 1, at a give-back and at reset. A release while frozen drops the waiting swap: the copy
+pass runs in the orbit in which the swap would have happened and copies the frozen active
+bank.
+
+Synchronization and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A resync abandons the step at once. Marking stops with the launches, a pass stops, and a
+waiting swap is dropped. The counts are cleared later and the next pass rewrites the other
+bank, so nothing of the abandoned step remains in use. What happens next depends on EN:
+
+* With EN = 1, the servo keeps the table and the offset bank. The synchronizing crossing 0
+  starts a clearing orbit, as at an acquisition, and the first step starts at the next
+  boundary.
+* With EN = 0 (a release under way, or EN written with 0 while unsynchronized), no crossing
+  slot is needed, because no crossing reads the table. The copy pass starts in the cycle in
+  which the frame of the last launched crossing has been sent, or in the cycle after the
+  release if that is later, and takes one channel access every 11 cycles, 5,632 cycles in
+  all. The table is given back in its last cycle, with the offset bank set to the configuration
+  bank, and software can then load offsets into both banks before the next ``bc0_i``. The block
+  does not synchronize while this copy pass runs (see Resync).
+
+Reset clears EN, the ownership, the freeze, the schedule, the counts of ``SERVO_STATUS``,
+``SERVO_STEPS``, ``SERVO_MOVES`` and ``SERVO_SKIPS``, and sets the offset bank to 0. It keeps
+the offset table and the per-channel counts. A reset that interrupts a pass leaves bank 0
+active with part of it possibly rewritten, so software reloads the offset table after a reset
+that hit an owned table. The counts of a reset are cleared by the clearing orbit of the next
+acquisition.
+
+Status and interrupt
+~~~~~~~~~~~~~~~~~~~~
+
+``SERVO_STATUS`` gives the owner, the offset bank, the freeze and the phase, with the
+accumulation orbit of the step. Every servo swap completes a step: ``SERVO_STEPS`` counts it,
+``SERVO_MOVES`` and ``SERVO_SKIPS`` take the four counts of the step's pass, and ``ERR.6`` is set,
+which raises ``irq_o`` when ``IRQ_EN.6`` is set.
+
+.. list-table:: Servo status (``SERVO_STATUS``)
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - OWNED
+     - the servo owns the offset table
+   * - 1
+     - OBANK
+     - offset bank of the last launched crossing (0 after reset)
+   * - 2
+     - FROZEN
+     - swaps are frozen by a capture
+   * - 3
+     - RELEASE
+     - a release is under way, from EN = 0 while owned until the give-back, even if EN is
+       written with 1 again
+   * - 6:4
+     - PHASE
+     - 0 idle, 1 clearing, 2 accumulating, 3 pass (the copy pass included), 4 waiting, 5
+       abandoned
+   * - 11:8
+     - ORBIT
+     - while accumulating, the orbit of the step (0 for its first, K − 1 for its last), else 0
+
+OWNED falls in the launch cycle of a give-back, which for offset accesses still counts as
+owned (see Ownership). The phase is idle while the table is not owned. It becomes clearing at an acquisition and at
+a synchronization while owned with EN = 1, accumulating at the start of a step, pass at the
+launch of a pass's m = 5, and waiting at the launch of its m = 520, until the swap or the
+copy pass that follows. A release in the clearing or accumulating phase makes it waiting in
+the cycle after the write completes, until the copy pass starts, and the phase is waiting
+again after the copy pass until the give-back. A resync while owned makes it abandoned in the
+cycle after the write completes, until the synchronization or the copy pass. A change at a
+launch ``T`` is seen by a read whose first access cycle is ``T`` or later.
+
 Registers
 ---------
 
@@ -851,7 +1126,7 @@ Control and status
    * - 0x00004
      - VERSION
      - RO
-     - 0x00010003
+     - 0x00010004
      - major 31:16, minor 15:0 of the release (see below)
    * - 0x00008
      - CTRL
@@ -870,7 +1145,7 @@ Control and status
      - W1C
      - 0
      - 0 BC0 mismatch, 1 lane error (any bad frame), 2 snapshot ready, 3 synchronized, 4
-       APB error (an access ended with PSLVERR), 5 spy done
+       APB error (an access ended with PSLVERR), 5 spy done, 6 servo step done
    * - 0x00014
      - IRQ_EN
      - RW
@@ -912,6 +1187,32 @@ Control and status
      - RO
      - 3564
      - 11:0 the orbit length in use
+   * - 0x00034
+     - SERVO_CTRL
+     - RW
+     - 0
+     - 0 EN, the calibration servo owns the offset table while set (see Ownership)
+   * - 0x00038
+     - SERVO_STATUS
+     - RO
+     - 0
+     - 0 OWNED, 1 OBANK, 2 FROZEN, 3 RELEASE, 6:4 PHASE, 11:8 ORBIT (see Status and
+       interrupt)
+   * - 0x0003C
+     - SERVO_STEPS
+     - RO
+     - 0
+     - steps completed since reset (32 bits, wrapping)
+   * - 0x00040
+     - SERVO_MOVES
+     - RO
+     - 0
+     - 12:0 up moves, 28:16 down moves of the last completed step
+   * - 0x00044
+     - SERVO_SKIPS
+     - RO
+     - 0
+     - 12:0 channels below ``SERVO_MIN``, 28:16 clamped offsets of the last completed step
 
 ``VERSION`` gives the major and minor number of the release that the block implements. A
 release that adds a register, a field or a behaviour that software can see raises the minor
@@ -984,6 +1285,30 @@ Both banks reset to the value shown.
      - OOT_FRAC
      - 0
      - 9:0, smallest ``E_prev`` / ET that vetoes, in 1/256 (0 to 1,023)
+   * - 0x001C0
+     - SERVO_ORBITS
+     - 1
+     - 4:0, K, orbits of accumulation per step, 1 to 16
+   * - 0x001C4
+     - SERVO_WIN
+     - 64
+     - 11:0, half width of the servo's time window, 1 to 4,095
+   * - 0x001C8
+     - SERVO_EMIN
+     - 0
+     - 11:0, smallest cell energy the servo counts
+   * - 0x001CC
+     - SERVO_STEP
+     - 1
+     - 7:0, size of a servo move in offset LSB, 1 to 255
+   * - 0x001D0
+     - SERVO_DEAD
+     - 0
+     - 7:0, dead band in 1/256 of N
+   * - 0x001D4
+     - SERVO_MIN
+     - 1
+     - 12:0, smallest N that moves a channel
    * - 0x00140 + 4i
      - Z_EDGE\ *i*, i = 0 to 14
      - 0
@@ -1040,7 +1365,8 @@ shadow bank (both banks while not synchronized).
      - 17:0 signed
      - ``16·r + ET bin``
 
-LUT contents are not reset and must be loaded before use. A LUT access is served in a cycle
+While the calibration servo owns the offset table, offset accesses follow Ownership under
+Calibration servo. LUT contents are not reset and must be loaded before use. A LUT access is served in a cycle
 in which the datapath does not read that LUT, so it takes wait states. It completes within
 32 cycles unless it is held as described under Configuration banks.
 
@@ -1232,7 +1558,10 @@ An access ends with ``pslverr_o`` high, and has no effect, when:
 * the address is not listed in this section, or ``paddr_i[1:0]`` is not 0;
 * it is a write with ``pstrb_i`` other than 0b1111;
 * it is a write to a read-only register;
-* it writes ``ORBIT_LEN`` below 32, ``RECOVER_COUNT`` of 0 or ``FRAC_MIN`` above 256;
+* it writes ``ORBIT_LEN`` below 32, ``RECOVER_COUNT`` of 0, ``FRAC_MIN`` above 256,
+  ``SERVO_ORBITS`` of 0 or above 16, ``SERVO_WIN`` of 0 or ``SERVO_STEP`` of 0;
+* it writes the offset table while the calibration servo owns it, or reads the offset table
+  while the servo owns it and a pass runs;
 * it reads a snapshot register or histogram while no snapshot is held;
 * it accesses the spy memory while a capture or playback is running.
 
@@ -1245,8 +1574,9 @@ While ``rst_ni`` is low, all control state returns to its reset value: the block
 synchronized, bank 0 is active, no commit, resync or snapshot is armed, every lane is
 healthy, the monitor counts are cleared, the output lanes are idle, the lane, in-stream
 and vertex inputs are ignored, the strap in force returns to 0, and APB accesses are not
-answered. The out-streams follow Forwarding under Halo exchange. LUT, histogram and spy memory
-contents are kept. Crossings launched before a reset give no frame after it, and their maps
+answered. The out-streams follow Forwarding under Halo exchange. The calibration servo
+returns to idle with EN clear and offset bank 0 (see Synchronization and reset under
+Calibration servo). LUT, histogram, spy memory and servo count contents are kept. Crossings launched before a reset give no frame after it, and their maps
 are never used as a previous map.
 
 Requests that meet
@@ -1292,3 +1622,33 @@ except where a row names the first access cycle of a read.
    * - a change of ``halo_src_i`` while synchronized
      - no effect until the next synchronization, which takes the value of its ``bc0_i``
        cycle
+   * - ``COMMIT`` and a servo swap at the same crossing-0 launch
+     - both act: the configuration bank and the offset bank flip, each on its own, and the
+       step completes as usual
+   * - ``COMMIT`` at the crossing-0 launch of an acquisition or a give-back
+     - the crossing 0 takes the new configuration bank, and its offset bank equals it
+   * - ``COMMIT`` and a give-back that changes the offset bank at one launch, and a banked
+       write whose setup phase is that launch cycle
+     - the write keeps the bank of its acceptance, the shadow bank before the commit, and is
+       held until the frame of the last crossing launched before it has been sent
+   * - ``SERVO_CTRL.EN`` = 1 and a crossing-0 launch in the same cycle
+     - the acquisition happens at the following crossing-0 launch
+   * - ``SERVO_CTRL.EN`` = 0 and a launch in the same cycle
+     - that crossing is marked if its orbit accumulates, and no later one. At a step's first
+       crossing 0 the step has started, and its copy pass runs in the next orbit
+   * - ``SERVO_CTRL.EN`` = 1 while frozen
+     - the freeze ends, and a waiting swap happens at the next crossing-0 launch
+   * - a capture that starts at the crossing-0 launch of a servo swap
+     - the swap happens, the captured orbit runs on the new offset bank, and the freeze
+       holds every later swap
+   * - an offset read whose first access cycle is the launch of a pass's m = 5
+     - PSLVERR. A read whose first access cycle is the cycle before is served from the active
+       offset bank before the pass first uses the table
+   * - an offset write whose first access cycle is the launch of a give-back
+     - PSLVERR, the table is still owned. A write whose setup phase is in that cycle is held
+       if the give-back changed the offset bank
+   * - ``RESYNC`` while a pass runs, or while a release is under way
+     - the pass stops. With EN = 1 the servo keeps the table and clears the counts in the
+       first orbit after the synchronization. With EN = 0 the copy pass runs in free cycles
+       once the last frame has been sent, and the table is given back before the block can
+       synchronize
