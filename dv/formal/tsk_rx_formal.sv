@@ -98,6 +98,7 @@ module tsk_rx_formal
       .vtx_t_i        ('0),
       .launch_i       (launch_i),
       .ctx_i          (ctx),
+      .servo_ctx_i    ('0),
       .cfg_i          ('0),
       .recover_count_i(RecoverW'(2)),
       .health_o       (health),

@@ -102,6 +102,25 @@ package tsk_pkg;
   localparam int unsigned SpyDepthDefault = 32;
   localparam int unsigned SpyLaneStride = 512;
 
+  // Calibration servo. A pass takes slot 10 of the launches m = 5 to 516 of its orbit and is
+  // over at m = 520, and without crossings it takes one channel every 11 cycles.
+  localparam int unsigned ServoOrbitsW = 5;
+  localparam int unsigned MaxServoOrbits = 16;
+  localparam int unsigned ServoWinW = 12;
+  localparam int unsigned ServoEMinW = CellEW;
+  localparam int unsigned ServoStepW = 8;
+  localparam int unsigned ServoDeadW = 8;
+  localparam int unsigned ServoMinW = 13;
+  localparam int unsigned ServoCountW = 12;
+  localparam int unsigned ServoCountMax = (1 << ServoCountW) - 1;
+  localparam int unsigned ServoChannels = 2 * TowersPerLane * DepthCells;
+  localparam int unsigned ServoChannelW = $clog2(ServoChannels);
+  localparam int unsigned ServoPassFirst = 5;
+  localparam int unsigned ServoPassSlots = 2 * ServoChannels;
+  localparam int unsigned ServoPassEnd = ServoPassFirst + ServoPassSlots + 3;
+  localparam int unsigned ServoFreeSpacing = CyclesPerCrossing;
+  localparam int unsigned ServoStatW = $clog2(NumChannels + 1);
+
   // Jets and candidates
   localparam int unsigned NumJets = 12;
   localparam int unsigned SlotsPerGroup = 16;
@@ -176,6 +195,14 @@ package tsk_pkg;
     logic prev_used;
   } ctx_t;
 
+  // Servo bits of a crossing. They ride beside the context from the servo to the receiver and
+  // from there with the cells, so the units after time correction never see them.
+  typedef struct packed {
+    logic obank;
+    logic mark;
+    logic pass;
+  } servo_ctx_t;
+
   // Banked physics parameters
   typedef enum logic [1:0] {
     Win3 = 2'd0,
@@ -238,6 +265,67 @@ package tsk_pkg;
     logic [31:0] rdata;
   } lut_rsp_t;
 
+  // Calibration servo ports. An offset access is presented in the offset RAM's cycle and its
+  // word returns a cycle later. A count read clears the word and returns it two cycles later.
+  // Banked servo parameters, kept out of cfg_t because only the servo reads them
+  typedef struct packed {
+    logic [ServoOrbitsW-1:0] orbits;
+    logic [ServoWinW-1:0] win;
+    logic [ServoEMinW-1:0] emin;
+    logic [ServoStepW-1:0] step;
+    logic [ServoDeadW-1:0] dead;
+    logic [ServoMinW-1:0] min_count;
+  } servo_cfg_t;
+
+  typedef struct packed {
+    logic [ServoWinW-1:0]  win;
+    logic [ServoEMinW-1:0] emin;
+  } servo_filter_t;
+
+  typedef struct packed {
+    logic en;
+    logic we;
+    logic bank;
+    logic [ServoChannelW-1:0] channel;
+    logic [OffsetW-1:0] wdata;
+  } servo_offset_req_t;
+
+  typedef struct packed {
+    logic read;
+    logic [ServoChannelW-1:0] channel;
+  } servo_count_req_t;
+
+  typedef struct packed {
+    logic [ServoCountW-1:0] high;
+    logic [ServoCountW-1:0] low;
+  } servo_count_t;
+
+  typedef enum logic [2:0] {
+    ServoIdle = 3'd0,
+    ServoClearing = 3'd1,
+    ServoAccumulating = 3'd2,
+    ServoPass = 3'd3,
+    ServoWaiting = 3'd4,
+    ServoAbandoned = 3'd5
+  } servo_phase_e;
+
+  // Servo state as software and the APB checks see it, with the current launch applied
+  typedef struct packed {
+    logic owned;
+    logic obank;
+    logic frozen;
+    logic release_run;
+    servo_phase_e phase;
+    logic [3:0] orbit;
+    logic locked;
+    logic pass_busy;
+    logic [31:0] steps;
+    logic [ServoStatW-1:0] up;
+    logic [ServoStatW-1:0] down;
+    logic [ServoStatW-1:0] low;
+    logic [ServoStatW-1:0] clamped;
+  } servo_view_t;
+
   // Lane health, saved and restored by the input spy
   typedef struct packed {
     lane_mask_t sticky;
@@ -269,6 +357,8 @@ package tsk_pkg;
     logic lane_odd;
     cell_rec_t rec;
     logic bank;
+    logic obank;
+    logic mark;
     zbin_t zbin;
     logic seq_par;
   } slice_cell_t;

@@ -30,10 +30,11 @@ module tsk_rx
     input logic                  vtx_t_valid_i,
     input vtx_time_t             vtx_t_i,
 
-    input logic                launch_i,
-    input ctx_t                ctx_i,
-    input cfg_t [         1:0] cfg_i,
-    input logic [RecoverW-1:0] recover_count_i,
+    input logic                      launch_i,
+    input ctx_t                      ctx_i,
+    input servo_ctx_t                servo_ctx_i,
+    input cfg_t       [         1:0] cfg_i,
+    input logic       [RecoverW-1:0] recover_count_i,
 
     output health_t health_o,
     output logic    health_save_o,
@@ -52,6 +53,7 @@ module tsk_rx
     output slice_cell_t [NumSlices-1:0] cell_o,
     output logic                        cell_start_o,
     output ctx_t                        cell_ctx_o,
+    output servo_ctx_t                  cell_servo_o,
     output event_time_t                 event_time_o,
 
     output logic           et_valid_o,
@@ -196,6 +198,7 @@ module tsk_rx
             bank: ctx_i.bank,
             first: ctx_i.first,
             snap: ctx_i.snap,
+            servo: servo_ctx_i,
             vtx_valid: 1'b0,
             zbin: '0,
             vtx_t_valid: 1'b0,
@@ -402,6 +405,7 @@ module tsk_rx
 
   // Context and error event
   ctx_t ctx_q;
+  servo_ctx_t servo_q;
   lane_mask_t mask_q;
   logic [NumLanes-1:0][CountW-1:0] count_q;
 
@@ -431,15 +435,17 @@ module tsk_rx
           time_from_vtx: time_from_vtx,
           prev_used: 1'b0
       };
+      servo_q <= fill_ctx_q.servo;
       err_o <= lane_err;
       mask_q <= mask;
       count_q <= lane_count;
     end
   end
 
-  assign cell_ctx_o = ctx_q;
-  assign et_ctx_o   = ctx_q;
-  assign err_ctx_o  = ctx_q;
+  assign cell_ctx_o   = ctx_q;
+  assign cell_servo_o = servo_q;
+  assign et_ctx_o     = ctx_q;
+  assign err_ctx_o    = ctx_q;
 
   // The first slot and row group are filled in the readout cycle itself, so they take the
   // mask and counts straight from the lanes
@@ -470,6 +476,8 @@ module tsk_rx
         cell_d[slice].lane_odd = odd && fill_step_q < StepW'(CellSlots);
         cell_d[slice].rec = cell_d[slice].valid ? cell_rec_t'(lane_record[lane]) : '0;
         cell_d[slice].bank = fill_ctx_q.bank;
+        cell_d[slice].obank = fill_ctx_q.servo.obank;
+        cell_d[slice].mark = fill_ctx_q.servo.mark;
         cell_d[slice].zbin = fill_ctx_q.zbin;
         cell_d[slice].seq_par = fill_ctx_q.seq[0];
       end
@@ -563,6 +571,7 @@ module tsk_rx
   `TSK_ASSERT_KNOWN(a_health_load_known, health_load_i)
   `TSK_ASSERT(a_ctx_known, launch_i |-> !$isunknown({ctx_i.xing, ctx_i.seq, ctx_i.seq_mod3,
                                                      ctx_i.bank, ctx_i.first, ctx_i.snap}))
+  `TSK_ASSERT_KNOWN(a_servo_known, launch_i ? servo_ctx_i : '0)
   `TSK_ASSERT(a_launch_spacing, launch_i |-> !active_q)
   `TSK_ASSERT(a_mod3_range, launch_i |-> ctx_i.seq_mod3 < SlotW'(DeskewSlots))
   `TSK_ASSERT(a_seq_step, launch_i && seen_q |-> seq_step)
@@ -592,6 +601,7 @@ module tsk_rx
   `TSK_ASSERT(a_last_slot_empty, fill_q && fill_step_q >= StepW'(CellSlots) |-> cell_valid == '0)
   `TSK_ASSERT(a_fill_known, fill_q |-> !$isunknown(cell_d))
   `TSK_ASSERT(a_ctx_out_known, cell_start_o |-> !$isunknown(cell_ctx_o))
+  `TSK_ASSERT(a_servo_out_known, cell_start_o |-> !$isunknown(cell_servo_o))
   `TSK_ASSERT(a_event_time_known, cell_start_o |-> !$isunknown(event_time_o))
   `TSK_ASSERT(a_time_with_vertex, eval && fill_ctx_q.vtx_t_valid |-> fill_ctx_q.vtx_valid)
   `TSK_ASSERT(a_event_time_t0,

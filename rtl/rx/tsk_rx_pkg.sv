@@ -61,6 +61,7 @@ package tsk_rx_pkg;
     logic bank;
     logic first;
     logic snap;
+    servo_ctx_t servo;
     logic vtx_valid;
     zbin_t zbin;
     logic vtx_t_valid;

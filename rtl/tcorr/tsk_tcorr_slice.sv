@@ -1,10 +1,10 @@
 // Time correction of one lane pair
 //
 // Each cycle one cell reads its channel offset, walk and path length from the slice's own
-// LUT copies, with the cell's bank as the top address bit, and subtracts them and its
-// crossing's event time. The sum is saturated once to 13 bits at the end. The LUT bus gets a
-// RAM only in cycles where the cell is invalid, which the bus agent guarantees. Four cycles
-// from cell_i to corr_o.
+// LUT copies and subtracts them and its crossing's event time. The offset is read at the
+// cell's offset bank and the other two tables at its configuration bank. The sum is saturated
+// once to 13 bits at the end. The LUT bus and the calibration servo get the RAMs only in
+// cycles where the cell is invalid. Four cycles from cell_i to corr_o.
 module tsk_tcorr_slice
   import tsk_pkg::*;
 #(
@@ -28,7 +28,10 @@ module tsk_tcorr_slice
     output logic [      WalkW-1:0] walk_rdata_o,
     output logic [    FlightW-1:0] path_rdata_o,
 
-    output corr_cell_t corr_o
+    input servo_offset_req_t servo_req_i,
+
+    output corr_cell_t corr_o,
+    output logic       corr_mark_o
 );
 
   `include "tsk_assert.svh"
@@ -47,6 +50,8 @@ module tsk_tcorr_slice
   logic lane_odd1_q;
   cell_rec_t rec1_q;
   logic bank1_q;
+  logic obank1_q;
+  logic mark1_q;
   zbin_t zbin1_q;
   logic seq_par1_q;
 
@@ -59,6 +64,8 @@ module tsk_tcorr_slice
     lane_odd1_q <= cell_i.lane_odd;
     rec1_q <= cell_i.rec;
     bank1_q <= cell_i.bank;
+    obank1_q <= cell_i.obank;
+    mark1_q <= cell_i.mark;
     zbin1_q <= cell_i.zbin;
     seq_par1_q <= cell_i.seq_par;
   end
@@ -70,8 +77,19 @@ module tsk_tcorr_slice
   logic [WalkW-1:0] walk_rdata;
   logic [FlightW-1:0] path_rdata;
 
-  assign offset_addr = lut_offset_en_i ? {lut_bank_i, lut_index_i[OffsetAddrW-2:0]}
-                                       : {bank1_q, lane_odd1_q, rec1_q.tower, rec1_q.depth};
+  logic offset_req;
+  logic offset_we;
+  logic [OffsetW-1:0] offset_wdata;
+
+  always_comb begin
+    if (servo_req_i.en) offset_addr = {servo_req_i.bank, servo_req_i.channel};
+    else if (lut_offset_en_i) offset_addr = {lut_bank_i, lut_index_i[OffsetAddrW-2:0]};
+    else offset_addr = {obank1_q, lane_odd1_q, rec1_q.tower, rec1_q.depth};
+  end
+
+  assign offset_req = valid1_q || lut_offset_en_i || servo_req_i.en;
+  assign offset_we = servo_req_i.en ? servo_req_i.we : lut_offset_en_i && lut_we_i;
+  assign offset_wdata = servo_req_i.en ? servo_req_i.wdata : lut_wdata_i;
   assign walk_addr = lut_walk_en_i ? {lut_bank_i, lut_index_i[WalkAddrW-2:0]}
                                    : {bank1_q, rec1_q.energy[CellEW-1:2]};
   assign path_addr = lut_path_en_i ? {lut_bank_i, lut_index_i[PathAddrW-2:0]}
@@ -82,10 +100,10 @@ module tsk_tcorr_slice
       .Width(OffsetW)
   ) u_offset (
       .clk_i  (clk_i),
-      .req_i  (valid1_q || lut_offset_en_i),
-      .we_i   (lut_offset_en_i && lut_we_i),
+      .req_i  (offset_req),
+      .we_i   (offset_we),
       .addr_i (offset_addr),
-      .wdata_i(lut_wdata_i),
+      .wdata_i(offset_wdata),
       .rdata_o(offset_rdata)
   );
 
@@ -130,6 +148,7 @@ module tsk_tcorr_slice
   logic [CellEW-1:0] energy2_q;
   logic sat2_q;
   logic bank2_q;
+  logic mark2_q;
   logic seq_par2_q;
   logic signed [TSumW-1:0] base2_q;
 
@@ -145,6 +164,7 @@ module tsk_tcorr_slice
     energy2_q <= rec1_q.energy;
     sat2_q <= rec1_q.sat;
     bank2_q <= bank1_q;
+    mark2_q <= mark1_q;
     seq_par2_q <= seq_par1_q;
     base2_q <= base1;
   end
@@ -161,6 +181,7 @@ module tsk_tcorr_slice
   logic [CellEW-1:0] energy3_q;
   logic sat3_q;
   logic bank3_q;
+  logic mark3_q;
   logic seq_par3_q;
   logic signed [TSumW-1:0] part3_q;
   logic [FlightW-1:0] flight3_q;
@@ -177,6 +198,7 @@ module tsk_tcorr_slice
     energy3_q <= energy2_q;
     sat3_q <= sat2_q;
     bank3_q <= bank2_q;
+    mark3_q <= mark2_q;
     seq_par3_q <= seq_par2_q;
     part3_q <= part2;
     flight3_q <= path_rdata;
@@ -202,6 +224,7 @@ module tsk_tcorr_slice
   logic sat4_q;
   tcorr_t time4_q;
   logic bank4_q;
+  logic mark4_q;
   logic seq_par4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -217,6 +240,7 @@ module tsk_tcorr_slice
     sat4_q <= sat3_q;
     time4_q <= time_sat;
     bank4_q <= bank3_q;
+    mark4_q <= mark3_q;
     seq_par4_q <= seq_par3_q;
   end
 
@@ -232,12 +256,21 @@ module tsk_tcorr_slice
           seq_par: seq_par4_q
       };
 
+  assign corr_mark_o = mark4_q;
+
   // The event time in force belongs to the cell's crossing
   `TSK_ASSERT(a_event_crossing, valid1_q |-> event_par_i == seq_par1_q)
 
   // The bus agent only takes a RAM whose datapath read is idle
   `TSK_ASSERT_NEVER(a_lut_collision,
                     valid1_q && (lut_offset_en_i || lut_walk_en_i || lut_path_en_i))
+
+  // The servo takes the offset RAM only in a cycle of its own
+  `TSK_ASSERT_NEVER(a_servo_datapath, servo_req_i.en && valid1_q)
+  `TSK_ASSERT_NEVER(a_servo_lut, servo_req_i.en && lut_offset_en_i)
+  `TSK_ASSERT_KNOWN(a_servo_en_known, servo_req_i.en)
+  `TSK_COVER(c_servo_read, servo_req_i.en && !servo_req_i.we)
+  `TSK_COVER(c_servo_write, servo_req_i.en && servo_req_i.we)
 
   // Saturation at both ends, never a wrap
   `TSK_ASSERT(a_sat_high, valid3_q && (time_sum > TMax) |-> time_sat == tcorr_t'(TMax))

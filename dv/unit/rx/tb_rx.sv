@@ -72,6 +72,7 @@ module tb_rx;
   vtx_time_t vtx_t;
   logic launch_pulse;
   ctx_t ctx;
+  servo_ctx_t servo;
   cfg_t [1:0] cfg;
   logic [RecoverW-1:0] recover_count;
   health_t health;
@@ -88,6 +89,7 @@ module tb_rx;
   slice_cell_t [NumSlices-1:0] cells;
   logic cell_start;
   ctx_t cell_ctx;
+  servo_ctx_t cell_servo;
   event_time_t event_time;
   logic et_valid;
   logic [2:0] et_group;
@@ -111,6 +113,7 @@ module tb_rx;
       .vtx_t_i            (vtx_t),
       .launch_i           (launch_pulse),
       .ctx_i              (ctx),
+      .servo_ctx_i        (servo),
       .cfg_i              (cfg),
       .recover_count_i    (recover_count),
       .health_o           (health),
@@ -127,6 +130,7 @@ module tb_rx;
       .cell_o             (cells),
       .cell_start_o       (cell_start),
       .cell_ctx_o         (cell_ctx),
+      .cell_servo_o       (cell_servo),
       .event_time_o       (event_time),
       .et_valid_o         (et_valid),
       .et_group_o         (et_group),
@@ -142,6 +146,7 @@ module tb_rx;
   bit p_rst[MaxCycles];
   bit p_launch[MaxCycles];
   ctx_t p_ctx[MaxCycles];
+  servo_ctx_t p_servo[MaxCycles];
   bit [NumLanes-1:0] p_valid[MaxCycles];
   bit [NumLanes-1:0] p_sof[MaxCycles];
   bit [31:0] p_data[MaxCycles][NumLanes];
@@ -586,6 +591,7 @@ module tb_rx;
       value.snap = 1'($urandom_range(1));
       p_launch[launch] = 1'b1;
       p_ctx[launch] = value;
+      p_servo[launch] = servo_ctx_t'($urandom());
       plan_launch[t_launches] = launch;
       t_seq++;
       t_mod3 = (t_mod3 + 1) % 3;
@@ -764,6 +770,7 @@ module tb_rx;
   // Crossings in launch order
   int r_launch[MaxCrossings];
   ctx_t r_ctx[MaxCrossings];
+  servo_ctx_t r_servo[MaxCrossings];
   bit r_alive[MaxCrossings];
   bit r_vtx_taken[MaxCrossings];
   bit [ZW-1:0] r_vtx_z[MaxCrossings];
@@ -1031,6 +1038,7 @@ module tb_rx;
     if (p_launch[c]) begin
       r_launch[r_crossings] = c;
       r_ctx[r_crossings] = p_ctx[c];
+      r_servo[r_crossings] = p_servo[c];
       r_alive[r_crossings] = 1'b1;
       r_vtx_taken[r_crossings] = 1'b0;
       r_vtx_z[r_crossings] = '0;
@@ -1118,7 +1126,9 @@ module tb_rx;
     end else begin
       slot = c - (r_launch[n] + OutputCycle);
       ok   = cell_start == (slot == 0);
-      if (slot == 0) ok &= cell_ctx === o_ctx[n] && event_time === o_event[n];
+      if (slot == 0) begin
+        ok &= cell_ctx === o_ctx[n] && cell_servo === r_servo[n] && event_time === o_event[n];
+      end
       check(ok, $sformatf(
             "cycle %0d: cell start, context or event time %0d of crossing %0d slot %0d",
             c,
@@ -1136,6 +1146,7 @@ module tb_rx;
         valid = slot < CellSlots && !o_mask[n][lane] && record < int'(a_word[n][lane][0][14:12]);
         entry = cells[slice];
         ok = entry.valid === valid && entry.bank === r_ctx[n].bank &&
+            entry.obank === r_servo[n].obank && entry.mark === r_servo[n].mark &&
             entry.zbin === o_ctx[n].zbin && entry.seq_par === r_ctx[n].seq[0];
         if (valid) begin
           ok &= entry.lane_odd === (slot >= CellsPerFrame);
@@ -1294,6 +1305,7 @@ module tb_rx;
       recover_count = p_recover[c];
       launch_pulse = p_launch[c];
       ctx = p_launch[c] ? p_ctx[c] : random_ctx();
+      servo = p_launch[c] ? p_servo[c] : servo_ctx_t'($urandom());
       for (int lane = 0; lane < NumLanes; lane++) begin
         lane_valid[lane] = p_valid[c][lane];
         lane_sof[lane]   = p_valid[c][lane] ? p_sof[c][lane] : 1'($urandom());

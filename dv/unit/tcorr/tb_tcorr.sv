@@ -1,4 +1,4 @@
-// Time correction and its LUT bus against a reference model of the three tables
+// Time correction, its LUT bus and the servo port against a reference model of the three tables
 module tb_tcorr;
   import tsk_pkg::*;
 
@@ -6,9 +6,31 @@ module tb_tcorr;
   localparam int unsigned MaxCycles = 200000;
   localparam int unsigned MaxWait = 32;
   localparam int unsigned IdleWait = 4;
-  localparam int unsigned MaxCrossings = 512;
+  localparam int unsigned MaxCrossings = 1024;
   localparam int unsigned RecordsPerLane = CellsPerFrame;
   localparam int unsigned SlicesPerRow = LaneBlockCols / 2;
+  localparam int unsigned ServoSlot = CyclesPerCrossing - 1;
+  localparam int unsigned ServoStep = 4;
+  localparam int unsigned FreeStrobes = 64;
+
+  // Offset bank of the crossings, servo agent modes and the offset accesses of LUT traffic
+  typedef enum int unsigned {
+    ObankRandom,
+    ObankBank,
+    ObankFixed
+  } obank_mode_e;
+
+  typedef enum int unsigned {
+    ServoReadOnly,
+    ServoPassMode,
+    ServoFreeMode
+  } servo_mode_e;
+
+  typedef enum int unsigned {
+    OffsetAny,
+    OffsetRead,
+    OffsetNone
+  } offset_use_e;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -18,27 +40,37 @@ module tb_tcorr;
   slice_cell_t [NumSlices-1:0] cells;
   logic cell_start;
   ctx_t cell_ctx;
+  servo_ctx_t cell_servo;
   event_time_t event_time;
   cfg_t [1:0] cfg;
   lut_req_t lut_req;
   lut_rsp_t lut_rsp;
+  logic servo_slot;
+  servo_offset_req_t [NumSlices-1:0] servo_req;
+  logic [NumSlices-1:0][OffsetW-1:0] servo_rdata;
   corr_cell_t [NumSlices-1:0] corr;
+  logic [NumSlices-1:0] corr_mark;
   logic corr_start;
   ctx_t corr_ctx;
 
   tsk_tcorr u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .cell_i      (cells),
-      .cell_start_i(cell_start),
-      .cell_ctx_i  (cell_ctx),
-      .event_time_i(event_time),
-      .cfg_i       (cfg),
-      .lut_req_i   (lut_req),
-      .lut_rsp_o   (lut_rsp),
-      .corr_o      (corr),
-      .corr_start_o(corr_start),
-      .corr_ctx_o  (corr_ctx)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cell_i       (cells),
+      .cell_start_i (cell_start),
+      .cell_ctx_i   (cell_ctx),
+      .cell_servo_i (cell_servo),
+      .event_time_i (event_time),
+      .cfg_i        (cfg),
+      .lut_req_i    (lut_req),
+      .lut_rsp_o    (lut_rsp),
+      .servo_slot_o (servo_slot),
+      .servo_req_i  (servo_req),
+      .servo_rdata_o(servo_rdata),
+      .corr_o       (corr),
+      .corr_mark_o  (corr_mark),
+      .corr_start_o (corr_start),
+      .corr_ctx_o   (corr_ctx)
   );
 
   // Reference tables, fields as the specification gives them
@@ -58,6 +90,13 @@ module tb_tcorr;
   int unsigned count_bottom_high;
   int unsigned count_boundary;
   int unsigned count_examples;
+  int unsigned count_obank_differs;
+  int unsigned count_marked;
+  int unsigned count_servo_reads;
+  int unsigned count_servo_writes;
+  int unsigned count_servo_free;
+  int unsigned count_servo_landed;
+  int unsigned last_ack;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -140,6 +179,7 @@ module tb_tcorr;
           ));
     check(!lut_rsp.err, "LUT access with err");
     if (waited > IdleWait) count_busy_wait++;
+    last_ack = cycle;
     rdata = lut_rsp.rdata;
 
     // The request drops in the cycle after the ack
@@ -174,6 +214,7 @@ module tb_tcorr;
 
   // Crossings and their cells
   ctx_t crossing_ctx[MaxCrossings];
+  servo_ctx_t crossing_servo[MaxCrossings];
   int unsigned crossing_start[MaxCrossings];
   int crossing_event[MaxCrossings];
   bit crossing_example[MaxCrossings];
@@ -186,17 +227,34 @@ module tb_tcorr;
   bit traffic_done;
   bit traffic_bank;
   bit traffic_random_bank;
+  bit traffic_full;
+  bit traffic_gaps;
+  obank_mode_e traffic_obank_mode;
+  bit traffic_obank;
+  int unsigned traffic_pass_percent;
+  bit servo_written[2][OffsetEntries];
+  servo_mode_e servo_mode;
+  bit servo_bank;
+  int unsigned servo_strobes;
+  bit slot_expected[int unsigned];
 
+  // The offset is read at the crossing's offset bank, everything else at its bank
   function automatic tcorr_t reference(input int unsigned index, input int unsigned lane,
                                        input cell_rec_t rec);
     int unsigned bank;
+    int unsigned obank;
+    int unsigned channel;
     int unsigned ring;
     longint x;
 
     bank = 32'(crossing_ctx[index].bank);
+    obank = 32'(crossing_servo[index].obank);
+    channel = 128 * lane + 8 * 32'(rec.tower) + 32'(rec.depth);
+    if (obank != bank) count_obank_differs++;
+    if (servo_written[obank][channel]) count_servo_landed++;
     ring = 4 * (lane / 6) + 32'(rec.tower) / 4;
     x = longint'(rec.time_raw);
-    x -= longint'(offset_table[bank][128*lane+8*32'(rec.tower)+32'(rec.depth)]);
+    x -= longint'(offset_table[obank][channel]);
     x -= longint'(walk_table[bank][32'(rec.energy)/4]);
     x -= longint'(crossing_event[index]);
     x -= longint'(path_table[bank][128*ring+16*32'(rec.depth)+32'(crossing_ctx[index].zbin)]);
@@ -217,6 +275,7 @@ module tb_tcorr;
   function automatic void make_crossing(input int unsigned index);
     for (int unsigned l = 0; l < NumLanes; l++) begin
       record_count[index][l] = ($urandom_range(7) == 0) ? 0 : $urandom_range(RecordsPerLane);
+      if (traffic_full) record_count[index][l] = RecordsPerLane;
       for (int unsigned r = 0; r < RecordsPerLane; r++) begin
         record[index][l][r] = cell_rec_t'($urandom());
         record[index][l][r].sat = $urandom_range(7) == 0;
@@ -242,6 +301,8 @@ module tb_tcorr;
         entry.lane_odd = lane[0];
         entry.rec = record[index][lane][rec];
         entry.bank = crossing_ctx[index].bank;
+        entry.obank = crossing_servo[index].obank;
+        entry.mark = crossing_servo[index].mark;
         entry.zbin = crossing_ctx[index].zbin;
         entry.seq_par = crossing_ctx[index].seq[0];
       end
@@ -262,16 +323,20 @@ module tb_tcorr;
 
   // One crossing of 11 slots, its event time driven only in the start cycle
   task automatic drive_crossing(input int unsigned index);
+    if (index >= MaxCrossings) $fatal(1, "tb_tcorr: more than %0d crossings", MaxCrossings);
     crossing_start[index] = cycle;
     launched++;
+    if (crossing_servo[index].pass) slot_expected[cycle+ServoSlot] = 1'b1;
     for (int unsigned slot = 0; slot < CyclesPerCrossing; slot++) begin
       cell_start = slot == 0;
       cell_ctx   = crossing_ctx[index];
+      cell_servo = slot == 0 ? crossing_servo[index] : servo_ctx_t'($urandom());
       event_time = slot == 0 ? EventTimeW'(crossing_event[index]) : EventTimeW'($urandom());
       drive_slot(index, slot, 1'b1);
       @(negedge clk);
     end
     cell_start = 1'b0;
+    cell_servo = servo_ctx_t'($urandom());
     event_time = EventTimeW'($urandom());
     drive_slot(0, 0, 1'b0);
   endtask
@@ -302,6 +367,13 @@ module tb_tcorr;
       crossing_ctx[index] = noise[$bits(ctx_t)-1:0];
       crossing_ctx[index].seq = seq++;
       crossing_ctx[index].bank = traffic_random_bank ? 1'($urandom()) : traffic_bank;
+      crossing_servo[index] = servo_ctx_t'($urandom());
+      case (traffic_obank_mode)
+        ObankRandom: ;
+        ObankBank: crossing_servo[index].obank = crossing_ctx[index].bank;
+        default: crossing_servo[index].obank = traffic_obank;
+      endcase
+      crossing_servo[index].pass = $urandom_range(99) < traffic_pass_percent;
       from_vtx = $urandom_range(99) < vertex_percent;
       crossing_ctx[index].time_from_vtx = from_vtx;
       if (from_vtx) begin
@@ -323,7 +395,7 @@ module tb_tcorr;
       drive_crossing(index);
       last_event = crossing_event[index];
       last_end   = int'(cycle);
-      if ($urandom_range(7) == 0) repeat ($urandom_range(20)) @(negedge clk);
+      if (traffic_gaps && $urandom_range(7) == 0) repeat ($urandom_range(20)) @(negedge clk);
     end
     repeat (20) @(negedge clk);
   endtask
@@ -359,6 +431,7 @@ module tb_tcorr;
 
       index = launched;
       crossing_ctx[index] = '0;
+      crossing_servo[index] = '0;
       crossing_ctx[index].seq = seq++;
       crossing_ctx[index].time_from_vtx = 1'b1;
       crossing_event[index] = event_times[example];
@@ -389,6 +462,8 @@ module tb_tcorr;
       @(negedge clk);
       if (!rst_n) continue;
       check(lut_rsp.ack || (lut_rsp == '0), "response not zero without ack");
+      check(servo_slot == slot_expected.exists(cycle), $sformatf(
+            "servo slot %0d, expected %0d", servo_slot, slot_expected.exists(cycle)));
       if (corr_start) begin
         check(checked < launched, "start without a crossing");
         index = checked;
@@ -424,8 +499,10 @@ module tb_tcorr;
               (corr[s].lane_odd == lane[0]) && (corr[s].tower == r.tower)
                 && (corr[s].depth == r.depth) && (corr[s].energy == r.energy) && (corr[s].sat == r.sat)
                 && (corr[s].bank == crossing_ctx[index].bank)
-                && (corr[s].seq_par == crossing_ctx[index].seq[0]),
+                && (corr[s].seq_par == crossing_ctx[index].seq[0])
+                && (corr_mark[s] == crossing_servo[index].mark),
               $sformatf("crossing %0d slot %0d slice %0d fields differ", index, slot, s));
+          if (corr_mark[s]) count_marked++;
           if (crossing_example[index] && lane == example_lane[index]) begin
             check(corr[s].tcorr == example_want[index], $sformatf(
                   "example crossing %0d: t %0d, the specification gives %0d",
@@ -452,22 +529,115 @@ module tb_tcorr;
     end
   end
 
+  // Servo agent. A request goes out in the cycle after each servo slot, or every
+  // ServoFreeSpacing cycles in free mode. In a pass and in free mode even strobes read channel
+  // c of the servo's bank and odd strobes write the word read plus a step into the other bank,
+  // as the servo does. Otherwise it reads random channels of the servo's bank. Every read word
+  // is checked one cycle after its RAM cycle.
+  initial begin : servo_agent
+    bit slot_seen;
+    bit read_pending;
+    int unsigned free_wait;
+    logic [OffsetW-1:0] read_want[NumSlices];
+    int unsigned read_index[NumSlices];
+    logic [OffsetW-1:0] pass_word[NumSlices];
+
+    slot_seen = 1'b0;
+    read_pending = 1'b0;
+    free_wait = 0;
+    servo_req = '0;
+    forever begin
+      bit go;
+
+      @(negedge clk);
+
+      // Word of the last RAM cycle
+      if (read_pending) begin
+        for (int unsigned s = 0; s < NumSlices; s++) begin
+          check(servo_rdata[s] == read_want[s], $sformatf(
+                "servo read of offset %0d gave %h, expected %h",
+                read_index[s],
+                servo_rdata[s],
+                read_want[s]
+                ));
+          pass_word[s] = servo_rdata[s];
+        end
+        count_servo_reads++;
+      end
+      read_pending = 1'b0;
+
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        logic [63:0] noise;
+        noise = {$urandom(), $urandom()};
+        servo_req[s] = noise[$bits(servo_offset_req_t)-1:0];
+        servo_req[s].en = 1'b0;
+      end
+
+      if (servo_mode == ServoFreeMode) begin
+        go = free_wait == 0;
+        free_wait = go ? ServoFreeSpacing - 1 : free_wait - 1;
+        if (go) count_servo_free++;
+      end else begin
+        go = slot_seen;
+        free_wait = 0;
+      end
+      slot_seen = servo_slot && rst_n;
+
+      if (go) begin
+        bit write;
+        int unsigned channel;
+
+        write   = (servo_mode != ServoReadOnly) && servo_strobes[0];
+        channel = (servo_strobes / 2) % ServoChannels;
+        for (int unsigned s = 0; s < NumSlices; s++) begin
+          int unsigned index;
+          bit bank;
+
+          if (servo_mode == ServoReadOnly) channel = $urandom_range(ServoChannels - 1);
+          bank = write ? !servo_bank : servo_bank;
+          index = ServoChannels * s + channel;
+          servo_req[s].en = 1'b1;
+          servo_req[s].we = write;
+          servo_req[s].bank = bank;
+          servo_req[s].channel = ServoChannelW'(channel);
+          if (write) begin
+            servo_req[s].wdata = pass_word[s] + OffsetW'(ServoStep);
+            offset_table[bank][index] = servo_req[s].wdata;
+            servo_written[bank][index] = 1'b1;
+          end else begin
+            read_want[s]  = offset_table[bank][index];
+            read_index[s] = index;
+          end
+        end
+        read_pending = !write;
+        if (write) count_servo_writes++;
+        servo_strobes++;
+      end
+    end
+  end
+
   // LUT traffic alongside the cell stream, on the bank the cells do not use
-  task automatic lut_background(input bit bank);
+  // While the servo owns the offsets the bus only reads the bank that the servo reads, or
+  // leaves the offsets alone.
+  task automatic lut_background(input bit bank, input offset_use_e offset_use = OffsetAny);
     while (!traffic_done) begin
       lut_id_e id;
       int unsigned index;
+      bit write;
 
       case ($urandom_range(
           2
       ))
-        0: id = LutOffset;
+        0: id = (offset_use == OffsetNone) ? LutWalk : LutOffset;
         1: id = LutWalk;
         default: id = LutPath;
       endcase
       index = $urandom_range(table_size(id) - 1);
-      if ($urandom_range(1) == 0) begin
+      write = ($urandom_range(1) == 0) && !(id == LutOffset && offset_use != OffsetAny);
+      if (write) begin
         lut_write(id, bank ? BankSel1 : BankSel0, index, random_field(id), MaxWait);
+      end else if (id == LutOffset && offset_use == OffsetRead) begin
+        lut_check_read(id, servo_bank, index, MaxWait);
       end else begin
         lut_check_read(id, 1'($urandom()), index, MaxWait);
       end
@@ -476,10 +646,15 @@ module tb_tcorr;
   endtask
 
   initial begin
+    int unsigned walk_ack;
+    int unsigned offset_ack;
+    int unsigned last_slot;
+
     void'($urandom(Seed));
     cells = '0;
     cell_start = 1'b0;
     cell_ctx = '0;
+    cell_servo = '0;
     event_time = '0;
     cfg = '0;
     lut_req = '0;
@@ -488,6 +663,14 @@ module tb_tcorr;
     traffic_done = 1'b0;
     traffic_random_bank = 1'b1;
     traffic_bank = 1'b0;
+    traffic_full = 1'b0;
+    traffic_gaps = 1'b1;
+    traffic_obank_mode = ObankRandom;
+    traffic_obank = 1'b0;
+    traffic_pass_percent = 30;
+    servo_mode = ServoReadOnly;
+    servo_bank = 1'b0;
+    servo_strobes = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
@@ -558,6 +741,7 @@ module tb_tcorr;
     // Writes to bank 1 while bank 0 runs, then bank 1 runs on what was written
     traffic_random_bank = 1'b0;
     traffic_bank = 1'b0;
+    traffic_obank_mode = ObankBank;
     fork
       run_traffic(80, 16'sd33, 16'sd0, 50, -16'sd300, 16'sd0);
       lut_background(1'b1);
@@ -566,6 +750,73 @@ module tb_tcorr;
     wait fork;
     traffic_bank = 1'b1;
     run_traffic(40, 16'sd0, -16'sd20);
+
+    // A servo pass on offset bank 0 writes bank 1 beside cells and LUT traffic
+    traffic_bank = 1'b0;
+    traffic_obank_mode = ObankFixed;
+    traffic_obank = 1'b0;
+    traffic_pass_percent = 80;
+    servo_bank = 1'b0;
+    servo_strobes = 0;
+    servo_mode = ServoPassMode;
+    traffic_done = 1'b0;
+    fork
+      run_traffic(120, 16'sd50, -16'sd50, 30, 16'sd10, -16'sd10);
+      lut_background(1'b1, OffsetRead);
+    join_any
+    traffic_done = 1'b1;
+    wait fork;
+
+    // With every lane full a walk read still gets slot 10, while an offset read waits for the
+    // end of the pass crossings
+    traffic_full = 1'b1;
+    traffic_gaps = 1'b0;
+    traffic_pass_percent = 100;
+    fork
+      run_traffic(4, 16'sd0, 16'sd0);
+      begin
+        repeat (14) @(negedge clk);
+        lut_check_read(LutWalk, 1'b0, 17, MaxWait);
+        walk_ack = last_ack;
+        lut_check_read(LutOffset, servo_bank, 300, MaxWait);
+        offset_ack = last_ack;
+      end
+    join
+    last_slot = crossing_start[launched-1] + ServoSlot;
+    check(walk_ack < last_slot, $sformatf(
+          "walk read acked in cycle %0d, after the last servo slot %0d", walk_ack, last_slot));
+    check(offset_ack > last_slot, $sformatf(
+          "offset read acked in cycle %0d, before the last servo slot %0d", offset_ack, last_slot));
+
+    // After the swap the cells read what the pass wrote
+    traffic_full = 1'b0;
+    traffic_gaps = 1'b1;
+    traffic_random_bank = 1'b1;
+    traffic_pass_percent = 30;
+    servo_mode = ServoReadOnly;
+    servo_bank = 1'b1;
+    traffic_obank = 1'b1;
+    run_traffic(60, 16'sd0, 16'sd25);
+
+    // Free mode without crossings, one access every ServoFreeSpacing cycles, with walk and
+    // path traffic on the bus
+    servo_bank = 1'b0;
+    servo_strobes = 0;
+    servo_mode = ServoFreeMode;
+    traffic_done = 1'b0;
+    fork
+      repeat (FreeStrobes * ServoFreeSpacing) @(negedge clk);
+      lut_background(1'b1, OffsetNone);
+    join_any
+    traffic_done = 1'b1;
+    wait fork;
+    servo_mode = ServoReadOnly;
+    repeat (4) @(negedge clk);
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      for (int unsigned channel = 0; channel < FreeStrobes / 2; channel++) begin
+        lut_check_read(LutOffset, 1'b1, ServoChannels * s + channel, IdleWait);
+      end
+    end
 
     repeat (40) @(negedge clk);
     check(checked == launched, $sformatf("%0d crossings in, %0d out", launched, checked));
@@ -578,10 +829,20 @@ module tb_tcorr;
     check(count_bottom_high != 0, "no cell saturated high at the bottom event time");
     check(count_boundary != 0, "no crossing met one with another event time");
     check(count_examples == 3, $sformatf("%0d of the 3 examples checked", count_examples));
+    check(count_obank_differs != 0, "no cell on an offset bank other than its bank");
+    check(count_marked != 0, "no marked cell");
+    check(count_servo_reads != 0, "no servo read");
+    check(count_servo_writes != 0, "no servo write");
+    check(count_servo_landed != 0, "no cell read an offset that the servo wrote");
+    check(count_servo_free >= FreeStrobes, $sformatf("%0d free accesses", count_servo_free));
     $display("tb_tcorr: %0d crossings, %0d high, %0d low, %0d inside, %0d waited accesses",
              launched, count_high, count_low, count_inside, count_busy_wait);
     $display("tb_tcorr: %0d times from a vertex, %0d and %0d saturated at the ends, %0d boundaries",
              count_from_vtx, count_top_low, count_bottom_high, count_boundary);
+    $display("tb_tcorr: %0d servo reads, %0d writes, %0d free, %0d cells on servo offsets",
+             count_servo_reads, count_servo_writes, count_servo_free, count_servo_landed);
+    $display("tb_tcorr: %0d cells on another offset bank, %0d marked", count_obank_differs,
+             count_marked);
     $display("tb_tcorr: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_tcorr: %0d checks failed", failed);
     $finish;
