@@ -54,10 +54,15 @@ module tsk_monitor_layout
     output logic [BuiltLanes-1:0][RecoverW-1:0] health_count_o,
 
     input corr_cell_t [BuiltSlices-1:0] corr_i,
+    input logic       [BuiltSlices-1:0] corr_mark_i,
     input logic                         corr_start_i,
     input ctx_t                         corr_ctx_i,
 
     input cfg_t [1:0] cfg_i,
+
+    input  servo_filter_t                      servo_filter_i,
+    input  servo_count_req_t [BuiltSlices-1:0] servo_count_i,
+    output servo_count_t     [BuiltSlices-1:0] servo_count_o,
 
     input logic                       err_valid_i,
     input ctx_t                       err_ctx_i,
@@ -103,9 +108,12 @@ module tsk_monitor_layout
   logic [BuiltLanes-1:0][RecoverW-1:0] health_count_q;
   logic health_save_q;
   corr_cell_t [BuiltSlices-1:0] corr_q;
+  logic [BuiltSlices-1:0] corr_mark_q;
   logic corr_start_q;
   ctx_t corr_ctx_q;
   cfg_t [1:0] cfg_q;
+  servo_filter_t servo_filter_q;
+  servo_count_req_t [BuiltSlices-1:0] servo_count_q;
   logic err_valid_q;
   ctx_t err_ctx_q;
   lane_err_t [BuiltLanes-1:0] err_q;
@@ -133,6 +141,8 @@ module tsk_monitor_layout
       spy_arm_q <= 1'b0;
       spy_play_q <= 1'b0;
       lut_req_q <= '0;
+      corr_mark_q <= '0;
+      servo_count_q <= '0;
     end else begin
       lane_valid_q <= lane_valid_i;
       lane_sof_q <= lane_sof_i;
@@ -148,6 +158,8 @@ module tsk_monitor_layout
       spy_arm_q <= spy_arm_i;
       spy_play_q <= spy_play_i;
       lut_req_q <= lut_req_i;
+      corr_mark_q <= corr_mark_i;
+      servo_count_q <= servo_count_i;
     end
   end
 
@@ -166,6 +178,7 @@ module tsk_monitor_layout
     corr_q <= corr_i;
     corr_ctx_q <= corr_ctx_i;
     cfg_q <= cfg_i;
+    servo_filter_q <= servo_filter_i;
     err_ctx_q <= err_ctx_i;
     err_q <= err_i;
     flag_q <= flag_i;
@@ -182,6 +195,9 @@ module tsk_monitor_layout
   health_t health;
   health_t health_out;
   corr_cell_t [NumSlices-1:0] corr;
+  logic [NumSlices-1:0] corr_mark;
+  servo_count_req_t [NumSlices-1:0] servo_count;
+  servo_count_t [NumSlices-1:0] servo_count_out;
   lane_err_t [NumLanes-1:0] err;
 
   always_comb begin
@@ -190,6 +206,8 @@ module tsk_monitor_layout
     lane_data = '0;
     health = '0;
     corr = '0;
+    corr_mark = '0;
+    servo_count = '0;
     err = '0;
     lane_valid[BuiltLanes-1:0] = lane_valid_q;
     lane_sof[BuiltLanes-1:0] = lane_sof_q;
@@ -197,6 +215,8 @@ module tsk_monitor_layout
     health.sticky[BuiltLanes-1:0] = health_sticky_q;
     health.count[BuiltLanes-1:0] = health_count_q;
     corr[BuiltSlices-1:0] = corr_q;
+    corr_mark[BuiltSlices-1:0] = corr_mark_q;
+    servo_count[BuiltSlices-1:0] = servo_count_q;
     err[BuiltLanes-1:0] = err_q;
   end
 
@@ -235,9 +255,13 @@ module tsk_monitor_layout
       .health_load_o      (health_load_o),
       .health_o           (health_out),
       .corr_i             (corr),
+      .corr_mark_i        (corr_mark),
       .corr_start_i       (corr_start_q),
       .corr_ctx_i         (corr_ctx_q),
       .cfg_i              (cfg_q),
+      .servo_filter_i     (servo_filter_q),
+      .servo_count_i      (servo_count),
+      .servo_count_o      (servo_count_out),
       .err_valid_i        (err_valid_q),
       .err_ctx_i          (err_ctx_q),
       .err_i              (err),
@@ -259,6 +283,7 @@ module tsk_monitor_layout
   assign lane_data_o = lane_data_out[BuiltLanes-1:0];
   assign health_sticky_o = health_out.sticky[BuiltLanes-1:0];
   assign health_count_o = health_out.count[BuiltLanes-1:0];
+  assign servo_count_o = servo_count_out[BuiltSlices-1:0];
 
   logic unused_outputs;
   assign unused_outputs = ^{
@@ -266,7 +291,8 @@ module tsk_monitor_layout
     lane_sof_out[NumLanes-1:BuiltLanes],
     lane_data_out[NumLanes-1:BuiltLanes],
     health_out.sticky[NumLanes-1:BuiltLanes],
-    health_out.count[NumLanes-1:BuiltLanes]
+    health_out.count[NumLanes-1:BuiltLanes],
+    servo_count_out[NumSlices-1:BuiltSlices]
   };
 
 endmodule

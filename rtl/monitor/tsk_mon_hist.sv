@@ -5,7 +5,7 @@
 // mark, and the clean bank becomes live. A clear pass writes zeros over a bank in 256 cycles
 // and starts a few cycles after the swap, once the increments of the old orbit have landed.
 // Reads take the snapshot words of the three slices that hold a ring into registers and add
-// them a cycle later.
+// them a cycle later. The servo's count ports go straight through to the slices.
 module tsk_mon_hist
   import tsk_pkg::*;
 #(
@@ -16,6 +16,7 @@ module tsk_mon_hist
     input logic rst_ni,
 
     input corr_cell_t [NumSlices-1:0] corr_i,
+    input logic       [NumSlices-1:0] corr_mark_i,
     input logic                       corr_start_i,
     input logic                       corr_first_i,
     input logic                       corr_snap_i,
@@ -27,7 +28,11 @@ module tsk_mon_hist
     input  logic [            RowW-1:0] read_ring_i,
     input  logic [$clog2(HistBins)-1:0] read_bin_i,
     output logic                        read_done_o,
-    output logic [      HistCountW-1:0] read_data_o
+    output logic [      HistCountW-1:0] read_data_o,
+
+    input  servo_filter_t                    servo_filter_i,
+    input  servo_count_req_t [NumSlices-1:0] servo_count_i,
+    output servo_count_t     [NumSlices-1:0] servo_count_o
 );
 
   `include "tsk_assert.svh"
@@ -131,6 +136,7 @@ module tsk_mon_hist
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .cell_i          (corr_i[s]),
+        .cell_mark_i     (corr_mark_i[s]),
         .cell_bank_i     (cell_bank),
         .cfg_i           (cfg_i),
         .clear_active_i  (clear_active_q),
@@ -139,7 +145,10 @@ module tsk_mon_hist
         .read_bank_i     (snap_q),
         .read_addr_i     ({read_ring_q, read_bin_q}),
         .read_data_o     (slice_data[s]),
-        .read_port_busy_o(slice_busy[s])
+        .read_port_busy_o(slice_busy[s]),
+        .servo_filter_i  (servo_filter_i),
+        .servo_count_i   (servo_count_i[s]),
+        .servo_count_o   (servo_count_o[s])
     );
   end
 
@@ -147,9 +156,10 @@ module tsk_mon_hist
   for (genvar s = BuiltSlices; s < NumSlices; s++) begin : g_absent_slice
     assign slice_data[s] = '0;
     assign slice_busy[s] = 1'b0;
+    assign servo_count_o[s] = '0;
 
     logic unused_slice;
-    assign unused_slice = ^corr_i[s];
+    assign unused_slice = ^{corr_i[s], corr_mark_i[s], servo_count_i[s]};
   end
 
   always_comb begin

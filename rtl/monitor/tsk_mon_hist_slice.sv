@@ -1,11 +1,11 @@
-// Time histograms of one slice
+// Time histograms and servo counts of one slice
 //
 // Each unsaturated cell adds one to bin {local ring, time bin} of the bank named with it. The
 // increment is a read, a registered read word and a write, so the two writes still in flight
 // when a word is read are forwarded into it. The caller owns the bank roles and the clear
 // passes. The bank that is live first after reset may still hold old contents when its first
 // cells arrive, so until a clear pass reaches it we treat every word of it not yet written
-// as zero.
+// as zero. The servo's per-channel counts sit beside the histograms in a RAM of their own.
 module tsk_mon_hist_slice
   import tsk_pkg::*;
 #(
@@ -18,6 +18,7 @@ module tsk_mon_hist_slice
     input logic rst_ni,
 
     input corr_cell_t             cell_i,
+    input logic                   cell_mark_i,
     input logic       [BankW-1:0] cell_bank_i,
     input cfg_t       [      1:0] cfg_i,
 
@@ -28,7 +29,11 @@ module tsk_mon_hist_slice
     input  logic [     BankW-1:0] read_bank_i,
     input  logic [     AddrW-1:0] read_addr_i,
     output logic [HistCountW-1:0] read_data_o,
-    output logic                  read_port_busy_o
+    output logic                  read_port_busy_o,
+
+    input  servo_filter_t    servo_filter_i,
+    input  servo_count_req_t servo_count_i,
+    output servo_count_t     servo_count_o
 );
 
   `include "tsk_assert.svh"
@@ -54,9 +59,6 @@ module tsk_mon_hist_slice
   logic [HistShiftW-1:0] shift;
   logic signed [BiasW-1:0] biased;
   logic [BinW-1:0] bin;
-
-  logic unused_cell;
-  assign unused_cell = ^{cell_i.lane_odd, cell_i.depth, cell_i.energy, cell_i.seq_par};
 
   assign cell_counts = cell_i.valid && !cell_i.sat;
   assign shift = cfg_i[cell_i.bank].hist_shift;
@@ -205,6 +207,17 @@ module tsk_mon_hist_slice
   end
 
   assign read_data_o = (read_q && !read_zero_q) ? bank_word(bank_rdata, read_bank_q) : '0;
+
+  // Servo counts
+  tsk_mon_servo_count u_servo_count (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cell_i     (cell_i),
+      .cell_mark_i(cell_mark_i),
+      .filter_i   (servo_filter_i),
+      .count_i    (servo_count_i),
+      .count_o    (servo_count_o)
+  );
 
   // Forwarding and port sharing. Verilator takes the disable condition of an assertion for a
   // synchronous use of the reset, so that warning is off for the checks.

@@ -1,10 +1,11 @@
-// Monitor: per-orbit counters, time histograms, input spy and playback
+// Monitor: per-orbit counters, time histograms, servo counts, input spy and playback
 //
 // The flag events from the output and the error events from the receiver each keep a live
 // set of counters. At the first crossing of an orbit a stream starts its counts again, and
 // when that crossing carries the snapshot mark it first copies the finished orbit into its
-// snapshot set, so every count lands in the orbit of its own crossing. The histograms and the
-// spy are submodules. LUT reads of the snapshot counters and histograms are answered here.
+// snapshot set, so every count lands in the orbit of its own crossing. The histograms, with
+// the servo's channel counts beside them, and the spy are submodules. LUT reads of the
+// snapshot counters and histograms are answered here.
 module tsk_monitor
   import tsk_pkg::*;
 #(
@@ -50,10 +51,15 @@ module tsk_monitor
     output health_t health_o,
 
     input corr_cell_t [NumSlices-1:0] corr_i,
+    input logic       [NumSlices-1:0] corr_mark_i,
     input logic                       corr_start_i,
     input ctx_t                       corr_ctx_i,
 
     input cfg_t [1:0] cfg_i,
+
+    input  servo_filter_t                    servo_filter_i,
+    input  servo_count_req_t [NumSlices-1:0] servo_count_i,
+    output servo_count_t     [NumSlices-1:0] servo_count_o,
 
     input logic                     err_valid_i,
     input ctx_t                     err_ctx_i,
@@ -155,6 +161,7 @@ module tsk_monitor
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .corr_i        (corr_i),
+      .corr_mark_i   (corr_mark_i),
       .corr_start_i  (corr_start_i),
       .corr_first_i  (corr_ctx_i.first),
       .corr_snap_i   (corr_ctx_i.snap),
@@ -164,7 +171,10 @@ module tsk_monitor
       .read_ring_i   (lut_req_i.index[BinW+:RowW]),
       .read_bin_i    (lut_req_i.index[BinW-1:0]),
       .read_done_o   (hist_done),
-      .read_data_o   (hist_data)
+      .read_data_o   (hist_data),
+      .servo_filter_i(servo_filter_i),
+      .servo_count_i (servo_count_i),
+      .servo_count_o (servo_count_o)
   );
 
   // Spy and playback

@@ -1,4 +1,5 @@
-// Monitor counters, snapshots, histograms and spy against references from the specification
+// Monitor counters, snapshots, histograms, servo counts and spy against references from the
+// specification
 module tb_monitor;
   import tsk_pkg::*;
 
@@ -51,6 +52,7 @@ module tb_monitor;
   logic health_load;
   health_t health_restore;
   corr_cell_t [NumSlices-1:0] corr = '0;
+  logic [NumSlices-1:0] corr_mark = '0;
   logic corr_start = 1'b0;
   ctx_t corr_ctx = '0;
   cfg_t [1:0] cfg = '0;
@@ -68,6 +70,9 @@ module tb_monitor;
   logic spy_done;
   lut_req_t lut_req = '0;
   lut_rsp_t lut_rsp;
+  servo_filter_t servo_filter = '0;
+  servo_count_req_t [NumSlices-1:0] servo_count = '0;
+  servo_count_t [NumSlices-1:0] servo_count_out;
 
   tsk_monitor #(
       .SpyDepth  (SpyDepth),
@@ -104,9 +109,13 @@ module tb_monitor;
       .health_load_o      (health_load),
       .health_o           (health_restore),
       .corr_i             (corr),
+      .corr_mark_i        (corr_mark),
       .corr_start_i       (corr_start),
       .corr_ctx_i         (corr_ctx),
       .cfg_i              (cfg),
+      .servo_filter_i     (servo_filter),
+      .servo_count_i      (servo_count),
+      .servo_count_o      (servo_count_out),
       .err_valid_i        (err_valid),
       .err_ctx_i          (err_ctx),
       .err_i              (err),
@@ -160,6 +169,20 @@ module tb_monitor;
     end
   end
 
+  // So do the servo count RAMs, until the first read of every word clears it
+  for (genvar s = 0; s < NumSlices; s++) begin : g_fill_counts
+    for (genvar d = 0; d < 4; d++) begin : g_fill_tile
+      initial begin
+        for (int i = 0; i < 64; i++) begin
+          u_dut.u_hist.g_slice[s].u_slice.u_servo_count.u_counts.g_macro.g_depth[d].g_width[0]
+              .u_macro.mem[i] = {
+            $urandom(), $urandom()
+          };
+        end
+      end
+    end
+  end
+
   // Per-orbit reference counts
   typedef struct {
     int unsigned crossings;
@@ -193,6 +216,7 @@ module tb_monitor;
     bit start;
     ctx_t ctx;
     corr_cell_t [NumSlices-1:0] cells;
+    logic [NumSlices-1:0] marks;
   } corr_item_t;
 
   flag_item_t flag_items[$];
@@ -206,6 +230,89 @@ module tb_monitor;
     if (v > 63) v = 63;
     return v;
   endfunction
+
+  // Servo marking. Marked crossings carry cells shaped for the filter edges or, in the freeze
+  // phase, cells that drive one half of a few channels to 4,095.
+  typedef enum int {
+    ServoEdges,
+    ServoFreeze
+  } servo_cells_e;
+
+  // Cases the servo cells must have reached
+  typedef enum int {
+    SeenLowEdge,
+    SeenBelowLowEdge,
+    SeenHighEdge,
+    SeenBelowHighEdge,
+    SeenMinusOne,
+    SeenZero,
+    SeenEnergyBelow,
+    SeenEnergyAt,
+    SeenSaturated,
+    SeenUnmarked,
+    SeenBackToBack,
+    SeenFrozenLow,
+    SeenFrozenHigh,
+    SeenCases
+  } servo_seen_e;
+
+  bit servo_marking;
+  servo_cells_e servo_cells;
+  int unsigned servo_marked_crossings;
+  longint unsigned servo_marked_until;
+  int unsigned servo_low[NumSlices][ServoChannels];
+  int unsigned servo_high[NumSlices][ServoChannels];
+  int unsigned servo_seen[SeenCases];
+  longint unsigned servo_last_cycle[NumSlices];
+  int servo_last_channel[NumSlices];
+
+  // Counts of the specification's rule, applied as each cell reaches the monitor
+  task automatic servo_count_ref(input int s, input bit mark, input corr_cell_t entry);
+    int t;
+    int win;
+    int emin;
+    int channel;
+    bit in_window;
+    bit energy_ok;
+    bit counts;
+    bit frozen;
+
+    if (!entry.valid) return;
+    t = int'(entry.tcorr);
+    win = int'(servo_filter.win);
+    emin = int'(servo_filter.emin);
+    channel = 128 * int'(entry.lane_odd) + 8 * int'(entry.tower) + int'(entry.depth);
+    in_window = t >= -win && t < win;
+    energy_ok = int'(entry.energy) >= emin;
+    counts = mark && !entry.sat && energy_ok && in_window;
+    if (!mark) begin
+      if (!entry.sat && energy_ok && in_window) servo_seen[SeenUnmarked]++;
+      return;
+    end
+
+    if (!entry.sat && energy_ok && t == -win - 1) servo_seen[SeenBelowLowEdge]++;
+    if (!entry.sat && energy_ok && t == win) servo_seen[SeenHighEdge]++;
+    if (!entry.sat && in_window && int'(entry.energy) == emin - 1) servo_seen[SeenEnergyBelow]++;
+    if (entry.sat && energy_ok && in_window) servo_seen[SeenSaturated]++;
+    if (!counts) return;
+
+    if (t == -win) servo_seen[SeenLowEdge]++;
+    if (t == win - 1) servo_seen[SeenBelowHighEdge]++;
+    if (t == -1) servo_seen[SeenMinusOne]++;
+    if (t == 0) servo_seen[SeenZero]++;
+    if (int'(entry.energy) == emin) servo_seen[SeenEnergyAt]++;
+    if (servo_last_cycle[s] + 1 == cycle && servo_last_channel[s] == channel) begin
+      servo_seen[SeenBackToBack]++;
+    end
+    servo_last_cycle[s] = cycle;
+    servo_last_channel[s] = channel;
+
+    frozen = servo_low[s][channel] == ServoCountMax || servo_high[s][channel] == ServoCountMax;
+    if (frozen && t < 0) servo_seen[SeenFrozenLow]++;
+    else if (frozen) servo_seen[SeenFrozenHigh]++;
+    else if (t < 0) servo_low[s][channel]++;
+    else servo_high[s][channel]++;
+  endtask
 
   // Crossing generator, which also acts as the control unit for launches and snapshots
   int orbit;
@@ -223,6 +330,62 @@ module tb_monitor;
   longint unsigned launch_cycle_of[$];
   longint unsigned zero_launches[$];
 
+  // A marked cell: edges of the window and of the energy cut, and some channels hit on
+  // consecutive cycles
+  function automatic corr_cell_t servo_cell(
+      input corr_cell_t entry, input int s, input int k, input int unsigned focus,
+      input logic [1:0][3:0] focus_tower, input logic [1:0][2:0] focus_depth);
+    int win;
+    int emin;
+    int pick;
+    int energy_case;
+    int time_case;
+
+    win  = int'(servo_filter.win);
+    emin = int'(servo_filter.emin);
+    if (servo_cells == ServoFreeze) begin
+      bit early;
+      entry.valid = k < int'(CellSlots);
+      entry.sat = 1'b0;
+      entry.tower = 4'(s);
+      entry.depth = 3'(s / 2);
+      entry.energy = 12'(emin + $urandom_range(4095 - emin));
+      early = (s % 2 == 0) == ($urandom_range(9) != 0);
+      entry.tcorr = early ? tcorr_t'(-$urandom_range(win, 1)) : tcorr_t'($urandom_range(win - 1));
+      return entry;
+    end
+
+    pick = $urandom_range(1);
+    if (focus == 0) begin
+      entry.tower = focus_tower[0];
+      entry.depth = focus_depth[0];
+    end else if (focus == 1) begin
+      entry.tower = focus_tower[pick];
+      entry.depth = focus_depth[pick];
+    end
+    energy_case = $urandom_range(6);
+    case (energy_case)
+      0: if (emin > 0) entry.energy = 12'(emin - 1);
+      1: entry.energy = 12'(emin);
+      2: entry.energy = 12'd4095;
+      3, 4: entry.energy = 12'(emin + $urandom_range(4095 - emin));
+      default: ;
+    endcase
+    time_case = $urandom_range(10);
+    case (time_case)
+      0: entry.tcorr = tcorr_t'(-win);
+      1: entry.tcorr = tcorr_t'(-win - 1);
+      2: entry.tcorr = tcorr_t'(win - 1);
+      3: entry.tcorr = tcorr_t'(win);
+      4: entry.tcorr = tcorr_t'(-1);
+      5: entry.tcorr = tcorr_t'(0);
+      6, 7, 8: entry.tcorr = tcorr_t'($urandom_range(2 * win - 1) - win);
+      default: ;
+    endcase
+    entry.sat = $urandom_range(7) == 0;
+    return entry;
+  endfunction
+
   task automatic make_crossing();
     ctx_t ctx;
     flag_item_t f;
@@ -230,6 +393,10 @@ module tb_monitor;
     bit hot;
     int hot_ring;
     logic [12:0] hot_time;
+    bit mark;
+    int unsigned focus[NumSlices];
+    logic [1:0][3:0] focus_tower[NumSlices];
+    logic [1:0][2:0] focus_depth[NumSlices];
 
     if (xing == 0) begin
       orbit++;
@@ -291,11 +458,21 @@ module tb_monitor;
     if (hot) hot_crossings++;
     hot_ring = $urandom_range(3);
     hot_time = 13'($urandom_range(200) - 100);
+
+    // Hot crossings stay unmarked, so they keep every cell in one bin
+    mark = servo_marking && !hot && (servo_cells == ServoFreeze || $urandom_range(3) != 0);
+    if (mark) servo_marked_crossings++;
+    for (int s = 0; s < int'(NumSlices); s++) begin
+      focus[s] = $urandom_range(2);
+      focus_tower[s] = {4'($urandom()), 4'($urandom())};
+      focus_depth[s] = {3'($urandom()), 3'($urandom())};
+    end
     for (int k = 0; k < int'(CellSlots) + 1; k++) begin
       corr_item_t c;
       c.due   = cycle + longint'(CorrDelay) + longint'(k);
       c.start = k == 0;
       c.ctx   = ctx;
+      c.marks = mark ? '1 : '0;
       for (int s = 0; s < int'(NumSlices); s++) begin
         corr_cell_t entry;
         entry = corr_cell_t'(CellBits'({$urandom(), $urandom()}));
@@ -316,6 +493,8 @@ module tb_monitor;
         end else begin
           entry.sat = $urandom_range(9) == 0;
         end
+        if (mark) entry = servo_cell(entry, s, k, focus[s], focus_tower[s], focus_depth[s]);
+        if (mark && entry.valid) servo_marked_until = c.due + 4;
         if (entry.valid && !entry.sat) begin
           int lane;
           int ring;
@@ -347,6 +526,7 @@ module tb_monitor;
       err_valid = 1'b0;
       corr_start = 1'b0;
       corr = '0;
+      corr_mark = '0;
       vtx_done = 1'b0;
       health_save = 1'b0;
       snap_release = release_request;
@@ -374,6 +554,8 @@ module tb_monitor;
         corr_start = c.start;
         corr_ctx = c.ctx;
         corr = c.cells;
+        corr_mark = c.marks;
+        for (int s = 0; s < int'(NumSlices); s++) servo_count_ref(s, c.marks[s], c.cells[s]);
       end
 
       // Vertex decisions come 11 cycles after each launch, the health mark before readout
@@ -716,6 +898,106 @@ module tb_monitor;
     end
   endtask
 
+  // Servo reads and clears every word of every slice on consecutive cycles, each slice in an
+  // order of its own, as soon as the last marked cell has been written
+  task automatic servo_read_all(input bit compare, input string what);
+    int unsigned first[NumSlices];
+
+    while (cycle < servo_marked_until) @(negedge clk);
+    foreach (first[s]) first[s] = $urandom_range(ServoChannels - 1);
+    for (int i = 0; i < int'(ServoChannels) + 2; i++) begin
+      if (i >= 2) begin
+        for (int s = 0; s < int'(NumSlices); s++) begin
+          int channel;
+          servo_count_t expected;
+          channel = (i - 2 + int'(first[s])) % int'(ServoChannels);
+          expected.low = 12'(servo_low[s][channel]);
+          expected.high = 12'(servo_high[s][channel]);
+          if (compare) begin
+            check(servo_count_out[s] == expected, $sformatf(
+                  "%s: slice %0d channel %0d read %h, expected %h",
+                  what,
+                  s,
+                  channel,
+                  servo_count_out[s],
+                  expected
+                  ));
+          end
+          servo_low[s][channel]  = 0;
+          servo_high[s][channel] = 0;
+        end
+      end
+      for (int s = 0; s < int'(NumSlices); s++) begin
+        servo_count[s].read = i < int'(ServoChannels);
+        servo_count[s].channel = ServoChannelW'(i + int'(first[s]));
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic servo_mark_crossings(input int unsigned crossings);
+    int unsigned target;
+    target = servo_marked_crossings + crossings;
+    servo_marking = 1'b1;
+    while (servo_marked_crossings < target) @(negedge clk);
+    servo_marking = 1'b0;
+  endtask
+
+  bit servo_done;
+
+  task automatic servo_test();
+    servo_filter_t filters[$];
+    int unsigned frozen_words;
+
+    // The first pass clears old contents, so the second must read zero everywhere
+    servo_filter = '{win: 12'd40, emin: 12'd100};
+    servo_read_all(1'b0, "clearing pass");
+    servo_read_all(1'b1, "after the clearing pass");
+
+    // Filter edges, with the window at its extremes
+    filters = '{
+        '{win: 12'd40, emin: 12'd100},
+        '{win: 12'd1, emin: 12'd0},
+        '{win: 12'd4095, emin: 12'd4095},
+        '{win: 12'($urandom_range(4095, 1)), emin: 12'($urandom())}
+    };
+    foreach (filters[f]) begin
+      servo_filter = filters[f];
+      servo_cells  = ServoEdges;
+      servo_mark_crossings(60);
+      servo_read_all(1'b1, $sformatf(
+                     "window %0d, energy from %0d", servo_filter.win, servo_filter.emin));
+    end
+
+    // One half of two channels per slice reaches 4,095 and stays there
+    servo_filter = '{win: 12'd64, emin: 12'd20};
+    servo_cells  = ServoFreeze;
+    servo_mark_crossings(1000);
+    while (cycle < servo_marked_until) @(negedge clk);
+    frozen_words = 0;
+    for (int s = 0; s < int'(NumSlices); s++) begin
+      for (int odd = 0; odd < 2; odd++) begin
+        int channel;
+        channel = 128 * odd + 8 * (s % 16) + (s / 2) % 8;
+        if ((s % 2 == 0 ? servo_low[s][channel] : servo_high[s][channel]) == ServoCountMax) begin
+          frozen_words++;
+        end
+      end
+    end
+    check(frozen_words == 2 * NumSlices, $sformatf(
+          "%0d of %0d words frozen in the reference", frozen_words, 2 * NumSlices));
+    servo_read_all(1'b1, "frozen words");
+
+    foreach (servo_seen[c]) begin
+      servo_seen_e seen;
+      seen = servo_seen_e'(c);
+      check(servo_seen[c] != 0, $sformatf("servo cells never reached case %s", seen.name()));
+    end
+    $display("tb_monitor: servo counts checked, %0d cells at a frozen word",
+             servo_seen[SeenFrozenLow] + servo_seen[SeenFrozenHigh]);
+    servo_done = 1'b1;
+  endtask
+
   initial begin
     void'($urandom(Seed));
     cfg[0].hist_shift = 3'd0;
@@ -724,6 +1006,9 @@ module tb_monitor;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
+    fork
+      servo_test();
+    join_none
 
     // The first launch already takes a snapshot, of an orbit with nothing in it, and the next
     // one holds the first orbit, counted in a bank that had old contents
@@ -767,6 +1052,8 @@ module tb_monitor;
              vtx_replayed);
     check(lane_resets == 1, $sformatf(
           "%0d lane resets, expected one at the switch into playback", lane_resets));
+
+    while (!servo_done) @(negedge clk);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_monitor: %0d checks failed", failed);
