@@ -1,10 +1,11 @@
 // Control unit: APB4 slave, crossing timer, configuration banks and LUT access
 //
 // The timer launches one crossing every 11 cycles once a bc0 has synchronized it, stamps each
-// launch with its context and flips the active bank at a committed orbit boundary. Software
-// writes the shadow bank, and writes that would touch a bank still read by crossings in flight
-// are held until their frames are out. LUT, monitor and spy windows are forwarded as single
-// requests on the LUT bus.
+// launch with its context and flips the active bank at a committed orbit boundary. The
+// calibration servo adds the offset bank and its own two bits to each context and may hold
+// writes after a give-back. Software writes the shadow bank, and writes that would touch a bank
+// still read by crossings in flight are held until their frames are out. LUT, monitor and spy
+// windows are forwarded as single requests on the LUT bus.
 module tsk_ctrl
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -49,9 +50,28 @@ module tsk_ctrl
     output logic spy_play_o,
     input  logic spy_capturing_i,
     input  logic spy_playing_i,
-    input  logic spy_done_i
+    input  logic spy_done_i,
+
+    // Calibration servo
+    output logic servo_stamp_o,
+    output logic servo_stamp_first_o,
+    output logic servo_stamp_sync_o,
+    output logic servo_stamp_bank_o,
+    output logic servo_synced_o,
+    output logic servo_resync_o,
+    output logic servo_drained_o,
+    output logic servo_en_o,
+    output logic servo_en_set_o,
+    output servo_cfg_t [1:0] servo_cfg_o,
+    input logic servo_giveback_change_i,
+    input logic servo_unsynced_busy_i,
+    input servo_view_t servo_view_i,
+    input logic servo_step_done_i
 );
 
+  `include "tsk_assert.svh"
+
+  // Timer, snapshot and register state
   timer_view_t timer_view;
   snap_view_t snap_view;
   reg_write_t reg_write;
@@ -60,6 +80,7 @@ module tsk_ctrl
   logic [31:0] read_data;
   logic [31:0] cfg_read_data;
   logic hold_next;
+  logic hold_start;
   logic apb_error;
   logic commit;
   logic resync;
@@ -75,52 +96,66 @@ module tsk_ctrl
 
   // APB slave and LUT master
   tsk_ctrl_apb u_apb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .psel_i     (psel_i),
-      .penable_i  (penable_i),
-      .pwrite_i   (pwrite_i),
-      .paddr_i    (paddr_i),
-      .pwdata_i   (pwdata_i),
-      .pstrb_i    (pstrb_i),
-      .pprot_i    (pprot_i),
-      .prdata_o   (prdata_o),
-      .pready_o   (pready_o),
-      .pslverr_o  (pslverr_o),
-      .synced_i   (timer_view.synced),
-      .bank_i     (timer_view.bank),
-      .hold_i     (timer_view.hold),
-      .hold_next_i(hold_next),
-      .snap_held_i(snap_view.held),
-      .spy_busy_i (spy_capturing_i || spy_playing_i),
-      .read_sel_o (read_sel),
-      .read_edge_o(read_edge),
-      .read_data_i(read_data),
-      .write_o    (reg_write),
-      .error_o    (apb_error),
-      .lut_req_o  (lut_req_o),
-      .lut_rsp_i  (lut_rsp_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .paddr_i          (paddr_i),
+      .pwdata_i         (pwdata_i),
+      .pstrb_i          (pstrb_i),
+      .pprot_i          (pprot_i),
+      .prdata_o         (prdata_o),
+      .pready_o         (pready_o),
+      .pslverr_o        (pslverr_o),
+      .synced_i         (timer_view.synced),
+      .bank_i           (timer_view.bank),
+      .hold_i           (timer_view.hold),
+      .hold_next_i      (hold_next),
+      .hold_start_i     (hold_start),
+      .snap_held_i      (snap_view.held),
+      .spy_busy_i       (spy_capturing_i || spy_playing_i),
+      .servo_owned_i    (servo_view_i.locked),
+      .servo_pass_busy_i(servo_view_i.pass_busy),
+      .servo_obank_i    (servo_view_i.obank),
+      .read_sel_o       (read_sel),
+      .read_edge_o      (read_edge),
+      .read_data_i      (read_data),
+      .write_o          (reg_write),
+      .error_o          (apb_error),
+      .lut_req_o        (lut_req_o),
+      .lut_rsp_i        (lut_rsp_i)
   );
 
   // Crossing timer
   tsk_ctrl_timer #(
       .OutLatency(OutLatency)
   ) u_timer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .bc0_i        (bc0_i),
-      .orbit_len_i  (orbit_len),
-      .commit_i     (commit),
-      .resync_i     (resync),
-      .snap_take_i  (snap_take),
-      .launch_o     (launch_o),
-      .ctx_o        (ctx_o),
-      .boundary_o   (boundary),
-      .sync_launch_o(sync_launch),
-      .orbit_o      (orbit),
-      .bc0_err_o    (bc0_err),
-      .view_o       (timer_view),
-      .hold_next_o  (hold_next)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .bc0_i                  (bc0_i),
+      .orbit_len_i            (orbit_len),
+      .commit_i               (commit),
+      .resync_i               (resync),
+      .snap_take_i            (snap_take),
+      .servo_stamp_o          (servo_stamp_o),
+      .servo_stamp_first_o    (servo_stamp_first_o),
+      .servo_stamp_sync_o     (servo_stamp_sync_o),
+      .servo_stamp_bank_o     (servo_stamp_bank_o),
+      .servo_synced_o         (servo_synced_o),
+      .servo_resync_o         (servo_resync_o),
+      .servo_drained_o        (servo_drained_o),
+      .servo_giveback_change_i(servo_giveback_change_i),
+      .servo_unsynced_busy_i  (servo_unsynced_busy_i),
+      .launch_o               (launch_o),
+      .ctx_o                  (ctx_o),
+      .boundary_o             (boundary),
+      .sync_launch_o          (sync_launch),
+      .orbit_o                (orbit),
+      .bc0_err_o              (bc0_err),
+      .view_o                 (timer_view),
+      .hold_next_o            (hold_next),
+      .hold_start_o           (hold_start)
   );
 
   assign sync_launch_o = sync_launch;
@@ -148,6 +183,7 @@ module tsk_ctrl
       .rst_ni     (rst_ni),
       .write_i    (reg_write),
       .cfg_o      (cfg_o),
+      .servo_cfg_o(servo_cfg_o),
       .read_sel_i (read_sel),
       .read_edge_i(read_edge),
       .read_bank_i(!timer_view.bank),
@@ -156,33 +192,40 @@ module tsk_ctrl
 
   // Other registers
   tsk_ctrl_regs u_regs (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .write_i        (reg_write),
-      .apb_error_i    (apb_error),
-      .commit_o       (commit),
-      .resync_o       (resync),
-      .snap_request_o (snap_request),
-      .snap_release_o (snap_release),
-      .orbit_len_o    (orbit_len),
-      .recover_count_o(recover_count_o),
-      .irq_o          (irq_o),
-      .timer_i        (timer_view),
-      .bc0_err_i      (bc0_err),
-      .sync_launch_i  (sync_launch),
-      .halo_src_i     (halo_src_i),
-      .snap_i         (snap_view),
-      .snap_ready_i   (snap_ready),
-      .lane_sticky_i  (lane_sticky_i),
-      .lane_bad_i     (lane_bad_i),
-      .spy_arm_o      (spy_arm_o),
-      .spy_play_o     (spy_play_o),
-      .spy_capturing_i(spy_capturing_i),
-      .spy_playing_i  (spy_playing_i),
-      .spy_done_i     (spy_done_i),
-      .read_sel_i     (read_sel),
-      .cfg_read_data_i(cfg_read_data),
-      .read_data_o    (read_data)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .write_i          (reg_write),
+      .apb_error_i      (apb_error),
+      .commit_o         (commit),
+      .resync_o         (resync),
+      .snap_request_o   (snap_request),
+      .snap_release_o   (snap_release),
+      .orbit_len_o      (orbit_len),
+      .recover_count_o  (recover_count_o),
+      .irq_o            (irq_o),
+      .timer_i          (timer_view),
+      .bc0_err_i        (bc0_err),
+      .sync_launch_i    (sync_launch),
+      .halo_src_i       (halo_src_i),
+      .snap_i           (snap_view),
+      .snap_ready_i     (snap_ready),
+      .lane_sticky_i    (lane_sticky_i),
+      .lane_bad_i       (lane_bad_i),
+      .spy_arm_o        (spy_arm_o),
+      .spy_play_o       (spy_play_o),
+      .spy_capturing_i  (spy_capturing_i),
+      .spy_playing_i    (spy_playing_i),
+      .spy_done_i       (spy_done_i),
+      .servo_en_o       (servo_en_o),
+      .servo_en_set_o   (servo_en_set_o),
+      .servo_view_i     (servo_view_i),
+      .servo_step_done_i(servo_step_done_i),
+      .read_sel_i       (read_sel),
+      .cfg_read_data_i  (cfg_read_data),
+      .read_data_o      (read_data)
   );
+
+  // A pass runs only on an owned table, so the offset read checks can rest on both bits
+  `TSK_ASSERT(a_pass_owned, servo_view_i.pass_busy |-> servo_view_i.owned)
 
 endmodule

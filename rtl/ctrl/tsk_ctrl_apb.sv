@@ -28,8 +28,12 @@ module tsk_ctrl_apb
     input logic bank_i,
     input logic hold_i,
     input logic hold_next_i,
+    input logic hold_start_i,
     input logic snap_held_i,
     input logic spy_busy_i,
+    input logic servo_owned_i,
+    input logic servo_pass_busy_i,
+    input logic servo_obank_i,
 
     output reg_sel_t read_sel_o,
     output logic [EdgeW-1:0] read_edge_o,
@@ -79,7 +83,7 @@ module tsk_ctrl_apb
       access_d.prot = pprot_i;
       access_d.synced = synced_i;
       access_d.active_bank = bank_i;
-      access_d.hold = hold_i && hold_next_i;
+      access_d.hold = (hold_i || hold_start_i) && hold_next_i;
     end
   end
 
@@ -110,20 +114,34 @@ module tsk_ctrl_apb
   assign denied = (access_q.write && (access_q.strb != 4'hF || addr_decode.read_only)) ||
       (addr_decode.snapshot && !snap_held_i) || (addr_decode.spy_memory && spy_busy_i);
 
+  // Value checks on the field bits, selected by the shallow read select rather than the decode
+  logic [ServoOrbitsW-1:0] servo_orbits;
+
+  assign servo_orbits = access_q.wdata[ServoOrbitsW-1:0];
+
   always_comb begin
     value_error = 1'b0;
-    if (access_q.write && !addr_decode.lut) begin
-      case (addr_decode.regsel)
-        RegOrbitLen: value_error = access_q.wdata[XingW-1:0] < XingW'(MinOrbitLen);
-        RegRecoverCount: value_error = access_q.wdata[RecoverW-1:0] == '0;
-        RegFracMin: value_error = access_q.wdata[FracW-1:0] > FracW'(MaxFracMin);
-        RegSpyCtrl: value_error = &access_q.wdata[1:0];
-        default: ;
-      endcase
+    if (access_q.write) begin
+      value_error =
+          (read_sel_o[RegOrbitLen] && access_q.wdata[XingW-1:0] < XingW'(MinOrbitLen)) ||
+          (read_sel_o[RegRecoverCount] && access_q.wdata[RecoverW-1:0] == '0) ||
+          (read_sel_o[RegFracMin] && access_q.wdata[FracW-1:0] > FracW'(MaxFracMin)) ||
+          (read_sel_o[RegSpyCtrl] && &access_q.wdata[1:0]) ||
+          (read_sel_o[RegServoOrbits] &&
+           (servo_orbits == '0 || servo_orbits > ServoOrbitsW'(MaxServoOrbits))) ||
+          (read_sel_o[RegServoWin] && access_q.wdata[ServoWinW-1:0] == '0) ||
+          (read_sel_o[RegServoStep] && access_q.wdata[ServoStepW-1:0] == '0);
     end
   end
 
-  assign access_error = unmapped || denied || value_error;
+  // Offset table owned by the servo
+  logic offset_access;
+  logic servo_denied;
+
+  assign offset_access = in_window(access_q.addr, BaseOffset, OffsetEntries);
+  assign servo_denied = offset_access && servo_owned_i && (access_q.write || servo_pass_busy_i);
+
+  assign access_error = unmapped || denied || value_error || servo_denied;
 
   // A write accepted in the swap cycle goes to the old shadow bank and is not held
   assign held = access_q.write && addr_decode.banked && access_q.hold;
@@ -135,6 +153,8 @@ module tsk_ctrl_apb
 
   always_comb begin
     if (!addr_decode.banked) bank = BankSel0;
+    else if (!access_q.write && offset_access && servo_owned_i)
+      bank = servo_obank_i ? BankSel1 : BankSel0;
     else if (!access_q.write) bank = bank_i ? BankSel0 : BankSel1;
     else if (!access_q.synced) bank = BankSelBoth;
     else bank = access_q.active_bank ? BankSel0 : BankSel1;
@@ -310,6 +330,37 @@ module tsk_ctrl_apb
   `TSK_ASSERT(a_lut_idle_zero, !lut_rsp_i.ack |-> !lut_rsp_i.err && lut_rsp_i.rdata == '0)
   `TSK_ASSERT(a_lut_valid_state, lut_req_o.valid == (state == StLut))
   `TSK_ASSERT_KNOWN(a_lut_valid_known, lut_req_o.valid)
+`ifndef SYNTHESIS
+  // Offset table while the servo owns it. A write is refused in its first access cycle, and a
+  // held write was accepted at least a hold before any acquisition, so no offset write request
+  // leaves while the table is owned.
+  logic lut_valid_prev_q;
+  logic lut_issue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lut_valid_prev_q <= 1'b0;
+    else lut_valid_prev_q <= lut_req_o.valid;
+  end
+
+  assign lut_issue = lut_req_o.valid && !lut_valid_prev_q;
+
+  `TSK_ASSERT(a_owned_offset_write,
+              setup_q && offset_access && access_q.write && servo_owned_i |-> pready_o && pslverr_o)
+  `TSK_ASSERT(
+      a_owned_offset_read_in_pass,
+      setup_q && offset_access && !access_q.write && servo_owned_i && servo_pass_busy_i |=> pready_o && pslverr_o)
+  `TSK_ASSERT(a_owned_no_offset_write,
+              lut_issue && lut_req_o.id == LutOffset && lut_req_o.write |-> !$past(servo_owned_i))
+  `TSK_ASSERT(a_owned_offset_read_bank,
+              lut_issue && lut_req_o.id == LutOffset && !lut_req_o.write && $past(servo_owned_i)
+              |-> lut_req_o.bank == ($past(servo_obank_i) ? BankSel1 : BankSel0))
+  `TSK_ASSERT(
+      a_offset_decode,
+      setup_q && !unmapped |-> offset_access == (addr_decode.lut && addr_decode.lut_id == LutOffset))
+  `TSK_COVER(c_owned_offset_read, lut_issue && lut_req_o.id == LutOffset && $past(servo_owned_i))
+  `TSK_COVER(c_held_at_giveback, start && hold_start_i && pwrite_i)
+`endif
+
   `TSK_COVER(c_lut_timeout, state == StLut && wait_q == TimeoutW'(LutTimeout - 1) && !lut_rsp_i.ack)
 
 endmodule

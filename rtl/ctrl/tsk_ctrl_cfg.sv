@@ -1,4 +1,4 @@
-// Both banks of the physics parameters
+// Both banks of the physics parameters and of the servo parameters
 module tsk_ctrl_cfg
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -8,6 +8,7 @@ module tsk_ctrl_cfg
 
     input reg_write_t write_i,
     output cfg_t [1:0] cfg_o,
+    output servo_cfg_t [1:0] servo_cfg_o,
 
     input reg_sel_t read_sel_i,
     input logic [EdgeW-1:0] read_edge_i,
@@ -18,9 +19,23 @@ module tsk_ctrl_cfg
   `include "tsk_assert.svh"
 
   localparam int unsigned DefaultTMax = 4096;
+  localparam int unsigned DefaultServoWin = 64;
+
+  // Orbits, window, energy, step, dead band and minimum count. The formatter does not take the
+  // field name min on the left of an assignment, so the reset value is given in field order.
+  localparam servo_cfg_t ServoCfgReset = '{
+      ServoOrbitsW'(1),
+      ServoWinW'(DefaultServoWin),
+      ServoEMinW'(0),
+      ServoStepW'(1),
+      ServoDeadW'(0),
+      ServoMinW'(1)
+  };
 
   cfg_t [1:0] cfg_q;
   cfg_t [1:0] cfg_d;
+  servo_cfg_t [1:0] servo_cfg_q;
+  servo_cfg_t [1:0] servo_cfg_d;
 
   logic unused_data;
   assign unused_data = ^write_i.data[31:JetEtW];
@@ -62,14 +77,33 @@ module tsk_ctrl_cfg
     return result;
   endfunction
 
+  function automatic servo_cfg_t write_servo_field(input servo_cfg_t cfg, input reg_e regsel,
+                                                   input logic [ServoMinW-1:0] data);
+    servo_cfg_t result;
+    result = cfg;
+    case (regsel)
+      RegServoOrbits: result.orbits = data[ServoOrbitsW-1:0];
+      RegServoWin: result.win = data[ServoWinW-1:0];
+      RegServoEMin: result.emin = data[ServoEMinW-1:0];
+      RegServoStep: result.step = data[ServoStepW-1:0];
+      RegServoDead: result.dead = data[ServoDeadW-1:0];
+      RegServoMin: result.min_count = data[ServoMinW-1:0];
+      default: ;
+    endcase
+    return result;
+  endfunction
+
   // Write to one bank or both
   always_comb begin
     cfg_d = cfg_q;
+    servo_cfg_d = servo_cfg_q;
     if (write_i.valid) begin
       for (int bank = 0; bank < 2; bank++) begin
         if (write_i.bank == BankSelBoth || 32'(write_i.bank) == bank) begin
           cfg_d[bank] = write_field(cfg_q[bank], write_i.regsel, write_i.edge_index,
                                     write_i.data[JetEtW-1:0]);
+          servo_cfg_d[bank] =
+              write_servo_field(servo_cfg_q[bank], write_i.regsel, write_i.data[ServoMinW-1:0]);
         end
       end
     end
@@ -80,18 +114,23 @@ module tsk_ctrl_cfg
       for (int bank = 0; bank < 2; bank++) begin
         cfg_q[bank] <= '0;
         cfg_q[bank].t_max <= TCorrW'(DefaultTMax);
+        servo_cfg_q[bank] <= ServoCfgReset;
       end
     end else begin
       cfg_q <= cfg_d;
+      servo_cfg_q <= servo_cfg_d;
     end
   end
 
   assign cfg_o = cfg_q;
+  assign servo_cfg_o = servo_cfg_q;
 
   // Read of the shadow bank
   cfg_t shadow;
+  servo_cfg_t servo_shadow;
 
   assign shadow = cfg_q[read_bank_i];
+  assign servo_shadow = servo_cfg_q[read_bank_i];
 
   // Edge registers by comparison, so no index can pass the 15 edges
   logic [ZW-1:0] z_edge;
@@ -119,6 +158,12 @@ module tsk_ctrl_cfg
     if (read_sel_i[RegOotEn]) read_data_o |= 32'(shadow.oot_en);
     if (read_sel_i[RegOotThr]) read_data_o |= 32'(shadow.oot_thr);
     if (read_sel_i[RegOotFrac]) read_data_o |= 32'(shadow.oot_frac);
+    if (read_sel_i[RegServoOrbits]) read_data_o |= 32'(servo_shadow.orbits);
+    if (read_sel_i[RegServoWin]) read_data_o |= 32'(servo_shadow.win);
+    if (read_sel_i[RegServoEMin]) read_data_o |= 32'(servo_shadow.emin);
+    if (read_sel_i[RegServoStep]) read_data_o |= 32'(servo_shadow.step);
+    if (read_sel_i[RegServoDead]) read_data_o |= 32'(servo_shadow.dead);
+    if (read_sel_i[RegServoMin]) read_data_o |= 32'(servo_shadow.min_count);
     if (read_sel_i[RegZEdge]) read_data_o |= 32'(z_edge);
     if (read_sel_i[RegEtEdge]) read_data_o |= 32'(et_edge);
   end
@@ -127,6 +172,15 @@ module tsk_ctrl_cfg
       a_frac_range,
       cfg_q[0].frac_min > FracW'(MaxFracMin) || cfg_q[1].frac_min > FracW'(MaxFracMin))
   `TSK_ASSERT_KNOWN(a_cfg_known, cfg_o)
+  `TSK_ASSERT_KNOWN(a_servo_cfg_known, servo_cfg_o)
+
+  // Values that the write checks refuse never reach a bank
+  for (genvar bank = 0; bank < 2; bank++) begin : g_servo_range
+    `TSK_ASSERT_NEVER(a_servo_range,
+                      servo_cfg_q[bank].orbits == '0 ||
+                      servo_cfg_q[bank].orbits > ServoOrbitsW'(MaxServoOrbits) ||
+                      servo_cfg_q[bank].win == '0 || servo_cfg_q[bank].step == '0)
+  end
 
 `ifndef SYNTHESIS
   logic edge_write;
@@ -149,8 +203,8 @@ module tsk_ctrl_cfg
     oot_written[2] = write_i.valid && write_i.regsel == RegOotFrac;
   end
 
-  `TSK_ASSERT(a_bank0_kept, !bank_written[0] |=> $stable(cfg_q[0]))
-  `TSK_ASSERT(a_bank1_kept, !bank_written[1] |=> $stable(cfg_q[1]))
+  `TSK_ASSERT(a_bank0_kept, !bank_written[0] |=> $stable(cfg_q[0]) && $stable(servo_cfg_q[0]))
+  `TSK_ASSERT(a_bank1_kept, !bank_written[1] |=> $stable(cfg_q[1]) && $stable(servo_cfg_q[1]))
   `TSK_ASSERT(a_oot_en_kept, !oot_written[0] |=> $stable({cfg_q[0].oot_en, cfg_q[1].oot_en}))
   `TSK_ASSERT(a_oot_thr_kept, !oot_written[1] |=> $stable({cfg_q[0].oot_thr, cfg_q[1].oot_thr}))
   `TSK_ASSERT(a_oot_frac_kept, !oot_written[2] |=> $stable({cfg_q[0].oot_frac, cfg_q[1].oot_frac}))

@@ -3,9 +3,9 @@ package tsk_ctrl_pkg;
 
   import tsk_pkg::*;
 
-  localparam logic [31:0] VersionValue = 32'h0001_0003;
+  localparam logic [31:0] VersionValue = 32'h0001_0004;
   localparam int unsigned AddrW = 20;
-  localparam int unsigned ErrBits = 6;
+  localparam int unsigned ErrBits = 7;
   localparam int unsigned StatusSpyPlaying = 8;
   localparam int unsigned StatusHaloLsb = 16;
   localparam int unsigned StatusBits = StatusHaloLsb + NumXchgDirs;
@@ -17,10 +17,12 @@ package tsk_ctrl_pkg;
   localparam int unsigned ErrSync = 3;
   localparam int unsigned ErrApb = 4;
   localparam int unsigned ErrSpyDone = 5;
+  localparam int unsigned ErrServoStep = 6;
 
   // Two crossing-0 launches are at least this far apart
   localparam int unsigned MinOrbitCycles = MinOrbitLen * CyclesPerCrossing;
   localparam int unsigned MaxFracMin = 256;
+  localparam int unsigned ServoStatusBits = 12;
 
   // A LUT request that no unit answers ends with PSLVERR after this many cycles
   localparam int unsigned LutTimeout = 1024;
@@ -39,6 +41,11 @@ package tsk_ctrl_pkg;
   localparam logic [AddrW-1:0] AddrLaneSticky0 = 20'h00028;
   localparam logic [AddrW-1:0] AddrLaneSticky1 = 20'h0002C;
   localparam logic [AddrW-1:0] AddrOrbitLenActive = 20'h00030;
+  localparam logic [AddrW-1:0] AddrServoCtrl = 20'h00034;
+  localparam logic [AddrW-1:0] AddrServoStatus = 20'h00038;
+  localparam logic [AddrW-1:0] AddrServoSteps = 20'h0003C;
+  localparam logic [AddrW-1:0] AddrServoMoves = 20'h00040;
+  localparam logic [AddrW-1:0] AddrServoSkips = 20'h00044;
   localparam logic [AddrW-1:0] AddrWindow = 20'h00100;
   localparam logic [AddrW-1:0] AddrSeedThr = 20'h00104;
   localparam logic [AddrW-1:0] AddrPuEn = 20'h00108;
@@ -54,6 +61,12 @@ package tsk_ctrl_pkg;
   localparam logic [AddrW-1:0] AddrOotFrac = 20'h00130;
   localparam logic [AddrW-1:0] AddrZEdge = 20'h00140;
   localparam logic [AddrW-1:0] AddrEtEdge = 20'h00180;
+  localparam logic [AddrW-1:0] AddrServoOrbits = 20'h001C0;
+  localparam logic [AddrW-1:0] AddrServoWin = 20'h001C4;
+  localparam logic [AddrW-1:0] AddrServoEMin = 20'h001C8;
+  localparam logic [AddrW-1:0] AddrServoStep = 20'h001CC;
+  localparam logic [AddrW-1:0] AddrServoDead = 20'h001D0;
+  localparam logic [AddrW-1:0] AddrServoMin = 20'h001D4;
   localparam logic [AddrW-1:0] AddrMonCtrl = 20'h30000;
   localparam logic [AddrW-1:0] AddrSnapOrbit = 20'h30004;
   localparam logic [AddrW-1:0] AddrSnapSkipped = 20'h30008;
@@ -80,8 +93,8 @@ package tsk_ctrl_pkg;
   localparam int unsigned SpyWords = NumLanes * SpyLaneStride * 2;
   localparam int unsigned SpyVtxWords = SpyLaneStride;
 
-  // Registers served inside the unit
-  typedef enum logic [4:0] {
+  // Registers served inside the unit. The banked ones run from RegWindow to RegEtEdge.
+  typedef enum logic [5:0] {
     RegId,
     RegVersion,
     RegCtrl,
@@ -95,6 +108,11 @@ package tsk_ctrl_pkg;
     RegLaneSticky0,
     RegLaneSticky1,
     RegOrbitLenActive,
+    RegServoCtrl,
+    RegServoStatus,
+    RegServoSteps,
+    RegServoMoves,
+    RegServoSkips,
     RegWindow,
     RegSeedThr,
     RegPuEn,
@@ -108,6 +126,12 @@ package tsk_ctrl_pkg;
     RegOotEn,
     RegOotThr,
     RegOotFrac,
+    RegServoOrbits,
+    RegServoWin,
+    RegServoEMin,
+    RegServoStep,
+    RegServoDead,
+    RegServoMin,
     RegZEdge,
     RegEtEdge,
     RegMonCtrl,
@@ -151,6 +175,11 @@ package tsk_ctrl_pkg;
       RegLaneSticky0: '{AddrLaneSticky0, 1, ReadOnly},
       RegLaneSticky1: '{AddrLaneSticky1, 1, ReadOnly},
       RegOrbitLenActive: '{AddrOrbitLenActive, 1, ReadOnly},
+      RegServoCtrl: '{AddrServoCtrl, 1, Plain},
+      RegServoStatus: '{AddrServoStatus, 1, ReadOnly},
+      RegServoSteps: '{AddrServoSteps, 1, ReadOnly},
+      RegServoMoves: '{AddrServoMoves, 1, ReadOnly},
+      RegServoSkips: '{AddrServoSkips, 1, ReadOnly},
       RegWindow: '{AddrWindow, 1, Banked},
       RegSeedThr: '{AddrSeedThr, 1, Banked},
       RegPuEn: '{AddrPuEn, 1, Banked},
@@ -164,6 +193,12 @@ package tsk_ctrl_pkg;
       RegOotEn: '{AddrOotEn, 1, Banked},
       RegOotThr: '{AddrOotThr, 1, Banked},
       RegOotFrac: '{AddrOotFrac, 1, Banked},
+      RegServoOrbits: '{AddrServoOrbits, 1, Banked},
+      RegServoWin: '{AddrServoWin, 1, Banked},
+      RegServoEMin: '{AddrServoEMin, 1, Banked},
+      RegServoStep: '{AddrServoStep, 1, Banked},
+      RegServoDead: '{AddrServoDead, 1, Banked},
+      RegServoMin: '{AddrServoMin, 1, Banked},
       RegZEdge: '{AddrZEdge, NumZEdges, Banked},
       RegEtEdge: '{AddrEtEdge, NumEtEdges, Banked},
       RegMonCtrl: '{AddrMonCtrl, 1, Plain},

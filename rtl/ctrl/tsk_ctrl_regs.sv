@@ -34,6 +34,11 @@ module tsk_ctrl_regs
     input  logic spy_playing_i,
     input  logic spy_done_i,
 
+    output logic servo_en_o,
+    output logic servo_en_set_o,
+    input servo_view_t servo_view_i,
+    input logic servo_step_done_i,
+
     input reg_sel_t read_sel_i,
     input logic [31:0] cfg_read_data_i,
     output logic [31:0] read_data_o
@@ -49,9 +54,15 @@ module tsk_ctrl_regs
   logic spy_arm_q, spy_arm_d;
   logic spy_play_q, spy_play_d;
   logic play_hold_q;
+  logic servo_en_q;
+  logic servo_en_set_q;
 
   logic unused_write;
   assign unused_write = ^{write_i.edge_index, write_i.bank};
+
+  // The pass state is taken by the offset checks
+  logic unused_view;
+  assign unused_view = servo_view_i.pass_busy;
 
   // The banked registers are read in the configuration banks
   logic unused_sel;
@@ -65,6 +76,7 @@ module tsk_ctrl_regs
   logic write_recover_count;
   logic write_mon_ctrl;
   logic write_spy_ctrl;
+  logic write_servo_ctrl;
 
   assign write_ctrl = write_i.valid && write_i.regsel == RegCtrl;
   assign write_err = write_i.valid && write_i.regsel == RegErr;
@@ -73,6 +85,7 @@ module tsk_ctrl_regs
   assign write_recover_count = write_i.valid && write_i.regsel == RegRecoverCount;
   assign write_mon_ctrl = write_i.valid && write_i.regsel == RegMonCtrl;
   assign write_spy_ctrl = write_i.valid && write_i.regsel == RegSpyCtrl;
+  assign write_servo_ctrl = write_i.valid && write_i.regsel == RegServoCtrl;
 
   // Commands
   assign commit_o = write_ctrl && write_i.data[0];
@@ -89,6 +102,7 @@ module tsk_ctrl_regs
     err_set[ErrSync] = sync_launch_i;
     err_set[ErrApb] = apb_error_i;
     err_set[ErrSpyDone] = spy_done_i;
+    err_set[ErrServoStep] = servo_step_done_i;
 
     err_d = err_q;
     if (write_err) err_d = err_q & ~write_i.data[ErrBits-1:0];
@@ -118,6 +132,8 @@ module tsk_ctrl_regs
       spy_arm_q <= 1'b0;
       spy_play_q <= 1'b0;
       play_hold_q <= 1'b0;
+      servo_en_q <= 1'b0;
+      servo_en_set_q <= 1'b0;
     end else begin
       err_q <= err_d;
       spy_arm_q <= spy_arm_d;
@@ -127,6 +143,8 @@ module tsk_ctrl_regs
       if (write_irq_en) irq_en_q <= write_i.data[ErrBits-1:0];
       if (write_orbit_len) orbit_len_q <= write_i.data[XingW-1:0];
       if (write_recover_count) recover_count_q <= write_i.data[RecoverW-1:0];
+      if (write_servo_ctrl) servo_en_q <= write_i.data[0];
+      servo_en_set_q <= write_servo_ctrl && write_i.data[0];
     end
   end
 
@@ -138,8 +156,14 @@ module tsk_ctrl_regs
   // already reads 0, so the monitor sees PLAY held until that write
   assign spy_play_o = spy_play_q || play_hold_q;
 
+  // The servo sees EN and its set pulse together, from the cycle after the write, so a write
+  // that completes with a launch acts from the next launch on
+  assign servo_en_o = servo_en_q;
+  assign servo_en_set_o = servo_en_set_q;
+
   // Read side
   logic [StatusBits-1:0] status;
+  logic [ServoStatusBits-1:0] servo_status;
 
   assign status = {
     halo_src_i,
@@ -153,6 +177,16 @@ module tsk_ctrl_regs
     timer_i.bank,
     timer_i.commit,
     timer_i.synced
+  };
+
+  assign servo_status = {
+    servo_view_i.orbit,
+    1'b0,
+    servo_view_i.phase,
+    servo_view_i.release_run,
+    servo_view_i.frozen,
+    servo_view_i.obank,
+    servo_view_i.owned
   };
 
   // The select is one-hot or zero, so the read is an AND-OR
@@ -171,6 +205,13 @@ module tsk_ctrl_regs
     if (read_sel_i[RegLaneSticky0]) read_data_o |= lane_sticky_i[31:0];
     if (read_sel_i[RegLaneSticky1]) read_data_o |= 32'(lane_sticky_i[NumLanes-1:32]);
     if (read_sel_i[RegOrbitLenActive]) read_data_o |= 32'(timer_i.orbit_len_active);
+    if (read_sel_i[RegServoCtrl]) read_data_o |= 32'(servo_en_q);
+    if (read_sel_i[RegServoStatus]) read_data_o |= 32'(servo_status);
+    if (read_sel_i[RegServoSteps]) read_data_o |= servo_view_i.steps;
+    if (read_sel_i[RegServoMoves]) read_data_o |= {3'd0, servo_view_i.down, 3'd0, servo_view_i.up};
+    if (read_sel_i[RegServoSkips]) begin
+      read_data_o |= {3'd0, servo_view_i.clamped, 3'd0, servo_view_i.low};
+    end
     if (read_sel_i[RegMonCtrl]) read_data_o |= 32'(snap_i.pending);
     if (read_sel_i[RegSnapOrbit]) read_data_o |= snap_i.orbit;
     if (read_sel_i[RegSnapSkipped]) read_data_o |= snap_i.skipped;
@@ -181,5 +222,8 @@ module tsk_ctrl_regs
   `TSK_ASSERT_NEVER(a_recover_zero, recover_count_q == '0)
   `TSK_ASSERT_NEVER(a_spy_both, spy_arm_q && spy_play_q)
   `TSK_ASSERT_KNOWN(a_irq_known, irq_o)
+  `TSK_ASSERT(a_servo_step_err, servo_step_done_i |=> err_q[ErrServoStep])
+  `TSK_ASSERT(a_servo_en_set, servo_en_set_o |-> servo_en_o)
+  `TSK_ASSERT_KNOWN(a_servo_view_known, {servo_view_i, servo_step_done_i})
 
 endmodule

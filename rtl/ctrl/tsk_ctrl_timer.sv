@@ -20,6 +20,17 @@ module tsk_ctrl_timer
     input logic resync_i,
     input logic snap_take_i,
 
+    // Calibration servo
+    output logic servo_stamp_o,
+    output logic servo_stamp_first_o,
+    output logic servo_stamp_sync_o,
+    output logic servo_stamp_bank_o,
+    output logic servo_synced_o,
+    output logic servo_resync_o,
+    output logic servo_drained_o,
+    input  logic servo_giveback_change_i,
+    input  logic servo_unsynced_busy_i,
+
     output logic launch_o,
     output ctx_t ctx_o,
     output logic boundary_o,
@@ -28,7 +39,8 @@ module tsk_ctrl_timer
     output logic bc0_err_o,
 
     output timer_view_t view_o,
-    output logic hold_next_o
+    output logic hold_next_o,
+    output logic hold_start_o
 );
 
   `include "tsk_assert.svh"
@@ -74,12 +86,18 @@ module tsk_ctrl_timer
   xing_t next_xing;
   logic boundary;
   logic flip_steady;
+  logic giveback_hold;
 
   assign launch_now = synced_q && phase_q == '0;
-  assign wrap = xing_q == orbit_len_active_q - 1'b1;
+  // The last crossing of the orbit is known a cycle ahead, so the compare sits behind a flop and
+  // not in front of the launch decision, which the servo view and the APB read data follow
+  logic wrap_q;
+
+  assign wrap = wrap_q;
   assign next_xing = wrap ? '0 : xing_q + 1'b1;
   assign boundary = launch_now && wrap;
   assign flip_steady = boundary && commit_q;
+  assign giveback_hold = launch_now && servo_giveback_change_i;
 
   // Synchronizing launch
   logic sync_launch;
@@ -87,7 +105,8 @@ module tsk_ctrl_timer
   logic [31:0] orbit_next;
   logic [1:0] seq_mod3_next;
 
-  assign sync_launch = bc0_i && ready_q;
+  // A copy pass of the servo that starts in this cycle wins over the bc0
+  assign sync_launch = bc0_i && ready_q && !servo_unsynced_busy_i;
   assign flip_sync = sync_launch && commit_prev_q;
   assign orbit_next = launched_q ? orbit_q + 1'b1 : '0;
   assign seq_mod3_next = seq_mod3_q == 2'd2 ? 2'd0 : seq_mod3_q + 1'b1;
@@ -156,6 +175,7 @@ module tsk_ctrl_timer
       bank_d = ~bank_q;
       hold_left_d = flight_q - 1'b1;
     end
+    if (giveback_hold) hold_left_d = flight_q - 1'b1;
     // A commit written in the port cycle of a synchronizing bc0 is armed for the next crossing 0
     if (flip_steady || (flip_sync && !commit_cmd_prev_q)) commit_d = 1'b0;
 
@@ -167,8 +187,15 @@ module tsk_ctrl_timer
     end
   end
 
-  // A bc0 is taken once the last frame is out and 352 cycles have passed since crossing 0
-  assign ready_d = !(synced_q || sync_launch) && flight_q == '0 && age_q == AgeFull;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wrap_q <= 1'b0;
+    else wrap_q <= xing_d == orbit_len_active_d - 1'b1;
+  end
+
+  // A bc0 is taken once the last frame is out, 352 cycles have passed since crossing 0 and no
+  // copy pass of the servo runs
+  assign ready_d = !(synced_q || sync_launch) && flight_q == '0 && age_q == AgeFull &&
+      !servo_unsynced_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,6 +260,19 @@ module tsk_ctrl_timer
     end
   end
 
+  // Servo stamp, in the cycle in which the context is formed
+  assign servo_stamp_o = launch_now || sync_launch;
+  assign servo_stamp_first_o = boundary || sync_launch;
+  assign servo_stamp_sync_o = sync_launch;
+  assign servo_stamp_bank_o = sync_launch ? bank_q ^ commit_prev_q : bank_q ^ flip_steady;
+  assign servo_synced_o = synced_q;
+  assign servo_drained_o = flight_q == '0;
+
+  // A resync written in the port cycle of a synchronizing bc0 acts after that launch, one cycle
+  // later than its write, so the servo sees a second pulse together with the stamp
+  assign servo_resync_o = (resync_i && (synced_q || resync_q || sync_launch)) ||
+      (sync_launch && resync_cmd_prev_q);
+
   assign launch_o = launch_q || sync_launch;
   assign boundary_o = boundary;
   assign sync_launch_o = sync_launch;
@@ -255,10 +295,15 @@ module tsk_ctrl_timer
     else view_o.phase = PhaseUnsynced;
   end
 
-  assign hold_next_o = hold_left_d != '0 || (resync_d && flight_d != '0);
+  assign hold_next_o  = hold_left_d != '0 || (resync_d && flight_d != '0);
+
+  // Unlike a commit swap, a give-back that changes the offset bank also holds the writes
+  // accepted in its own launch cycle, which would land in the offset bank still being read
+  assign hold_start_o = giveback_hold;
 
   // Launch schedule
   `TSK_ASSERT_NEVER(a_launch_overlap, launch_q && sync_launch)
+  `TSK_ASSERT(a_wrap, wrap == (xing_q == orbit_len_active_q - 1'b1))
   `TSK_ASSERT(a_launch_spacing, launch_o |=> !launch_o [* CyclesPerCrossing - 1])
   `TSK_ASSERT(a_first_is_zero, launch_o |-> ctx_o.first == (ctx_o.xing == '0))
   `TSK_ASSERT(a_xing_in_orbit, launch_o |-> ctx_o.xing < orbit_len_active_q || sync_launch)
@@ -271,6 +316,16 @@ module tsk_ctrl_timer
   `TSK_ASSERT(a_sync_drained, sync_launch |-> flight_q == '0 && hold_left_q == '0)
   `TSK_ASSERT(a_swap_in_flight, flip_steady |-> flight_q != '0)
   `TSK_ASSERT_KNOWN(a_launch_known, launch_o)
+
+  // Servo stamps
+  `TSK_ASSERT(a_stamp_steady, launch_now |=> launch_o && ctx_o.bank == $past(servo_stamp_bank_o)
+                              && ctx_o.first == $past(servo_stamp_first_o))
+  `TSK_ASSERT(a_stamp_sync,
+              sync_launch |-> launch_o && ctx_o.first && ctx_o.bank == servo_stamp_bank_o)
+  `TSK_ASSERT(a_no_sync_after_busy, servo_unsynced_busy_i |=> !sync_launch)
+  `TSK_ASSERT(a_giveback_at_boundary, servo_giveback_change_i |-> launch_now && boundary)
+  `TSK_ASSERT(a_giveback_holds, giveback_hold |=> view_o.hold)
+  `TSK_ASSERT_KNOWN(a_servo_busy_known, {servo_unsynced_busy_i, servo_giveback_change_i})
   `TSK_ASSERT_KNOWN(a_ctx_known, ctx_o)
 
 endmodule

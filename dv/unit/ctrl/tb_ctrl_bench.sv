@@ -47,6 +47,8 @@ module tb_ctrl_bench
     logic spy_playing;
     logic spy_done;
     halo_src_t halo_src;
+    servo_view_t servo_view;
+    logic servo_step_done;
   } drive_t;
 
   drive_t drv = '0;
@@ -85,6 +87,20 @@ module tb_ctrl_bench
   logic spy_capturing;
   logic spy_playing;
   logic spy_done;
+  logic servo_stamp;
+  logic servo_stamp_first;
+  logic servo_stamp_sync;
+  logic servo_stamp_bank;
+  logic servo_synced;
+  logic servo_resync;
+  logic servo_drained;
+  logic servo_en;
+  logic servo_en_set;
+  servo_cfg_t [1:0] servo_cfg;
+  logic servo_giveback_change;
+  logic servo_unsynced_busy;
+  servo_view_t servo_view;
+  logic servo_step_done;
 
   assign rst_n = in.rst_n;
   assign psel = in.psel;
@@ -100,6 +116,25 @@ module tb_ctrl_bench
   assign spy_playing = in.spy_playing;
   assign spy_done = in.spy_done;
   assign halo_src = in.halo_src;
+  // The stand-in servo locks the offset table exactly while it owns it
+  always_comb begin
+    servo_view = in.servo_view;
+    servo_view.locked = in.servo_view.owned;
+  end
+  assign servo_step_done = in.servo_step_done;
+
+  // Servo stand-in. A give-back that changes the offset bank is signalled with the stamp of the
+  // cycle that a test names, and the unsynchronized copy pass runs over a window of cycles.
+  int giveback_cycle = Never;
+  int busy_from = Never;
+  int busy_until = Never;
+
+  function automatic bit busy_at(input int at);
+    return at >= busy_from && at < busy_until;
+  endfunction
+
+  assign servo_giveback_change = servo_stamp && cycle == giveback_cycle;
+  assign servo_unsynced_busy   = busy_at(cycle);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) bc0_q <= 1'b0;
@@ -109,36 +144,50 @@ module tb_ctrl_bench
   tsk_ctrl #(
       .OutLatency(OutLatency)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .psel_i         (psel),
-      .penable_i      (penable),
-      .pwrite_i       (pwrite),
-      .paddr_i        (paddr),
-      .pwdata_i       (pwdata),
-      .pstrb_i        (pstrb),
-      .pprot_i        (pprot),
-      .prdata_o       (prdata),
-      .pready_o       (pready),
-      .pslverr_o      (pslverr),
-      .irq_o          (irq),
-      .bc0_i          (bc0_q),
-      .launch_o       (launch),
-      .ctx_o          (ctx),
-      .sync_launch_o  (sync_launch),
-      .halo_src_i     (halo_src),
-      .cfg_o          (cfg),
-      .recover_count_o(recover_count),
-      .lut_req_o      (lut_req),
-      .lut_rsp_i      (lut_rsp),
-      .lane_sticky_i  (lane_sticky),
-      .lane_bad_i     (lane_bad),
-      .snap_release_o (snap_release),
-      .spy_arm_o      (spy_arm),
-      .spy_play_o     (spy_play),
-      .spy_capturing_i(spy_capturing),
-      .spy_playing_i  (spy_playing),
-      .spy_done_i     (spy_done)
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .psel_i                 (psel),
+      .penable_i              (penable),
+      .pwrite_i               (pwrite),
+      .paddr_i                (paddr),
+      .pwdata_i               (pwdata),
+      .pstrb_i                (pstrb),
+      .pprot_i                (pprot),
+      .prdata_o               (prdata),
+      .pready_o               (pready),
+      .pslverr_o              (pslverr),
+      .irq_o                  (irq),
+      .bc0_i                  (bc0_q),
+      .launch_o               (launch),
+      .ctx_o                  (ctx),
+      .sync_launch_o          (sync_launch),
+      .halo_src_i             (halo_src),
+      .cfg_o                  (cfg),
+      .recover_count_o        (recover_count),
+      .lut_req_o              (lut_req),
+      .lut_rsp_i              (lut_rsp),
+      .lane_sticky_i          (lane_sticky),
+      .lane_bad_i             (lane_bad),
+      .snap_release_o         (snap_release),
+      .spy_arm_o              (spy_arm),
+      .spy_play_o             (spy_play),
+      .spy_capturing_i        (spy_capturing),
+      .spy_playing_i          (spy_playing),
+      .spy_done_i             (spy_done),
+      .servo_stamp_o          (servo_stamp),
+      .servo_stamp_first_o    (servo_stamp_first),
+      .servo_stamp_sync_o     (servo_stamp_sync),
+      .servo_stamp_bank_o     (servo_stamp_bank),
+      .servo_synced_o         (servo_synced),
+      .servo_resync_o         (servo_resync),
+      .servo_drained_o        (servo_drained),
+      .servo_en_o             (servo_en),
+      .servo_en_set_o         (servo_en_set),
+      .servo_cfg_o            (servo_cfg),
+      .servo_giveback_change_i(servo_giveback_change),
+      .servo_unsynced_busy_i  (servo_unsynced_busy),
+      .servo_view_i           (servo_view),
+      .servo_step_done_i      (servo_step_done)
   );
 
   // Results
@@ -182,8 +231,8 @@ module tb_ctrl_bench
   int m_orbit_len;
   int m_orbit_len_active;
   int m_hold_until;
-  bit [5:0] m_err;
-  bit [5:0] m_irq_en;
+  bit [ErrBits-1:0] m_err;
+  bit [ErrBits-1:0] m_irq_en;
   int m_recover;
   bit m_spy_arm;
   bit m_spy_play;
@@ -193,15 +242,18 @@ module tb_ctrl_bench
   int unsigned m_snap_orbit;
   int unsigned m_snap_skipped;
   int unsigned m_cfg[2][NumParams];
+  bit m_servo_en;
 
   // ERR bits from a bc0 of port cycle T show from T + 2, as the top registers bc0 once
-  bit [5:0] m_err_late[int];
+  bit [ErrBits-1:0] m_err_late[int];
 
   // Expectations for the next cycle
   bit exp_launch;
   bit exp_sync;
   ctx_t exp_ctx;
   bit exp_release;
+  bit exp_en_set;
+  bit resync_done_prev;
 
   // Event counts, for the coverage summary
   int unsigned n_launch;
@@ -210,6 +262,10 @@ module tb_ctrl_bench
   int unsigned n_held_writes;
   int unsigned n_snap_take;
   int unsigned n_bc0_err;
+  int unsigned n_stamps;
+  int unsigned n_givebacks;
+  int unsigned n_servo_refused;
+  int unsigned n_owned_reads;
 
   function automatic void model_reset();
     m_synced = 1'b0;
@@ -235,6 +291,7 @@ module tb_ctrl_bench
     m_snap_held_at = Never;
     m_snap_orbit = 0;
     m_snap_skipped = 0;
+    m_servo_en = 1'b0;
     for (int bank = 0; bank < 2; bank++) begin
       for (int param = 0; param < NumParams; param++) m_cfg[bank][param] = param_reset(param);
     end
@@ -242,10 +299,20 @@ module tb_ctrl_bench
     exp_launch  = 1'b0;
     exp_sync    = 1'b0;
     exp_release = 1'b0;
+    exp_en_set = 1'b0;
+    resync_done_prev = 1'b0;
   endfunction
 
+  // The timer takes its bc0 one cycle after the port, and neither cycle may see a copy pass
   function automatic bit sync_ready(input int at);
-    return !m_synced && at >= m_last_launch + FrameDone && at >= m_last_zero + SyncGap;
+    return !m_synced && at >= m_last_launch + FrameDone && at >= m_last_zero + SyncGap &&
+        !busy_at(at) && !busy_at(at + 1);
+  endfunction
+
+  // A give-back that changes the offset bank at the steady crossing-0 launch of `at`
+  function automatic bit giveback_at(input int at);
+    return at == giveback_cycle && m_synced && at == m_last_launch + 11 &&
+        m_xing + 1 == m_orbit_len_active;
   endfunction
 
   function automatic bit snap_pending();
@@ -292,6 +359,22 @@ module tb_ctrl_bench
       RegSticky0: return lane_sticky[31:0];
       RegSticky1: return 32'(lane_sticky[35:32]);
       RegOrbitLenActive: return m_orbit_len_active;
+      RegServoCtrl: return 32'(m_servo_en);
+      RegServoStatus: begin
+        return {
+          20'd0,
+          servo_view.orbit,
+          1'b0,
+          3'(servo_view.phase),
+          servo_view.release_run,
+          servo_view.frozen,
+          servo_view.obank,
+          servo_view.owned
+        };
+      end
+      RegServoSteps: return servo_view.steps;
+      RegServoMoves: return {3'd0, servo_view.down, 3'd0, servo_view.up};
+      RegServoSkips: return {3'd0, servo_view.clamped, 3'd0, servo_view.low};
       RegBanked: return m_cfg[!m_bank][target.param];
       RegMonCtrl: return 32'(snap_pending());
       RegSnapOrbit: return m_snap_orbit;
@@ -307,6 +390,10 @@ module tb_ctrl_bench
     if (target.name == RegBanked && target.param == ParamFracMin)
       return int'(data[8:0]) > FracMinMax;
     if (target.name == RegSpyCtrl) return data[1:0] == 2'b11;
+    if (target.name == RegBanked && target.param == ParamServoOrbits)
+      return data[4:0] == 0 || int'(data[4:0]) > ServoOrbitsMax;
+    if (target.name == RegBanked && target.param == ParamServoWin) return data[11:0] == 0;
+    if (target.name == RegBanked && target.param == ParamServoStep) return data[7:0] == 0;
     return 1'b0;
   endfunction
 
@@ -329,6 +416,17 @@ module tb_ctrl_bench
       c.z_edge[i]  = m_cfg[bank][ParamZEdge0+i][11:0];
       c.et_edge[i] = m_cfg[bank][ParamEtEdge0+i][16:0];
     end
+    return c;
+  endfunction
+
+  function automatic servo_cfg_t model_servo_cfg(input int bank);
+    servo_cfg_t c;
+    c.orbits = m_cfg[bank][ParamServoOrbits][4:0];
+    c.win = m_cfg[bank][ParamServoWin][11:0];
+    c.emin = m_cfg[bank][ParamServoEMin][11:0];
+    c.step = m_cfg[bank][ParamServoStep][7:0];
+    c.dead = m_cfg[bank][ParamServoDead][7:0];
+    c.min_count = m_cfg[bank][ParamServoMin][12:0];
     return c;
   endfunction
 
@@ -380,8 +478,11 @@ module tb_ctrl_bench
     acc.data = pwdata;
     acc.strb = pstrb;
     acc.map = map(32'(paddr));
-    acc.held = pwrite && acc.map.banked && at + 1 < m_hold_until;
     acc.hold_end = m_hold_until;
+    if (giveback_at(at) && m_last_launch + FrameDone > acc.hold_end) begin
+      acc.hold_end = m_last_launch + FrameDone;
+    end
+    acc.held = pwrite && acc.map.banked && at + 1 < acc.hold_end;
     if (!acc.map.banked) acc.bank_sel = -1;
     else if (pwrite && !m_synced) acc.bank_sel = int'(BankSelBoth);
     else acc.bank_sel = m_bank ? int'(BankSel0) : int'(BankSel1);
@@ -392,13 +493,21 @@ module tb_ctrl_bench
   // the next cycle, or when the hold ends.
   function automatic void decide(input int at);
     bit misaligned;
+    bit offset;
+    bit servo_refused;
     acc.decided = 1'b1;
     acc.first = at;
     misaligned = acc.addr[1:0] != 2'b00;
     acc.error = misaligned || acc.map.kind == KindNone || (acc.write &&
         (acc.strb != 4'hF || acc.map.read_only || value_refused(acc.map, acc.data))) ||
         (acc.map.snapshot && m_snap != SnapHeld) || (acc.map.spy && (spy_capturing || spy_playing));
-    acc.held = acc.held && !acc.error;
+
+    // The offset table while the servo owns it
+    offset = acc.map.kind == KindLut && acc.map.lut_id == LutOffset;
+    servo_refused = offset && servo_view.owned && (acc.write || servo_view.pass_busy);
+    if (servo_refused && !acc.error) n_servo_refused++;
+    acc.error = acc.error || servo_refused;
+    acc.held  = acc.held && !acc.error;
     if (acc.held) begin
       acc.release_at = acc.hold_end;
       n_held_writes++;
@@ -407,6 +516,10 @@ module tb_ctrl_bench
     end
     acc.rdata = acc.write || acc.error ? 0 : read_value(acc.map, at);
     if (!acc.write && acc.map.banked) acc.bank_sel = m_bank ? int'(BankSel0) : int'(BankSel1);
+    if (!acc.write && offset && servo_view.owned) begin
+      acc.bank_sel = servo_view.obank ? int'(BankSel1) : int'(BankSel0);
+      if (!acc.error) n_owned_reads++;
+    end
   endfunction
 
   // LUT request and acknowledge of the current access
@@ -489,6 +602,11 @@ module tb_ctrl_bench
     m_seq++;
     n_launch++;
 
+    if (giveback_at(at)) begin
+      if (m_last_launch + FrameDone > m_hold_until) m_hold_until = m_last_launch + FrameDone;
+      n_givebacks++;
+    end
+
     if (xing == 0) begin
       // Snapshot of the orbit that just ended
       if (m_snap == SnapHeld) begin
@@ -537,8 +655,12 @@ module tb_ctrl_bench
           if (m_last_launch + FrameDone > m_hold_until) m_hold_until = m_last_launch + FrameDone;
         end
       end
-      RegErr: m_err &= ~data[5:0];
-      RegIrqEn: m_irq_en = data[5:0];
+      RegErr: m_err &= ~data[ErrBits-1:0];
+      RegIrqEn: m_irq_en = data[ErrBits-1:0];
+      RegServoCtrl: begin
+        m_servo_en = data[0];
+        exp_en_set = data[0];
+      end
       RegOrbitLen: m_orbit_len = int'(data[11:0]);
       RegRecover: m_recover = int'(data[11:0]);
       RegBanked: begin
@@ -560,7 +682,12 @@ module tb_ctrl_bench
   always @(negedge clk or negedge rst_n) begin
     bit completing;
     bit write_done;
-    bit [5:0] err_set;
+    bit [ErrBits-1:0] err_set;
+    bit sync_now;
+    bit steady_now;
+    bit resync_done;
+    bit resync_window;
+    ctx_t sync_ctx;
 
     if (!rst_n) begin
       model_reset();
@@ -577,6 +704,25 @@ module tb_ctrl_bench
       end
       check(snap_release === exp_release, "snap_release_o");
       exp_release = 1'b0;
+
+      // Servo outputs of the state before this cycle's events
+      sync_now = exp_sync;
+      sync_ctx = exp_ctx;
+      check(servo_en === m_servo_en && servo_en_set === exp_en_set, $sformatf(
+            "servo_en_o %b and servo_en_set_o %b, expected %b and %b",
+            servo_en,
+            servo_en_set,
+            m_servo_en,
+            exp_en_set
+            ));
+      exp_en_set = 1'b0;
+      check(servo_cfg[0] == model_servo_cfg(0) && servo_cfg[1] == model_servo_cfg(1),
+            "servo_cfg_o differs from the banks");
+      if (servo_synced === (m_synced && !sync_now)) passed++;
+      else fail($sformatf("servo_synced_o %b, expected %b", servo_synced, m_synced && !sync_now));
+      if (servo_drained === (sync_now || cycle >= m_last_launch + FrameDone)) passed++;
+      else fail($sformatf("servo_drained_o %b, last launch %0d", servo_drained, m_last_launch));
+      resync_window = m_synced || m_resync;
 
       check(cfg[0] == model_cfg(0) && cfg[1] == model_cfg(1), "cfg_o differs from the banks");
       check(irq === |(m_err & m_irq_en), "irq_o");
@@ -633,6 +779,36 @@ module tb_ctrl_bench
         exp_release = 1'b1;
       end
       launch_step(cycle);
+
+      // Stamp of a steady launch in its own cycle, of a synchronizing one a cycle after its bc0
+      steady_now = exp_launch && !exp_sync;
+      if (steady_now || sync_now) n_stamps++;
+      if (servo_stamp === (steady_now || sync_now) && servo_stamp_sync === sync_now) passed++;
+      else
+        fail($sformatf(
+             "servo stamp %b sync %b, expected %b and %b",
+             servo_stamp,
+             servo_stamp_sync,
+             steady_now || sync_now,
+             sync_now
+             ));
+      if (steady_now) begin
+        check(servo_stamp_first === exp_ctx.first && servo_stamp_bank === exp_ctx.bank,
+              "servo_stamp_first_o or servo_stamp_bank_o of a steady launch");
+      end
+      if (sync_now) begin
+        check(servo_stamp_first === 1'b1 && servo_stamp_bank === sync_ctx.bank,
+              "servo_stamp_first_o or servo_stamp_bank_o of a synchronizing launch");
+      end
+
+      // A RESYNC pulse while synchronized or waiting, and again with a synchronizing launch
+      // whose bc0 met the write
+      resync_done = write_done && acc.map.name == RegCtrl && acc.data[1];
+      if (servo_resync === ((resync_done && resync_window) || (sync_now && resync_done_prev)))
+        passed++;
+      else fail($sformatf("servo_resync_o %b", servo_resync));
+      resync_done_prev = resync_done;
+
       if (spy_done && m_spy_play) m_play_hold = 1'b1;
       if (spy_done) {m_spy_play, m_spy_arm} = 2'b00;
       if (write_done) write_step();
@@ -641,6 +817,7 @@ module tb_ctrl_bench
       err_set[1] = lane_bad;
       err_set[4] = completing && pslverr;
       err_set[5] = spy_done;
+      err_set[6] = servo_step_done;
       if (m_err_late.exists(cycle)) begin
         err_set |= m_err_late[cycle];
         m_err_late.delete(cycle);
@@ -848,7 +1025,7 @@ module tb_ctrl_bench
   endtask
 
   task automatic clear_err();
-    write_reg(20'h00010, 32'h3F);
+    write_reg(20'h00010, 32'h7F);
   endtask
 
   task automatic idle(input int cycles);

@@ -4,7 +4,7 @@ package tb_ctrl_ref_pkg;
   import tsk_pkg::*;
 
   localparam int unsigned IdValue = 32'h5453_4B31;
-  localparam int unsigned VersionValue = 32'h0001_0003;
+  localparam int unsigned VersionValue = 32'h0001_0004;
   localparam int ResetOrbitLen = 3564;
   localparam int ResetRecoverCount = 16;
   localparam int OrbitLenMin = 32;
@@ -12,6 +12,8 @@ package tb_ctrl_ref_pkg;
   localparam int SyncGap = 352;
   localparam int TestSpyDepth = 32;
   localparam int LutTimeout = 1024;
+  localparam int ErrBits = 7;
+  localparam int ServoOrbitsMax = 16;
 
   typedef enum int {
     RegNone,
@@ -28,6 +30,11 @@ package tb_ctrl_ref_pkg;
     RegSticky0,
     RegSticky1,
     RegOrbitLenActive,
+    RegServoCtrl,
+    RegServoStatus,
+    RegServoSteps,
+    RegServoMoves,
+    RegServoSkips,
     RegBanked,
     RegMonCtrl,
     RegSnapOrbit,
@@ -53,9 +60,11 @@ package tb_ctrl_ref_pkg;
     int index;
   } ref_map_t;
 
-  // Banked parameters in address order: thirteen scalars, then the z and ET edges
+  // Banked parameters in address order: thirteen scalars, the z and ET edges, then the six
+  // servo parameters
   localparam int NumScalars = 13;
-  localparam int NumParams = NumScalars + 2 * 15;
+  localparam int NumServoParams = 6;
+  localparam int NumParams = NumScalars + 2 * 15 + NumServoParams;
   localparam int ParamFracMin = 6;
   localparam int ParamTMax = 5;
   localparam int ParamVtxTimeEn = 8;
@@ -65,10 +74,19 @@ package tb_ctrl_ref_pkg;
   localparam int ParamOotFrac = 12;
   localparam int ParamZEdge0 = 13;
   localparam int ParamEtEdge0 = 28;
+  localparam int ParamServoOrbits = 43;
+  localparam int ParamServoWin = 44;
+  localparam int ParamServoEMin = 45;
+  localparam int ParamServoStep = 46;
+  localparam int ParamServoDead = 47;
+  localparam int ParamServoMin = 48;
   localparam int ScalarBits[NumScalars] = '{2, 10, 1, 16, 12, 13, 9, 3, 1, 16, 1, 17, 10};
+  localparam int ServoBits[NumServoParams] = '{5, 12, 12, 8, 8, 13};
+  localparam int ServoReset[NumServoParams] = '{1, 64, 0, 1, 0, 1};
 
   function automatic int param_bits(int param);
     if (param < NumScalars) return ScalarBits[param];
+    if (param >= ParamServoOrbits) return ServoBits[param-ParamServoOrbits];
     if (param < ParamEtEdge0) return 12;
     return 17;
   endfunction
@@ -78,11 +96,13 @@ package tb_ctrl_ref_pkg;
   endfunction
 
   function automatic int unsigned param_reset(int param);
+    if (param >= ParamServoOrbits) return ServoReset[param-ParamServoOrbits];
     return param == ParamTMax ? 4096 : 0;
   endfunction
 
   function automatic int unsigned param_addr(int param);
     if (param < NumScalars) return 32'h100 + 4 * param;
+    if (param >= ParamServoOrbits) return 32'h1C0 + 4 * (param - ParamServoOrbits);
     if (param < ParamEtEdge0) return 32'h140 + 4 * (param - ParamZEdge0);
     return 32'h180 + 4 * (param - ParamEtEdge0);
   endfunction
@@ -134,6 +154,11 @@ package tb_ctrl_ref_pkg;
       32'h00028: m.name = RegSticky0;
       32'h0002C: m.name = RegSticky1;
       32'h00030: m.name = RegOrbitLenActive;
+      32'h00034: m.name = RegServoCtrl;
+      32'h00038: m.name = RegServoStatus;
+      32'h0003C: m.name = RegServoSteps;
+      32'h00040: m.name = RegServoMoves;
+      32'h00044: m.name = RegServoSkips;
       32'h30000: m.name = RegMonCtrl;
       32'h30004: m.name = RegSnapOrbit;
       32'h30008: m.name = RegSnapSkipped;
@@ -141,7 +166,8 @@ package tb_ctrl_ref_pkg;
       default:   m.name = RegNone;
     endcase
     m.read_only = m.name inside {RegId, RegVersion, RegStatus, RegCrossing, RegOrbit, RegSticky0,
-                                 RegSticky1, RegOrbitLenActive, RegSnapOrbit, RegSnapSkipped};
+                                 RegSticky1, RegOrbitLenActive, RegSnapOrbit, RegSnapSkipped,
+                                 RegServoStatus, RegServoSteps, RegServoMoves, RegServoSkips};
     m.snapshot = m.name inside {RegSnapOrbit, RegSnapSkipped};
     if (m.name != RegNone) return m;
 
@@ -214,7 +240,7 @@ package tb_ctrl_ref_pkg;
   endfunction
 
   // Register header values, as the specification gives them, in the order of tb_ctrl_regs.c
-  localparam int HeaderItems = 103;
+  localparam int HeaderItems = 136;
   localparam int unsigned HeaderExpected[HeaderItems] = '{
       32'h00000,
       32'h00004,
@@ -277,7 +303,7 @@ package tb_ctrl_ref_pkg;
       383,
       1023,
       32'h5453_4B31,
-      32'h0001_0003,
+      32'h0001_0004,
       3564,
       16,
       4096,
@@ -318,7 +344,40 @@ package tb_ctrl_ref_pkg;
       32'h0200_0000,
       25,
       32'h3,
-      32'h3
+      32'h3,
+      32'h00034,
+      32'h00038,
+      32'h0003C,
+      32'h00040,
+      32'h00044,
+      32'h001C0,
+      32'h001C4,
+      32'h001C8,
+      32'h001CC,
+      32'h001D0,
+      32'h001D4,
+      32'h40,
+      32'h7F,
+      32'h1,
+      32'hF05,
+      32'h7A,
+      4,
+      8,
+      32'h0054_3210,
+      32'h1FFF_1FFF,
+      16,
+      32'h1FFF_1FFF,
+      16,
+      32'h1F,
+      32'h0001_1001,
+      32'hFFF,
+      32'h0040_0001,
+      32'hFFF,
+      32'hFF,
+      32'h0001_0001,
+      32'hFF,
+      32'h1FFF,
+      1
   };
 
 endpackage

@@ -13,6 +13,12 @@ localparam logic [19:0] AddrOrbit = 20'h00024;
 localparam logic [19:0] AddrSticky0 = 20'h00028;
 localparam logic [19:0] AddrSticky1 = 20'h0002C;
 localparam logic [19:0] AddrOrbitLenActive = 20'h00030;
+localparam logic [19:0] AddrServoCtrl = 20'h00034;
+localparam logic [19:0] AddrServoStatus = 20'h00038;
+localparam logic [19:0] AddrServoSteps = 20'h0003C;
+localparam logic [19:0] AddrServoMoves = 20'h00040;
+localparam logic [19:0] AddrServoSkips = 20'h00044;
+localparam logic [19:0] AddrUnmapped = 20'h00048;
 localparam logic [19:0] AddrSeedThr = 20'h00104;
 localparam logic [19:0] AddrT0 = 20'h0010C;
 localparam logic [19:0] AddrEMin = 20'h00110;
@@ -23,6 +29,12 @@ localparam logic [19:0] AddrOotEn = 20'h00128;
 localparam logic [19:0] AddrOotThr = 20'h0012C;
 localparam logic [19:0] AddrOotFrac = 20'h00130;
 localparam logic [19:0] AddrZEdge = 20'h00140;
+localparam logic [19:0] AddrServoOrbits = 20'h001C0;
+localparam logic [19:0] AddrServoWin = 20'h001C4;
+localparam logic [19:0] AddrServoEMin = 20'h001C8;
+localparam logic [19:0] AddrServoStep = 20'h001CC;
+localparam logic [19:0] AddrServoDead = 20'h001D0;
+localparam logic [19:0] AddrServoMin = 20'h001D4;
 localparam logic [19:0] AddrMonCtrl = 20'h30000;
 localparam logic [19:0] AddrSnapOrbit = 20'h30004;
 localparam logic [19:0] AddrSnapSkipped = 20'h30008;
@@ -31,6 +43,7 @@ localparam logic [19:0] AddrSnapVtxTime = 20'h30020;
 localparam logic [19:0] AddrSnapVetoed = 20'h30024;
 localparam logic [19:0] AddrSpyCtrl = 20'h50000;
 localparam logic [19:0] BaseWeight = 20'h20000;
+localparam logic [19:0] BaseOffset = 20'h10000;
 
 localparam int StatusSync = 0;
 localparam int StatusCommit = 1;
@@ -144,7 +157,7 @@ task automatic test_reset_in_traffic();
   bit aborted;
 
   section("reset in the middle of traffic");
-  write_reg(AddrIrqEn, 32'h3F);
+  write_reg(AddrIrqEn, 32'h7F);
   write_reg(AddrSeedThr, 32'h123);
   rsp_silent = 1'b1;
   apb_through_reset = 1'b1;
@@ -229,7 +242,7 @@ task automatic test_reset_after_setup();
 
   section("reset after a setup phase leaves no decode behind");
   fork
-    apb(1'b1, 20'h00034, 32'h1, 4'hF, data, error, aborted);
+    apb(1'b1, AddrUnmapped, 32'h1, 4'hF, data, error, aborted);
     begin
       @(negedge clk);
       drv.rst_n = 1'b0;
@@ -276,6 +289,17 @@ task automatic test_reset_values();
   expect_read(AddrOrbitLenActive, ResetOrbitLen, "ORBIT_LEN_ACTIVE");
   expect_read(AddrMonCtrl, 0, "MON_CTRL");
   expect_read(AddrSpyCtrl, 0, "SPY_CTRL");
+  expect_read(AddrServoCtrl, 0, "SERVO_CTRL");
+  expect_read(AddrServoStatus, 0, "SERVO_STATUS");
+  expect_read(AddrServoSteps, 0, "SERVO_STEPS");
+  expect_read(AddrServoMoves, 0, "SERVO_MOVES");
+  expect_read(AddrServoSkips, 0, "SERVO_SKIPS");
+  expect_read(AddrServoOrbits, 1, "SERVO_ORBITS");
+  expect_read(AddrServoWin, 64, "SERVO_WIN");
+  expect_read(AddrServoEMin, 0, "SERVO_EMIN");
+  expect_read(AddrServoStep, 1, "SERVO_STEP");
+  expect_read(AddrServoDead, 0, "SERVO_DEAD");
+  expect_read(AddrServoMin, 1, "SERVO_MIN");
   for (int param = 0; param < NumParams; param++) begin
     expect_read(20'(param_addr(param)), param_reset(param), $sformatf("banked parameter %0d", param
                 ));
@@ -293,7 +317,7 @@ task automatic test_register_kinds();
 
   // Read-write, reserved bits ignored
   write_reg(AddrIrqEn, 32'hFFFF_FFFF);
-  expect_read(AddrIrqEn, 32'h3F, "IRQ_EN keeps bits 5:0");
+  expect_read(AddrIrqEn, 32'h7F, "IRQ_EN keeps bits 6:0");
   write_reg(AddrIrqEn, 32'h0000_0012);
   expect_read(AddrIrqEn, 32'h12, "IRQ_EN");
   write_reg(AddrOrbitLen, 32'hFFFF_F040);
@@ -322,7 +346,7 @@ task automatic test_register_kinds();
   drv.spy_done = 1'b1;
   @(negedge clk);
   drv.spy_done = 1'b0;
-  expect_error(1'b0, 20'h00034, 0, 4'h0, "unmapped read");
+  expect_error(1'b0, AddrUnmapped, 0, 4'h0, "unmapped read");
   expect_read(AddrErr, 32'h32, "ERR holds lane error, APB error and spy done");
   write_reg(AddrErr, 32'h10);
   expect_read(AddrErr, 32'h22, "ERR bit 4 cleared alone");
@@ -372,7 +396,10 @@ task automatic test_errors();
 
   // Unmapped, next to every window and register group
   unmapped = '{
-      20'h00034,
+      AddrUnmapped,
+      20'h001D8,
+      20'h001DC,
+      20'h001FC,
       20'h000FC,
       20'h00134,
       20'h0013C,
@@ -422,6 +449,10 @@ task automatic test_errors();
       AddrSticky0,
       AddrSticky1,
       AddrOrbitLenActive,
+      AddrServoStatus,
+      AddrServoSteps,
+      AddrServoMoves,
+      AddrServoSkips,
       AddrSnapOrbit,
       AddrSnapSkipped,
       AddrSnapCrossings,
@@ -529,7 +560,7 @@ task automatic test_back_to_back();
   check_follows(done, OneWait, "IRQ_EN read");
   expect_read(AddrId, IdValue, "ID");
   check_follows(done, OneWait, "ID read");
-  expect_error(1'b0, 20'h00034, 0, 4'h0, "unmapped read between register reads");
+  expect_error(1'b0, AddrUnmapped, 0, 4'h0, "unmapped read between register reads");
   check_follows(done, OneWait, "unmapped read");
   expect_error(1'b1, AddrOrbitLen, 31, 4'hF, "ORBIT_LEN of 31 between register reads");
   check_follows(done, NoWait, "refused ORBIT_LEN write");
@@ -561,7 +592,7 @@ task automatic test_back_to_back();
   check_follows(done, NoWait, "refused ID write");
   expect_read(AddrErr, 32'h10, "ERR.4 read at once after the refused accesses");
   check_follows(done, OneWait, "ERR read");
-  write_reg(AddrErr, 32'h3F);
+  write_reg(AddrErr, 32'h7F);
   check_follows(done, NoWait, "ERR clear");
   expect_read(AddrErr, 0, "ERR read at once after its clear");
   check_follows(done, OneWait, "ERR read after the clear");
@@ -683,6 +714,8 @@ task automatic test_unsynced_writes();
     logic [31:0] value;
     value = $urandom();
     if (param == ParamFracMin) value = $urandom_range(FracMinMax, 0);
+    if (param == ParamServoOrbits) value = $urandom_range(ServoOrbitsMax, 1);
+    if (param == ParamServoWin || param == ParamServoStep) value = $urandom_range(255, 1);
     write_reg(20'(param_addr(param)), value);
     expect_read(20'(param_addr(param)), value & param_mask(param), "banked parameter");
   end
@@ -1084,7 +1117,7 @@ task automatic test_spy_and_lanes();
   done_cycle = now() + 3;
   setup_at(done_cycle - 1);
   fork
-    write_reg(AddrErr, 32'h3F);
+    write_reg(AddrErr, 32'h7F);
     begin
       @(negedge clk);
       drv.lane_bad = 1'b1;
@@ -1097,14 +1130,14 @@ task automatic test_spy_and_lanes();
 
   // Every ERR bit through IRQ_EN
   clear_err();
-  write_reg(AddrIrqEn, 32'h3F);
+  write_reg(AddrIrqEn, 32'h7F);
   drv.lane_bad = 1'b1;
   @(negedge clk);
   drv.lane_bad = 1'b0;
   settle();
   settle();
   check(irq, "irq_o on a lane error");
-  write_reg(AddrIrqEn, 32'h3D);
+  write_reg(AddrIrqEn, 32'h7D);
   settle();
   check(!irq, "irq_o masked by IRQ_EN");
   write_reg(AddrIrqEn, 0);
@@ -1358,6 +1391,352 @@ task automatic test_sync_corners();
 endtask
 
 // ---------------------------------------------------------------------------------------------
+// Calibration servo
+// ---------------------------------------------------------------------------------------------
+
+int unsigned en_set_pulses = 0;
+always @(negedge clk) if (rst_n && servo_en_set) en_set_pulses++;
+
+task automatic test_servo_registers();
+  servo_view_t view;
+  int unsigned pulses;
+
+  section("servo control, status, counts and ERR.6");
+  clear_err();
+
+  // EN alone is kept, and every write with EN set pulses en_set, also when EN is already set
+  pulses = en_set_pulses;
+  write_reg(AddrServoCtrl, 32'hFFFF_FFFF);
+  expect_read(AddrServoCtrl, 32'h1, "SERVO_CTRL keeps bit 0");
+  settle();
+  check(servo_en && en_set_pulses == pulses + 1, "EN set with one pulse");
+  write_reg(AddrServoCtrl, 32'h1);
+  settle();
+  settle();
+  check(servo_en && en_set_pulses == pulses + 2, "EN written with 1 again pulses again");
+  write_reg(AddrServoCtrl, 32'hFFFF_FFFE);
+  expect_read(AddrServoCtrl, 0, "SERVO_CTRL cleared");
+  settle();
+  check(!servo_en && en_set_pulses == pulses + 2, "EN written with 0 gives no pulse");
+
+  // Status fields at their places in SERVO_STATUS, SERVO_MOVES and SERVO_SKIPS
+  view = '0;
+  view.owned = 1'b1;
+  view.frozen = 1'b1;
+  view.phase = ServoWaiting;
+  view.orbit = 4'hA;
+  view.pass_busy = 1'b1;
+  view.steps = 32'hDEAD_BEEF;
+  view.up = 13'h1ABC;
+  view.down = 13'h0123;
+  view.low = 13'h1FFF;
+  view.clamped = 13'h0001;
+  drv.servo_view = view;
+  expect_read(AddrServoStatus, 32'h0000_0A45, "SERVO_STATUS owned, frozen, waiting, orbit 10");
+  expect_read(AddrServoSteps, 32'hDEAD_BEEF, "SERVO_STEPS");
+  expect_read(AddrServoMoves, 32'h0123_1ABC, "SERVO_MOVES up and down");
+  expect_read(AddrServoSkips, 32'h0001_1FFF, "SERVO_SKIPS below minimum and clamped");
+  view = '0;
+  view.obank = 1'b1;
+  view.release_run = 1'b1;
+  view.phase = ServoAbandoned;
+  view.orbit = 4'hF;
+  view.down = 13'h1FFF;
+  view.clamped = 13'h1000;
+  drv.servo_view = view;
+  expect_read(AddrServoStatus, 32'h0000_0F5A, "SERVO_STATUS obank, release, abandoned, orbit 15");
+  expect_read(AddrServoMoves, 32'h1FFF_0000, "SERVO_MOVES down only");
+  expect_read(AddrServoSkips, 32'h1000_0000, "SERVO_SKIPS clamped only");
+  drv.servo_view = '0;
+  expect_read(AddrErr, 0, "no error from the servo registers");
+
+  // A step done sets ERR.6, which raises irq_o through IRQ_EN.6 only
+  drv.servo_step_done = 1'b1;
+  @(negedge clk);
+  drv.servo_step_done = 1'b0;
+  expect_read(AddrErr, 32'h40, "ERR.6 after a servo step");
+  write_reg(AddrIrqEn, 32'h3F);
+  settle();
+  check(!irq, "irq_o low with IRQ_EN.6 clear");
+  write_reg(AddrIrqEn, 32'h40);
+  settle();
+  check(irq, "irq_o from ERR.6");
+  write_reg(AddrErr, 32'h40);
+  expect_read(AddrErr, 0, "ERR.6 cleared");
+  settle();
+  check(!irq, "irq_o low after the clear");
+
+  // A step done in the cycle of the clear wins
+  fork
+    write_reg(AddrErr, 32'h40);
+    begin
+      @(negedge clk);
+      drv.servo_step_done = 1'b1;
+      @(negedge clk);
+      drv.servo_step_done = 1'b0;
+    end
+  join
+  check(last_result.done == last_result.setup + 1, "ERR clear completes in its first access cycle");
+  expect_read(AddrErr, 32'h40, "ERR.6 set in the cycle of its clear stays set");
+  write_reg(AddrIrqEn, 0);
+  clear_err();
+endtask
+
+task automatic test_servo_parameters();
+  section("banked servo parameters");
+  clear_err();
+
+  // Only the field is kept
+  write_reg(AddrServoOrbits, 32'hFFFF_FFF0);
+  expect_read(AddrServoOrbits, 16, "SERVO_ORBITS of 16 with reserved bits");
+  write_reg(AddrServoWin, 32'hFFFF_F001);
+  expect_read(AddrServoWin, 1, "SERVO_WIN of 1 with reserved bits");
+  write_reg(AddrServoEMin, 32'hFFFF_FFFF);
+  expect_read(AddrServoEMin, 32'hFFF, "SERVO_EMIN keeps bits 11:0");
+  write_reg(AddrServoStep, 32'h0000_01FF);
+  expect_read(AddrServoStep, 32'hFF, "SERVO_STEP keeps bits 7:0");
+  write_reg(AddrServoDead, 32'h0000_01FF);
+  expect_read(AddrServoDead, 32'hFF, "SERVO_DEAD keeps bits 7:0");
+  write_reg(AddrServoMin, 32'hFFFF_FFFF);
+  expect_read(AddrServoMin, 32'h1FFF, "SERVO_MIN keeps bits 12:0");
+  settle();
+  check(
+      servo_cfg[0].orbits == 16 && servo_cfg[1].orbits == 16 && servo_cfg[0].win == 1 &&
+        servo_cfg[1].emin == 12'hFFF && servo_cfg[0].step == 8'hFF && servo_cfg[1].dead == 8'hFF &&
+        servo_cfg[0].min_count == 13'h1FFF && servo_cfg[1].min_count == 13'h1FFF,
+      "servo parameters written to both banks before synchronization");
+
+  // Zero is allowed where the range starts at 0
+  write_reg(AddrServoEMin, 0);
+  write_reg(AddrServoDead, 0);
+  write_reg(AddrServoMin, 0);
+  write_reg(AddrServoOrbits, 1);
+  expect_read(AddrErr, 0, "SERVO_EMIN, SERVO_DEAD and SERVO_MIN of 0, SERVO_ORBITS of 1");
+
+  // Values out of range, judged on the field
+  expect_error(1'b1, AddrServoOrbits, 0, 4'hF, "SERVO_ORBITS of 0");
+  expect_error(1'b1, AddrServoOrbits, 17, 4'hF, "SERVO_ORBITS of 17");
+  expect_error(1'b1, AddrServoOrbits, 31, 4'hF, "SERVO_ORBITS of 31");
+  expect_error(1'b1, AddrServoOrbits, 32'h0000_0020, 4'hF, "SERVO_ORBITS of 0 with reserved bits");
+  expect_error(1'b1, AddrServoWin, 0, 4'hF, "SERVO_WIN of 0");
+  expect_error(1'b1, AddrServoWin, 32'h0000_1000, 4'hF, "SERVO_WIN of 0 with reserved bits");
+  expect_error(1'b1, AddrServoStep, 0, 4'hF, "SERVO_STEP of 0");
+  expect_error(1'b1, AddrServoStep, 32'h0000_0100, 4'hF, "SERVO_STEP of 0 with reserved bits");
+  expect_error(1'b1, AddrServoMin, 32'h1FFF, 4'h7, "SERVO_MIN with strobes 0111");
+  expect_read(AddrServoOrbits, 1, "refused SERVO_ORBITS had no effect");
+  expect_read(AddrServoWin, 1, "refused SERVO_WIN had no effect");
+  expect_read(AddrServoStep, 32'hFF, "refused SERVO_STEP had no effect");
+  expect_read(AddrServoMin, 0, "refused SERVO_MIN had no effect");
+  expect_read(AddrErr, 32'h10, "ERR.4 after the refused servo parameters");
+
+  // Back to the reset values
+  write_reg(AddrServoWin, 64);
+  write_reg(AddrServoStep, 1);
+  write_reg(AddrServoDead, 0);
+  write_reg(AddrServoMin, 1);
+  write_reg(AddrServoEMin, 0);
+  clear_err();
+endtask
+
+// Offset accesses while the servo owns the table, checked in the first access cycle
+task automatic test_servo_ownership();
+  logic [31:0] data;
+  bit error;
+  bit aborted;
+  int log_size;
+
+  section("offset table owned by the servo");
+  clear_err();
+  write_reg(BaseOffset + 4 * 77, 32'h0000_1234);
+  drv.servo_view = '0;
+  drv.servo_view.owned = 1'b1;
+  drv.servo_view.obank = 1'b1;
+
+  // Writes are refused at once and reach no unit, in either bank
+  log_size = lut_log.size();
+  expect_error(1'b1, BaseOffset + 4 * 77, 32'h0000_5678, 4'hF, "offset write while owned");
+  check(last_result.done == last_result.setup + 1, "refused offset write ends in its first cycle");
+  expect_error(1'b1, BaseOffset + 4 * 4607, 32'h1, 4'hF, "last offset entry written while owned");
+  check(lut_log.size() == log_size, "no LUT request for a refused offset write");
+
+  // Reads outside a pass come from the active offset bank
+  read_reg(BaseOffset + 4 * 77, data);
+  check(
+      !last_result.error && lut_log[$].req.id == LutOffset && lut_log[$].req.index == 77 &&
+            lut_log[$].req.bank == BankSel1 && data == 32'h1234,
+      "offset read while owned from offset bank 1");
+  drv.servo_view.obank = 1'b0;
+  read_reg(BaseOffset + 4 * 4607, data);
+  check(!last_result.error && lut_log[$].req.bank == BankSel0,
+        "offset read while owned from offset bank 0");
+
+  // Reads during a pass are refused, other tables are not affected
+  drv.servo_view.pass_busy = 1'b1;
+  log_size = lut_log.size();
+  expect_error(1'b0, BaseOffset + 4 * 77, 0, 4'h0, "offset read during a pass");
+  check(last_result.done == last_result.setup + 2, "refused offset read takes one wait state");
+  check(lut_log.size() == log_size, "no LUT request for a refused offset read");
+  lut_write_read(BaseWeight, LutWeight, 5, 32'h0000_ABCD, BankSelBoth);
+  expect_read(AddrErr, 32'h10, "ERR.4 from the refused offset accesses");
+  clear_err();
+
+  // Ownership that ends after the setup phase does not refuse, ownership from the first access
+  // cycle does
+  fork
+    apb(1'b1, BaseOffset + 4 * 9, 32'h0000_0009, 4'hF, data, error, aborted);
+    begin
+      @(negedge clk);
+      drv.servo_view = '0;
+    end
+  join
+  check(!error && lut_log[$].req.write && lut_log[$].req.index == 9,
+        "offset write with ownership ended by its first access cycle");
+  fork
+    apb(1'b1, BaseOffset + 4 * 10, 32'h0000_0010, 4'hF, data, error, aborted);
+    begin
+      @(negedge clk);
+      drv.servo_view.owned = 1'b1;
+    end
+  join
+  check(error && last_result.done == last_result.setup + 1,
+        "offset write owned from its first access cycle ends there with PSLVERR");
+  drv.servo_view.owned = 1'b0;
+  fork
+    apb(1'b0, BaseOffset + 4 * 11, 32'h0, 4'h0, data, error, aborted);
+    begin
+      @(negedge clk);
+      drv.servo_view.owned = 1'b1;
+      drv.servo_view.pass_busy = 1'b1;
+      @(negedge clk);
+      drv.servo_view = '0;
+    end
+  join
+  check(error && data == 0, "offset read with a pass from its first access cycle");
+  drv.servo_view = '0;
+  expect_read(AddrErr, 32'h10, "ERR.4 from the refused offset accesses");
+  clear_err();
+endtask
+
+// A give-back that changes the offset bank holds banked writes like a swap, and also those set up
+// in its own launch cycle
+task automatic test_servo_giveback();
+  int zero;
+  int hold_end;
+  logic [31:0] status;
+  bit active;
+  logic [31:0] data;
+  bit error;
+  bit aborted;
+
+  section("give-back: write hold and offset writes around it");
+  clear_err();
+  read_status(status);
+  active = status[StatusBank];
+
+  // An offset write whose first access cycle is the give-back launch is still refused, and a
+  // banked write set up in the cycle after it is held
+  zero = next_zero(now() + 20);
+  giveback_cycle = zero;
+  hold_end = zero - 11 + FrameDone;
+  drv.servo_view = '0;
+  drv.servo_view.owned = 1'b1;
+  drv.servo_view.obank = !active;
+  setup_at(zero - 1);
+  fork
+    apb(1'b1, BaseOffset + 4 * 21, 32'h0000_0021, 4'hF, data, error, aborted);
+    begin
+      wait_until(zero);
+      drv.servo_view = '0;
+    end
+  join
+  check(error && last_result.done == zero, "offset write in the give-back launch cycle refused");
+  write_reg(AddrSeedThr, 32'h111);
+  check(last_result.setup == zero + 1 && last_result.done == hold_end, $sformatf(
+        "banked write after the give-back held until %0d, done at %0d", hold_end, last_result.done
+        ));
+  read_status(status);
+  check(!status[StatusHold] && status[StatusBank] == active,
+        "hold over and the bank kept after the give-back");
+  giveback_cycle = Never;
+  clear_err();
+
+  // A banked write set up in the give-back launch cycle is held
+  zero = next_zero(now() + 20);
+  giveback_cycle = zero;
+  hold_end = zero - 11 + FrameDone;
+  setup_at(zero);
+  write_reg(AddrSeedThr, 32'h222);
+  check(
+      last_result.done == hold_end, $sformatf(
+      "banked write set up with the give-back done at %0d, expected %0d", last_result.done, hold_end
+      ));
+  settle();
+  check(cfg[!active].seed_thr == 10'h222, "held write lands in the shadow bank");
+
+  // One set up the cycle before is not
+  zero = next_zero(now() + 20);
+  giveback_cycle = zero;
+  setup_at(zero - 1);
+  write_reg(AddrSeedThr, 32'h333);
+  check(last_result.done == zero, "banked write set up before the give-back is not held");
+  read_status(status);
+  check(status[StatusHold], "STATUS.HOLD after the give-back");
+  wait_until(zero - 11 + FrameDone + 2);
+
+  // An offset LUT write set up with the give-back waits for the hold, then goes to the shadow bank
+  zero = next_zero(now() + 20);
+  giveback_cycle = zero;
+  hold_end = zero - 11 + FrameDone;
+  setup_at(zero);
+  write_reg(BaseOffset + 4 * 22, 32'h0000_0022);
+  check(
+      !last_result.error && lut_log[$].req.id == LutOffset && lut_log[$].cycle > hold_end &&
+            lut_log[$].req.bank == shadow_of(
+      active),
+      "offset write set up with the give-back requested after the hold, in the shadow bank");
+
+  // Without the give-back signal the same launch holds nothing
+  zero = next_zero(now() + 20);
+  giveback_cycle = Never;
+  setup_at(zero);
+  write_reg(AddrSeedThr, 32'h044);
+  check(last_result.done == zero + 1, "banked write with a plain crossing-0 launch is not held");
+  clear_err();
+endtask
+
+// A copy pass of the servo while the block waits after a resync keeps it from synchronizing
+task automatic test_servo_busy();
+  int   zero;
+  int   last;
+  int   allowed;
+  int   sync_at;
+  ctx_t sync_ctx;
+
+  section("no synchronization while an unsynchronized copy pass runs");
+  clear_err();
+  stop_at(4, last, zero, allowed);
+
+  // The pass starts in the cycle in which the timer would take the allowed bc0, and wins
+  busy_from  = allowed + 1;
+  busy_until = allowed + 40;
+  bc0_pulses.push_back(allowed + 20);
+  bc0_pulses.push_back(allowed + 39);
+  sync_at = allowed + 40;
+  bc0_pulses.push_back(sync_at);
+  wait_until(sync_at + 3);
+  check(!launched(allowed, sync_ctx) && !launched(allowed + 20, sync_ctx) && !launched(
+        allowed + 39, sync_ctx), "bc0 ignored while the copy pass runs");
+  check(launched(sync_at, sync_ctx) && sync_ctx.first && launches_after(last) == 1,
+        "first bc0 after the copy pass synchronizes");
+  expect_read(AddrErr, 32'h08, "a bc0 during the copy pass is no error");
+  start_bc0(sync_at + 11 * ResyncOrbitLen, ResyncOrbitLen);
+  bc0_pulses.delete();
+  busy_from  = Never;
+  busy_until = Never;
+  clear_err();
+endtask
+
+// ---------------------------------------------------------------------------------------------
 // LUT refusals and a bus that does not answer
 // ---------------------------------------------------------------------------------------------
 
@@ -1402,7 +1781,7 @@ task automatic random_access();
   param = $urandom_range(NumParams - 1, 0);
 
   if (pick < 25) begin
-    addr = 20'(4 * $urandom_range(12, 0));
+    addr = 20'(4 * $urandom_range(17, 0));
     if (addr == AddrCtrl) data &= 32'h1;
     if (addr == AddrOrbitLen) data = $urandom_range(48, 30);
     if (addr == AddrRecover) data = $urandom_range(2, 0);
@@ -1410,6 +1789,10 @@ task automatic random_access();
   end else if (pick < 45) begin
     addr = 20'(param_addr(param));
     if (param == ParamFracMin) data = $urandom_range(260, 250);
+    if (param == ParamServoOrbits) data = $urandom_range(18, 0);
+    if ((param == ParamServoWin || param == ParamServoStep) && $urandom_range(1, 0) != 0) begin
+      data = 32'($urandom_range(2, 0)) << 8;
+    end
   end else if (pick < 60) begin
     window_t window;
     window = config_luts[$urandom_range(NumConfigLuts-1, 0)];
@@ -1438,9 +1821,17 @@ task automatic random_access();
     drv.spy_capturing = $urandom_range(3, 0) == 0;
     drv.spy_playing = $urandom_range(5, 0) == 0;
     drv.lane_sticky = NumLanes'({$urandom(), $urandom()});
+    drv.servo_view = servo_view_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    drv.servo_view.pass_busy &= drv.servo_view.owned;
+    drv.servo_step_done = $urandom_range(3, 0) == 0;
+    if ($urandom_range(9, 0) == 0) begin
+      busy_from  = now() + 5;
+      busy_until = busy_from + $urandom_range(100, 0);
+    end
     @(negedge clk);
     drv.lane_bad = 1'b0;
     drv.spy_done = 1'b0;
+    drv.servo_step_done = 1'b0;
     return;
   end else begin
     idle($urandom_range(40, 0));
@@ -1453,7 +1844,8 @@ task automatic test_random();
   section("random traffic");
   for (int i = 0; i < RandomAccesses; i++) random_access();
   drv.spy_capturing = 1'b0;
-  drv.spy_playing   = 1'b0;
+  drv.spy_playing = 1'b0;
+  drv.servo_view = '0;
   idle(3 * FrameDone);
 endtask
 
@@ -1474,23 +1866,32 @@ initial begin
   test_reset_values();
   test_register_kinds();
   test_errors();
+  test_servo_registers();
+  test_servo_parameters();
+  test_servo_ownership();
   test_back_to_back();
   test_first_access_cycle();
   test_unsynced_writes();
   test_sync_and_commit();
   test_swap_timing();
   test_oot_registers();
+  test_servo_giveback();
   test_synced_luts();
   test_bc0_check();
   test_snapshot();
   test_spy_and_lanes();
   test_resync();
   test_sync_corners();
+  test_servo_busy();
   test_lut_refusals();
   test_random();
   if (LongRun) test_long();
   $display(
       "OutLatency %0d: %0d launches, %0d syncs, %0d swaps, %0d held writes, %0d snapshots, %0d bc0 errors",
       OutLatency, n_launch, n_sync, n_swap, n_held_writes, n_snap_take, n_bc0_err);
+  $display("OutLatency %0d: %0d servo stamps, %0d give-backs, %0d owned offset reads, %0d refused",
+           OutLatency, n_stamps, n_givebacks, n_owned_reads, n_servo_refused);
+  check(n_givebacks >= 4 && n_owned_reads >= 2 && n_servo_refused >= 4,
+        "servo cases reached by the sequence");
   done_o = 1'b1;
 end
