@@ -1,0 +1,5 @@
++incdir+rtl/common
+-f rtl/common/common.f
+-f rtl/macros_sim.f
+-f rtl/servo/servo.f
+dv/unit/servo/tb_servo.sv

@@ -1,0 +1,166 @@
+// Calibration servo: the controller, one pass engine per slice and the step counts
+module tsk_servo
+  import tsk_pkg::*;
+  import tsk_servo_pkg::*;
+(
+    input logic clk_i,
+    // Lint takes the assertions' disable iff for a synchronous use of the reset
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Timer and control registers
+    input  logic              stamp_i,
+    input  logic              stamp_first_i,
+    input  logic              stamp_sync_i,
+    input  logic              stamp_bank_i,
+    input  logic              synced_i,
+    input  logic              resync_i,
+    input  logic              drained_i,
+    input  logic              en_i,
+    input  logic              en_set_i,
+    input  servo_cfg_t  [1:0] cfg_i,
+    input  logic              spy_capturing_i,
+    input  logic              spy_playing_i,
+    output servo_ctx_t        rx_servo_o,
+    output logic              giveback_change_o,
+    output logic              unsynced_busy_o,
+    output servo_view_t       view_o,
+    output logic              step_done_o,
+
+    // Offset RAMs of time correction
+    input  logic                                           slot_i,
+    output servo_offset_req_t [NumSlices-1:0]              offset_req_o,
+    input  logic              [NumSlices-1:0][OffsetW-1:0] offset_rdata_i,
+
+    // Count RAMs of the monitor
+    output servo_filter_t                    filter_o,
+    output servo_count_req_t [NumSlices-1:0] count_req_o,
+    input  servo_count_t     [NumSlices-1:0] count_i
+);
+
+  `include "tsk_assert.svh"
+
+  localparam int unsigned FlagSumW = $clog2(NumSlices + 1);
+
+  logic pass_start;
+  logic pass_stop;
+  logic pass_end;
+  logic pass_copy;
+  logic clear_start;
+  logic free_strobe;
+  logic bank;
+  servo_cfg_t step_cfg;
+  logic tally_clear;
+  servo_tally_t tally_q;
+
+  tsk_servo_ctrl u_ctrl (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .stamp_i          (stamp_i),
+      .stamp_first_i    (stamp_first_i),
+      .stamp_sync_i     (stamp_sync_i),
+      .stamp_bank_i     (stamp_bank_i),
+      .synced_i         (synced_i),
+      .resync_i         (resync_i),
+      .drained_i        (drained_i),
+      .en_i             (en_i),
+      .en_set_i         (en_set_i),
+      .cfg_i            (cfg_i),
+      .spy_capturing_i  (spy_capturing_i),
+      .spy_playing_i    (spy_playing_i),
+      .tally_i          (tally_q),
+      .rx_servo_o       (rx_servo_o),
+      .giveback_change_o(giveback_change_o),
+      .unsynced_busy_o  (unsynced_busy_o),
+      .view_o           (view_o),
+      .step_done_o      (step_done_o),
+      .pass_start_o     (pass_start),
+      .pass_stop_o      (pass_stop),
+      .pass_end_o       (pass_end),
+      .pass_copy_o      (pass_copy),
+      .clear_start_o    (clear_start),
+      .free_strobe_o    (free_strobe),
+      .bank_o           (bank),
+      .cfg_o            (step_cfg),
+      .tally_clear_o    (tally_clear)
+  );
+
+  assign filter_o = '{win: step_cfg.win, emin: step_cfg.emin};
+
+  // Pass engines
+  logic strobe;
+  servo_flags_t [NumSlices-1:0] flags;
+
+  assign strobe = slot_i || free_strobe;
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_pass
+    tsk_servo_pass u_pass (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .start_i       (pass_start),
+        .stop_i        (pass_stop),
+        .end_i         (pass_end),
+        .copy_i        (pass_copy),
+        .clear_i       (clear_start),
+        .strobe_i      (strobe),
+        .bank_i        (bank),
+        .cfg_i         (step_cfg),
+        .offset_req_o  (offset_req_o[s]),
+        .offset_rdata_i(offset_rdata_i[s]),
+        .count_req_o   (count_req_o[s]),
+        .count_i       (count_i[s]),
+        .flags_o       (flags[s])
+    );
+  end
+
+  // Step counts. The flag sums are registered before the add.
+  logic [FlagSumW-1:0] up_sum, down_sum, low_sum, clamped_sum;
+  logic [FlagSumW-1:0] up_sum_q, down_sum_q, low_sum_q, clamped_sum_q;
+
+  always_comb begin
+    up_sum = '0;
+    down_sum = '0;
+    low_sum = '0;
+    clamped_sum = '0;
+    for (int s = 0; s < NumSlices; s++) begin
+      up_sum += FlagSumW'(flags[s].up);
+      down_sum += FlagSumW'(flags[s].down);
+      low_sum += FlagSumW'(flags[s].low);
+      clamped_sum += FlagSumW'(flags[s].clamped);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_sum_q <= '0;
+      down_sum_q <= '0;
+      low_sum_q <= '0;
+      clamped_sum_q <= '0;
+      tally_q <= '0;
+    end else begin
+      up_sum_q <= up_sum;
+      down_sum_q <= down_sum;
+      low_sum_q <= low_sum;
+      clamped_sum_q <= clamped_sum;
+      if (tally_clear) begin
+        tally_q <= '0;
+      end else begin
+        tally_q.up <= tally_q.up + ServoStatW'(up_sum_q);
+        tally_q.down <= tally_q.down + ServoStatW'(down_sum_q);
+        tally_q.low <= tally_q.low + ServoStatW'(low_sum_q);
+        tally_q.clamped <= tally_q.clamped + ServoStatW'(clamped_sum_q);
+      end
+    end
+  end
+
+  // No pass write lands in the bank that the launched crossings read
+  for (genvar s = 0; s < NumSlices; s++) begin : g_check
+    `TSK_ASSERT_NEVER(
+        a_write_live_bank,
+        offset_req_o[s].en && offset_req_o[s].we && offset_req_o[s].bank == view_o.obank)
+  end
+
+  `TSK_ASSERT_NEVER(a_tally_flags_at_clear, tally_clear && (up_sum_q != '0 || low_sum_q != '0))
+
+endmodule
