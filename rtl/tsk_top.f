@@ -12,4 +12,5 @@
 -f rtl/jettime/jettime.f
 -f rtl/classify/classify.f
 -f rtl/monitor/monitor.f
+-f rtl/servo/servo.f
 rtl/top/tsk_top.sv

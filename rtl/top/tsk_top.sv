@@ -5,7 +5,8 @@
 // see a header of link port cycle T_N + s at their launch + s, and the output unit starts a
 // frame OUT_LATENCY - 2 cycles after the timer's launch. The control unit owns the crossing
 // timer and both configuration banks. Every stream between units carries its crossing
-// context, so no unit has a timer of its own.
+// context, so no unit has a timer of its own. The calibration servo takes each launch from the
+// timer and hands its offset bank and marks to the receiver beside the context.
 module tsk_top
   import tsk_pkg::*;
 #(
@@ -100,42 +101,70 @@ module tsk_top
   logic spy_done;
   lane_mask_t lane_sticky;
   logic lane_bad;
+  logic servo_stamp;
+  logic servo_stamp_first;
+  logic servo_stamp_sync;
+  logic servo_stamp_bank;
+  logic servo_synced;
+  logic servo_resync;
+  logic servo_drained;
+  logic servo_en;
+  logic servo_en_set;
+  servo_cfg_t [1:0] servo_cfg;
+  logic servo_giveback_change;
+  logic servo_unsynced_busy;
+  servo_view_t servo_view;
+  logic servo_step_done;
 
   assign lut_rsp = lut_rsp_tcorr | lut_rsp_weight | lut_rsp_classify | lut_rsp_monitor;
 
   tsk_ctrl #(
       .OutLatency(OUT_LATENCY)
   ) u_ctrl (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .psel_i         (psel_i),
-      .penable_i      (penable_i),
-      .pwrite_i       (pwrite_i),
-      .paddr_i        (paddr_i),
-      .pwdata_i       (pwdata_i),
-      .pstrb_i        (pstrb_i),
-      .pprot_i        (pprot_i),
-      .prdata_o       (prdata_o),
-      .pready_o       (pready_o),
-      .pslverr_o      (pslverr_o),
-      .irq_o          (irq_o),
-      .bc0_i          (bc0_q),
-      .launch_o       (launch),
-      .ctx_o          (launch_ctx),
-      .sync_launch_o  (sync_launch),
-      .halo_src_i     (halo_src),
-      .cfg_o          (cfg),
-      .recover_count_o(recover_count),
-      .lut_req_o      (lut_req),
-      .lut_rsp_i      (lut_rsp),
-      .lane_sticky_i  (lane_sticky),
-      .lane_bad_i     (lane_bad),
-      .snap_release_o (snap_release),
-      .spy_arm_o      (spy_arm),
-      .spy_play_o     (spy_play),
-      .spy_capturing_i(spy_capturing),
-      .spy_playing_i  (spy_playing),
-      .spy_done_i     (spy_done)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_n),
+      .psel_i                 (psel_i),
+      .penable_i              (penable_i),
+      .pwrite_i               (pwrite_i),
+      .paddr_i                (paddr_i),
+      .pwdata_i               (pwdata_i),
+      .pstrb_i                (pstrb_i),
+      .pprot_i                (pprot_i),
+      .prdata_o               (prdata_o),
+      .pready_o               (pready_o),
+      .pslverr_o              (pslverr_o),
+      .irq_o                  (irq_o),
+      .bc0_i                  (bc0_q),
+      .launch_o               (launch),
+      .ctx_o                  (launch_ctx),
+      .sync_launch_o          (sync_launch),
+      .halo_src_i             (halo_src),
+      .cfg_o                  (cfg),
+      .recover_count_o        (recover_count),
+      .lut_req_o              (lut_req),
+      .lut_rsp_i              (lut_rsp),
+      .lane_sticky_i          (lane_sticky),
+      .lane_bad_i             (lane_bad),
+      .snap_release_o         (snap_release),
+      .spy_arm_o              (spy_arm),
+      .spy_play_o             (spy_play),
+      .spy_capturing_i        (spy_capturing),
+      .spy_playing_i          (spy_playing),
+      .spy_done_i             (spy_done),
+      .servo_stamp_o          (servo_stamp),
+      .servo_stamp_first_o    (servo_stamp_first),
+      .servo_stamp_sync_o     (servo_stamp_sync),
+      .servo_stamp_bank_o     (servo_stamp_bank),
+      .servo_synced_o         (servo_synced),
+      .servo_resync_o         (servo_resync),
+      .servo_drained_o        (servo_drained),
+      .servo_en_o             (servo_en),
+      .servo_en_set_o         (servo_en_set),
+      .servo_cfg_o            (servo_cfg),
+      .servo_giveback_change_i(servo_giveback_change),
+      .servo_unsynced_busy_i  (servo_unsynced_busy),
+      .servo_view_i           (servo_view),
+      .servo_step_done_i      (servo_step_done)
   );
 
   // Halo exchange and input stage
@@ -206,9 +235,11 @@ module tsk_top
   health_t health_restore;
 
   // Receiver
+  servo_ctx_t rx_servo;
   slice_cell_t [NumSlices-1:0] rx_cell;
   logic rx_cell_start;
   ctx_t rx_cell_ctx;
+  servo_ctx_t rx_cell_servo;
   logic et_valid;
   logic [2:0] et_group;
   et_rows_t et_rows;
@@ -237,6 +268,7 @@ module tsk_top
       .vtx_t_i            (rx_vtx_t),
       .launch_i           (rx_launch),
       .ctx_i              (rx_launch_ctx),
+      .servo_ctx_i        (rx_servo),
       .cfg_i              (cfg),
       .recover_count_i    (recover_count),
       .health_o           (health),
@@ -253,6 +285,7 @@ module tsk_top
       .cell_o             (rx_cell),
       .cell_start_o       (rx_cell_start),
       .cell_ctx_o         (rx_cell_ctx),
+      .cell_servo_o       (rx_cell_servo),
       .event_time_o       (rx_event_time),
       .et_valid_o         (et_valid),
       .et_group_o         (et_group),
@@ -264,23 +297,32 @@ module tsk_top
   );
 
   // Time correction
+  logic servo_slot;
+  servo_offset_req_t [NumSlices-1:0] servo_offset_req;
+  logic [NumSlices-1:0][OffsetW-1:0] servo_offset_rdata;
   corr_cell_t [NumSlices-1:0] corr_cell;
+  logic [NumSlices-1:0] corr_mark;
   logic corr_start;
   ctx_t corr_ctx;
 
   tsk_tcorr u_tcorr (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .cell_i      (rx_cell),
-      .cell_start_i(rx_cell_start),
-      .cell_ctx_i  (rx_cell_ctx),
-      .event_time_i(rx_event_time),
-      .cfg_i       (cfg),
-      .lut_req_i   (lut_req),
-      .lut_rsp_o   (lut_rsp_tcorr),
-      .corr_o      (corr_cell),
-      .corr_start_o(corr_start),
-      .corr_ctx_o  (corr_ctx)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cell_i       (rx_cell),
+      .cell_start_i (rx_cell_start),
+      .cell_ctx_i   (rx_cell_ctx),
+      .cell_servo_i (rx_cell_servo),
+      .event_time_i (rx_event_time),
+      .cfg_i        (cfg),
+      .lut_req_i    (lut_req),
+      .lut_rsp_o    (lut_rsp_tcorr),
+      .servo_slot_o (servo_slot),
+      .servo_req_i  (servo_offset_req),
+      .servo_rdata_o(servo_offset_rdata),
+      .corr_o       (corr_cell),
+      .corr_mark_o  (corr_mark),
+      .corr_start_o (corr_start),
+      .corr_ctx_o   (corr_ctx)
   );
 
   // Weighting
@@ -449,6 +491,10 @@ module tsk_top
   );
 
   // Monitor, spy and playback
+  servo_filter_t servo_filter;
+  servo_count_req_t [NumSlices-1:0] servo_count_req;
+  servo_count_t [NumSlices-1:0] servo_count;
+
   tsk_monitor #(
       .SpyDepth  (SPY_DEPTH),
       .OutLatency(OUT_LATENCY)
@@ -484,6 +530,7 @@ module tsk_top
       .health_load_o      (health_load),
       .health_o           (health_restore),
       .corr_i             (corr_cell),
+      .corr_mark_i        (corr_mark),
       .corr_start_i       (corr_start),
       .corr_ctx_i         (corr_ctx),
       .cfg_i              (cfg),
@@ -500,7 +547,39 @@ module tsk_top
       .spy_playing_o      (spy_playing),
       .spy_done_o         (spy_done),
       .lut_req_i          (lut_req),
-      .lut_rsp_o          (lut_rsp_monitor)
+      .lut_rsp_o          (lut_rsp_monitor),
+      .servo_filter_i     (servo_filter),
+      .servo_count_i      (servo_count_req),
+      .servo_count_o      (servo_count)
+  );
+
+  // Calibration servo
+  tsk_servo u_servo (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .stamp_i          (servo_stamp),
+      .stamp_first_i    (servo_stamp_first),
+      .stamp_sync_i     (servo_stamp_sync),
+      .stamp_bank_i     (servo_stamp_bank),
+      .synced_i         (servo_synced),
+      .resync_i         (servo_resync),
+      .drained_i        (servo_drained),
+      .en_i             (servo_en),
+      .en_set_i         (servo_en_set),
+      .cfg_i            (servo_cfg),
+      .spy_capturing_i  (spy_capturing),
+      .spy_playing_i    (spy_playing),
+      .giveback_change_o(servo_giveback_change),
+      .unsynced_busy_o  (servo_unsynced_busy),
+      .view_o           (servo_view),
+      .step_done_o      (servo_step_done),
+      .rx_servo_o       (rx_servo),
+      .slot_i           (servo_slot),
+      .offset_req_o     (servo_offset_req),
+      .offset_rdata_i   (servo_offset_rdata),
+      .filter_o         (servo_filter),
+      .count_req_o      (servo_count_req),
+      .count_i          (servo_count)
   );
 
   // Output registers
