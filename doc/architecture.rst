@@ -10,7 +10,9 @@ Overview
 
 The block is a set of fixed-schedule pipelines. Nothing stalls and nothing backpressures.
 The control unit launches a crossing every 11 cycles and stamps its context (crossing
-number, sequence number, bank, first-of-orbit and snapshot marks). Every stream between
+number, sequence number, bank, first-of-orbit and snapshot marks). The calibration servo adds
+three bits of its own to every crossing (offset bank, accumulation mark and pass slot), which
+ride beside the context to the receiver and then with the cells through time correction. Every stream between
 units carries that context with its data, so no unit keeps a timer of its own, and each
 unit picks its slots and copies by the sequence number.
 
@@ -129,6 +131,13 @@ crossing's ``E`` from one register that is loaded at the crossing's first slot. 
 reads it a cycle after its cell, so even a cell in slot 10 reads it before the next
 crossing loads its own, and no slice needs a copy per crossing.
 
+The offset is read at the cell's offset bank, which the receiver copies from the servo bits
+of its crossing, and the walk and path lengths at the configuration bank. In slot 10 of a
+crossing marked for a servo pass, the servo takes every slice's offset RAM for one read or
+write, and the LUT bus waits for another free slot for its offset accesses (walk and path
+accesses may still use slot 10). The mark of each cell leaves beside ``corr_o`` for the
+monitor's early and late counts.
+
 The weighting forms ``w·t`` and ``w·t²`` from their partial product rows, one row per bit of
 ``t`` or ``t²``. One stage reduces the rows to two carry-save rows and adds their low half,
 and the next stage adds the high half with its carry, so neither stage holds a whole carry
@@ -170,11 +179,14 @@ first-of-orbit mark, at least two cycles after the crossing before it wrote the 
 the previous map does not count, the read register takes zeros, as it does for the towers of
 lanes masked in the current crossing, so the unreset data never leaves the store. A second
 plane repeats the strip sums, the group shift register and the eta sums without the maxima
-and the seed test. It takes its window sizes from the current plane's beats and hands
-``E_prev`` to the compaction next to the jet ET, so the candidates still leave 15 cycles
-after the first beat. The store, its read register and the second plane add about 15,400
-flops. The store is built from flops and not from RAM macros, because it is read and written
-720 bits wide at every beat.
+and the seed test. The strip sums, the eta sums and both stages of the second plane are
+instances of one pair-sum module, ``tsk_jetfind_pair_sum``, which adds the middle term and
+the pairs inside the window into three registered partial sums and adds those into a
+registered sum in the next cycle. The second plane takes its window sizes from the current
+plane's beats and hands ``E_prev`` to the compaction next to the jet ET, so the candidates
+still leave 15 cycles after the first beat. The store, its read register and the second
+plane add about 15,400 flops. The store is built from flops and not from RAM macros, because
+it is read and written 720 bits wide at every beat.
 
 The pile-up subtraction takes six stages for each row of a beat while the raw rows wait in
 a delay line.
@@ -299,6 +311,47 @@ a playback needs no neighbour. Its vertex memory keeps the taken vertex of each 
 its time and time-valid bit, and a playback presents that entry as one vertex word at the
 crossing's launch. During the hold after a playback the vertex port stays live. The out-streams keep forwarding the live links.
 
+Each histogram slice also holds the calibration servo's counts, one 24-bit word per channel
+of its two lanes (L in bits 11:0, H in bits 23:12), in a RAM of its own. A cell of a marked
+crossing that passes the servo filter adds one to its half of the word through the same read,
+registered word and write as the histograms, with the two increments ahead forwarded, and a
+word with either half at 4,095 no longer changes. The servo reads a word and writes zero over
+it in one cycle, and the word comes back two cycles later from a register in the slice, so
+the servo drives its request from flops. A counted cell that reaches the monitor in cycle d
+reads its word in d + 1 and writes it in d + 3, and a servo read must not fall in those three
+cycles. Every slice registers the filter, so a new window or energy cut applies to cells that
+arrive from the cycle after the change on.
+
+Calibration servo (servo)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The servo unit holds the controller and one pass engine per slice. The controller moves only
+at the timer's stamps, so it counts the launches of a pass orbit from its crossing 0 and
+knows m without a timer of its own. At each stamp it decides the three servo bits of the
+crossing (offset bank, accumulation mark and pass slot) and keeps them in a register that is
+delayed by the same two cycles as the exchange unit's launch, so the receiver takes them
+beside the context at its own launch. From there the bits travel with the cells, and no unit
+after time correction sees them. The pass slot bit tells time correction to hand its offset
+RAMs to the engines in slot 10 of that crossing.
+
+A step's six parameters are latched at its first crossing 0, and the count filter goes to the
+histogram slices from that latch. The engines work in lockstep on one strobe, the slot-10
+signal of time correction or, for the copy pass without crossings, a strobe of the controller
+every 11 cycles. An even strobe reads the channel's active offset and reads and clears its
+count word, and the odd strobe 11 cycles later writes the new offset into the other bank. In
+between, the decision runs through six registered stages: the word's halves into N and
+``|D|``, the 8 × 13 product ``SERVO_DEAD·N`` with the ``SERVO_MIN`` compare, the dead-band
+compare, the add of the step and the clamp. Each engine flags its channel's move, and the
+unit sums the 18 flags of a strobe into the step counts, which the controller publishes at the
+swap. In a clearing orbit the engines read and clear the 256 count words in consecutive cycles
+instead, with no offset access.
+
+The boundary actions that reach the timer (a swap and a give-back that changes the offset
+bank) come from flags that the controller registers a cycle ahead, so the stamp path stays a
+few gates deep. The view that software and the APB checks see is the state with the current
+stamp applied. To keep that path short, the timer registers the end of the orbit a cycle
+ahead, and the launch decision starts at a flop.
+
 Control
 ~~~~~~~
 
@@ -319,7 +372,24 @@ address, its number of words and whether it is read-only, banked or a snapshot r
 The decode and the read select are both built from that table, so a banked parameter such as
 ``OOT_EN``, ``OOT_THR`` or ``OOT_FRAC`` needs only its row, its field in the bank write and its
 read line in the configuration module. The holds and the writes to both banks before
-synchronization then apply to it with no further change.
+synchronization then apply to it with no further change. The six servo parameters are banked
+the same way but leave the unit as ``servo_cfg_o``, so ``cfg_t`` and the units that take it are
+unchanged.
+
+The calibration servo is driven from the timer. In the cycle in which the timer forms a
+context (the launch decision of a steady launch, or the synchronizing launch itself) it gives
+the servo a stamp with the crossing-0 flag and the bank after any commit. The servo answers
+with its view of the state, in which that stamp has already acted, so an access whose first
+access cycle is the launch cycle sees the new owner and pass state. We check offset accesses
+against the owner with a plain compare of the registered address on the offset window, and the
+value checks select their register by the read select, to keep both off the decode on the
+write response path. ``SERVO_CTRL.EN`` and its set pulse reach the servo together, one cycle
+after the write, so a write that completes with a launch acts from the next launch on.
+
+A give-back that changes the offset bank starts the same write hold as a commit swap. Unlike
+a swap, it also holds a banked write set up in its own launch cycle, because that write would
+go to the offset bank that crossings still in flight read. While the servo runs a copy pass
+with no crossings, the timer takes no bc0, and the pass wins when both start in one cycle.
 
 Memories
 --------
@@ -344,5 +414,7 @@ macros by the RAM wrappers (rtl/common), smaller ones are flops.
      - 2 × 2 × 768 × 18
    * - time histograms
      - 18 × 3 × 256 × 24, one read and one write port
+   * - servo counts
+     - 18 × 256 × 24, one read and one write port
    * - spy data and flags
      - 36 × 360 × 32 data, 3 × 360 × 24 flags

@@ -465,4 +465,74 @@ bind tsk_mon_spy tsk_cover_spy u_cover (
     .play_end_i(state_q == SpyPlay && play_last)
 );
 
+// Servo counts
+module tsk_cover_servo_count (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic frozen_i
+);
+
+  `TSK_COVER_POINT(c_servo_frozen_word, frozen_i)
+
+endmodule
+
+bind tsk_mon_servo_count tsk_cover_servo_count u_cover (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .frozen_i(r3_valid_q && (r3_old.low == '1 || r3_old.high == '1))
+);
+
+// Servo decisions of one slice
+module tsk_cover_servo_pass
+  import tsk_servo_pkg::*;
+(
+    input logic         clk_i,
+    input logic         rst_ni,
+    input servo_flags_t flags_i,
+    input logic         dead_band_i
+);
+
+  `TSK_COVER_POINT(c_servo_up, flags_i.up)
+  `TSK_COVER_POINT(c_servo_down, flags_i.down)
+  `TSK_COVER_POINT(c_servo_dead_band, dead_band_i)
+  `TSK_COVER_POINT(c_servo_below_min, flags_i.low)
+  `TSK_COVER_POINT(c_servo_clamp, flags_i.clamped)
+
+endmodule
+
+bind tsk_servo_pass tsk_cover_servo_pass u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flags_i    (flags_o),
+    .dead_band_i(stage_q[5] && dead_s_q && !copy_q)
+);
+
+// Servo ownership
+module tsk_cover_servo_ctrl (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic giveback_change_i,
+    input logic frozen_i,
+    input logic frozen_next_i,
+    input logic owned_next_i,
+    input logic free_start_i
+);
+
+  `TSK_COVER_POINT(c_servo_giveback_change, giveback_change_i)
+  `TSK_COVER_POINT(c_servo_freeze, frozen_next_i && !frozen_i)
+  `TSK_COVER_POINT(c_servo_freeze_end, !frozen_next_i && frozen_i && owned_next_i)
+  `TSK_COVER_POINT(c_servo_release_unsynced, free_start_i)
+
+endmodule
+
+bind tsk_servo_ctrl tsk_cover_servo_ctrl u_cover (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .giveback_change_i(giveback_change_o),
+    .frozen_i         (ctrl_q.frozen),
+    .frozen_next_i    (ctrl_d.frozen),
+    .owned_next_i     (ctrl_d.owned),
+    .free_start_i     (free_start)
+);
+
 `undef TSK_COVER_POINT
