@@ -9,12 +9,12 @@ Overview
 --------
 
 The block is a set of fixed-schedule pipelines. Nothing stalls and nothing backpressures.
-The control unit launches a crossing every 11 cycles and stamps its context (crossing
-number, sequence number, bank, first-of-orbit and snapshot marks). The calibration servo adds
-three bits of its own to every crossing (offset bank, accumulation mark and pass slot), which
-ride beside the context to the receiver and then with the cells through time correction. Every stream between
-units carries that context with its data, so no unit keeps a timer of its own, and each
-unit picks its slots and copies by the sequence number.
+The control unit launches a crossing every 11 cycles and stamps its context (crossing number,
+sequence number, bank, first-of-orbit and snapshot marks). The calibration servo adds three
+bits of its own to every crossing (offset bank, accumulation mark and pass slot), which ride
+beside the context to the receiver and then with the cells through time correction. Every
+stream between units carries that context with its data, so no unit keeps a timer of its own,
+and each unit picks its slots and copies by the sequence number.
 
 ::
 
