@@ -422,7 +422,10 @@ void Env::set_reset(bool low) {
   dut_->rst_ni = 0;
   dut_->eval();
   word_ = -1;
-  for (Bank& b : loaded) b.reset_registers();
+  for (Bank& b : loaded) {
+    b.reset_registers();
+    b.reset_servo_registers();
+  }
   last_event_launch_ = prev_launch_ = -1000000;
 }
 

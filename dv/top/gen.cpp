@@ -271,11 +271,16 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const E
       cell.saturated = rng.chance(s.saturate) || cell.energy >= 4095;
       const double sigma = s.cell_sigma + s.cell_sigma_energy / std::sqrt(1.0 + cell.energy);
       const int32_t t = int32_t(std::lround(time[row][col] + rng.gauss(0, sigma)));
-      cell.raw = raw_time(bank, lane, tower, cell.depth, cell.energy, zbin, t);
+      const int32_t error = s.channel_error[128 * lane + 8 * tower + cell.depth];
+      cell.raw = raw_time(bank, lane, tower, cell.depth, cell.energy, zbin, t + error);
       ev.cells[lane].push_back(cell);
     }
   }
   return ev;
+}
+
+void EventSettings::draw_channel_errors(Rng& rng, int range) {
+  for (int32_t& error : channel_error) error = rng.uniform(-range, range);
 }
 
 uint32_t cell_record(const Event::Cell& cell) {

@@ -72,7 +72,13 @@ inline constexpr BankedRegister kBankedRegisters[] = {
     {addr::kFracMin, 0x1FF, &Bank::frac_min},    {addr::kHistShift, 0x7, &Bank::hist_shift},
     {addr::kVtxTimeEn, 0x1, &Bank::vtx_time_en}, {addr::kVtxTOffset, 0xFFFF, &Bank::vtx_t_offset},
     {addr::kOotEn, 0x1, &Bank::oot_en},          {addr::kOotThr, 0x1FFFF, &Bank::oot_thr},
-    {addr::kOotFrac, 0x3FF, &Bank::oot_frac}};
+    {addr::kOotFrac, 0x3FF, &Bank::oot_frac},
+    {addr::kServoOrbits, 0x1F, &Bank::servo_orbits},
+    {addr::kServoWin, 0xFFF, &Bank::servo_win},
+    {addr::kServoEmin, 0xFFF, &Bank::servo_emin},
+    {addr::kServoStep, 0xFF, &Bank::servo_step},
+    {addr::kServoDead, 0xFF, &Bank::servo_dead},
+    {addr::kServoMin, 0x1FFF, &Bank::servo_min}};
 
 // The field of a bank that a banked register or LUT entry holds, or null
 uint32_t* bank_field(Bank& bank, uint32_t address);
@@ -114,6 +120,11 @@ struct EventSettings {
   // A bank then needs only the LUT entries of lut_entries(true), 1,856 of 13,568, and the
   // harness loads only those, which saves about 94,000 cycles of bring-up.
   bool sparse_luts = false;
+  // Offset error of every channel in time LSB: its cells arrive this much later than the
+  // loaded offset table says, which is what the calibration servo corrects
+  std::array<int32_t, kOffsetEntries> channel_error{};
+  // Draws every channel's error uniformly from -range to +range
+  void draw_channel_errors(Rng& rng, int range);
 };
 
 // Energies and cells of one crossing, before framing

@@ -83,7 +83,11 @@ void Model::reset_state() {
   active_bank_ = 0;
   commit_armed_ = false;
   hold_until_ = 0;
-  for (Bank& b : banks_) b.reset_registers();
+  for (Bank& b : banks_) {
+    b.reset_registers();
+    b.reset_servo_registers();
+  }
+  servo_reset();
   rx_ = {};
   sticky_ = {};
   recover_count_ = {};
@@ -128,7 +132,9 @@ int Model::peek_launch(const PortsIn& in) const {
     case State::kUnsync:
       return in.bc0 ? 0 : -1;
     case State::kWait:
-      return (in.bc0 && k >= drain_cycle() && k - last_x0_launch_ >= 352) ? 0 : -1;
+      return (in.bc0 && k >= drain_cycle() && k - last_x0_launch_ >= 352 && !servo_blocks_sync(k))
+                 ? 0
+                 : -1;
   }
   return -1;
 }
@@ -167,12 +173,17 @@ void Model::launch(uint32_t crossing) {
       next_tick_.play = true;
     }
   }
+  servo_launch(crossing, seq, next_tick_.capture);
   Cross& c = cross(seq);
   c.launched = true;
   c.launch = k;
   c.crossing = crossing;
   c.orbit = orbit_;
   c.bank = active_bank_;
+  c.obank = last_obank_;
+  c.marked = servo_owned_ && servo_phase_ == Servo::kAccumulating;
+  c.servo_emin = servo_latched_.emin;
+  c.servo_win = servo_latched_.win;
   if (play_taken_ && seq - play_port_seq_ < uint64_t(spy_depth_)) {
     const uint32_t v = spy_vtx[seq - play_port_seq_];
     c.vtx_taken = v >> 12 & 1;
@@ -321,10 +332,19 @@ void Model::readout(uint64_t seq) {
   out.oot_en = bank.oot_en;
   out.oot_thr = bank.oot_thr;
   out.oot_frac = bank.oot_frac;
+  out.obank = c.obank;
+  out.marked = c.marked;
+
+  // Time correction reads the offsets of the crossing's offset bank. When that is the other
+  // bank, the two offset tables trade places for the call, which leaves every other table alone.
+  const bool other_offsets = c.obank != c.bank;
+  if (other_offsets) banks_[0].offset.swap(banks_[1].offset);
+  if (c.marked) servo_count_cells(c, masked, frames, bank, zbin, out.time.e);
 
   // The kept map counts only for the crossing launched right after it, and never at crossing 0
   const bool used = c.crossing != 0 && kept_.valid && kept_.launch + 11 == c.launch;
   out.physics = run_physics(bank, masked, frames, zbin, out.time.e, used ? &kept_.et_sub : nullptr);
+  if (other_offsets) banks_[0].offset.swap(banks_[1].offset);
   const Physics& p = out.physics;
   kept_.valid = true;
   kept_.launch = c.launch;
@@ -404,7 +424,9 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
   if (write && pstrb != 0xF) error = true;
 
   bool known = true, read_only = false;
-  if (paddr <= kOrbitLenActive) {
+  if (paddr >= kServoCtrl && paddr <= kServoSkips) {
+    read_only = paddr != kServoCtrl;
+  } else if (paddr <= kOrbitLenActive) {
     read_only = paddr == kId || paddr == kVersion || paddr == kStatus || paddr == kCrossing ||
                 paddr == kOrbit || paddr == kSticky0 || paddr == kSticky1 ||
                 paddr == kOrbitLenActive;
@@ -413,9 +435,16 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
     if (write && paddr == kOrbitLen && (pwdata & 0xFFF) < 32) error = true;
     if (write && paddr == kRecover && (pwdata & 0xFFF) == 0) error = true;
   } else if ((paddr >= kWindow && paddr <= kOotFrac) || in_range(paddr, kZEdge, 15) ||
-             in_range(paddr, kEtEdge, 15)) {
+             in_range(paddr, kEtEdge, 15) || (paddr >= kServoOrbits && paddr <= kServoMin)) {
     if (write && paddr == kFracMin && (pwdata & 0x1FF) > 256) error = true;
-  } else if (in_range(paddr, kOffset, kOffsetEntries) || in_range(paddr, kWalk, kWalkEntries) ||
+    if (write && paddr == kServoOrbits && ((pwdata & 0x1F) == 0 || (pwdata & 0x1F) > 16))
+      error = true;
+    if (write && paddr == kServoWin && (pwdata & 0xFFF) == 0) error = true;
+    if (write && paddr == kServoStep && (pwdata & 0xFF) == 0) error = true;
+  } else if (in_range(paddr, kOffset, kOffsetEntries)) {
+    kind = kWaited;
+    if (servo_owns() && (write || servo_pass_running())) error = true;
+  } else if (in_range(paddr, kWalk, kWalkEntries) ||
              in_range(paddr, kPath, kPathEntries) || in_range(paddr, kWeight, kWeightEntries) ||
              in_range(paddr, kThrDelayed, kThrEntries) || in_range(paddr, kThrEarly, kThrEntries)) {
     kind = kWaited;
@@ -450,7 +479,8 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
 }
 
 static bool is_banked(uint32_t paddr) {
-  return (paddr >= addr::kWindow && paddr <= 0x1BC) || (paddr >= addr::kOffset && paddr < 0x30000);
+  return (paddr >= addr::kWindow && paddr <= addr::kServoMin) ||
+         (paddr >= addr::kOffset && paddr < 0x30000);
 }
 
 uint32_t Model::read_register(uint32_t paddr) const {
@@ -493,6 +523,28 @@ uint32_t Model::read_register(uint32_t paddr) const {
       return sticky_word(1);
     case kOrbitLenActive:
       return orbit_len_active_;
+    case kServoCtrl:
+      return uint32_t(servo_en_);
+    case kServoStatus:
+      return servo_status();
+    case kServoSteps:
+      return servo_steps_;
+    case kServoMoves:
+      return servo_moves_;
+    case kServoSkips:
+      return servo_skips_;
+    case kServoOrbits:
+      return shadow.servo_orbits;
+    case kServoWin:
+      return shadow.servo_win;
+    case kServoEmin:
+      return shadow.servo_emin;
+    case kServoStep:
+      return shadow.servo_step;
+    case kServoDead:
+      return shadow.servo_dead;
+    case kServoMin:
+      return shadow.servo_min;
     case kWindow:
       return shadow.window;
     case kSeedThr:
@@ -550,7 +602,10 @@ uint32_t Model::read_register(uint32_t paddr) const {
   }
   if (in_range(paddr, kZEdge, 15)) return shadow.z_edge[(paddr - kZEdge) / 4];
   if (in_range(paddr, kEtEdge, 15)) return shadow.et_edge[(paddr - kEtEdge) / 4];
-  if (in_range(paddr, kOffset, kOffsetEntries)) return shadow.offset[(paddr - kOffset) / 4];
+  if (in_range(paddr, kOffset, kOffsetEntries)) {
+    const Bank& source = servo_owns() ? banks_[servo_obank_] : shadow;
+    return source.offset[(paddr - kOffset) / 4];
+  }
   if (in_range(paddr, kWalk, kWalkEntries)) return shadow.walk[(paddr - kWalk) / 4];
   if (in_range(paddr, kPath, kPathEntries)) return shadow.path[(paddr - kPath) / 4];
   if (in_range(paddr, kWeight, kWeightEntries)) return shadow.weight[(paddr - kWeight) / 4];
@@ -580,13 +635,23 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
       if ((data & 2) && state_ == State::kSync) {
         state_ = State::kWait;
         next_launch_ = -1;
+        servo_resync();
       }
       return;
     case kErr:
       err_ &= ~data;
       return;
     case kIrqEn:
-      irq_en_ = data & 0x3F;
+      irq_en_ = data & 0x7F;
+      return;
+    case kServoCtrl:
+      if (data & 1) {
+        servo_en_ = true;
+        servo_frozen_ = false;
+      } else {
+        servo_en_ = false;
+        if (servo_owned_ && !servo_releasing_) servo_release();
+      }
       return;
     case kOrbitLen:
       orbit_len_ = data & 0xFFF;
@@ -659,12 +724,33 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
       case kOotFrac:
         bank.oot_frac = data & 0x3FF;
         continue;
+      case kServoOrbits:
+        bank.servo_orbits = data & 0x1F;
+        continue;
+      case kServoWin:
+        bank.servo_win = data & 0xFFF;
+        continue;
+      case kServoEmin:
+        bank.servo_emin = data & 0xFFF;
+        continue;
+      case kServoStep:
+        bank.servo_step = data & 0xFF;
+        continue;
+      case kServoDead:
+        bank.servo_dead = data & 0xFF;
+        continue;
+      case kServoMin:
+        bank.servo_min = data & 0x1FFF;
+        continue;
       default:
         break;
     }
     if (in_range(paddr, kZEdge, 15)) bank.z_edge[(paddr - kZEdge) / 4] = data & 0xFFF;
     if (in_range(paddr, kEtEdge, 15)) bank.et_edge[(paddr - kEtEdge) / 4] = data & 0x1FFFF;
-    if (in_range(paddr, kOffset, kOffsetEntries)) bank.offset[(paddr - kOffset) / 4] = data & 0xFFFF;
+    if (in_range(paddr, kOffset, kOffsetEntries)) {
+      bank.offset[(paddr - kOffset) / 4] = data & 0xFFFF;
+      offset_unknown_[b][(paddr - kOffset) / 4] = false;
+    }
     if (in_range(paddr, kWalk, kWalkEntries)) bank.walk[(paddr - kWalk) / 4] = data & 0x1FFF;
     if (in_range(paddr, kPath, kPathEntries)) bank.path[(paddr - kPath) / 4] = data & 0x1FFF;
     if (in_range(paddr, kWeight, kWeightEntries)) bank.weight[(paddr - kWeight) / 4] = data & 0xFFFF;
@@ -708,8 +794,17 @@ void Model::apb_setup(const PortsIn& in) {
 void Model::apb_first() {
   Access& a = access_;
   a.decoded = true;
+  a.care = ~0u;
+  a.unknown = false;
   decode(a.paddr, a.write, a.pwdata, a.pstrb, a.kind, a.error, a.volatile_reg);
-  if (!a.write && !a.error) a.rdata = read_register(a.paddr);
+  if (a.write || a.error) return;
+  a.rdata = read_register(a.paddr);
+  // The orbit field between the last accumulation orbit's end and the pass is not specified
+  if (a.paddr == addr::kServoStatus && servo_phase_ == Servo::kPassOrbit) a.care = ~0xF00u;
+  if (in_range(a.paddr, addr::kOffset, kOffsetEntries)) {
+    const int source = servo_owns() ? servo_obank_ : active_bank_ ^ 1;
+    a.unknown = offset_unknown_[source][(a.paddr - addr::kOffset) / 4];
+  }
 }
 
 // Earliest cycle in which an access may complete. Only LUT, histogram and spy accesses may
@@ -760,7 +855,7 @@ void Model::apb_complete(const ApbOut& apb) {
   if (!a.write) {
     if (a.volatile_reg) {
       read_checks_.push_back({first, a.paddr, apb.prdata});
-    } else if (apb.prdata != a.rdata) {
+    } else if (((apb.prdata ^ a.rdata) & a.care) != 0 && !a.unknown) {
       fail(what + ": read " + hex(apb.prdata) + ", expected " + hex(a.rdata) +
            " as of its first access cycle " + std::to_string(first));
     }
@@ -779,7 +874,13 @@ ApbOut Model::respond(const PortsIn& in) const {
   if (!in.rst_n || !active_) return out;
   if (!(in.psel && in.penable && access_.active)) return out;
   Access a = access_;
-  if (!a.decoded) {
+  if (!a.decoded && servo_access(a.paddr)) {
+    // The servo's side of an access is decoded after a launch in its first access cycle
+    Model ahead = *this;
+    ahead.on_error = nullptr;
+    ahead.step(in, ApbOut{});
+    a = ahead.access_;
+  } else if (!a.decoded) {
     decode(a.paddr, a.write, a.pwdata, a.pstrb, a.kind, a.error, a.volatile_reg);
     if (!a.write && !a.error) a.rdata = read_register(a.paddr);
   }
@@ -1016,8 +1117,9 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
   const bool setup = in.psel && !in.penable;
 
   // Setup phase and first access cycle see the state ahead of this cycle's launch
+  const bool first_access = in.psel && in.penable && access_.active && !access_.decoded;
   if (setup) apb_setup(in);
-  if (in.psel && in.penable && access_.active && !access_.decoded) apb_first();
+  if (first_access) apb_first();
 
   // Snapshot release acts ahead of a launch
   if (completing && access_.write && access_.paddr == addr::kMonCtrl && access_.pstrb == 0xF &&
@@ -1039,7 +1141,8 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
     case State::kUnsync:
     case State::kWait:
       if (in.bc0 && (state_ == State::kUnsync ||
-                     (cycle_ >= drain_cycle() && cycle_ - last_x0_launch_ >= 352))) {
+                     (cycle_ >= drain_cycle() && cycle_ - last_x0_launch_ >= 352 &&
+                      !servo_blocks_sync(cycle_)))) {
         // Frames charged ahead to a crossing that never launched are dropped
         cross_.erase(cross_.lower_bound(seq_), cross_.end());
         for (Rx& rx : rx_)
@@ -1051,6 +1154,18 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
         launch(0);
       }
       break;
+  }
+
+  // The servo's changes at a launch are seen by an access whose first access cycle is that
+  // launch, and a give-back that changes the offset bank holds a write set up in its cycle
+  servo_tick();
+  if (first_access && servo_access(access_.paddr) &&
+      (!in_range(access_.paddr, addr::kOffset, kOffsetEntries) || servo_owns()))
+    apb_first();
+  if (setup && servo_hold_at_ == cycle_ && access_.write && is_banked(access_.paddr) &&
+      cycle_ < hold_until_) {
+    access_.held = true;
+    access_.held_until = hold_until_;
   }
 
   // Receiver, two cycles behind
@@ -1093,8 +1208,308 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
     unblock_pending_ = false;
   }
 
+  refresh_servo_view();
   sample_volatile();
   flush_checks(false);
+}
+
+// Calibration servo
+
+void Bank::reset_servo_registers() {
+  servo_orbits = 1;
+  servo_win = 64;
+  servo_emin = 0;
+  servo_step = 1;
+  servo_dead = 0;
+  servo_min = 1;
+}
+
+ServoMove servo_decide(uint32_t counts, int32_t offset, uint32_t step, uint32_t dead,
+                       uint32_t min) {
+  const int64_t low = counts & 0xFFF, high = counts >> 12 & 0xFFF;
+  const int64_t n = low + high, d = high - low;
+  ServoMove result;
+  result.low = n < int64_t(min);
+  if (!result.low && 256 * d > int64_t(dead) * n) result.move = 1;
+  if (!result.low && -256 * d > int64_t(dead) * n) result.move = -1;
+  const int64_t moved = int64_t(offset) + result.move * int64_t(step);
+  result.offset = int32_t(std::min<int64_t>(std::max<int64_t>(moved, -32768), 32767));
+  result.clamped = result.offset != moved;
+  return result;
+}
+
+bool Model::servo_access(uint32_t paddr) {
+  return (paddr >= addr::kServoCtrl && paddr <= addr::kServoSkips) ||
+         in_range(paddr, addr::kOffset, kOffsetEntries);
+}
+
+// The launch cycle of a give-back still counts as owned for the APB
+bool Model::servo_owns() const { return servo_owned_ || servo_giveback_at_ == cycle_; }
+
+bool Model::servo_pass_running() const {
+  if (servo_phase_ == Servo::kPass || servo_phase_ == Servo::kCopy) return true;
+  if (servo_copy_start_ >= 0 && cycle_ >= servo_copy_start_) return true;
+  return servo_giveback_at_ == cycle_ && servo_giveback_pass_;
+}
+
+bool Model::servo_blocks_sync(int64_t k) const {
+  return servo_copy_start_ >= 0 && k < servo_copy_start_ + kUnsyncCopyCycles;
+}
+
+int Model::servo_phase_code() const {
+  switch (servo_phase_) {
+    case Servo::kIdle:
+      return 0;
+    case Servo::kClearing:
+      return 1;
+    case Servo::kAccumulating:
+    case Servo::kPassOrbit:
+      return 2;
+    case Servo::kPass:
+    case Servo::kCopy:
+      return 3;
+    case Servo::kAbandoned:
+      return servo_copy_start_ >= 0 && cycle_ >= servo_copy_start_ ? 3 : 5;
+    default:
+      return 4;
+  }
+}
+
+uint32_t Model::servo_status() const {
+  uint32_t orbit = 0;
+  if (servo_phase_ == Servo::kAccumulating) orbit = servo_orbit_;
+  if (servo_phase_ == Servo::kPassOrbit) orbit = servo_latched_.orbits - 1;
+  return uint32_t(servo_owned_) | (uint32_t(last_obank_) << 1) | (uint32_t(servo_frozen_) << 2) |
+         (uint32_t(servo_releasing_) << 3) | (uint32_t(servo_phase_code()) << 4) |
+         ((orbit & 0xF) << 8);
+}
+
+void Model::refresh_servo_view() {
+  ServoState& v = servo_view_;
+  v.owned = servo_owned_;
+  v.obank = last_obank_;
+  v.frozen = servo_frozen_;
+  v.release = servo_releasing_;
+  v.phase = servo_phase_code();
+  v.orbit = int(servo_status() >> 8 & 0xF);
+  v.steps = servo_steps_;
+  v.up = servo_moves_ & 0x1FFF;
+  v.down = servo_moves_ >> 16 & 0x1FFF;
+  v.low = servo_skips_ & 0x1FFF;
+  v.clamped = servo_skips_ >> 16 & 0x1FFF;
+}
+
+// A reset keeps the offsets and the counts. The bank that an interrupted pass was writing
+// holds a mix of old and new entries, which the model does not know.
+void Model::servo_reset() {
+  if (servo_owned_ && servo_pass_running())
+    offset_unknown_[servo_obank_ ^ 1].assign(kOffsetEntries, true);
+  servo_en_ = servo_owned_ = servo_releasing_ = servo_frozen_ = false;
+  servo_obank_ = last_obank_ = 0;
+  servo_phase_ = Servo::kIdle;
+  servo_latched_ = {};
+  servo_orbit_ = 0;
+  servo_base_seq_ = 0;
+  servo_copy_start_ = servo_giveback_at_ = servo_hold_at_ = -1;
+  servo_giveback_pass_ = false;
+  servo_was_playing_ = false;
+  servo_steps_ = servo_moves_ = servo_skips_ = 0;
+  pass_moves_ = pass_skips_ = 0;
+  refresh_servo_view();
+}
+
+void Model::servo_launch(uint32_t crossing, uint64_t seq, bool capture_starts) {
+  const uint64_t m = seq - servo_base_seq_;
+  if ((servo_phase_ == Servo::kPassOrbit || servo_phase_ == Servo::kCopyOrbit) && m == 5) {
+    const bool copy = servo_phase_ == Servo::kCopyOrbit;
+    servo_pass(copy);
+    servo_phase_ = copy ? Servo::kCopy : Servo::kPass;
+  } else if ((servo_phase_ == Servo::kPass || servo_phase_ == Servo::kCopy) && m == 520) {
+    servo_phase_ = servo_phase_ == Servo::kCopy ? Servo::kCopyDone : Servo::kWaiting;
+  }
+  if (crossing == 0) servo_boundary(seq);
+
+  // The swap of this boundary has happened, so the captured crossings share one offset bank
+  if (capture_starts && servo_owned_) servo_frozen_ = true;
+  if (servo_owned_)
+    last_obank_ = servo_obank_;
+  else
+    last_obank_ = servo_obank_ = active_bank_;
+}
+
+void Model::servo_boundary(uint64_t seq) {
+  if (!servo_owned_) {
+    if (!servo_en_) return;
+    // Acquisition: this crossing 0 still runs on its configuration bank's offsets
+    servo_owned_ = true;
+    servo_releasing_ = false;
+    servo_obank_ = active_bank_;
+    servo_phase_ = Servo::kClearing;
+    servo_counts_.assign(kOffsetEntries, 0);
+    return;
+  }
+  switch (servo_phase_) {
+    case Servo::kAbandoned:
+      servo_phase_ = Servo::kClearing;
+      servo_counts_.assign(kOffsetEntries, 0);
+      break;
+    case Servo::kClearing:
+      servo_start_step();
+      break;
+    case Servo::kAccumulating:
+      if (++servo_orbit_ >= servo_latched_.orbits) {
+        servo_phase_ = Servo::kPassOrbit;
+        servo_base_seq_ = seq;
+      }
+      break;
+    case Servo::kCopyWait:
+      servo_phase_ = Servo::kCopyOrbit;
+      servo_base_seq_ = seq;
+      break;
+    case Servo::kWaiting:
+      if (servo_releasing_) {
+        // A release while frozen drops the swap and copies the frozen bank
+        if (!servo_frozen_) servo_swap();
+        servo_phase_ = Servo::kCopyOrbit;
+        servo_base_seq_ = seq;
+      } else if (!servo_frozen_) {
+        servo_swap();
+        servo_start_step();
+      }
+      break;
+    case Servo::kCopyDone:
+      servo_give_back();
+      break;
+    default:
+      break;
+  }
+}
+
+void Model::servo_start_step() {
+  const Bank& b = banks_[active_bank_];
+  servo_latched_ = {b.servo_orbits, b.servo_win, b.servo_emin, b.servo_step, b.servo_dead,
+                    b.servo_min};
+  servo_phase_ = Servo::kAccumulating;
+  servo_orbit_ = 0;
+}
+
+// Every channel at once: no crossing reads the bank written until the swap, and the counts
+// are complete 55 cycles before m = 5
+void Model::servo_pass(bool copy) {
+  const std::vector<uint32_t>& active = banks_[servo_obank_].offset;
+  std::vector<uint32_t>& other = banks_[servo_obank_ ^ 1].offset;
+  uint32_t up = 0, down = 0, low = 0, clamped = 0;
+  for (int channel = 0; channel < kOffsetEntries; ++channel) {
+    const int32_t offset = sign_extend(active[channel], 16);
+    int32_t next = offset;
+    if (!copy) {
+      const ServoMove move = servo_decide(servo_counts_[channel], offset, servo_latched_.step,
+                                          servo_latched_.dead, servo_latched_.min);
+      next = move.offset;
+      up += move.move > 0;
+      down += move.move < 0;
+      low += move.low;
+      clamped += move.clamped;
+    }
+    other[channel] = uint32_t(next) & 0xFFFF;
+    offset_unknown_[servo_obank_ ^ 1][channel] = offset_unknown_[servo_obank_][channel];
+    servo_counts_[channel] = 0;
+  }
+  if (copy) return;
+  pass_moves_ = (up & 0x1FFF) | (down & 0x1FFF) << 16;
+  pass_skips_ = (low & 0x1FFF) | (clamped & 0x1FFF) << 16;
+}
+
+void Model::servo_swap() {
+  servo_obank_ ^= 1;
+  ++servo_steps_;
+  servo_moves_ = pass_moves_;
+  servo_skips_ = pass_skips_;
+  err_ |= 1u << 6;
+}
+
+// At a boundary, after any commit at it. Software writes would now go to the bank that the
+// crossings in flight still read, so they wait until those have drained.
+void Model::servo_give_back() {
+  if (servo_obank_ != active_bank_) {
+    hold_until_ = std::max(hold_until_, last_launch_ + int64_t(latency_) + 11);
+    servo_hold_at_ = cycle_;
+  }
+  servo_owned_ = servo_releasing_ = servo_frozen_ = false;
+  servo_phase_ = Servo::kIdle;
+  servo_obank_ = active_bank_;
+  servo_giveback_at_ = cycle_;
+  servo_giveback_pass_ = false;
+}
+
+void Model::servo_release() {
+  servo_releasing_ = true;
+  servo_release_at_ = cycle_;
+  switch (servo_phase_) {
+    case Servo::kClearing:
+    case Servo::kAccumulating:
+    case Servo::kPassOrbit:
+      servo_phase_ = Servo::kCopyWait;
+      break;
+    case Servo::kAbandoned:
+      servo_copy_start_ = std::max(drain_cycle(), cycle_ + 1);
+      break;
+    default:
+      break;
+  }
+}
+
+void Model::servo_resync() {
+  if (!servo_owned_) return;
+  servo_phase_ = Servo::kAbandoned;
+  if (servo_releasing_) servo_copy_start_ = std::max(drain_cycle(), servo_release_at_ + 1);
+}
+
+void Model::servo_tick() {
+  if (servo_copy_start_ >= 0 && cycle_ == servo_copy_start_) servo_pass(true);
+  if (servo_copy_start_ >= 0 && cycle_ == servo_copy_start_ + kUnsyncCopyCycles - 1) {
+    servo_owned_ = servo_releasing_ = servo_frozen_ = false;
+    servo_phase_ = Servo::kIdle;
+    servo_obank_ = last_obank_ = active_bank_;
+    servo_giveback_at_ = cycle_;
+    servo_giveback_pass_ = true;
+    servo_copy_start_ = -1;
+  }
+  const bool now_playing = playing();
+  if (servo_was_playing_ && !now_playing) servo_frozen_ = false;
+  servo_was_playing_ = now_playing;
+}
+
+void Model::servo_count_cells(const Cross& c, const std::array<bool, kLanes>& masked,
+                              const std::array<Frame, kLanes>& frames, const Bank& bank,
+                              uint32_t zbin, int32_t event_time) {
+  const int32_t window = int32_t(c.servo_win);
+  for (int lane = 0; lane < kLanes; ++lane) {
+    if (masked[lane]) continue;
+    const Frame& f = frames[lane];
+    const uint32_t count = (f[0] >> 12) & 7;
+    for (uint32_t i = 0; i < count && i < 5; ++i) {
+      const uint32_t rec = f[6 + i];
+      const uint32_t energy = (rec >> 7) & 0xFFF;
+      if ((rec >> 31) || energy < c.servo_emin) continue;
+      const int tower = rec & 0xF, depth = (rec >> 4) & 7;
+      const int ring = 4 * (lane / 6) + tower / 4;
+      const int channel = 128 * lane + 8 * tower + depth;
+      const int32_t x = int32_t((rec >> 19) & 0xFFF) - sign_extend(bank.offset[channel], 16) -
+                        sign_extend(bank.walk[energy >> 2], 13) - event_time -
+                        int32_t(bank.path[128 * ring + 16 * depth + zbin] & 0x1FFF);
+      const int32_t t = std::min(std::max(x, -4096), 4095);
+
+      uint32_t& word = servo_counts_[channel];
+      uint32_t low = word & 0xFFF, high = word >> 12 & 0xFFF;
+      if (low == 0xFFF || high == 0xFFF) continue;
+      if (t < 0 && t >= -window)
+        ++low;
+      else if (t >= 0 && t < window)
+        ++high;
+      word = low | high << 12;
+    }
+  }
 }
 
 }  // namespace tsk

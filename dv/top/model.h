@@ -35,11 +35,15 @@ constexpr uint32_t kId = 0x00000, kVersion = 0x00004, kCtrl = 0x00008, kStatus =
 constexpr uint32_t kErr = 0x00010, kIrqEn = 0x00014, kOrbitLen = 0x00018, kRecover = 0x0001C;
 constexpr uint32_t kCrossing = 0x00020, kOrbit = 0x00024, kSticky0 = 0x00028, kSticky1 = 0x0002C;
 constexpr uint32_t kOrbitLenActive = 0x00030;
+constexpr uint32_t kServoCtrl = 0x00034, kServoStatus = 0x00038, kServoSteps = 0x0003C;
+constexpr uint32_t kServoMoves = 0x00040, kServoSkips = 0x00044;
 constexpr uint32_t kWindow = 0x00100, kSeedThr = 0x00104, kPuEn = 0x00108, kT0 = 0x0010C;
 constexpr uint32_t kEMin = 0x00110, kTMax = 0x00114, kFracMin = 0x00118, kHistShift = 0x0011C;
 constexpr uint32_t kVtxTimeEn = 0x00120, kVtxTOffset = 0x00124;
 constexpr uint32_t kOotEn = 0x00128, kOotThr = 0x0012C, kOotFrac = 0x00130;
 constexpr uint32_t kZEdge = 0x00140, kEtEdge = 0x00180;
+constexpr uint32_t kServoOrbits = 0x001C0, kServoWin = 0x001C4, kServoEmin = 0x001C8;
+constexpr uint32_t kServoStep = 0x001CC, kServoDead = 0x001D0, kServoMin = 0x001D4;
 constexpr uint32_t kOffset = 0x10000, kWalk = 0x18000, kPath = 0x1C000, kWeight = 0x20000;
 constexpr uint32_t kThrDelayed = 0x24000, kThrEarly = 0x24800;
 constexpr uint32_t kMonCtrl = 0x30000, kSnapOrbit = 0x30004, kSnapSkipped = 0x30008;
@@ -52,7 +56,7 @@ constexpr uint32_t kSpyCtrl = 0x50000, kSpySticky0 = 0x50004, kSpySticky1 = 0x50
 constexpr uint32_t kSpyData = 0x80000, kSpyVtx = 0xB0000;
 }  // namespace addr
 
-constexpr uint32_t kVersionValue = 0x00010003;
+constexpr uint32_t kVersionValue = 0x00010004;
 
 uint8_t crc8_bits(uint8_t crc, uint32_t value, int bits);
 uint8_t frame_crc(const Frame& frame);
@@ -73,11 +77,33 @@ struct Moments {
 int32_t jet_time(const Moments& m);
 uint32_t jet_spread(const Moments& m);
 
+// Calibration servo: one channel's move from its count word (L in 11:0, H in 23:12)
+struct ServoMove {
+  int32_t offset = 0;  // the new offset
+  int move = 0;        // +1, -1 or 0
+  bool low = false;    // N below SERVO_MIN
+  bool clamped = false;
+};
+ServoMove servo_decide(uint32_t counts, int32_t offset, uint32_t step, uint32_t dead,
+                       uint32_t min);
+
+// Servo state as SERVO_STATUS and the step counts give it
+struct ServoState {
+  bool owned = false;
+  int obank = 0;
+  bool frozen = false, release = false;
+  int phase = 0;  // 0 idle, 1 clearing, 2 accumulating, 3 pass, 4 waiting, 5 abandoned
+  int orbit = 0;
+  uint32_t steps = 0, up = 0, down = 0, low = 0, clamped = 0;
+};
+
 // One configuration bank, fields kept as written (raw bits)
 struct Bank {
   uint32_t window = 0, seed_thr = 0, pu_en = 0, t0 = 0, e_min = 0, t_max = 4096, frac_min = 0,
            hist_shift = 0, vtx_time_en = 0, vtx_t_offset = 0;
   uint32_t oot_en = 0, oot_thr = 0, oot_frac = 0;
+  uint32_t servo_orbits = 1, servo_win = 64, servo_emin = 0, servo_step = 1, servo_dead = 0,
+           servo_min = 1;
   std::array<uint32_t, 15> z_edge{};
   std::array<uint32_t, 15> et_edge{};
   std::vector<uint32_t> offset = std::vector<uint32_t>(kOffsetEntries, 0);
@@ -87,6 +113,7 @@ struct Bank {
   std::vector<uint32_t> thr_delayed = std::vector<uint32_t>(kThrEntries, 0);
   std::vector<uint32_t> thr_early = std::vector<uint32_t>(kThrEntries, 0);
   void reset_registers();
+  void reset_servo_registers();
 };
 
 // A cell after correction, kept for the double-precision check
@@ -187,6 +214,8 @@ struct OutFrame {
   std::array<bool, kLanes> masked{};
   std::array<uint32_t, kLanes> kinds{};
   uint32_t oot_en = 0, oot_thr = 0, oot_frac = 0;  // of the crossing's bank
+  int obank = 0;
+  bool marked = false;  // counted by the servo
 };
 
 struct MonCounts {
@@ -261,6 +290,11 @@ class Model {
   bool spy_capturing() const { return capturing(); }
   bool spy_playing() const { return playing(); }
 
+  // Calibration servo
+  const ServoState& servo() const { return servo_view_; }
+  int offset_bank() const { return last_obank_; }
+  uint32_t servo_count(int channel) const { return servo_counts_[channel]; }
+
   // Errors seen by lane and kind, summed over all crossings
   std::array<std::array<uint64_t, 6>, kLanes> lane_kind_total{};
   uint64_t masked_lane_crossings = 0;
@@ -287,6 +321,9 @@ class Model {
     int32_t z = 0;
     bool vtx_t_valid = false;
     uint32_t vtx_t = 0;
+    int obank = 0;
+    bool marked = false;
+    uint32_t servo_emin = 0, servo_win = 0;
     std::array<LaneCross, kLanes> lanes{};
   };
   struct Rx {
@@ -312,6 +349,8 @@ class Model {
     int kind = 0;
     bool error = false, volatile_reg = false;
     uint32_t rdata = 0;
+    uint32_t care = ~0u;     // read bits the check compares
+    bool unknown = false;    // offset entry left unknown by a reset during a pass
   };
   struct ReadCheck {
     int64_t first;
@@ -416,6 +455,66 @@ class Model {
   }
   bool playing() const { return play_start_ >= 0 && cycle_ - 2 < play_start_ + spy_cycles(); }
   void spy_lanes(PortsIn& in);
+
+  // Calibration servo
+  enum class Servo {
+    kIdle,
+    kClearing,
+    kAccumulating,
+    kPassOrbit,  // the pass orbit before its m = 5
+    kPass,
+    kWaiting,    // pass done, swap due at a boundary
+    kCopyWait,   // released, copy pass in the orbit from the next boundary
+    kCopyOrbit,
+    kCopy,
+    kCopyDone,   // give-back due at a boundary
+    kAbandoned,  // resync while owned
+  };
+  struct ServoParams {
+    uint32_t orbits = 1, win = 64, emin = 0, step = 1, dead = 0, min = 1;
+  };
+  static constexpr int64_t kUnsyncCopyCycles = 512 * 11;
+
+  void servo_launch(uint32_t crossing, uint64_t seq, bool capture_starts);
+  void servo_boundary(uint64_t seq);
+  void servo_start_step();
+  void servo_pass(bool copy);
+  void servo_swap();
+  void servo_give_back();
+  void servo_release();
+  void servo_resync();
+  void servo_tick();
+  void servo_reset();
+  void servo_count_cells(const Cross& c, const std::array<bool, kLanes>& masked,
+                         const std::array<Frame, kLanes>& frames, const Bank& bank,
+                         uint32_t zbin, int32_t event_time);
+  void refresh_servo_view();
+  bool servo_owns() const;
+  bool servo_pass_running() const;
+  bool servo_blocks_sync(int64_t k) const;
+  int servo_phase_code() const;
+  uint32_t servo_status() const;
+  static bool servo_access(uint32_t paddr);
+
+  bool servo_en_ = false, servo_owned_ = false, servo_releasing_ = false, servo_frozen_ = false;
+  int servo_obank_ = 0;
+  int last_obank_ = 0;
+  Servo servo_phase_ = Servo::kIdle;
+  ServoParams servo_latched_;
+  uint32_t servo_orbit_ = 0;
+  uint64_t servo_base_seq_ = 0;  // boundary that starts the pass or copy orbit
+  int64_t servo_release_at_ = 0;
+  int64_t servo_copy_start_ = -1;  // copy pass while unsynchronized
+  int64_t servo_giveback_at_ = -1;
+  bool servo_giveback_pass_ = false;  // give-back in the last cycle of an unsynchronized copy
+  int64_t servo_hold_at_ = -1;
+  bool servo_was_playing_ = false;
+  uint32_t servo_steps_ = 0, servo_moves_ = 0, servo_skips_ = 0;
+  uint32_t pass_moves_ = 0, pass_skips_ = 0;  // of the pass waiting for its swap
+  std::vector<uint32_t> servo_counts_ = std::vector<uint32_t>(kOffsetEntries, 0);
+  std::array<std::vector<bool>, 2> offset_unknown_{std::vector<bool>(kOffsetEntries, false),
+                                                   std::vector<bool>(kOffsetEntries, false)};
+  ServoState servo_view_;
 
   Access access_;
   std::deque<Volatile> history_;

@@ -717,9 +717,9 @@ static void check_veto_ports() {
   run_ports(run);
   expect(run.errors.empty(), "no model complaint in the veto run");
   expect(run.reads.size() == 6 && run.reads[0] == 1 && run.reads[1] == 250 &&
-             run.reads[2] == 256 && run.reads[3] == 0x00010003 && run.reads[4] == 0xDEAD0000u &&
+             run.reads[2] == 256 && run.reads[3] == kVersionValue && run.reads[4] == 0xDEAD0000u &&
              run.reads[5] == 0xDEAD0000u,
-         "OOT registers read back, VERSION 0x00010003, 0x134 and SNAP_VETOED errors");
+         "OOT registers read back, VERSION, 0x134 and SNAP_VETOED errors");
   expect(run.out.size() >= 36, "frames of the veto run");
   if (run.out.size() < 36) return;
 
@@ -911,7 +911,7 @@ static void check_apb() {
   expect(r.waits == 0 && !r.slverr, "register write in its first access cycle");
   r = apb_access(m, false, addr::kIrqEn, 0);
   expect(r.waits == 1 && r.rdata == 0x15, "register read with one wait state");
-  r = apb_access(m, false, 0x34, 0);
+  r = apb_access(m, false, 0x48, 0);
   expect(r.waits == 1 && r.slverr && r.rdata == 0, "errored read with one wait state");
   r = apb_access(m, true, addr::kId, 1);
   expect(r.waits == 0 && r.slverr, "errored write in its first access cycle");
@@ -937,8 +937,8 @@ static void check_apb() {
   const Wrong wrong[] = {
       {false, addr::kId, 0, 0xF, 0, "a register read in its first access cycle"},
       {true, addr::kIrqEn, 1, 0xF, 1, "a register write after a wait state"},
-      {false, 0x34, 0, 0xF, 0, "an errored read in its first access cycle"},
-      {false, 0x34, 0, 0xF, 2, "an errored read after two wait states"},
+      {false, 0x48, 0, 0xF, 0, "an errored read in its first access cycle"},
+      {false, 0x48, 0, 0xF, 2, "an errored read after two wait states"},
       {true, addr::kId, 1, 0xF, 1, "an errored write after a wait state"},
       {true, addr::kWalk, 1, 0xF, 1, "a LUT write after one wait state"},
       {false, addr::kWalk, 0, 0xF, 0, "a LUT read in its first access cycle"},
@@ -990,6 +990,300 @@ static void check_apb() {
   }
 }
 
+// Servo decisions at the specification's examples, and the dead band against a division
+static void check_servo_decide() {
+  auto counts = [](uint32_t low, uint32_t high) { return low | high << 12; };
+  ServoMove m = servo_decide(counts(30, 50), 100, 4, 32, 20);
+  expect(m.move == 1 && m.offset == 104 && !m.low && !m.clamped, "L 30 H 50 moves 100 up to 104");
+  m = servo_decide(counts(50, 30), 100, 4, 32, 20);
+  expect(m.move == -1 && m.offset == 96, "L 50 H 30 moves 100 down to 96");
+  m = servo_decide(counts(37, 43), 100, 4, 32, 20);
+  expect(m.move == 0 && m.offset == 100 && !m.low, "L 37 H 43 stays in the dead band");
+  m = servo_decide(counts(2, 15), 100, 4, 32, 20);
+  expect(m.move == 0 && m.offset == 100 && m.low, "N 17 below SERVO_MIN 20 stays, counted low");
+  m = servo_decide(counts(0, 30), 32700, 255, 32, 20);
+  expect(m.move == 1 && m.offset == 32767 && m.clamped, "32,700 up by 255 clamps to 32,767");
+  m = servo_decide(counts(30, 0), -32600, 255, 32, 20);
+  expect(m.move == -1 && m.offset == -32768 && m.clamped, "-32,600 down by 255 clamps to -32,768");
+  m = servo_decide(counts(0, 30), 32512, 255, 32, 20);
+  expect(m.offset == 32767 && !m.clamped, "32,512 up by 255 reaches 32,767 unclamped");
+  m = servo_decide(counts(0, 0), 5, 4, 0, 0);
+  expect(m.move == 0 && !m.low, "N 0 with SERVO_MIN 0 is not low and does not move");
+  m = servo_decide(counts(4095, 4094), 0, 1, 0, 8191);
+  expect(m.low, "N 8,189 is below SERVO_MIN 8,191");
+
+  // 256·|D| equal to SERVO_DEAD·N never moves, and one more count of H or L does
+  int equal = 0, wrong = 0;
+  for (uint32_t dead = 0; dead < 256; dead += 1) {
+    for (uint32_t low = 0; low < 70; ++low) {
+      for (uint32_t high = 0; high < 70; ++high) {
+        const int64_t n = low + high, d = int64_t(high) - int64_t(low);
+        const ServoMove move = servo_decide(counts(low, high), 0, 1, dead, 1);
+        int expect_move = 0;
+        if (n >= 1) {
+          const double ratio = double(d) / double(n), band = dead / 256.0;
+          if (ratio > band) expect_move = 1;
+          if (-ratio > band) expect_move = -1;
+        }
+        wrong += move.move != expect_move;
+        if (n > 0 && 256 * (d < 0 ? -d : d) == int64_t(dead) * n) {
+          ++equal;
+          wrong += move.move != 0;
+        }
+      }
+    }
+  }
+  expect(equal > 200 && wrong == 0,
+         "dead band against a division: " + std::to_string(wrong) + " wrong, " +
+             std::to_string(equal) + " cases on the band's edge");
+}
+
+// A block on the model's ports: every crossing carries one cell on channel 0 of lane 0, and
+// the other lanes send empty frames. APB accesses run while the crossings go on.
+struct ServoBench {
+  Model m{240, 32};
+  int64_t t0 = 0;
+  std::vector<uint32_t> raws = {10};  // cell times on channel 0, one record each
+  bool traffic = true;
+  std::map<int64_t, std::array<std::pair<int, uint32_t>, kLanes>> words;
+  std::function<void(const OutFrame&)> on_frame;
+
+  // The block answers the APB from edge 3 after reset
+  ServoBench() { run_to(2); }
+  void tick(PortsIn in) {
+    const int64_t k = m.cycle() + 1;
+    in.rst_n = true;
+    in.bc0 = k == t0;
+    const int launch = m.peek_launch(in);
+    if (launch >= 0 && traffic) {
+      for (int lane = 0; lane < kLanes; ++lane) {
+        Frame f{};
+        f[0] = uint32_t(launch) & 0xFFF;
+        if (lane == 0) {
+          f[0] |= uint32_t(raws.size()) << 12;
+          for (size_t i = 0; i < raws.size(); ++i) f[6 + i] = (raws[i] & 0xFFF) << 19 | 100u << 7;
+        }
+        f = seal_frame(f);
+        for (int i = 0; i < kWords; ++i) words[k + i][lane] = {i == 0 ? 2 : 1, f[i]};
+      }
+    }
+    auto hit = words.find(k);
+    if (hit != words.end()) {
+      for (int lane = 0; lane < kLanes; ++lane) {
+        const int flag = hit->second[lane].first;
+        if (flag) in.lane_valid |= uint64_t(1) << lane;
+        if (flag == 2) in.lane_sof |= uint64_t(1) << lane;
+        in.lane_data[lane] = hit->second[lane].second;
+      }
+      words.erase(hit);
+    }
+    m.step(in, m.respond(in));
+    while (!m.expected.empty()) {
+      if (on_frame) on_frame(m.expected.front());
+      m.expected.pop_front();
+    }
+  }
+  void run_to(int64_t cycle) {
+    while (m.cycle() < cycle) tick(PortsIn{});
+  }
+  ApbResult access(bool write, uint32_t addr, uint32_t data = 0) {
+    PortsIn in;
+    in.rst_n = true;
+    in.psel = true;
+    in.pwrite = write;
+    in.paddr = addr;
+    in.pwdata = data;
+    in.pstrb = 0xF;
+    tick(in);
+    in.penable = true;
+    ApbResult result;
+    for (int waits = 0; waits < 400; ++waits) {
+      const ApbOut out = m.respond(in);
+      tick(in);
+      if (!out.pready) continue;
+      result.waits = waits;
+      result.rdata = out.prdata;
+      result.slverr = out.pslverr;
+      break;
+    }
+    return result;
+  }
+  uint32_t read(uint32_t addr) { return access(false, addr).rdata; }
+};
+
+// Steps of K + ceil(520 / ORBIT_LEN) orbits from the acquisition at synchronization, with the
+// swap at the first crossing 0 at or after m = 520 of the pass orbit
+static void check_servo_schedule() {
+  expect(1 + (520 + 520 - 1) / 520 == 2 && 1 + (520 + 3564 - 1) / 3564 == 2 &&
+             1 + (520 + 32 - 1) / 32 == 18 && 1 + (520 + 33 - 1) / 33 == 17,
+         "K + 1 at 520 and above, K + 17 at 32 and K + 16 at 33");
+  const std::pair<uint32_t, uint32_t> cases[] = {{32, 1}, {32, 3}, {33, 2}, {100, 1},
+                                                 {520, 2}, {3564, 1}};
+  for (const auto& [length, orbits] : cases) {
+    const std::string at = "ORBIT_LEN " + std::to_string(length) + " K " +
+                           std::to_string(orbits) + ": ";
+    ServoBench bench;
+    bench.traffic = false;
+    bench.t0 = 200;
+    bench.access(true, addr::kOrbitLen, length);
+    bench.access(true, addr::kServoOrbits, orbits);
+    bench.access(true, addr::kServoCtrl, 1);
+
+    // Orbit 0 clears, orbit 1 starts the first step
+    uint32_t rounds = 1;
+    while (rounds * length < 520) ++rounds;
+    const int64_t orbit = 11 * int64_t(length);
+    const int64_t step = orbits + rounds;
+    std::vector<int64_t> swaps, passes, waits;
+    int last_phase = -1;
+    uint32_t steps = 0;
+    for (int64_t k = bench.m.cycle(); k < bench.t0 + orbit * (1 + 3 * step) + 20; ++k) {
+      bench.tick(PortsIn{});
+      const ServoState& s = bench.m.servo();
+      if (s.steps != steps) swaps.push_back(bench.m.cycle());
+      if (s.phase != last_phase && s.phase == 3) passes.push_back(bench.m.cycle());
+      if (s.phase != last_phase && s.phase == 4) waits.push_back(bench.m.cycle());
+      steps = s.steps;
+      last_phase = s.phase;
+    }
+    const int64_t t0 = bench.t0;
+    bool ok = swaps.size() == 3 && passes.size() == 3;
+    for (size_t j = 0; ok && j < 3; ++j) {
+      const int64_t start = t0 + orbit * (1 + int64_t(j) * step);
+      const int64_t pass_orbit = start + orbit * orbits;
+      ok = swaps[j] == start + orbit * step && passes[j] == pass_orbit + 55;
+      const bool separate_wait = 520 % length != 0;
+      if (separate_wait) ok = ok && j < waits.size() && waits[j] == pass_orbit + 11 * 520;
+    }
+    expect(ok, at + "swaps every " + std::to_string(step) + " orbits from orbit 1 + " +
+                   std::to_string(step) + ", passes at m = 5, waiting from m = 520 (" +
+                   std::to_string(swaps.size()) + " swaps)");
+    expect(bench.m.servo().obank == 1 && bench.m.servo().owned, at + "offset bank 1 after three swaps");
+    expect(bench.m.errors.empty(), at + "no model complaint");
+  }
+}
+
+// One late channel through the ports: counts, moves, swaps, the offset in use, and the APB
+// rules of ownership, then a release with its copy pass and give-back
+static void check_servo_ports() {
+  ServoBench bench;
+  bench.t0 = 300;
+  std::map<uint32_t, uint32_t> reset_values = {
+      {addr::kServoOrbits, 1}, {addr::kServoWin, 64}, {addr::kServoEmin, 0},
+      {addr::kServoStep, 1},   {addr::kServoDead, 0}, {addr::kServoMin, 1},
+      {addr::kServoCtrl, 0},   {addr::kServoStatus, 0}, {addr::kServoSteps, 0}};
+  bool resets = true;
+  for (const auto& [a, v] : reset_values) resets = resets && bench.read(a) == v;
+  expect(resets, "servo registers at their reset values");
+  expect(bench.read(addr::kVersion) == 0x00010004, "VERSION 0x00010004");
+  expect(bench.access(true, addr::kServoOrbits, 0).slverr &&
+             bench.access(true, addr::kServoOrbits, 17).slverr &&
+             bench.access(true, addr::kServoWin, 0x1000).slverr &&
+             bench.access(true, addr::kServoStep, 0x100).slverr &&
+             !bench.access(true, addr::kServoOrbits, 0x30).slverr &&
+             bench.read(addr::kServoOrbits) == 16,
+         "SERVO_ORBITS of 0 or 17, SERVO_WIN of 0 and SERVO_STEP of 0 end with PSLVERR");
+  bench.access(true, addr::kIrqEn, 0xFF);
+  expect(bench.read(addr::kIrqEn) == 0x7F, "IRQ_EN has seven bits");
+  bench.access(true, addr::kIrqEn, 0);
+  for (const auto& [a, v] : std::map<uint32_t, uint32_t>{{addr::kOrbitLen, 32},
+                                                         {addr::kServoOrbits, 1},
+                                                         {addr::kServoStep, 4},
+                                                         {addr::kHistShift, 0},
+                                                         {addr::kOffset + 4 * 8, 0x1234},
+                                                         {addr::kServoCtrl, 1}})
+    bench.access(true, a, v);
+  expect(bench.m.cycle() < bench.t0, "set up before synchronization");
+
+  // Acquisition at T0, clearing orbit 0, accumulation in orbit 1, pass in orbit 2 from m = 5
+  // to m = 520, swap at orbit 19
+  const int64_t t0 = bench.t0, orbit = 352;
+  bench.run_to(t0 + 100);
+  expect(bench.read(addr::kServoStatus) == 0x11, "owned and clearing in orbit 0");
+  expect(bench.access(true, addr::kOffset, 7).slverr, "offset write while owned ends with PSLVERR");
+  ApbResult r = bench.access(false, addr::kOffset + 4 * 8);
+  expect(!r.slverr && r.rdata == 0x1234, "offset read while owned returns the active bank");
+  bench.run_to(t0 + orbit + 200);
+  expect(bench.read(addr::kServoStatus) == 0x21, "accumulating in orbit 1");
+  expect(bench.m.servo_count(0) > (10u << 12) && (bench.m.servo_count(0) & 0xFFF) == 0,
+         "channel 0 counts late cells in H");
+  bench.run_to(t0 + 2 * orbit + 11 * 5 - 3);
+  expect(bench.m.servo_count(0) == 32u << 12, "32 late cells in orbit 1, none in orbit 2");
+  ServoBench early = bench;
+  r = early.access(false, addr::kOffset + 4 * 8);
+  expect(!r.slverr && r.rdata == 0x1234, "offset read in the cycle before m = 5 is served");
+  bench.run_to(t0 + 2 * orbit + 11 * 5 - 2);
+  r = bench.access(false, addr::kOffset + 4 * 8);
+  expect(r.slverr && r.rdata == 0, "offset read from m = 5 on ends with PSLVERR");
+  expect(bench.read(addr::kServoStatus) == 0x31 && bench.m.servo_count(0) == 0,
+         "pass phase, counts cleared");
+  bench.run_to(t0 + 2 * orbit + 11 * 520 + 5);
+  expect(bench.read(addr::kServoStatus) == 0x41, "waiting from m = 520");
+  expect(sign_extend(bench.m.bank(1).offset[0], 16) == 4 && bench.m.bank(0).offset[0] == 0 &&
+             bench.m.bank(1).offset[8] == 0x1234,
+         "the pass wrote 4 for channel 0 and copied the rest into bank 1");
+  bench.run_to(t0 + 19 * orbit + 40);
+  const ServoState& s = bench.m.servo();
+  expect(s.steps == 1 && s.obank == 1 && s.up == 1 && s.down == 0 && s.low == 4607 &&
+             s.clamped == 0,
+         "one step: one up move, 4,607 channels below SERVO_MIN");
+  expect(bench.read(addr::kServoMoves) == 1 && bench.read(addr::kServoSkips) == 4607 &&
+             bench.read(addr::kServoSteps) == 1 && (bench.read(addr::kErr) & 0x40),
+         "SERVO_MOVES, SERVO_SKIPS, SERVO_STEPS and ERR.6 after the swap");
+  expect(bench.read(addr::kServoStatus) == 0x23 && bench.m.offset_bank() == 1 &&
+             bench.m.active_bank() == 0,
+         "next step on offset bank 1 while the configuration bank stays 0");
+
+  // The histogram of the corrected time moves with the offset: t = 10 - 4 in bin 38
+  int seen = 0;
+  bool wrong_bin = false;
+  bench.on_frame = [&](const OutFrame& f) {
+    if (f.obank != 1) return;
+    ++seen;
+    wrong_bin = wrong_bin || f.physics.hist[0][38] != 1 || !f.marked;
+  };
+  bench.run_to(t0 + 19 * orbit + 330);
+  expect(seen > 3 && !wrong_bin, "marked crossings on offset bank 1 correct channel 0 to t = 6");
+  bench.on_frame = nullptr;
+
+  // Release in the accumulation of step 2: waiting, copy pass in orbit 20, give-back at
+  // orbit 37 with a hold, since the offset bank goes back from 1 to 0
+  bench.access(true, addr::kServoCtrl, 0);
+  expect(bench.read(addr::kServoStatus) == 0x4B, "release under way, waiting");
+  bench.run_to(t0 + 20 * orbit + 11 * 5 + 5);
+  expect(bench.read(addr::kServoStatus) == 0x3B, "copy pass in the orbit after the release");
+  bench.run_to(t0 + 37 * orbit - 20);
+  expect(bench.m.servo().owned && bench.m.bank(0).offset[0] == bench.m.bank(1).offset[0] &&
+             sign_extend(bench.m.bank(0).offset[0], 16) == 4 && bench.m.servo().steps == 1,
+         "the copy pass leaves both banks equal and publishes nothing");
+  bench.run_to(t0 + 37 * orbit + 1);
+  expect(!bench.m.servo().owned && bench.m.offset_bank() == 0 && bench.m.hold(),
+         "give-back at orbit 37 to offset bank 0 starts a write hold");
+  r = bench.access(true, addr::kOffset, 9);
+  expect(!r.slverr && r.waits > 200, "an offset write after the give-back waits for the hold");
+  expect(bench.m.errors.empty(), "no model complaint in the servo run");
+}
+
+// Counts stop once H reaches 4,095: two early and three late cells a crossing freeze the
+// channel at L 2,730 and H 4,095 after 1,365 crossings of the 3,564 in the orbit
+static void check_servo_freeze() {
+  ServoBench bench;
+  bench.t0 = 100;
+  bench.raws = {90, 90, 110, 110, 110};
+  bench.access(true, addr::kT0, 100);
+  bench.access(true, addr::kServoCtrl, 1);
+  const int64_t orbit = 11 * 3564;
+  bench.run_to(bench.t0 + orbit + 11 * 1363 + 30);
+  expect(bench.m.servo_count(0) == (2728u | 4092u << 12), "1,364 crossings counted one by one");
+  bench.run_to(bench.t0 + 2 * orbit + 40);
+  expect(bench.m.servo_count(0) == (2730u | 4095u << 12),
+         "counts frozen at L 2,730 and H 4,095, seen " + std::to_string(bench.m.servo_count(0)));
+  bench.run_to(bench.t0 + 3 * orbit + 40);
+  expect(bench.m.servo().up == 1 && sign_extend(bench.m.bank(1).offset[0], 16) == 1,
+         "the frozen counts move channel 0 up");
+  expect(bench.m.errors.empty(), "no model complaint in the freeze run");
+}
+
 int main() {
   check_receiver();
   check_exchange();
@@ -1004,6 +1298,10 @@ int main() {
   check_full_window_ports();
   check_leakage();
   check_apb();
+  check_servo_decide();
+  check_servo_schedule();
+  check_servo_ports();
+  check_servo_freeze();
   std::printf("model_selftest: %d checks, %d failed\n", checks, failures);
   std::printf("model_selftest: %d passed, %d failed\n", failures ? 0 : 1, failures ? 1 : 0);
   return failures ? 1 : 0;
