@@ -224,7 +224,6 @@ module tsk_servo_ctrl
     // Unsynchronized copy pass, one access every ServoFreeSpacing cycles
     if (free_start) begin
       ctrl_d.state = StateFree;
-      ctrl_d.copy  = 1'b1;
       free_sub_d   = FreeSubW'(1);
       free_index_d = '0;
     end else if (ctrl_q.state == StateFree) begin

@@ -415,7 +415,7 @@ module tb_servo;
   // One cycle: drive the timer, apply the stamp to the reference, compare, apply the rest
   always @(negedge clk) begin : cycle_step
     bit released, boundary, exp_mark, exp_pass, exp_swap, exp_giveback_change, exp_busy;
-    bit free_start;
+    bit free_start, owned_before;
     servo_phase_e exp_phase;
     logic [3:0] exp_orbit;
     longint m;
@@ -457,6 +457,7 @@ module tb_servo;
       ram_cycle();
 
       // Stamp
+      owned_before = r_owned;
       released = r_release || !en;
       boundary = stamp && (stamp_first || stamp_sync);
       exp_swap = 1'b0;
@@ -542,6 +543,9 @@ module tb_servo;
       exp_orbit = exp_phase == ServoAccumulating ? 4'(r_orbit) : 4'd0;
       exp_busy  = (r_mode == ModeAbandon && released) || r_mode == ModeFree;
 
+      // Offset accesses count as owned from the acquisition's launch through the give-back's
+      check(view.locked == (owned_before || r_owned), $sformatf(
+            "view locked %0d, expected %0d", view.locked, owned_before || r_owned));
       check(
           view.owned == r_owned && view.obank == r_obank && view.frozen == r_frozen &&
                 view.release_run == (r_owned && released) && view.phase == exp_phase &&
