@@ -9,9 +9,10 @@ import tempfile
 import zlib
 from pathlib import Path
 
-UNITS = "rx tcorr weight acc jetfind sort_out jettime classify monitor ctrl xchg".split()
-# Units that came after the first draw get rows of their own with --unit, outside PER_KIND
-OWN_DRAW = {"xchg"}
+UNITS = "rx tcorr weight acc jetfind sort_out jettime classify monitor ctrl xchg servo".split()
+# Units that came after the first draw get rows of their own with --unit, outside PER_KIND, or
+# belong to the feature that brought them
+OWN_DRAW = {"xchg", "servo"}
 # Features that came after a release get rows of their own with --feature, on the code lines
 # their paths gained since that release. Lines added by the commits of other changes to the same
 # files are left out.
@@ -27,6 +28,11 @@ FEATURES = {
         "paths": """rtl/jetfind rtl/sort_out rtl/jettime/tsk_jettime_lane.sv
             rtl/jettime/tsk_jettime_pkg.sv rtl/classify rtl/monitor/tsk_monitor.sv
             rtl/ctrl/tsk_ctrl_cfg.sv rtl/ctrl/tsk_ctrl_pkg.sv rtl/rx/tsk_rx.sv""".split(),
+        "leave_out": [],
+    },
+    "servo": {
+        "since": "0163d77",
+        "paths": """rtl/servo rtl/monitor rtl/tcorr rtl/ctrl rtl/rx/tsk_rx.sv""".split(),
         "leave_out": [],
     },
 }
