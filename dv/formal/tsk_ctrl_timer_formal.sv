@@ -9,7 +9,9 @@ module tsk_ctrl_timer_formal
     input logic [XingW-1:0] orbit_len_i,
     input logic commit_i,
     input logic resync_i,
-    input logic snap_take_i
+    input logic snap_take_i,
+    input logic servo_giveback_change_i,
+    input logic servo_unsynced_busy_i
 );
 
   localparam int unsigned OutLatency = 20;
@@ -29,21 +31,32 @@ module tsk_ctrl_timer_formal
   tsk_ctrl_timer #(
       .OutLatency(OutLatency)
   ) u_dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .bc0_i        (bc0_i),
-      .orbit_len_i  (orbit_len_i),
-      .commit_i     (commit_i),
-      .resync_i     (resync_i),
-      .snap_take_i  (snap_take_i),
-      .launch_o     (launch),
-      .ctx_o        (ctx),
-      .boundary_o   (boundary),
-      .sync_launch_o(sync_launch),
-      .orbit_o      (orbit),
-      .bc0_err_o    (bc0_err),
-      .view_o       (view),
-      .hold_next_o  (hold_next)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .bc0_i                  (bc0_i),
+      .orbit_len_i            (orbit_len_i),
+      .commit_i               (commit_i),
+      .resync_i               (resync_i),
+      .snap_take_i            (snap_take_i),
+      // The servo's inputs are left free, so the proofs hold for any give-back and copy pass
+      .servo_stamp_o          (),
+      .servo_stamp_first_o    (),
+      .servo_stamp_sync_o     (),
+      .servo_stamp_bank_o     (),
+      .servo_synced_o         (),
+      .servo_resync_o         (),
+      .servo_drained_o        (),
+      .servo_giveback_change_i(servo_giveback_change_i),
+      .servo_unsynced_busy_i  (servo_unsynced_busy_i),
+      .launch_o               (launch),
+      .ctx_o                  (ctx),
+      .boundary_o             (boundary),
+      .sync_launch_o          (sync_launch),
+      .orbit_o                (orbit),
+      .bc0_err_o              (bc0_err),
+      .view_o                 (view),
+      .hold_next_o            (hold_next),
+      .hold_start_o           ()
   );
 
   // Reset in the first cycle only
