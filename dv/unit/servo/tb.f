@@ -3,3 +3,4 @@
 -f rtl/macros_sim.f
 -f rtl/servo/servo.f
 dv/unit/servo/tb_servo.sv
+dv/formal/tsk_servo_ctrl_props.sv
