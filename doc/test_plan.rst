@@ -108,6 +108,15 @@ pile-up rule and the masks of both crossings, and the jet's flags from its repor
 its bank's thresholds. It checks the "previous crossing used" bit and the counts and HT of
 word 10 the same way, independently of the transaction model.
 
+For the calibration servo the generator can make the cells of every channel late by an error
+of that channel's own, which the loaded offset table does not know, so the true offset of a
+channel is its loaded offset plus its error. The servo tests draw the errors uniformly within
+±40 LSB. The directed servo tests instead place each cell at a corrected time of their choice.
+They keep their own account of the acquisition, the step schedule, the counts of every channel
+and each decision, written from the specification, and compare the offsets read back over APB
+and the step counts with it. The counts themselves cannot be read over APB, so they are seen
+only through the decisions.
+
 Bringing up the block with every LUT entry loaded takes about 107,000 cycles, because each
 LUT access waits for a cycle in which the datapath does not read that LUT. The simulator runs
 the harness at about 600 cycles per second, so a full load costs three minutes in every test
@@ -123,8 +132,12 @@ are ``window_lane_error``, the four ``orbit_len`` tests, ``bc0_first_cycle``,
 ``monitor``, ``resync_bc0``, ``spy_capture``, both ``snapshot_boundary`` tests,
 ``health_boundary``, ``playback_late_header``, the seven ``halo_`` tests,
 ``apb_back_to_back``, ``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``,
-``oot_boundary_change``, ``oot_playback``, ``oot_snapshot`` and ``oot_reset_traffic``. None of them is about the
-contents of the tables or about the physics of cell times.
+``oot_boundary_change``, ``oot_playback``, ``oot_snapshot``, ``oot_reset_traffic``,
+``servo_enable_disable``, ``servo_resync``, ``servo_playback``, ``servo_monitor`` and
+``servo_snapshot``. None of them is about the contents of the tables or about the physics of
+cell times. ``servo_convergence`` and its long run also use the sparse mode, which confines
+the servo to the 576 channels of depth 0, each of which then collects cells 16 times faster
+than with every depth in use.
 
 The tests about the tables and the physics keep the full load and draw cells over every depth
 and energy: ``traffic``, ``load_then_traffic``, ``vtx_time_physics``, ``oot_veto_physics`` and
@@ -443,6 +456,110 @@ model's banks hold what the harness recorded.
        with its setup phase at edge 3 after reset, followed back to back by reads of reset
        values and of the data written. Reset also falls between the setup and access edges of
        a write to each register, and during a held write to ``OOT_THR``, which must not land
+   * - ``servo_after_reset``
+     - the servo registers read with the setup phase at edge 3 after reset: ``SERVO_CTRL``,
+       ``SERVO_STATUS``, ``SERVO_STEPS``, ``SERVO_MOVES`` and ``SERVO_SKIPS`` at 0, the six
+       banked parameters at their reset values and ``VERSION`` 0x00010004. Writes at edge 3
+       check each field and the value rules on the field: ``SERVO_ORBITS`` of 0 and 17 and
+       a word whose field is 0, ``SERVO_WIN`` and ``SERVO_STEP`` of 0 and words whose field is
+       0, and writes to the four read-only registers must end with PSLVERR. EN written before
+       the first ``bc0_i`` must hand the table to the servo at the synchronizing crossing 0,
+       with offset bank 0 and a clearing orbit, and a reset in the next orbit must clear every
+       servo register again
+   * - ``servo_boundaries``
+     - two steps at ORBIT_LEN 32 and K = 1 on directed cells, each case on a lane of its own.
+       The first step runs at ``SERVO_WIN`` 100, ``SERVO_EMIN`` 480, ``SERVO_STEP`` 3,
+       ``SERVO_DEAD`` 64 and ``SERVO_MIN`` 20. It covers 256·D exactly ``SERVO_DEAD``·N in
+       both directions (L 15 and H 25, which must not move) and one count past it, N of 19
+       and 20, cells at t = −101, −100, −1, 0, 99 and 100, energies of 479 and 480, saturated
+       cells, five cells of one channel in one crossing, channels 0 and 4,607, and a lane
+       masked in five crossings of every orbit by a CRC error with ``RECOVER_COUNT`` 4, whose
+       cells there must not count. The acquisition meets a commit that changes one offset,
+       which must be in use from that crossing 0 on. A commit at the first servo swap brings
+       ``SERVO_STEP`` 255, ``SERVO_WIN`` 4,095, T0 −32,768 and ``VTX_T_OFFSET`` 32,767, so
+       that the second step moves offsets of 32,700, 32,513, 32,512 and 32,767 and their
+       mirrors, clamped where the sum leaves the range (32,512 + 255 lands on 32,767 and is
+       not counted as clamped), and cells whose time saturates at −4,096 and 4,095 must not
+       count. After each swap the offsets read back while the servo owns the table, and
+       ``SERVO_STEPS``, ``SERVO_MOVES`` and ``SERVO_SKIPS``, must equal the test's own
+       account, and ERR.6 must be set. Offset reads whose first access cycle is the cycle
+       before m = 5 or the launch of m = 520 must be served from the active offset bank, and
+       those at m = 5, within the pass and in the cycle before m = 520 must end with PSLVERR,
+       as must an offset write while owned. A WALK write while owned is served. The test
+       prints the counts of every case
+   * - ``servo_retune``
+     - every servo parameter changed twice by commits that fall inside a step, between the
+       two accumulation orbits of a K = 2 step and in the pass orbit of the next step. Seven
+       probe channels decide differently under the two settings (``SERVO_WIN`` 100 and 200,
+       ``SERVO_EMIN`` 200 and 600, ``SERVO_DEAD`` 0 and 128, ``SERVO_MIN`` 10 and 30, K 2 and
+       1, ``SERVO_STEP`` 3 and 7), and each step must decide on the values it latched at its
+       first boundary, as the offsets read back and the step counts show. Each parameter is
+       read back from the shadow bank, and the third step must count three accumulation
+       orbits in ``SERVO_STATUS.ORBIT``
+   * - ``servo_k16``
+     - K = 16 at ORBIT_LEN 56, the shortest orbit at which one channel can collect 4,095
+       cells in a step. Channel X receives late cells until its H count reaches 4,095 in the
+       last accumulation orbit and cells of both kinds after that, and Y the same with its L
+       count. ``SERVO_MIN`` is one above their frozen N (4,321), so any cell counted after the
+       freeze would move them. A channel exactly at ``SERVO_MIN`` must move and one below it
+       must not, and two others move up and down. ``SERVO_STATUS.ORBIT`` must count 0 to 15
+       through the accumulation orbits
+   * - ``servo_enable_disable``
+     - acquisition and release under generator traffic with offset errors, at ORBIT_LEN 32
+       and K = 1. An uncommitted offset in the shadow bank must not be read while owned and
+       must be rewritten by the first pass. The release comes in an accumulation orbit, EN
+       is written with 1 again during the copy pass, and the give-back changes the offset
+       bank, so an offset write set up in its launch cycle must be held until the old bank's
+       last frame has been sent. The table must be taken again one orbit later, released in
+       its clearing orbit and given back at the same boundary as a commit, where an offset
+       write whose first access cycle is the give-back ends with PSLVERR and the offset bank
+       must equal the new configuration bank. The offsets of the first step must then read
+       back from both banks, across another commit. EN written with 1 and then 0 within one
+       orbit must take nothing
+   * - ``servo_resync``
+     - resync with EN set in an accumulation orbit and in a pass (phase abandoned, then a
+       clearing orbit at the synchronization with the offset bank kept), and in the copy pass
+       of a release, which must then run unsynchronized from the cycle in which the last
+       frame has been sent and give the table back 5,631 cycles later. Three ``bc0_i`` pulses
+       in that time must be ignored without ``ERR.BC0``. As no step completed, both banks must
+       hold the loaded offsets, although the abandoned pass wrote part of one of them.
+       Offsets loaded after the give-back must reach both banks before ``bc0_i``. A release
+       written while unsynchronized, after the last frame, must start its copy pass in the
+       next cycle, with the same checks
+   * - ``servo_reset_pass``
+     - a reset in the middle of a pass. The servo registers, ``STATUS`` and ``ERR`` must read
+       their reset values at edge 3, with offset bank 0. The offsets are loaded again, and
+       the next acquisition's clearing orbit must clear the counts that the reset kept: the
+       channels, spread over the lanes, had 20 early cells per orbit before the reset and 12
+       late ones after it, so each must move up by ``SERVO_STEP``
+   * - ``servo_playback``
+     - a capture armed in the orbit before a servo swap starts at it. The swap must happen
+       and the servo must be frozen, which a read of ``SERVO_STATUS`` after one that saw
+       ``STATUS.7`` high must show. At the next step's swap boundary
+       the servo must wait with the offset bank unchanged, and the playback that follows must
+       give every output word of the captured orbit. The freeze ends when ``STATUS.8`` falls,
+       10 cycles after the next boundary, so the waiting swap must happen one orbit later
+   * - ``servo_monitor``, ``servo_snapshot``
+     - ``monitor``, and ``snapshot_boundary`` with one request one cycle before a crossing-0
+       launch, with the servo enabled at bring-up at its default settings and offset errors
+       in the traffic, so that its counts and passes share the histogram slices with the
+       snapshots and their full reads. Each must complete at least one servo step
+   * - ``servo_convergence``
+     - prompt traffic at a pile-up of 120 with offset errors within ±40 LSB, ORBIT_LEN 32,
+       K = 4, ``SERVO_STEP`` 4, ``SERVO_DEAD`` 16 and ``SERVO_MIN`` 8, for three steps. After
+       each step the test takes the active offsets from the model, whose outputs and offset
+       reads are compared with the block, and prints how many channels moved, the share of
+       those at least ``SERVO_STEP`` from their true offset that moved towards it, and the RMS
+       error over the 576 channels. It fails unless 75 % of those moves go towards the true
+       offset and the RMS error falls. It also prints the two figures of the long run
+   * - ``servo_convergence_long`` (``make servo-convergence``)
+     - the same traffic at ORBIT_LEN 520 (one orbit from a pass to its swap), K = 4,
+       ``SERVO_DEAD`` 8 and ``SERVO_MIN`` 100 for 14 steps, outside CI. It fails unless at
+       least 99 % of the channels that reached ``SERVO_MIN`` in each of the last two steps lie
+       within 2·``SERVO_STEP`` of their true offset and the RMS error falls by a factor of 5
+       or more. From errors uniform within ±40 LSB the RMS starts near 23 LSB and should end
+       near 3 LSB, set by the step of 4 and the noise of about 400 counts per step. The run
+       takes about 10 minutes in Verilator
    * - ``accept`` (``make accept``)
      - 20,000 back-to-back crossings with five cell records on all 36 lanes and a pile-up
        drawn for each crossing from 0 to 200 interactions, 200 included. The run prints its
@@ -452,7 +569,8 @@ model's banks hold what the harness recorded.
        time is on, with the generator's default fractions, and the event-time bit must be
        set on exactly the crossings that were sent a vertex with a valid time. Every
        crossing takes leakage from the one before, the veto is on with the physics settings,
-       and jets must be vetoed
+       and jets must be vetoed. The servo runs at K = 1, ``SERVO_STEP`` 2, ``SERVO_DEAD`` 16
+       and ``SERVO_MIN`` 8 against offset errors within ±40 LSB, and must complete steps
 
 Chip-level tests
 ----------------
@@ -548,7 +666,15 @@ its model agree.
        four blocks equals its model's, every crossing gives its frame, one latency of at
        most 264 cycles holds on every crossing, no lane is masked and every jet time lies
        within one output LSB of the double-precision model. Vertex time is on, and every
-       block must veto jets
+       block must veto jets. The servo runs in every block as in ``accept``, each block with
+       offset errors of its own, and every block must complete steps
+   * - ``chip_servo``
+     - the servo in all four blocks for one step at ORBIT_LEN 32, K = 2, ``SERVO_STEP`` 4,
+       ``SERVO_DEAD`` 32 and ``SERVO_MIN`` 6, each block with offset errors of its own
+       against the one chip calibration, so that a block and its neighbour start from
+       different offsets for a shared link. Every block must complete its step with the
+       offset bank flipped, and at least 70 % of its moves that can be judged must go towards
+       the calibration, some of them on lanes taken from a neighbour
 
 Every block writes the same coverage file when the harness ends, so ``make coverage``
 counts the chip tests through block A only.
@@ -649,3 +775,26 @@ of its module.
      - ``tsk_top``
      - a header from an in-stream reaching the receiver in the last phase of its window
        (skew 8 on an exchange lane)
+   * - ``c_servo_frozen_word``
+     - ``tsk_mon_servo_count``
+     - a cell of a marked crossing for a channel whose L or H count has reached 4,095
+       (``servo_k16``)
+   * - ``c_servo_up``, ``c_servo_down``
+     - ``tsk_servo_pass``
+     - a step's decision moving a channel's offset up and down
+   * - ``c_servo_dead_band``
+     - ``tsk_servo_pass``
+     - a channel at or above ``SERVO_MIN`` kept by the dead band (``servo_boundaries``)
+   * - ``c_servo_below_min``, ``c_servo_clamp``
+     - ``tsk_servo_pass``
+     - a channel below ``SERVO_MIN``, and a clamped offset (``servo_boundaries``)
+   * - ``c_servo_giveback_change``
+     - ``tsk_servo_ctrl``
+     - a give-back that changes the offset bank (``servo_enable_disable``)
+   * - ``c_servo_freeze``, ``c_servo_freeze_end``
+     - ``tsk_servo_ctrl``
+     - the servo frozen by a capture, and the freeze ending while the servo keeps the table
+       (``servo_playback``)
+   * - ``c_servo_release_unsynced``
+     - ``tsk_servo_ctrl``
+     - a copy pass that starts while the block is not synchronized (``servo_resync``)

@@ -481,7 +481,10 @@ ChipEvent Chip::generate(const ChipEvent* previous) {
       cell.saturated = rng.chance(s.saturate) || cell.energy >= 4095;
       const double sigma = 8 + 150 / std::sqrt(1.0 + cell.energy);
       const int32_t t = int32_t(std::lround(time[row][col] + rng.gauss(0, sigma)));
-      cell.raw = raw_time(bank[owner], lane, tower, cell.depth, cell.energy, zbin, t);
+      const std::vector<int32_t>& errors = offset_error[owner];
+      const int32_t error =
+          errors.empty() ? 0 : errors[size_t(128 * lane + 8 * tower + cell.depth)];
+      cell.raw = raw_time(bank[owner], lane, tower, cell.depth, cell.energy, zbin, t + error);
       ev.cells[block].push_back(cell);
     }
   }
@@ -933,6 +936,118 @@ void test_chip_shared_link_crc(Chip& chip) {
   }
 }
 
+// Calibration servo
+
+constexpr int kChipErrorRange = 40;
+
+struct ChipServo {
+  uint32_t orbits, step, dead, min;
+};
+
+// Each block loads its offsets off the chip calibration by errors of its own, which the cells
+// do not follow, and every block gets the servo's settings. Returns the calibration.
+std::array<std::vector<int32_t>, kInstances> servo_errors(Chip& chip, const ChipServo& servo) {
+  std::array<std::vector<int32_t>, kInstances> truth;
+  for (int i = 0; i < kInstances; ++i) {
+    Rng draw(chip.rng.bits());
+    Bank& b = chip.bank[i];
+    chip.offset_error[i].assign(kOffsetEntries, 0);
+    truth[i].assign(kOffsetEntries, 0);
+    for (int channel = 0; channel < kOffsetEntries; ++channel) {
+      const int32_t error = draw.uniform(-kChipErrorRange, kChipErrorRange);
+      truth[i][channel] = sign_extend(b.offset[channel], 16);
+      chip.offset_error[i][channel] = error;
+      b.offset[channel] = uint32_t(truth[i][channel] - error) & 0xFFFF;
+    }
+    b.servo_orbits = servo.orbits;
+    b.servo_win = 64;
+    b.servo_emin = 0;
+    b.servo_step = servo.step;
+    b.servo_dead = servo.dead;
+    b.servo_min = servo.min;
+  }
+  return truth;
+}
+
+std::string servo_settings(const ChipServo& servo) {
+  return "K " + std::to_string(servo.orbits) + ", SERVO_WIN 64, SERVO_EMIN 0, SERVO_STEP " +
+         std::to_string(servo.step) + ", SERVO_DEAD " + std::to_string(servo.dead) +
+         ", SERVO_MIN " + std::to_string(servo.min);
+}
+
+// SERVO_CTRL.EN in all four blocks within one orbit, so that they take their tables at the
+// same boundary, which is returned
+int64_t enable_servo(Chip& chip) {
+  chip.run_until(
+      [&] {
+        uint32_t crossing = 0;
+        return chip.launches_at(chip.cycle(), crossing) && crossing == 1;
+      },
+      11 * int64_t(chip.orbit_len) + 20, "crossing 1");
+  for (int i = 0; i < kInstances; ++i) chip.post_write(i, kServoCtrl, 1);
+  chip.run_until([&] { return chip.apb_idle(); }, 100, "SERVO_CTRL writes");
+  return chip.next_bc0_after(chip.cycle());
+}
+
+// The servo on in all four blocks, each with offset errors of its own, for one step. A block's
+// moves must mostly go towards the chip calibration, on its own lanes and on those it takes
+// from a neighbour alike.
+void test_chip_servo(Chip& chip) {
+  constexpr uint32_t kOrbit = 32;
+  const ChipServo servo{2, 4, 32, 6};
+  chip.settings.sparse_luts = true;
+  chip.settings.events.delayed_fraction = 0;
+  const auto truth = servo_errors(chip, servo);
+  std::array<std::vector<uint32_t>, kInstances> loaded;
+  for (int i = 0; i < kInstances; ++i) loaded[i] = chip.bank[i].offset;
+  chip.bring_up(kOrbit);
+  const int64_t acquisition = enable_servo(chip);
+  const int span = int((520 + kOrbit - 1) / kOrbit);
+  const int64_t swap = acquisition + 11 * int64_t(kOrbit) * (1 + servo.orbits + span);
+  chip.run(swap + 3 - chip.cycle());
+
+  std::printf("chip_servo: ORBIT_LEN %u, %s, offset errors of each block within +-%d LSB\n",
+              kOrbit, servo_settings(servo).c_str(), kChipErrorRange);
+  for (int i = 0; i < kInstances; ++i) {
+    Env& e = *chip.env[i];
+    const std::string who(1, chip.inst[i].name);
+    const uint32_t status = chip.apb_read(i, kServoStatus), steps = chip.apb_read(i, kServoSteps);
+    const uint32_t moves = chip.apb_read(i, kServoMoves);
+    const uint32_t bank_bit = chip.apb_read(i, kStatus) >> 2 & 1;
+    chip.check(steps == 1 && (status & 1) && (status >> 1 & 1) != bank_bit,
+               who + " one step, SERVO_STATUS " + hex(status) + ", SERVO_STEPS " +
+                   std::to_string(steps));
+    const std::vector<uint32_t>& now = e.model.bank(e.model.offset_bank()).offset;
+    uint32_t moved = 0, judged = 0, toward = 0, exchanged = 0;
+    double before = 0, after = 0;
+    int channels = 0;
+    for (int lane = 0; lane < kLanes; ++lane)
+      for (int tower = 0; tower < 16; ++tower) {
+        const size_t channel = size_t(128 * lane + 8 * tower);
+        const int32_t old = sign_extend(loaded[i][channel], 16);
+        const int32_t next = sign_extend(now[channel], 16);
+        const int32_t want = truth[i][channel];
+        before += double(old - want) * (old - want);
+        after += double(next - want) * (next - want);
+        ++channels;
+        if (next == old) continue;
+        ++moved;
+        if (std::abs(want - old) < int32_t(servo.step)) continue;
+        ++judged;
+        const bool good = (next > old) == (want > old);
+        toward += good;
+        exchanged += good && chip.inst[i].source[lane] != kNoStream;
+      }
+    std::printf("chip_servo: %s: SERVO_MOVES %u up and %u down, %u of %u judged moves towards the "
+                "calibration (%u on lanes from a neighbour), RMS error %.2f LSB before and %.2f "
+                "after\n",
+                who.c_str(), moves & 0x1FFF, moves >> 16 & 0x1FFF, toward, judged, exchanged,
+                std::sqrt(before / channels), std::sqrt(after / channels));
+    chip.check(moved > 0 && judged > 0 && toward * 10 >= judged * 7 && exchanged > 0,
+               who + " moves mostly towards the calibration, some on lanes from a neighbour");
+  }
+}
+
 // Acceptance at chip level: every lane full, pile-up up to 200, every word of all four blocks
 void test_chip_accept(Chip& chip) {
   constexpr uint64_t kCrossings = 20000;
@@ -981,7 +1096,10 @@ void test_chip_accept(Chip& chip) {
     };
 
   for (Bank& b : chip.bank) b.vtx_time_en = 1;
+  const ChipServo servo{1, 2, 16, 8};
+  servo_errors(chip, servo);
   chip.bring_up(700);
+  enable_servo(chip);
   const uint64_t start = chip.env[0]->model.launches();
   chip.run_until([&] { return chip.env[0]->model.launches() - start >= kCrossings; },
                  int64_t(kCrossings) * 11 + 100, "crossings");
@@ -1029,6 +1147,15 @@ void test_chip_accept(Chip& chip) {
     chip.check(e.times_compared > 0 && e.worst_time_error <= 1.0,
                who + " jet times within one LSB of the double-precision model");
   }
+  std::string steps;
+  for (int i = 0; i < kInstances; ++i) {
+    const uint32_t done = chip.apb_read(i, kServoSteps);
+    steps += std::string(i ? ", " : "") + chip.inst[i].name + " " + std::to_string(done);
+    chip.check(done > 0, std::string(1, chip.inst[i].name) + " servo steps completed");
+  }
+  std::printf("chip_accept: servo on in every block with %s, offset errors of each block within "
+              "+-%d LSB, steps completed: %s\n",
+              servo_settings(servo).c_str(), kChipErrorRange, steps.c_str());
   std::printf("chip_accept: run time %.0f s for %lld cycles of four blocks\n", seconds,
               static_cast<long long>(chip.cycle()));
 }
@@ -1041,6 +1168,7 @@ const std::vector<ChipTestCase>& chip_test_cases() {
       {"chip_reset_one", 400000, test_chip_reset_one},
       {"chip_shared_link_crc", 400000, test_chip_shared_link_crc},
       {"chip_accept", 900000, test_chip_accept},
+      {"chip_servo", 80000, test_chip_servo},
   };
   return cases;
 }

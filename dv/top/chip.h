@@ -91,6 +91,10 @@ class Chip {
   std::array<std::unique_ptr<Env>, kInstances> env;
   std::array<Instance, kInstances> inst;
   std::array<Bank, kInstances> bank;
+  // Offset error of every channel of each block, by its own lanes: the cells of a link arrive
+  // this much later than the loaded table of the block that owns the link says. Empty for none.
+  // A block that takes the link from a neighbour sees the same cells through its own table.
+  std::array<std::vector<int32_t>, kInstances> offset_error;
   ChipSettings settings;
   Rng rng;
   uint32_t orbit_len = 3564;

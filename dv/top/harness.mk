@@ -42,7 +42,7 @@ $(BUILD)/test/$(SIM)/top/model_selftest.result: $(TOP_SELFTEST_BIN)
 	  then verdict=passed; else verdict=failed; fi; \
 	echo "$$verdict $$(( $$(date +%s) - start ))" >$@
 
-.PHONY: accept top-harness depth
+.PHONY: accept top-harness depth servo-convergence
 
 top-harness: $(TOP_HARNESS_BIN)
 
@@ -53,6 +53,11 @@ accept: $(TOP_HARNESS_BIN)
 	  grep -E '^(measured latency|latency L|accept:|ERROR)'
 	@$(TOP_HARNESS_BIN) --test chip_accept --seed 20000 | tee $(TOP_BUILD)/chip_accept.log | \
 	  grep -E '^(chip_accept|ERROR)'
+
+# The calibration servo's convergence over 14 steps at ORBIT_LEN 520, outside CI
+servo-convergence: $(TOP_HARNESS_BIN)
+	@$(TOP_HARNESS_BIN) --test servo_convergence_long --seed 1 | \
+	  tee $(TOP_BUILD)/servo_convergence.log | grep -E '^(servo_convergence_long|ERROR)'
 
 # Traffic at the smallest OUT_LATENCY that elaboration accepts, the pipeline depth
 depth:
