@@ -424,7 +424,6 @@ void Env::set_reset(bool low) {
   word_ = -1;
   for (Bank& b : loaded) {
     b.reset_registers();
-    b.reset_servo_registers();
   }
   last_event_launch_ = prev_launch_ = -1000000;
 }

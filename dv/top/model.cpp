@@ -85,7 +85,6 @@ void Model::reset_state() {
   hold_until_ = 0;
   for (Bank& b : banks_) {
     b.reset_registers();
-    b.reset_servo_registers();
   }
   servo_reset();
   rx_ = {};
@@ -801,6 +800,8 @@ void Model::apb_first() {
   a.rdata = read_register(a.paddr);
   // The orbit field between the last accumulation orbit's end and the pass is not specified
   if (a.paddr == addr::kServoStatus && servo_phase_ == Servo::kPassOrbit) a.care = ~0xF00u;
+  // FROZEN follows STATUS.7, which the spy raises a few cycles into the capture's crossing 0
+  if (a.paddr == addr::kServoStatus && cycle_ < servo_frozen_at_ + 8) a.care &= ~0x4u;
   if (in_range(a.paddr, addr::kOffset, kOffsetEntries)) {
     const int source = servo_owns() ? servo_obank_ : active_bank_ ^ 1;
     a.unknown = offset_unknown_[source][(a.paddr - addr::kOffset) / 4];
@@ -1215,15 +1216,6 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
 
 // Calibration servo
 
-void Bank::reset_servo_registers() {
-  servo_orbits = 1;
-  servo_win = 64;
-  servo_emin = 0;
-  servo_step = 1;
-  servo_dead = 0;
-  servo_min = 1;
-}
-
 ServoMove servo_decide(uint32_t counts, int32_t offset, uint32_t step, uint32_t dead,
                        uint32_t min) {
   const int64_t low = counts & 0xFFF, high = counts >> 12 & 0xFFF;
@@ -1330,7 +1322,10 @@ void Model::servo_launch(uint32_t crossing, uint64_t seq, bool capture_starts) {
   if (crossing == 0) servo_boundary(seq);
 
   // The swap of this boundary has happened, so the captured crossings share one offset bank
-  if (capture_starts && servo_owned_) servo_frozen_ = true;
+  if (capture_starts && servo_owned_) {
+    servo_frozen_ = true;
+    servo_frozen_at_ = cycle_;
+  }
   if (servo_owned_)
     last_obank_ = servo_obank_;
   else

@@ -113,7 +113,6 @@ struct Bank {
   std::vector<uint32_t> thr_delayed = std::vector<uint32_t>(kThrEntries, 0);
   std::vector<uint32_t> thr_early = std::vector<uint32_t>(kThrEntries, 0);
   void reset_registers();
-  void reset_servo_registers();
 };
 
 // A cell after correction, kept for the double-precision check
@@ -497,6 +496,7 @@ class Model {
   static bool servo_access(uint32_t paddr);
 
   bool servo_en_ = false, servo_owned_ = false, servo_releasing_ = false, servo_frozen_ = false;
+  int64_t servo_frozen_at_ = -1000000;  // launch of the capture that froze the servo
   int servo_obank_ = 0;
   int last_obank_ = 0;
   Servo servo_phase_ = Servo::kIdle;

@@ -62,6 +62,9 @@ void Bank::reset_registers() {
   window = seed_thr = pu_en = t0 = e_min = frac_min = hist_shift = 0;
   vtx_time_en = vtx_t_offset = 0;
   oot_en = oot_thr = oot_frac = 0;
+  servo_emin = servo_dead = 0;
+  servo_orbits = servo_step = servo_min = 1;
+  servo_win = 64;
   t_max = 4096;
   z_edge.fill(0);
   et_edge.fill(0);
