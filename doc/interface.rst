@@ -1091,8 +1091,9 @@ which raises ``irq_o`` when ``IRQ_EN.6`` is set.
 
 OWNED falls in the launch cycle of a give-back, which for offset accesses still counts as
 owned (see Ownership). The phase is idle while the table is not owned. It becomes clearing at an acquisition and at
-a synchronization while owned with EN = 1, accumulating at the start of a step, pass at the
-launch of a pass's m = 5, and waiting at the launch of its m = 520, until the swap or the
+a synchronization while owned with EN = 1, accumulating at the start of a step (and it
+stays accumulating, with ORBIT at K − 1, from the pass orbit's crossing 0 until m = 5), pass at
+the launch of a pass's m = 5, and waiting at the launch of its m = 520, until the swap or the
 copy pass that follows. A release in the clearing or accumulating phase makes it waiting in
 the cycle after the write completes, until the copy pass starts, and the phase is waiting
 again after the copy pass until the give-back. A resync while owned makes it abandoned in the
