@@ -483,27 +483,33 @@ bind tsk_mon_servo_count tsk_cover_servo_count u_cover (
 );
 
 // Servo decisions of one slice
-module tsk_cover_servo_pass
-  import tsk_servo_pkg::*;
-(
-    input logic         clk_i,
-    input logic         rst_ni,
-    input servo_flags_t flags_i,
-    input logic         dead_band_i
+// The flags come as single bits, so the builds of the other units need not compile the
+// servo's package
+module tsk_cover_servo_pass (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic up_i,
+    input logic down_i,
+    input logic low_i,
+    input logic clamped_i,
+    input logic dead_band_i
 );
 
-  `TSK_COVER_POINT(c_servo_up, flags_i.up)
-  `TSK_COVER_POINT(c_servo_down, flags_i.down)
+  `TSK_COVER_POINT(c_servo_up, up_i)
+  `TSK_COVER_POINT(c_servo_down, down_i)
   `TSK_COVER_POINT(c_servo_dead_band, dead_band_i)
-  `TSK_COVER_POINT(c_servo_below_min, flags_i.low)
-  `TSK_COVER_POINT(c_servo_clamp, flags_i.clamped)
+  `TSK_COVER_POINT(c_servo_below_min, low_i)
+  `TSK_COVER_POINT(c_servo_clamp, clamped_i)
 
 endmodule
 
 bind tsk_servo_pass tsk_cover_servo_pass u_cover (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flags_i    (flags_o),
+    .up_i       (flags_o.up),
+    .down_i     (flags_o.down),
+    .low_i      (flags_o.low),
+    .clamped_i  (flags_o.clamped),
     .dead_band_i(stage_q[5] && dead_s_q && !copy_q)
 );
 
