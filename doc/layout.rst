@@ -1,7 +1,7 @@
 Torsk-L1T layout
 ================
 
-The whole design is about 1.8 million cells after synthesis, far more than one run of the
+The whole design is about 1.9 million cells after synthesis, far more than one run of the
 layout flow takes, so we lay it out in pieces. Each piece is a layout top, a row of
 ``syn/layout_tops.txt`` that names a module, its file list and its parameters. A unit of at
 most 40,000 cells is a layout top of its own. A larger unit is laid out through its
@@ -76,16 +76,16 @@ top has thousands of ports on a small die. ``acc_lane`` has 4,136 pins, and
 and 3,980.
 
 ``tsk_jettime_edge`` registers the 8,928 bits of the moment rows on their way to the strips,
-so in release 1.3 it has 20,249 port bits on 19,183 cells. At 40 % its die edge holds only
-7,652 pins on M4 and M5. On a die large enough for all of them on those two layers (4 %),
-the clock tree reached 370 ps and hold repair stopped at its buffer cap with -295.6 ps of
-hold. This top therefore gets 12 % and pins on M6 and M7 as well, which keeps the die
-smaller.
+so it has 20,249 port bits on 19,183 cells. At 40 % its die edge holds only 7,652 pins on
+M4 and M5. On a die large enough for all of them on those two layers (4 %), the clock tree
+reached 370 ps and hold repair stopped at its buffer cap with -295.6 ps of hold. This top
+therefore gets 12 % and pins on M6 and M7 as well, which keeps the die smaller.
 
 The histogram unit ``tsk_mon_hist`` is placed at a density of 0.50. At 0.60 its layout of
 release 1.3 stopped in global routing, which found about 2 % of the die short of tracks, with
 a demand of up to 140 % of what detailed routing can fill. With its cells spread further it
-routes with no violation (see Results).
+routes with no violation (see Results). Since release 1.4 its row builds 15 of the 18 slices
+(see Layout of the monitor), at the same density.
 
 The constraints hold for the top and for every layout top, whose ports are named alike.
 
@@ -144,10 +144,9 @@ A row built at full size can carry a cell limit of its own, as a ``cell_limit:N`
 after its file list. The word reaches neither synthesis nor the equivalence check, and a row
 that has both the word and parameters fails. Two rows have one, each with its reason above
 it, since no parameter makes these modules smaller. The jet-timing calculation, whose divider
-stages register their segment sums and carries, has 42,995 cells in release 1.3 and a limit
-of 45,000. The jet-timing lane holds such a calculation and carries ``E_prev`` with every
-rank, so it has 91,017 cells and a limit of 95,000. Every other top keeps the limit of
-40,000.
+stages register their segment sums and carries, has 42,995 cells and a limit of 45,000. The
+jet-timing lane holds such a calculation and carries ``E_prev`` with every rank, so it has
+91,017 cells and a limit of 95,000. Every other top keeps the limit of 40,000.
 
 .. list-table::
    :header-rows: 1
@@ -218,6 +217,10 @@ rank, so it has 91,017 cells and a limit of 95,000. Every other top keeps the li
    * - ``mon_slice``, ``mon_hist``, ``mon_spy``, ``mon_small``
      - see Layout of the monitor
      - every module of the monitor
+   * - ``servo``
+     - ``tsk_servo``
+     - the whole calibration servo, with its controller, the 18 pass engines and the step
+       counts
 
 Outside every layout
 --------------------
@@ -232,7 +235,8 @@ sums at ``Cols=2``.
 What the reduced-size builds leave out is the full width of the unit-level logic: the
 read-out of accumulator lanes 1 to 35, the health of receiver lanes 4 to 35, weighting slices
 4 to 17 with the 18-way table fan-out, jet-finder columns 8 to 23, jet-timing strip columns 1 to
-15 and eta columns 2 to 15, and the monitor's lanes past the second.
+15 and eta columns 2 to 15, the monitor's lanes past the second, and the histogram read-out
+of the sixth block row (slices 15 to 17).
 
 Whole-design synthesis
 ----------------------
@@ -246,19 +250,27 @@ only just meets the clock fails again after an unrelated change. With 100 ps in 
 move leaves the design met, and the layouts, whose clock trees and wires the synthesis only
 estimates, start from stages with room.
 
-On the final RTL of release 1.3, ``make synth`` meets 2.27 ns with a worst setup slack of
-+119.1 ps and TNS 0, on 1,836,547 cells and an area of 699,067 µm². No endpoint has less
+On the final RTL of release 1.4, ``make synth`` meets 2.27 ns with a worst setup slack of
++103.4 ps and TNS 0, on 1,861,431 cells and an area of 719,872 µm². No endpoint has less
 than 100 ps of slack, and no net on a path within 100 ps of failing drives more than 32
-loads (``fanout.rpt``). Release 1.3 met the margin in its first whole-design run. The
-synthesis's own estimate of the layout (wires, clock tree and port buffers) misses by 46 ps,
-on an exchange out-stream port (``xchg_data_o[89]``) that the layout of ``xchg`` meets.
+loads (``fanout.rpt``). The synthesis's own estimate of the layout (wires, clock tree and
+port buffers) misses by 36 ps, on an exchange out-stream port (``xchg_data_o[754]``) that
+the layout of ``xchg`` meets.
 
-The four worst endpoints are bits of the delayed HT in the classifier's running summary over
-the six beat pairs (``run_q``) and in the summary it hands on (``summary_q``). Their paths
-start at the beat-pair register. Its decode, which clears the running sum at the first pair,
-drives 36 loads, and the paths then run through the carry chain of the HT add. These paths
-have 119 ps of slack or more, so ``fanout.rpt`` does not count the net. The ten worst
-endpoints (``endpoints.rpt``):
+Release 1.3 met the margin in its first whole-design run, and release 1.4 took three. The
+first gave +44.0 ps, with three endpoints below +100 ps, all of them APB read-data bits
+(``u_ctrl.u_apb.prdata_q[29]`` to ``[31]``). Their paths started at the timer's orbit length
+and ran through its end-of-orbit compare into the servo's view of the launch, which the APB
+reads, with a net of 54 loads on the way. The timer now registers that compare a cycle ahead
+(``wrap_q``), and the next run gave +222.8 ps. The final run gave +103.4 ps, on a path that
+the servo does not touch and that was not among the ten worst endpoints of the run before.
+That is the spread between runs described above.
+
+The two worst endpoints are bits of the sorter's final merge (``b_wins_q``). Their paths
+start at the flag of the last merge pair (``final_last_q``), which selects the merge's first
+operand and reaches nets of 43, 186 and 63 loads on the way. These paths have 103 ps of slack
+or more, so ``fanout.rpt`` does not count those nets. The final merge also held the worst
+endpoint of release 1.2.1. The ten worst endpoints (``endpoints.rpt``):
 
 .. list-table::
    :header-rows: 1
@@ -266,36 +278,79 @@ endpoints (``endpoints.rpt``):
    * - endpoint
      - start
      - slack (ps)
-   * - ``u_classify.run_q[20]``
-     - ``u_classify.fjet_pair_q[0]``
-     - 119.1
-   * - ``u_classify.summary_q[20]``
-     - ``u_classify.fjet_pair_q[0]``
-     - 139.8
-   * - ``u_classify.run_q[19]``
-     - ``u_classify.fjet_pair_q[0]``
-     - 150.6
-   * - ``u_classify.summary_q[19]``
-     - ``u_classify.fjet_pair_q[0]``
-     - 190.7
-   * - ``u_jettime.u_eta.done_q[4664]``
-     - ``u_jettime.u_strip.window_ctl_q[346]``
-     - 209.4
-   * - ``u_jettime.u_eta.done_q[4663]``
-     - ``u_jettime.u_strip.window_ctl_q[346]``
-     - 209.9
-   * - ``u_jettime.u_eta.done_q[4665]``
-     - ``u_jettime.u_strip.window_ctl_q[346]``
-     - 209.9
-   * - ``u_classify.run_q[17]``
-     - ``u_classify.fjet_pair_q[0]``
-     - 211.9
-   * - ``u_rx.g_lane[35].u_lane.flags_q[6]``
-     - ``u_xchg.lane_src_q[1127]``
-     - 212.2
-   * - ``u_rx.g_lane[35].u_lane.flags_q[17]``
-     - ``u_xchg.lane_src_q[1127]``
-     - 212.2
+   * - ``u_sort.u_final_merge.b_wins_q[11]``
+     - ``u_sort.final_last_q``
+     - 103.4
+   * - ``u_sort.u_final_merge.b_wins_q[10]``
+     - ``u_sort.final_last_q``
+     - 125.0
+   * - ``u_jetfind.u_pileup.g_row[0].product_high_q[21]``
+     - ``u_jetfind.u_pileup.g_row[0].reciprocal_q[13]``
+     - 132.4
+   * - ``u_jetfind.u_pileup.g_row[0].product_high_q[22]``
+     - ``u_jetfind.u_pileup.g_row[0].reciprocal_q[13]``
+     - 137.3
+   * - ``u_rx.g_lane[34].u_lane.flags_q[28]``
+     - ``u_xchg.delay_launch_q[1]``
+     - 141.5
+   * - ``u_rx.g_lane[34].u_lane.flags_q[6]``
+     - ``u_xchg.delay_launch_q[1]``
+     - 141.6
+   * - ``u_rx.g_lane[34].u_lane.flags_q[17]``
+     - ``u_xchg.delay_launch_q[1]``
+     - 141.6
+   * - ``u_jettime.g_lane[1].u_lane.g_bank[5].u_bank.g_flops.rdata_q[87]``
+     - ``u_jettime.g_lane[1].u_lane.count_q[0]``
+     - 161.2
+   * - ``u_jettime.g_lane[1].u_lane.g_bank[5].u_bank.g_flops.rdata_q[88]``
+     - ``u_jettime.g_lane[1].u_lane.count_q[0]``
+     - 161.2
+   * - ``u_jettime.g_lane[1].u_lane.g_bank[5].u_bank.g_flops.rdata_q[101]``
+     - ``u_jettime.g_lane[1].u_lane.count_q[0]``
+     - 161.2
+
+The cells of each unit in the same run are given below. A gate is counted under the first
+unit, in name order, whose registers it feeds, and a gate that feeds no register under the
+top level. These counts are not those of the layout tops, whose synthesis sees a unit alone
+(``u_servo`` has 14,301 cells here, and the layout top ``servo`` 14,836).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+   * - accumulator (``u_acc``)
+     - 654,057
+   * - jet timing (``u_jettime``)
+     - 644,606
+   * - receiver (``u_rx``)
+     - 164,614
+   * - jet finder (``u_jetfind``)
+     - 143,467
+   * - monitor (``u_monitor``)
+     - 93,896
+   * - weighting (``u_weight``)
+     - 49,370
+   * - sorter (``u_sort``)
+     - 38,679
+   * - calibration servo (``u_servo``)
+     - 14,301
+   * - output (``u_out``)
+     - 13,569
+   * - time correction (``u_tcorr``)
+     - 12,682
+   * - halo exchange (``u_xchg``)
+     - 11,735
+   * - classifier (``u_classify``)
+     - 8,209
+   * - control (``u_ctrl``)
+     - 6,766
+   * - top level (``tsk_top``)
+     - 5,477
+   * - reset synchronizer (``u_rst_sync``)
+     - 3
+   * - total
+     - 1,861,431
 
 The margin was first met in release 1.2.1. It took these changes to that release's RTL, each
 one register where a cycle held too much or a copy of a register that drove too many loads:
@@ -333,28 +388,42 @@ the sorter's final merge.
 Results
 -------
 
-The table has one row for each of the 31 tops of ``syn/layout_tops.txt``, every one laid out
-from the final RTL of release 1.3 with ``make -j3 pnr PNR_CORES=2``. In that run 29 tops
-passed. The other two passed in a second run of their own with ``LAYOUT_TOPS``:
+The table has one row for each of the 32 tops of ``syn/layout_tops.txt``. The eleven tops
+whose RTL changed in release 1.4 were laid out again from its final RTL with ``make pnr
+LAYOUT_TOPS=...`` and ``PNR_CORES=3``, in several build folders, the four tops of the jet
+finder in a run of their own. The eleven are these:
 
-* ``jettime_lane`` stopped at synthesis with 91,017 cells, over the limit of 90,000 that its
-  row gave then. Under the limit of 95,000 that it has now (see Layout tops) it passed with
-  ``PNR_CORES=3``.
-* ``mon_hist`` stopped in global routing after 761 s, at the placement density of 0.60 (see
-  How a top is built), so the flow never reached detailed routing. At 0.50 it passed, in a
-  run with ``PNR_CORES=4``.
+* ``jetfind_strip``, ``jetfind_seed``, ``jetfind_plane`` and ``jetfind_small``, whose four
+  window-sum adder trees are now one shared module, ``tsk_jetfind_pair_sum``. Their synthesis
+  gives the netlists of release 1.3 apart from the register names, and the layouts of
+  ``jetfind_strip`` and ``jetfind_plane`` came out with the same figures as before.
+* ``ctrl``, with the servo's registers and stamps
+* ``rx_small``, which carries the servo bits with each crossing's cells
+* ``tcorr``, which takes those bits and gives the servo a port on every offset table
+* ``mon_slice``, ``mon_hist`` and ``mon_small``, whose slices now hold the servo's counts
+* ``servo``, the new calibration servo ``tsk_servo``, laid out whole from
+  ``rtl/servo/servo.f``
 
-``mon_hist`` was then laid out once more from the same RTL and settings, with
-``PNR_CORES=2``, so that its routed netlist could be checked (see Equivalence of the routed
-netlists). The rerun passed with the same figures as the run before it, apart from the time,
-and its row here is from the rerun.
+Every one of them passed, and its routed netlist was proved (see Equivalence of the routed
+netlists). ``mon_hist`` first stopped at synthesis, because at full size it now has 42,680
+cells, over the limit of 40,000. Its row now builds 15 slices, and in that form it passed at
+its first attempt (see Layout of the monitor).
+
+The other 21 tops were not laid out again. Their RTL did not change in this release, so their
+rows keep the figures of release 1.3. The receiver's package gained a field in release 1.4,
+but only ``tsk_rx`` uses it, so ``rx_lane`` and ``rx_vtx`` are among these tops. Their
+figures come from the run of release 1.3 with ``make -j3 pnr PNR_CORES=2``. In that run
+``jettime_lane`` stopped at synthesis with 91,017 cells, over the limit of 90,000 that its
+row gave then, and it passed under its present limit of 95,000 (see Layout tops) in a second
+run of its own with ``PNR_CORES=3``.
 
 Cells after layout include the buffers, clock tree and hold buffers that the flow adds, and
 leave out fillers, decaps and taps. The area counts the RAM macros, and the utilization is
 that area over the core area. Area, die edge, utilization and slacks are given as the
 layout's result file has them. Slacks are the worst of each corner, in ps, and a positive
-number is met. The time is that of the whole top, synthesis included, for ``jettime_lane``
-that of its second run and for ``mon_hist`` that of the rerun.
+number is met. The time is that of the whole top, synthesis included, and for
+``jettime_lane`` that of its second run. The tops of release 1.4 ran on three cores and most
+of those of release 1.3 on two, so their times do not compare.
 
 .. list-table::
    :header-rows: 1
@@ -386,17 +455,17 @@ that of its second run and for ``mon_hist`` that of the rerun.
      - 112
      - passed
    * - ``ctrl``
-     - 6,239
-     - 9,571
-     - 1,259.1
-     - 50.4 %
-     - 54.14
-     - 54.1
-     - 40.1
-     - 144.6
-     - 17.0
+     - 6,831
+     - 10,516
+     - 1,381.7
+     - 50.7 %
+     - 56.35
+     - 46.6
+     - 58.6
+     - 139.5
+     - 18.0
      - 0
-     - 96
+     - 70
      - passed
    * - ``xchg``
      - 15,143
@@ -438,17 +507,17 @@ that of its second run and for ``mon_hist`` that of the rerun.
      - 350
      - passed
    * - ``tcorr``
-     - 14,329
-     - 50,396
-     - 106,890.6
-     - 41.3 %
-     - 513.09
-     - 125.6
-     - 73.3
-     - 724.1
-     - 9.9
+     - 15,811
+     - 57,639
+     - 107,841.0
+     - 41.5 %
+     - 513.83
+     - 253.3
+     - 59.0
+     - 603.8
+     - 2.2
      - 0
-     - 348
+     - 484
      - passed
    * - ``rx_lane``
      - 4,629
@@ -503,17 +572,17 @@ that of its second run and for ``mon_hist`` that of the rerun.
      - 234
      - passed
    * - ``rx_small``
-     - 21,460
-     - 33,621
-     - 4,242.2
-     - 52.4 %
-     - 94.23
-     - 276.7
-     - 33.9
-     - 794.9
-     - 16.8
+     - 21,374
+     - 33,682
+     - 4,262.7
+     - 52.5 %
+     - 94.32
+     - 274.1
+     - 41.9
+     - 793.4
+     - 16.5
      - 0
-     - 229
+     - 112
      - passed
    * - ``weight_slice``
      - 2,918
@@ -565,20 +634,20 @@ that of its second run and for ``mon_hist`` that of the rerun.
      - 729.6
      - 15.4
      - 0
-     - 334
+     - 231
      - passed
    * - ``jetfind_seed``
      - 23,685
-     - 36,006
-     - 4,467.5
-     - 51.7 %
+     - 36,411
+     - 4,493.1
+     - 52.0 %
      - 97.08
-     - 234.9
-     - 45.8
-     - 771.1
-     - 10.0
+     - 203.9
+     - 40.4
+     - 750.3
+     - 10.3
      - 0
-     - 333
+     - 268
      - passed
    * - ``jetfind_pileup``
      - 17,325
@@ -630,20 +699,20 @@ that of its second run and for ``mon_hist`` that of the rerun.
      - 791.9
      - 13.4
      - 0
-     - 203
+     - 183
      - passed
    * - ``jetfind_small``
      - 39,824
-     - 56,241
-     - 7,662.5
-     - 49.5 %
+     - 56,862
+     - 7,703.3
+     - 49.8 %
      - 128.60
-     - 578.3
-     - 72.8
-     - 941.7
-     - 13.1
+     - 509.6
+     - 60.5
+     - 903.5
+     - 12.3
      - 0
-     - 295
+     - 239
      - passed
    * - ``jettime_strip``
      - 30,082
@@ -724,30 +793,30 @@ that of its second run and for ``mon_hist`` that of the rerun.
      - 578
      - passed
    * - ``mon_slice``
-     - 1,979
-     - 4,127
-     - 3,248.0
-     - 41.9 %
-     - 92.22
-     - 67.7
-     - 49.4
-     - 150.5
-     - 19.1
+     - 2,515
+     - 6,097
+     - 4,383.6
+     - 42.6 %
+     - 105.66
+     - 70.6
+     - 53.0
+     - 152.8
+     - 13.7
      - 0
-     - 154
+     - 98
      - passed
    * - ``mon_hist``
-     - 33,930
-     - 73,042
-     - 58,297.4
-     - 41.9 %
-     - 377.34
-     - 338.4
-     - 51.4
-     - 823.2
-     - 14.5
+     - 36,244
+     - 94,200
+     - 65,764.2
+     - 42.7 %
+     - 396.66
+     - 150.3
+     - 19.6
+     - 733.7
+     - 16.2
      - 0
-     - 746
+     - 437
      - passed
    * - ``mon_spy``
      - 6,377
@@ -763,17 +832,30 @@ that of its second run and for ``mon_hist`` that of the rerun.
      - 259
      - passed
    * - ``mon_small``
-     - 9,663
-     - 18,375
-     - 19,653.2
-     - 41.7 %
-     - 221.40
-     - 362.8
-     - 60.6
-     - 776.8
+     - 10,280
+     - 20,323
+     - 20,787.5
+     - 41.8 %
+     - 227.28
+     - 386.2
+     - 53.5
+     - 789.4
+     - 15.4
+     - 0
+     - 167
+     - passed
+   * - ``servo``
+     - 14,836
+     - 22,068
+     - 2,836.2
+     - 51.3 %
+     - 78.62
+     - 12.8
+     - 36.0
+     - 121.1
      - 16.2
      - 0
-     - 205
+     - 101
      - passed
 
 Every die is square. Every top meets every check, every net is routed, and the flow wrote
@@ -781,10 +863,25 @@ the merged GDS of each. The top nearest its cell limit is ``jetfind_small``, 176
 40,000, followed by ``jettime_calc``, 2,005 under its own 45,000, and ``sort``, 2,058 under
 40,000. Neither the flow's KLayout DRC nor LVS was run, and the top level is not laid out.
 
+``tcorr`` has 15,811 cells after synthesis and 57,639 after layout, up from 14,329 and
+50,396 in release 1.3. Its hold slack at BC is +2.2 ps, on a path into a pin of a walk-table
+RAM macro. That is under the 20 ps margin that hold repair works to, but it is not negative,
+and the top passes.
+
+``servo`` passes, but its synthesis alone misses the clock, which is a known limit of laying
+it out on its own. Eight paths from its input ports fail by up to 73.5 ps, from ``count_i``
+and ``stamp_i`` through the first stage of the pass engines (the worst from ``count_i[60]``
+to ``g_pass[2].u_pass.diff_q[11]``). The constraints give every input of a layout top its
+1,000 ps of input delay, whereas in the design these ports are fed from registers. In the
+whole-design synthesis the same paths run from register to register and meet the clock. The
+layout meets them too, and its worst setup path at WC (+12.8 ps) runs from port to port,
+from ``stamp_sync_i`` to ``view_o``. ``make pnr`` judges a top after routing, so the
+negative slack shows only in the report of the top's own synthesis.
+
 Layout of the monitor
 ---------------------
 
-The monitor has 83,860 cells in the whole-design synthesis of release 1.3 (``u_monitor`` in
+The monitor has 93,896 cells in the whole-design synthesis of release 1.4 (``u_monitor`` in
 ``make synth``), more than twice the limit of a layout top. It is laid out through four rows
 of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monitor/``.
 
@@ -798,11 +895,12 @@ of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monitor/``
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
      -
-     - one histogram slice, with 12 register-file macros
+     - one histogram slice with the servo's counts, with 16 register-file macros
    * - ``mon_hist``
      - ``tsk_mon_hist``
-     -
-     - all 18 slices, the bank roles and the clear passes, with 216 register-file macros
+     - ``BuiltSlices=15``
+     - the bank roles, the clear passes and the read-out, with the 15 slices of block rows
+       0 to 4 and their 240 register-file macros
    * - ``mon_spy``
      - ``tsk_mon_spy_layout``
      - ``BuiltLanes=2``
@@ -812,11 +910,20 @@ of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monitor/``
      - ``tsk_monitor_layout``
      - ``BuiltLanes=2 SpyDepth=16``
      - the monitor's flag and error counters, snapshots and LUT decode for two lanes, one
-       histogram slice and the spy at half depth (51 macros)
+       histogram slice and the spy at half depth (55 macros)
 
 ``tsk_monitor`` takes a parameter ``BuiltLanes``, 36 by default. Below that, the error
 counters of the lanes above it stay at zero and only the histogram slices of the built lanes
 exist (``BuiltSlices`` of ``tsk_mon_hist``). Everything else is built at full size.
+
+Until release 1.3 ``mon_hist`` was laid out whole. In release 1.4 every slice gained the
+servo's count RAM, 256 words of 24 bits in four 64 x 64 register files. That took the
+histogram unit from 216 to 288 macros, and its synthesis at full size from 33,930 to 42,680
+cells, past the limit of 40,000. Its row therefore builds the slices of the first five block
+rows (``BuiltSlices=15``, 240 macros), 36,244 cells, and is placed at the density of 0.50
+that it already had. It passed at its first attempt. The three slices left out are copies of
+the module that ``mon_slice`` lays out alone, so what no layout holds is the read-out of the
+sixth block row (see Outside every layout).
 
 The spy hands the lane words, the vertex and its playback choice to the receiver in the same
 cycle. Laid out alone under the unit constraints, such an input-to-output path gets 230 ps.
@@ -852,8 +959,8 @@ laid out through ``tsk_tcorr_layout``, which registers every input, and meets ev
 one bit to its crossing contexts. Its tree came out at 311 to 313 ps at WC, and hold repair
 stopped at its cap of 60 % with 7,245 endpoints still short. The same had happened when its
 term enables were split in release 1.1.1. Its hold repair may now add buffers up to 100 % of
-the design, the most the repair takes, and the top passes. In release 1.3 it has 66,345 cells
-after layout from 19,183 after synthesis. Its 9,000 registered inputs each need a chain of
+the design, the most the repair takes, and the top passes. It has 66,345 cells after layout
+from 19,183 after synthesis. Its 9,000 registered inputs each need a chain of
 hold buffers, which the port clock 150 ps late does not cover at that tree depth.
 
 ``out`` first failed with 456 router violations (449 on M4, 18 shorts) along the pin
@@ -942,16 +1049,20 @@ top works in ``build/signoff/equiv/<name>/``, and its result line gives the verd
 layout's verdict, the cells of synthesis and of the routed netlist, the physical-only cells
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
-The table gives the layouts of the Results section, checked with ``make equiv`` on the final
-RTL of release 1.3, three tops at a time on one thread each. The 30 tops other than
-``mon_hist`` were proved. The check of ``mon_hist`` was still running when the machine was
-shut down, and the build folder of that run was lost with the result lines of the 30 proofs.
-Their verdicts are known, but not their check times or how many physical-only cells
-were dropped, so the table gives no time for them. A proof only runs when the check's own
-synthesis equals the flow's netlist byte for byte, so the cells of synthesis and after
-layout are those of the Results table. ``mon_hist`` was checked on its own after its rerun
-(see Results), in the folder of that layout, and its row is from that rerun. Its synthesis
-took 24 s and the proof 53 s, and no physical-only cell was dropped.
+The table gives the layouts of the Results section. The eleven tops laid out again in
+release 1.4 were checked on its final RTL with ``make equiv LAYOUT_TOPS=...``, each in the
+build folder of its layout. Every one was proved with no physical-only cell dropped. The
+result of these rows gives the time of the proof, and the check's own synthesis took 2 to
+25 s per top.
+
+The other 21 rows are the checks of release 1.3, whose layouts those tops keep, and they
+were not run again. They ran on the final RTL of release 1.3, three tops at a time on one
+thread each, and every one was proved. The machine was shut down while the check of that
+release's ``mon_hist`` was still running, and the build folder of the run was lost with the
+result lines of its proofs. Their verdicts are known, but not their check times or how many
+physical-only cells were dropped, so the table gives no time for them. A proof only runs
+when the check's own synthesis equals the flow's netlist byte for byte, so the cells of
+synthesis and after layout are those of the Results table.
 
 .. list-table::
    :header-rows: 1
@@ -968,9 +1079,9 @@ took 24 s and the proof 53 s, and no physical-only cell was dropped.
      - proved
    * - ``ctrl``
      - ``tsk_ctrl``
-     - 6,239
-     - 9,571
-     - proved
+     - 6,831
+     - 10,516
+     - proved, 11 s
    * - ``xchg``
      - ``tsk_xchg``
      - 15,143
@@ -988,9 +1099,9 @@ took 24 s and the proof 53 s, and no physical-only cell was dropped.
      - proved
    * - ``tcorr``
      - ``tsk_tcorr_layout``
-     - 14,329
-     - 50,396
-     - proved
+     - 15,811
+     - 57,639
+     - proved, 10 s
    * - ``rx_lane``
      - ``tsk_rx_lane``
      - 4,629
@@ -1013,9 +1124,9 @@ took 24 s and the proof 53 s, and no physical-only cell was dropped.
      - proved
    * - ``rx_small``
      - ``tsk_rx_layout``, ``BuiltLanes=4``
-     - 21,460
-     - 33,621
-     - proved
+     - 21,374
+     - 33,682
+     - proved, 15 s
    * - ``weight_slice``
      - ``tsk_weight_slice``
      - 2,918
@@ -1035,12 +1146,12 @@ took 24 s and the proof 53 s, and no physical-only cell was dropped.
      - ``tsk_jetfind_strip``
      - 26,771
      - 39,468
-     - proved
+     - proved, 59 s
    * - ``jetfind_seed``
      - ``tsk_jetfind_seed``
      - 23,685
-     - 36,006
-     - proved
+     - 36,411
+     - proved, 29 s
    * - ``jetfind_pileup``
      - ``tsk_jetfind_pileup``
      - 17,325
@@ -1060,12 +1171,12 @@ took 24 s and the proof 53 s, and no physical-only cell was dropped.
      - ``tsk_jetfind_plane``
      - 29,392
      - 39,132
-     - proved
+     - proved, 69 s
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=8``
      - 39,824
-     - 56,241
-     - proved
+     - 56,862
+     - proved, 90 s
    * - ``jettime_strip``
      - ``tsk_jettime_strip``, ``Cols=1``
      - 30,082
@@ -1098,14 +1209,14 @@ took 24 s and the proof 53 s, and no physical-only cell was dropped.
      - proved
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
-     - 1,979
-     - 4,127
-     - proved
+     - 2,515
+     - 6,097
+     - proved, 5 s
    * - ``mon_hist``
-     - ``tsk_mon_hist``
-     - 33,930
-     - 73,042
-     - proved, 53 s
+     - ``tsk_mon_hist``, ``BuiltSlices=15``
+     - 36,244
+     - 94,200
+     - proved, 21 s
    * - ``mon_spy``
      - ``tsk_mon_spy_layout``, ``BuiltLanes=2``
      - 6,377
@@ -1113,9 +1224,14 @@ took 24 s and the proof 53 s, and no physical-only cell was dropped.
      - proved
    * - ``mon_small``
      - ``tsk_monitor_layout``, ``BuiltLanes=2``, ``SpyDepth=16``
-     - 9,663
-     - 18,375
-     - proved
+     - 10,280
+     - 20,323
+     - proved, 13 s
+   * - ``servo``
+     - ``tsk_servo``
+     - 14,836
+     - 22,068
+     - proved, 11 s
 
 Every proof above holds on the routed netlist as a whole, macros at their pins. The
 receiver's tops and the jet-timing lane first ended without an answer, each for an x that the

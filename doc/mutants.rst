@@ -164,6 +164,20 @@ the list. Because the vertex time's paths overlap these, a line that a feature w
 release added is left out of the earlier feature's lines, so every line belongs to one
 feature only.
 
+The calibration servo is the third feature, drawn with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --feature servo --count 6
+
+Its release is 1.3, whose RTL is that of ``0163d77`` (with the jet finder's shared pair-sum
+module, which is not part of the feature). The paths are the new servo unit, the monitor, time
+correction, the control unit and the receiver's top. The servo is also named in ``OWN_DRAW``,
+because its unit came with the feature, so the main draw never takes its lines. Its mutable
+lines lie in the servo's controller and pass engines, the count RAM of the monitor, the offset
+port of time correction, the control unit's registers, timer and APB checks, and the
+receiver's fields.
+
 Equivalent mutants and waivers
 ------------------------------
 
@@ -221,15 +235,18 @@ Results
 -------
 
 Every row below is from one run of ``make mutants`` (``dv/mutants/run.sh`` on the units of
-``dv/mutants/units.txt``) on the final RTL of release 1.3, with all unit tests involved
-passing on the unchanged RTL. It took 302 s on an 8-core machine. Lines are given as drawn,
-and most have moved since. Rows 3, 13, 16 and 26 of the first draw left the table
-because their lines were rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are
-the halo exchange's own draw, of which row 39 left with its line, rows 42 to 47 are the vertex
-time's draw and rows 48 to 53 the out-of-time veto's. The classifier joined
-``dv/mutants/units.txt`` with its first rows. Release 1.1 had 36 rows, with 34 killed and 2
-waived, and release 1.2 had 42, with 38 killed, 2 proved equivalent and 2 waived. Of the 48
-rows now 43 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 and 28).
+``dv/mutants/units.txt``) on the final RTL of release 1.4, with all unit tests involved
+passing on the unchanged RTL, in the run of ``.ci/run`` on a clean clone. It took 176 s on an
+8-core machine that was running other jobs too. Lines are given as drawn, and most have moved
+since. Rows 3, 13, 16 and 26 of the first draw left the table because their lines were
+rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are the halo exchange's own
+draw, of which row 39 left with its line, rows 42 to 47 are the vertex time's draw and rows 48
+to 53 the out-of-time veto's. Rows 51 and 52 of the veto left with their lines when the jet
+finder's window sums moved into one shared module, and a further draw for the veto added rows
+54 and 55. Rows 56 to 62 are the calibration servo's draw, of which row 60 left with its line.
+The classifier joined ``dv/mutants/units.txt`` with its first rows, and the servo with its
+own. Release 1.3 had 48 rows, with 43 killed, 3 proved equivalent and 2 waived. Of the 54 rows
+now 49 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 and 28).
 
 .. list-table::
    :header-rows: 1
@@ -557,26 +574,68 @@ rows now 43 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived
      - ``s1_oot_on_q <= cfg_i[tjet_ctx_i.bank].oot_en && tjet_ctx_i.prev_used;``
      - ``s1_oot_on_q <= cfg_i[tjet_ctx_i.bank].oot_en || tjet_ctx_i.prev_used;``
      - killed
-   * - 51
-     - datapath
-     - unit/jetfind
-     - ``jetfind/tsk_jetfind_plane.sv:112``
-     - ``part_sum_q[1] <= EtaPartW'(pair_sum[2]) + EtaPartW'(pair_sum[3]);``
-     - ``part_sum_q[1] <= EtaPartW'(pair_sum[2]) - EtaPartW'(pair_sum[3]);``
-     - killed
-   * - 52
-     - datapath
-     - unit/jetfind
-     - ``jetfind/tsk_jetfind_plane.sv:117``
-     - ``sum_q <= JetEtW'(part_sum_q[0]) + JetEtW'(part_sum_q[1]) + JetEtW'(part_sum_q[2]);``
-     - ``sum_q <= JetEtW'(part_sum_q[0]) - JetEtW'(part_sum_q[1]) + JetEtW'(part_sum_q[2]);``
-     - killed
    * - 53
      - datapath
      - unit/classify
      - ``classify/tsk_classify.sv:278``
      - ``s3_fjet[j].delayed = s3_late[j] && !s3_oot_cut_q[j];``
      - ``s3_fjet[j].delayed = s3_late[j] || !s3_oot_cut_q[j];``
+     - killed
+   * - 54
+     - datapath
+     - unit/classify
+     - ``classify/tsk_classify.sv:341``
+     - ``s3_fjet[j].vetoed = s3_late[j] && s3_oot_cut_q[j];``
+     - ``s3_fjet[j].vetoed = s3_late[j] || s3_oot_cut_q[j];``
+     - killed
+   * - 55
+     - datapath
+     - unit/rx
+     - ``rx/tsk_rx.sv:436``
+     - ``prev_used: 1'b0``
+     - ``prev_used: 1'b1``
+     - killed
+   * - 56
+     - control
+     - unit/servo
+     - ``servo/tsk_servo_ctrl.sv:228``
+     - ``free_sub_d   = FreeSubW'(1);``
+     - ``free_sub_d   = FreeSubW'(2);``
+     - killed
+   * - 57
+     - control
+     - unit/tcorr
+     - ``tcorr/tsk_tcorr_slice.sv:85``
+     - ``if (servo_req_i.en) offset_addr = {servo_req_i.bank, servo_req_i.channel};``
+     - ``if (!(servo_req_i.en)) offset_addr = {servo_req_i.bank, servo_req_i.channel};``
+     - killed
+   * - 58
+     - control
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_timer.sv:269``
+     - ``assign servo_drained_o = flight_q == '0;``
+     - ``assign servo_drained_o = flight_q == '1;``
+     - killed
+   * - 59
+     - datapath
+     - unit/servo
+     - ``servo/tsk_servo_ctrl.sv:239``
+     - ``ctrl_d.owned = 1'b0;``
+     - ``ctrl_d.owned = 1'b1;``
+     - killed
+   * - 61
+     - datapath
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_timer.sv:264``
+     - ``assign servo_stamp_o = launch_now || sync_launch;``
+     - ``assign servo_stamp_o = launch_now;``
+     - killed
+   * - 62
+     - datapath
+     - unit/servo
+     - ``servo/tsk_servo_ctrl.sv:335``
+     - ``assign view_o.locked = ctrl_q.owned || ctrl_s.owned;``
+     - ``assign view_o.locked = ctrl_q.owned;``
      - killed
 
 Mutant 7 sets ``w1_valid_q`` to one at reset in the histogram slice. For one cycle after reset
@@ -611,8 +670,15 @@ miter of ``tsk_rx``, with the 36 lanes as black boxes, is proved in about 30 s. 
 reports the killed mutants 42 and 43 as not equivalent.
 
 The three classifier mutants are killed by the testbench's own checks of the jet flags and the
-summary counts, and the classifier's assertions fail on them as well. Mutants 51 and 52 give
-wrong ``E_prev`` sums, which the jet finder's reference finds.
+summary counts, and the classifier's assertions fail on them as well.
+
+Row 60 of the servo's draw cleared the copy flag that the controller set when an unsynchronized
+copy pass started. The engines take the copy mode from the start pulse itself, and nothing read
+the flag during that pass, so the mutant survived and the checker found a difference only at
+the controller's own ports. The assignment was removed from the RTL as dead, the row left the
+table with its line, and a further draw added row 62. Row 62 first survived as well, because
+the servo testbench did not yet check the offset lock of its view, and the testbench now checks
+it in every cycle.
 
 Mutant 49 sets both previous-crossing-used bits of the jet finder's store to one at reset
 instead of zero. A bit is written by the first beat of each crossing of its entry, a cycle
