@@ -135,11 +135,9 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on a clean
-clone of release 1.3, over the 13 unit testbenches and 62 top-level tests, three of them on a
-chip of four blocks, with every block of those three counted. Every test passed, and the run
-passed. An earlier run of ``make coverage`` on the same RTL had shown the last three
-exclusions above to be functions that run only at elaboration, and gave the same figures
-once they were added.
+clone of release 1.4, over the 14 unit testbenches and 75 top-level tests, four of them on a
+chip of four blocks, with every block of those four counted. Every test passed, and the run
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -158,26 +156,29 @@ once they were added.
      - 100% (15/15)
      - 100% (20/20)
    * - ``rtl/ctrl``
-     - 100% (72/72)
-     - 99.5% (181/182)
+     - 100% (78/78)
+     - 99.5% (215/216)
    * - ``rtl/jetfind``
-     - 100% (104/104)
-     - 100% (66/66)
+     - 100% (106/106)
+     - 100% (60/60)
    * - ``rtl/jettime``
      - 100% (109/109)
      - 100% (118/118)
    * - ``rtl/monitor``
-     - 100% (98/98)
-     - 99.4% (157/158)
+     - 100% (108/108)
+     - 99.4% (171/172)
    * - ``rtl/rx``
      - 100% (53/53)
      - 100% (106/106)
+   * - ``rtl/servo``
+     - 96.2% (50/52)
+     - 98.0% (98/100)
    * - ``rtl/sort_out``
      - 100% (116/116)
      - 100% (130/130)
    * - ``rtl/tcorr``
-     - 100% (26/26)
-     - 100% (48/48)
+     - 100% (34/34)
+     - 100% (62/62)
    * - ``rtl/top``
      - 100% (6/6)
      - 100% (4/4)
@@ -188,16 +189,22 @@ once they were added.
      - 100% (13/13)
      - 100% (16/16)
    * - total
-     - 100% (704/704)
-     - 99.8% (982/984)
+     - 99.7% (780/782)
+     - 99.6% (1,136/1,140)
 
-Two branch points were never hit, and both are kept in the figures because they are real
+The two line points and two branch points of ``rtl/servo`` that were never hit are one case:
+a release in the four launches between a pass orbit's crossing 0 and m = 5, where
+``tsk_servo_ctrl`` drops the pass and starts the copy pass at the next boundary. No test
+reaches it, and it is listed in the README's known issues.
+
+Two more branch points were never hit, and both are kept in the figures because they are real
 logic. They are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits (``skipped_inc`` in
 ``tsk_ctrl_snap``) and the saturation of a histogram read whose slice counts add up to more than
 24 bits (``read_sum`` in ``tsk_mon_hist``). Neither count can be reached in a simulation of
 practical length.
 
-Every one of the 47 cover points was hit, the six of the out-of-time veto among them. The 17 points of the halo exchange take each
+Every one of the 57 cover points was hit, the six of the out-of-time veto and the ten of the
+calibration servo among them. The 17 points of the halo exchange take each
 lane's source from the strap in force by the rule of the interface specification, so the
 cover file needs nothing from the exchange's package, which the builds of the other units do
 not compile. The 16 corner points are bound into ``tsk_xchg``. The point
@@ -205,8 +212,7 @@ not compile. The 16 corner points are bound into ``tsk_xchg``. The point
 as well, so only the top-level tests can reach it.
 
 In that run ``make coverage`` ran beside ``make test`` on an 8-core machine, and the whole of
-``.ci/run`` took 29 minutes. The coverage tests took 1,480 s of it, of which about 14
-minutes went to the build of the top-level harness with coverage.
+``.ci/run`` took 42 minutes. The coverage tests took 1,909 s of it.
 
 Release 1.1 counted only the first block of each chip-level test, because all four blocks
 wrote the same coverage file. Each block now writes a file of its own, and the figures above
