@@ -121,6 +121,17 @@ package tsk_pkg;
   localparam int unsigned ServoFreeSpacing = CyclesPerCrossing;
   localparam int unsigned ServoStatW = $clog2(NumChannels + 1);
 
+  // Narrow-jet and tau shape
+  localparam int unsigned CoreEW = 15;
+  localparam int unsigned IsoFieldW = 6;
+  localparam int unsigned NarrowFracW = 9;
+  localparam int unsigned MaxNarrowFrac = 256;
+  localparam int unsigned TauEtMinW = 15;
+  localparam int unsigned TauEtMinReset = 32767;
+  localparam int unsigned TauCoreW = 2;
+  localparam int unsigned TauCoreReset = 1;
+  localparam int unsigned TauIsoW = JetEtW;
+
   // Jets and candidates
   localparam int unsigned NumJets = 12;
   localparam int unsigned SlotsPerGroup = 16;
@@ -141,6 +152,7 @@ package tsk_pkg;
   localparam int unsigned PathSliceEntries = 4 * DepthCells * 16;
   localparam int unsigned WeightEntries = 4096;
   localparam int unsigned ThrEntries = NumRows * 16;
+  localparam int unsigned TauIsoEntries = ThrEntries;
   localparam int unsigned LutIndexW = 16;
 
   // Error kinds of one lane frame
@@ -241,7 +253,8 @@ package tsk_pkg;
     LutHist = 4'd7,
     LutSpy = 4'd8,
     LutSpyVtx = 4'd9,
-    LutSpyHealth = 4'd10
+    LutSpyHealth = 4'd10,
+    LutTauIso = 4'd11
   } lut_id_e;
 
   typedef enum logic [1:0] {
@@ -276,6 +289,14 @@ package tsk_pkg;
     logic [ServoDeadW-1:0] dead;
     logic [ServoMinW-1:0] min_count;
   } servo_cfg_t;
+
+  // Banked shape parameters, kept out of cfg_t because only the jet finder and the classifier
+  // read them
+  typedef struct packed {
+    logic [TauCoreW-1:0] tau_core;
+    logic [NarrowFracW-1:0] narrow_frac;
+    logic [TauEtMinW-1:0] tau_et_min;
+  } shape_cfg_t;
 
   typedef struct packed {
     logic [ServoWinW-1:0]  win;
@@ -340,6 +361,9 @@ package tsk_pkg;
     logic [JetCountW-1:0] n_delayed;
     logic [JetCountW-1:0] n_early;
     logic [JetCountW-1:0] n_vetoed;
+    logic [JetCountW-1:0] n_narrow;
+    logic [JetCountW-1:0] n_tau;
+    logic [JetCountW-1:0] n_narrow_delayed;
   } flag_event_t;
 
   // Raw cell record as carried on a lane
@@ -417,6 +441,7 @@ package tsk_pkg;
     row_t eta;
     col_t phi;
     logic [JetEtW-1:0] e_prev;
+    logic [CoreEW-1:0] e_core;
   } cand_t;
 
   typedef struct packed {
@@ -426,6 +451,7 @@ package tsk_pkg;
     row_t eta;
     col_t phi;
     logic [JetEtW-1:0] e_prev;
+    logic [CoreEW-1:0] e_core;
   } rank_t;
 
   // Timed jet, jet timing to the classifier
@@ -440,6 +466,7 @@ package tsk_pkg;
     logic [JetEW-1:0] e;
     logic [JetEW-1:0] e_timed;
     logic [JetEtW-1:0] e_prev;
+    logic [CoreEW-1:0] e_core;
   } tjet_t;
 
   // Flagged jet, classifier to the output
@@ -457,6 +484,9 @@ package tsk_pkg;
     logic signed [JetTimeW-1:0] time_q;
     logic [SpreadW-1:0] spread;
     logic [JetEtW-1:0] e_prev;
+    logic narrow;
+    logic tau;
+    logic [IsoFieldW-1:0] e_iso;
   } fjet_t;
 
   typedef struct packed {
@@ -464,6 +494,9 @@ package tsk_pkg;
     logic [JetCountW-1:0] n_early;
     logic [JetCountW-1:0] n_prompt;
     logic [JetCountW-1:0] n_vetoed;
+    logic [JetCountW-1:0] n_narrow;
+    logic [JetCountW-1:0] n_tau;
+    logic [JetCountW-1:0] n_narrow_delayed;
     logic [HtW-1:0] ht_delayed;
   } summary_t;
 
@@ -500,6 +533,13 @@ package tsk_pkg;
 
   function automatic int unsigned win_half(input win_e window);
     return int'(window) + 1;
+  endfunction
+
+  // Half width of the tau core, clipped to the window: C = 1, 3, 5, and 3 acts as 2
+  function automatic logic [1:0] core_half(input logic [TauCoreW-1:0] tau_core, input win_e window);
+    logic [1:0] half;
+    half = (tau_core == 2'd3) ? 2'd2 : tau_core;
+    return (window == Win3 && half > 2'd1) ? 2'd1 : half;
   endfunction
 
 endpackage
