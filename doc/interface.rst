@@ -607,6 +607,10 @@ A plateau of equal towers therefore gives exactly one seed, its first tower in r
 order, and no two seeds lie within one window of each other. Halo towers take part in
 the comparisons but are never seeds. There are at most 64 seeds in a crossing.
 
+A seed always has ``ET' ≥ 1``, even with ``SEED_THR`` at 0. The tower just before it in its
+row, (r, c − 1), lies in its window and earlier in raster order, so the seed must exceed it
+strictly, and no ``ET'`` is below 0. Every reported jet therefore has a jet ET of at least 1.
+
 Previous-crossing energy
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -645,6 +649,32 @@ rows 10 to 12 and columns 10 to 12 in its window, so ``E_prev`` = 300. If lane 1
 in crossing N, ``E_prev`` = 200. If crossing N is crossing 0, ``E_prev`` = 0. A seed at
 (11, 9) with W = 3 reaches columns 8 to 10 and gets ``E_prev`` = 0, while with W = 5 it
 reaches columns 7 to 11 and gets 200.
+
+Core energy
+~~~~~~~~~~~
+
+A τ decay or a light long-lived particle leaves most of its energy in a few towers around
+the seed, while a QCD jet spreads over the whole window. To measure this, every seed also
+gets the energy of a small core of C × C towers centred on it. C is 1, 3 or 5 for
+``TAU_CORE`` = 0, 1 or 2, and ``TAU_CORE`` = 3 acts as 2. The core is clipped to the window,
+so its half width is::
+
+    hc = min(TAU_CORE, 2, h)
+
+and the core of seed (r, c) is every tower (r', c') with ``|r' − r| ≤ hc`` and
+``|c' − c| ≤ hc``. ``E_core`` is the sum of the crossing's own ``ET'`` over the core, with the
+``TAU_CORE`` and W of the crossing's bank. Towers of masked lanes are zero in ``ET'`` and add
+nothing, as in the jet ET. Where C ≥ W the core is the whole window and ``E_core`` equals the
+jet ET. ``E_core`` is 15 bits wide and reaches 25 · 1023 = 25,575 for a 5 × 5 core of full
+towers.
+
+For example, with ``PU_EN`` = 0 let a crossing hold 200 at (11, 11), 60 at (10, 11) and 50
+at (9, 9) (all lane 14), 40 at (11, 12) (lane 15), 50 at (13, 11) (lane 20), and 0
+elsewhere. The seed (11, 11) with W = 5 has a jet ET of 400. With ``TAU_CORE`` = 1 its core
+is rows and columns 10 to 12, so ``E_core`` = 300. ``TAU_CORE`` = 0 gives 200, and
+``TAU_CORE`` = 2 or 3 gives 400, the whole window. If lane 15 is masked, the tower at
+(11, 12) counts as 0 in both sums, so ``E_core`` = 260 and the jet ET is 360. With W = 3 and
+``TAU_CORE`` = 2 the core is clipped to 3 × 3 and ``E_core`` equals the jet ET of 300.
 
 Selection
 ~~~~~~~~~
@@ -699,6 +729,30 @@ The crossing summary counts the delayed, vetoed, early and prompt reported jets 
 jet ET of the delayed ones (HT, 21 bits), so vetoed jets add neither to the delayed count
 nor to HT. Every reported jet carries its ``E_prev`` in the output frame, whether or not the
 veto is enabled, so the cut can be redone offline.
+
+Two shape flags stand beside the timing classes and do not change them. With ``E_iso`` the
+energy of the window outside the core::
+
+    E_iso  = ET − E_core
+    narrow = 256·E_core ≥ NARROW_FRAC·ET
+    tau    = narrow and E_core ≥ TAU_ET_MIN and E_iso ≤ TAU_ISO[bank][16·r + bin]
+
+``NARROW_FRAC``, ``TAU_ET_MIN`` and the table are those of the jet's bank, and r and the ET
+bin are those of the threshold lookup. ``E_iso`` is never negative, because the core lies
+inside the window and no ``ET'`` is below 0. It is 17 bits wide. Every reported jet gets both
+flags, timed or not and whatever its timing class, and an empty rank has neither. The
+narrow rule needs no test of ET > 0, because every reported jet has ET ≥ 1 (see Windows and
+seeds), and ``NARROW_FRAC`` = 0 makes every reported jet narrow.
+
+For example, the jet of ET 400 with ``E_core`` = 300 under Core energy is narrow at
+``NARROW_FRAC`` = 192 (256 · 300 = 76,800 ≥ 192 · 400 = 76,800) and not at 193 (76,800 <
+77,200). Its ``E_iso`` is 100. Let its ET fall in bin 5. With ``NARROW_FRAC`` = 192 and
+``TAU_ET_MIN`` = 300 it is τ when ``TAU_ISO[16 · 11 + 5]``, entry 181, holds 100 or more, and
+not when it holds 99. With ``TAU_ET_MIN`` = 301 it is not τ, whatever the table holds.
+
+The crossing summary also counts the reported jets that are narrow, those that are τ, and
+those that are both narrow and delayed. A vetoed jet is not delayed, so a narrow vetoed jet
+is left out of the last count.
 
 Output frames
 -------------
@@ -764,8 +818,14 @@ Output lane k (0 to 3) carries jets of ranks ``3k``, ``3k + 1`` and ``3k + 2`` i
      - 30
      - ``E_prev`` bit 16
    * - J1
-     - 29:22
-     - reserved, 0
+     - 29
+     - narrow
+   * - J1
+     - 28
+     - τ
+   * - J1
+     - 27:22
+     - ``E_iso``, saturated to 63
    * - J1
      - 21:18
      - ET bin
@@ -796,9 +856,9 @@ Output lane k (0 to 3) carries jets of ranks ``3k``, ``3k + 1`` and ``3k + 2`` i
      - lane mask for lanes 35 to 32, error kinds seen on any lane for this crossing (bit
        4 + kind), vertex taken, z bin, event time from vertex (bits 31:16 reserved)
    * - 3
-     - 6:0, 10:7, 14:11, 15
-     - number of seeds found (0 to 64), prompt count, vetoed count, previous crossing used
-       (bits 31:16 reserved)
+     - 6:0, 10:7, 14:11, 15, 19:16, 23:20, 27:24
+     - number of seeds found (0 to 64), prompt count, vetoed count, previous crossing used,
+       narrow count, τ count, narrow and delayed count (bits 31:28 reserved)
 
 Configuration banks
 -------------------
@@ -1127,7 +1187,7 @@ Control and status
    * - 0x00004
      - VERSION
      - RO
-     - 0x00010004
+     - 0x00010005
      - major 31:16, minor 15:0 of the release (see below)
    * - 0x00008
      - CTRL
@@ -1286,6 +1346,18 @@ Both banks reset to the value shown.
      - OOT_FRAC
      - 0
      - 9:0, smallest ``E_prev`` / ET that vetoes, in 1/256 (0 to 1,023)
+   * - 0x00134
+     - TAU_CORE
+     - 1
+     - 1:0, core size C = 1, 3 or 5 for 0, 1 or 2, and 3 acts as 2 (see Core energy)
+   * - 0x00138
+     - NARROW_FRAC
+     - 0
+     - 8:0, 0 to 256, smallest ``E_core`` / ET of a narrow jet in 1/256
+   * - 0x0013C
+     - TAU_ET_MIN
+     - 32767
+     - 14:0, smallest ``E_core`` of a τ jet, in jet ET counts
    * - 0x001C0
      - SERVO_ORBITS
      - 1
@@ -1318,6 +1390,10 @@ Both banks reset to the value shown.
      - ET_EDGE\ *i*, i = 0 to 14
      - 0
      - 16:0, jet ET counts
+
+``TAU_ET_MIN`` resets to 32,767, above the largest ``E_core`` of 25,575, so no jet is τ until
+software lowers it. Until then the τ isolation table, which is not reset, never reaches an
+output word or a count, and a configuration that does not use τ need not load it.
 
 LUT windows
 ~~~~~~~~~~~
@@ -1364,6 +1440,11 @@ shadow bank (both banks while not synchronized).
      - THR_EARLY
      - 384
      - 17:0 signed
+     - ``16·r + ET bin``
+   * - 0x25000
+     - TAU_ISO
+     - 384
+     - 16:0
      - ``16·r + ET bin``
 
 While the calibration servo owns the offset table, offset accesses follow Ownership under
@@ -1422,6 +1503,18 @@ Monitor
      - SNAP_VETOED
      - RO
      - vetoed jets reported in the orbit
+   * - 0x30028
+     - SNAP_NARROW
+     - RO
+     - narrow jets reported in the orbit
+   * - 0x3002C
+     - SNAP_TAU
+     - RO
+     - τ jets reported in the orbit
+   * - 0x30030
+     - SNAP_NARROWDLY
+     - RO
+     - jets reported in the orbit that were both narrow and delayed
    * - 0x30100 + 4·(8·l + k)
      - SNAP_LANEERR
      - RO
@@ -1541,7 +1634,7 @@ register holds in that cycle. ``pready_o`` is low while the block is in reset.
    * - a read of a register, or any read that ends with PSLVERR
      - the second access cycle (one wait state)
    * - a LUT, histogram or spy access, or a read of a register that the monitor holds
-       (``SNAP_CROSSINGS`` to ``SNAP_VETOED``, ``SNAP_LANEERR``, ``SPY_STICKY0`` and
+       (``SNAP_CROSSINGS`` to ``SNAP_NARROWDLY``, ``SNAP_LANEERR``, ``SPY_STICKY0`` and
        ``SPY_STICKY1``)
      - the cycle after the owning unit has served it. The request leaves at the end of the
        first access cycle, so such an access takes at least two wait states
@@ -1559,8 +1652,8 @@ An access ends with ``pslverr_o`` high, and has no effect, when:
 * the address is not listed in this section, or ``paddr_i[1:0]`` is not 0;
 * it is a write with ``pstrb_i`` other than 0b1111;
 * it is a write to a read-only register;
-* it writes ``ORBIT_LEN`` below 32, ``RECOVER_COUNT`` of 0, ``FRAC_MIN`` above 256,
-  ``SERVO_ORBITS`` of 0 or above 16, ``SERVO_WIN`` of 0 or ``SERVO_STEP`` of 0;
+* it writes ``ORBIT_LEN`` below 32, ``RECOVER_COUNT`` of 0, ``FRAC_MIN`` or ``NARROW_FRAC``
+  above 256, ``SERVO_ORBITS`` of 0 or above 16, ``SERVO_WIN`` of 0 or ``SERVO_STEP`` of 0;
 * it writes the offset table while the calibration servo owns it, or reads the offset table
   while the servo owns it and a pass runs;
 * it reads a snapshot register or histogram while no snapshot is held;
@@ -1605,6 +1698,14 @@ except where a row names the first access cycle of a read.
      - the read sees the snapshot held and returns its value
    * - a LUT write and a datapath read of the same LUT
      - the datapath read goes first and the write waits for a free cycle
+   * - a ``TAU_ISO`` write under traffic, in the cycle of a classifier read
+     - the classifier read goes first and the write waits for a free cycle, as for the
+       threshold tables
+   * - a new ``TAU_CORE`` or ``WINDOW`` that takes effect at the same crossing-0 launch as a
+       lane error in that crossing
+     - crossing 0, the first of the new bank, uses the new C and W, and the masked lane's
+       towers are zero in both ``E_core`` and the jet ET. The last crossing of the old orbit
+       uses the old C and W
    * - ``SNAP_REL`` and a crossing-0 launch in the same cycle
      - the release acts first, and a pending request is taken at that launch
    * - ``SNAP_REQ`` and a crossing-0 launch in the same cycle
