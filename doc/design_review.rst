@@ -399,3 +399,67 @@ acquisition and at a synchronization while owned, begins with a clearing orbit i
 crossing is marked, because the count RAMs are not reset and an abandoned step leaves partial
 counts. The copy pass of a release, and the pass of a step, both run from the sixth crossing of
 an orbit, so one schedule serves both.
+
+Narrow-jet and τ classifier
+---------------------------
+
+The plan for the narrow-jet and τ classifier was reviewed the same way, with the
+requirements, the whole plan and the interface specification of release 1.4, by a reviewer
+who had no part in it, hunting faults in ordinary operation, at limits, errors, resets and
+mode changes, and against the budgets. No serious fault was found. The three points below
+fell below that bar and were fixed in the plan before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 27 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - The planned case "a seed of ET 0 with the seed threshold at 0" cannot be built. A core
+       seed must beat the tower before it in its row strictly, and that tower is always in
+       its window, so every seed has ``ET'`` ≥ 1. A test of ET > 0 in the narrow rule could
+       never be false and would leave a branch that no test reaches.
+     - low
+     - The narrow rule has no ET > 0 term. The specification states that every reported jet
+       has ET ≥ 1, and an assertion at the classifier input checks it. The case becomes a
+       single tower of ET 1 with the seed threshold at 0 and ``NARROW_FRAC`` at 256, and an
+       empty rank.
+     - ``top/tau_single_tower``, a single tower of ET 1 (narrow, ``E_iso`` 0) and an empty
+       rank
+   * - T2
+     - With the parameters at the planned reset values (``NARROW_FRAC`` and ``TAU_ET_MIN`` at
+       0) every jet is narrow and passes the core test, so its τ flag, the τ count, the
+       lane's CRC and the monitor's τ counter come from the unloaded isolation table. Every
+       test that loads no τ table would read X in simulation, and silicon would report
+       random flags.
+     - low
+     - ``TAU_ET_MIN`` resets to 32,767 in both banks, above the largest ``E_core`` of 25,575,
+       so no jet is τ until software lowers it, and a failing core compare masks the table
+       bit.
+     - ``top/tau_reset_value``, the τ flag at the reset value of ``TAU_ET_MIN`` with no table
+       loaded, and every existing test still passing
+   * - T3
+     - The cost list left out the output unit's frame store, whose stored jet grows from 88
+       to 96 bits (384 bits for a row of four jets in its register-file macros), and the hold
+       of ``E_core`` for about one beat until the current plane's seed test (about 720
+       flops).
+     - low
+     - Both are in the budget, and the width of the frame store's macros is confirmed on the
+       RTL.
+     - ``make synth``, and ``make pnr`` of every layout top whose RTL changed, ``out`` and
+       the jet finder's tops among them
+
+The reviewer also checked these and found that they hold: the widths of ``E_core`` (15 bits),
+``E_iso`` (17 bits), the narrow compare (about 26 bits) and the counts; that ``E_iso`` is never
+negative for any C and W, and is 0 where C ≥ W; that a 5 × 5 core reaches rows and columns 2
+to 21 only, inside the region; that no crossing mixes two banks at a swap; that the 9 × 17
+product ``NARROW_FRAC``·ET is reduced beside the existing fraction products, so no stage gains
+a second multiply or carry chain; that the new fields fit the 8 reserved bits of J1 and the
+reserved bits of word 10; that the depth of 138 cycles plus a classifier stage stays within
+``OUT_LATENCY`` 240; that the new register and table addresses are free; that the isolation
+table, a macro with one read per jet lane per cycle, leaves free cycles for the LUT bus; and
+that masked lanes, playback and reset need no new state.
