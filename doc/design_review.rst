@@ -326,7 +326,7 @@ plan before the RTL.
    * - S1
      - The servo gives the table back with the offset bank going from 1 to 0 at boundary G and
        no configuration swap, so no write is held. An offset write whose setup phase is at G
-       lands in bank 1 in a slot of G+2 to G+13, while crossing ``ORBIT_LEN``−1, launched at
+       lands in bank 1 in a slot of G+2 to G+13, while crossing ``ORBIT_LEN`` − 1, launched at
        G−11, still reads bank 1 until about G+21, so one crossing mixes two offset tables.
      - high
      - A give-back that changes the offset bank starts the write hold of a swap, and an offset
