@@ -188,6 +188,17 @@ still leave 15 cycles after the first beat. The store, its read register and the
 plane add about 15,400 flops. The store is built from flops and not from RAM macros, because
 it is read and written 720 bits wide at every beat.
 
+A third plane, the core plane, gives every seed its ``E_core``. It takes the same corrected
+rows as the current plane, with no store in front, and is built like the second plane from
+the pair-sum module and the shared group shift register, with the eta sums but without the
+maxima and the seed test. Its half width is the crossing's ``TAU_CORE`` clipped to the
+window, so it needs pairs up to distance 2 only and is about half the size of the second
+plane. With the shorter reach its sums are ready about one beat before the current plane's
+seed test, so they wait in a hold register (about 720 flops) and go to the compaction with
+the jet ET and ``E_prev``. From there ``E_core`` rides in the candidate, in every rank entry
+through the sorter and in the record beside the jet-timing dividers, as ``E_prev`` does, and
+it never enters a sort key.
+
 The pile-up subtraction takes six stages for each row of a beat while the raw rows wait in
 a delay line.
 
@@ -286,25 +297,41 @@ goes into the third stage together with ``OOT_EN`` and the "previous crossing us
 context. When the thresholds arrive there, the late test against ``THR_DELAYED`` is split into
 delayed and vetoed by one more gate, and early and prompt are taken from a jet that is not
 late. Vetoed jets have their own count in the summary and are left out of the delayed count and
-HT. The classifier's latency is unchanged, so it adds nothing to the pipeline depth.
+HT.
+
+The shape flags follow the same pattern. As a pair enters, each jet takes its own copy of
+``NARROW_FRAC``, ``E_core`` is compared with ``TAU_ET_MIN`` of the crossing's bank, and
+``E_iso = ET − E_core`` is formed. The second stage reduces the nine rows of the 9 × 17
+product ``NARROW_FRAC·ET`` to two carry-save rows beside the ``FRAC_MIN`` and ``OOT_FRAC``
+rows, and their compare with 256 · ``E_core`` follows in the next stage, so no stage gains a
+second multiply or carry chain. Each jet lane keeps its own copy of the τ isolation table
+beside its threshold table and reads it at the same index in the same cycle. The isolation
+compare is ANDed with the core compare before it meets the narrow bit, so a jet that fails
+the core test never carries a bit read from the table, and with ``TAU_ET_MIN`` at its reset
+value an unloaded table never reaches the frame. The narrow-and-delayed count takes the
+delayed bit after the veto, and ``E_iso`` is saturated to 6 bits on its way to the output
+unit. The classifier may need one more stage for this. ``OUT_LATENCY`` stays 240, which
+leaves room for it.
 
 The output unit builds the four lane frames with their CRCs as soon as the summary arrives
 and holds them in a 32-slot buffer by sequence number until their start cycle.
 
-The buffer stores each jet as the classifier hands it over, vetoed bit and ``E_prev``
-included, and the words are cut from it only as they are sent. A row of four jets is 352
-bits wide, so the 128 rows take 2 × 6 register-file macros. The vetoed count of the summary
-and the "previous crossing used" bit of the context go into word 10 of lane 3, and the count
-also goes to the monitor with the flag event. The CRC trees cover these bits like any others.
+The buffer stores each jet as the classifier hands it over, vetoed bit, ``E_prev``, the shape
+flags and the saturated ``E_iso`` included, and the words are cut from it only as they are
+sent. A jet takes 96 bits, so a row of four jets is 384 bits wide. That fills the six 64-bit
+macros of a row exactly, and the 128 rows still take 2 × 6 register-file macros. The vetoed
+count and the three shape counts of the summary and the "previous crossing used" bit of the
+context go into word 10 of lane 3, and the counts also go to the monitor with the flag event.
+The CRC trees cover these bits like any others.
 
 Monitor
 ~~~~~~~
 
 Every event stream (cells, lane errors, jet flags) rotates its counters on the
 first-of-orbit mark of its own crossings and freezes on the snapshot mark, so a snapshot
-always holds one whole orbit. The flag stream keeps seven counters, from crossings to vetoed
-jets, in the order of their snapshot registers, and a read of ``SNAP_VETOED`` is served from
-the same select as the other six. Each slice has three histogram banks (live, snapshot,
+always holds one whole orbit. The flag stream keeps ten counters, from crossings to
+narrow-and-delayed jets, in the order of their snapshot registers, and every one of them is
+read through the same select. Each slice has three histogram banks (live, snapshot,
 clearing) with forwarding across every increment in flight. The input spy sits between the
 source select and the receiver and records or replays the lane words the receiver sees, so
 a playback needs no neighbour. Its vertex memory keeps the taken vertex of each crossing with
@@ -374,7 +401,8 @@ The decode and the read select are both built from that table, so a banked param
 read line in the configuration module. The holds and the writes to both banks before
 synchronization then apply to it with no further change. The six servo parameters are banked
 the same way but leave the unit as ``servo_cfg_o``, so ``cfg_t`` and the units that take it are
-unchanged.
+unchanged. The three shape parameters leave in the same way, as a banked struct of their own
+that only the jet finder and the classifier take.
 
 The calibration servo is driven from the timer. In the cycle in which the timer forms a
 context (the launch decision of a steady launch, or the synchronizing launch itself) it gives
@@ -412,6 +440,8 @@ macros by the RAM wrappers (rtl/common), smaller ones are flops.
      - 18 × 8,192 × 16
    * - delayed and early thresholds
      - 2 × 2 × 768 × 18
+   * - τ isolation
+     - 2 × 768 × 17
    * - time histograms
      - 18 × 3 × 256 × 24, one read and one write port
    * - servo counts
