@@ -276,7 +276,7 @@ now 49 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 a
    * - 4
      - control
      - unit/monitor
-     - ``monitor/tsk_mon_hist_slice.sv:136``
+     - ``monitor/tsk_mon_increment.sv:106``
      - ``else if (r3_fwd2_q) r3_old = w2_data_q;``
      - ``else if (!(r3_fwd2_q)) r3_old = w2_data_q;``
      - killed
@@ -297,7 +297,7 @@ now 49 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 a
    * - 7
      - control
      - unit/monitor
-     - ``monitor/tsk_mon_hist_slice.sv:103``
+     - ``monitor/tsk_mon_increment.sv:75``
      - ``w1_valid_q <= 1'b0;``
      - ``w1_valid_q <= 1'b1;``
      - survived, waived

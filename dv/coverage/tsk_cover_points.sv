@@ -443,9 +443,9 @@ endmodule
 bind tsk_mon_hist_slice tsk_cover_hist u_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .inc_i     (r3_valid_q),
-    .forward1_i(r3_fwd1_q),
-    .forward2_i(r3_fwd2_q)
+    .inc_i     (u_increment.r3_valid_q),
+    .forward1_i(u_increment.r3_fwd1_q),
+    .forward2_i(u_increment.r3_fwd2_q)
 );
 
 // Spy
@@ -479,7 +479,7 @@ endmodule
 bind tsk_mon_servo_count tsk_cover_servo_count u_cover (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .frozen_i(r3_valid_q && (r3_old.low == '1 || r3_old.high == '1))
+    .frozen_i(u_increment.r3_valid_q && u_increment.r3_frozen)
 );
 
 // Servo decisions of one slice

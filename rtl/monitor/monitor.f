@@ -1,3 +1,4 @@
+rtl/monitor/tsk_mon_increment.sv
 rtl/monitor/tsk_mon_servo_count.sv
 rtl/monitor/tsk_mon_hist_slice.sv
 rtl/monitor/tsk_mon_hist.sv

@@ -1,9 +1,8 @@
 // Time histograms and servo counts of one slice
 //
-// Each unsaturated cell adds one to bin {local ring, time bin} of the bank named with it. The
-// increment is a read, a registered read word and a write, so the two writes still in flight
-// when a word is read are forwarded into it. The caller owns the bank roles and the clear
-// passes. The bank that is live first after reset may still hold old contents when its first
+// Each unsaturated cell adds one to bin {local ring, time bin} of the bank named with it,
+// through the same forwarding increment pipeline as the servo counts. The caller owns the bank
+// roles and the clear passes. The bank that is live first after reset may still hold old contents when its first
 // cells arrive, so until a clear pass reaches it we treat every word of it not yet written
 // as zero. The servo's per-channel counts sit beside the histograms in a RAM of their own.
 module tsk_mon_hist_slice
@@ -70,83 +69,57 @@ module tsk_mon_hist_slice
     else bin = biased[BinW-1:0];
   end
 
-  // Increment pipeline: read, read word, write
-  logic r1_valid_q;
-  logic [BankW-1:0] r1_bank_q;
-  addr_t r1_addr_q;
-  logic r2_valid_q;
-  logic [BankW-1:0] r2_bank_q;
-  addr_t r2_addr_q;
-  logic r3_valid_q;
-  logic [BankW-1:0] r3_bank_q;
-  addr_t r3_addr_q;
-  count_t r3_word_q;
-  logic r3_fwd1_q;
-  logic r3_fwd2_q;
-  logic r3_fresh_q;
-  logic w1_valid_q;
-  logic [BankW-1:0] w1_bank_q;
-  addr_t w1_addr_q;
-  count_t w1_data_q;
-  logic w2_valid_q;
-  logic [BankW-1:0] w2_bank_q;
-  addr_t w2_addr_q;
-  count_t w2_data_q;
-  count_t r3_old;
-  count_t r3_new;
+  // Increments
+  typedef struct packed {
+    logic [BankW-1:0] bank;
+    addr_t addr;
+  } key_t;
+
+  key_t cell_key;
+  logic inc_read;
+  key_t inc_read_key;
+  key_t inc_word_key;
+  count_t inc_word;
+  logic inc_fresh;
+  logic inc_write;
+  key_t inc_write_key;
+  count_t inc_write_data;
+  logic unused_inc_busy;
   logic [NumBanks-1:0][HistCountW-1:0] bank_rdata;
   logic [HistWords-1:0] fresh_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r1_valid_q <= 1'b0;
-      r2_valid_q <= 1'b0;
-      r3_valid_q <= 1'b0;
-      w1_valid_q <= 1'b0;
-      w2_valid_q <= 1'b0;
-    end else begin
-      r1_valid_q <= cell_counts;
-      r2_valid_q <= r1_valid_q;
-      r3_valid_q <= r2_valid_q;
-      w1_valid_q <= r3_valid_q;
-      w2_valid_q <= w1_valid_q;
-    end
-  end
+  assign cell_key  = '{bank: cell_bank_i, addr: {cell_i.tower[3:2], bin}};
+  assign inc_word  = bank_word(bank_rdata, inc_word_key.bank);
+  assign inc_fresh = inc_word_key.bank == BankW'(FreshBank) && fresh_q[inc_word_key.addr];
 
-  // The read at r1 misses the writes of the two cells ahead, which are w1 and w2 by r3
-  always_ff @(posedge clk_i) begin
-    r1_bank_q  <= cell_bank_i;
-    r1_addr_q  <= {cell_i.tower[3:2], bin};
-    r2_bank_q  <= r1_bank_q;
-    r2_addr_q  <= r1_addr_q;
-    r3_bank_q  <= r2_bank_q;
-    r3_addr_q  <= r2_addr_q;
-    r3_word_q  <= bank_word(bank_rdata, r2_bank_q);
-    r3_fwd1_q  <= r3_valid_q && r3_bank_q == r2_bank_q && r3_addr_q == r2_addr_q;
-    r3_fwd2_q  <= w1_valid_q && w1_bank_q == r2_bank_q && w1_addr_q == r2_addr_q;
-    r3_fresh_q <= r2_bank_q == BankW'(FreshBank) && fresh_q[r2_addr_q];
-    w1_bank_q  <= r3_bank_q;
-    w1_addr_q  <= r3_addr_q;
-    w1_data_q  <= r3_new;
-    w2_bank_q  <= w1_bank_q;
-    w2_addr_q  <= w1_addr_q;
-    w2_data_q  <= w1_data_q;
-  end
-
-  always_comb begin
-    if (r3_fwd1_q) r3_old = w1_data_q;
-    else if (r3_fwd2_q) r3_old = w2_data_q;
-    else if (r3_fresh_q) r3_old = '0;
-    else r3_old = r3_word_q;
-    r3_new = r3_old + count_t'(1);
-  end
+  tsk_mon_increment #(
+      .KeyW  ($bits(key_t)),
+      .Fields(1),
+      .FieldW(HistCountW),
+      .Freeze(1'b0)
+  ) u_increment (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .inc_i       (cell_counts),
+      .inc_key_i   (cell_key),
+      .inc_field_i (1'b0),
+      .read_o      (inc_read),
+      .read_key_o  (inc_read_key),
+      .word_key_o  (inc_word_key),
+      .word_i      (inc_word),
+      .word_zero_i (inc_fresh),
+      .write_o     (inc_write),
+      .write_key_o (inc_write_key),
+      .write_data_o(inc_write_data),
+      .busy_o      (unused_inc_busy)
+  );
 
   // Words of the first live bank become real once written
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_q <= '1;
     end else begin
-      if (r3_valid_q && r3_bank_q == BankW'(FreshBank)) fresh_q[r3_addr_q] <= 1'b0;
+      if (inc_write && inc_write_key.bank == BankW'(FreshBank)) fresh_q[inc_write_key.addr] <= 1'b0;
       if (clear_active_i[FreshBank]) fresh_q[clear_ptr_i[FreshBank]] <= 1'b0;
     end
   end
@@ -155,25 +128,23 @@ module tsk_mon_hist_slice
   logic [NumBanks-1:0] bank_read;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    logic inc_write;
-    logic inc_read;
+    logic bank_write;
     logic lut_read;
 
-    assign inc_write = r3_valid_q && r3_bank_q == BankW'(b);
-    assign inc_read = r1_valid_q && r1_bank_q == BankW'(b);
+    assign bank_write = inc_write && inc_write_key.bank == BankW'(b);
+    assign bank_read[b] = inc_read && inc_read_key.bank == BankW'(b);
     assign lut_read = read_i && read_bank_i == BankW'(b);
-    assign bank_read[b] = inc_read;
 
     tsk_ram_1r1w #(
         .Words(HistWords),
         .Width(HistCountW)
     ) u_bank (
         .clk_i  (clk_i),
-        .we_i   (inc_write || clear_active_i[b]),
-        .waddr_i(inc_write ? r3_addr_q : clear_ptr_i[b]),
-        .wdata_i(inc_write ? r3_new : '0),
-        .re_i   (inc_read || lut_read),
-        .raddr_i(inc_read ? r1_addr_q : read_addr_i),
+        .we_i   (bank_write || clear_active_i[b]),
+        .waddr_i(bank_write ? inc_write_key.addr : clear_ptr_i[b]),
+        .wdata_i(bank_write ? inc_write_data : '0),
+        .re_i   (bank_read[b] || lut_read),
+        .raddr_i(bank_read[b] ? inc_read_key.addr : read_addr_i),
         .rdata_o(bank_rdata[b])
     );
   end
@@ -219,16 +190,10 @@ module tsk_mon_hist_slice
       .count_o    (servo_count_o)
   );
 
-  // Forwarding and port sharing. Verilator takes the disable condition of an assertion for a
-  // synchronous use of the reset, so that warning is off for the checks.
+  // Port sharing. Verilator takes the disable condition of an assertion for a synchronous use
+  // of the reset, so that warning is off for the checks.
   // verilator lint_off SYNCASYNCNET
-  `TSK_ASSERT(
-      a_inc_chain1,
-      r3_valid_q && w1_valid_q && w1_bank_q == r3_bank_q && w1_addr_q == r3_addr_q |-> r3_new == w1_data_q + count_t'(1))
-  `TSK_ASSERT(
-      a_inc_chain2,
-      r3_valid_q && w2_valid_q && w2_bank_q == r3_bank_q && w2_addr_q == r3_addr_q && !(w1_valid_q && w1_bank_q == r3_bank_q && w1_addr_q == r3_addr_q) |-> r3_new == w2_data_q + count_t'(1))
-  `TSK_ASSERT(a_no_clear_live, r3_valid_q |-> !clear_active_i[r3_bank_q])
+  `TSK_ASSERT(a_no_clear_live, inc_write |-> !clear_active_i[inc_write_key.bank])
   `TSK_ASSERT(a_read_port_free, read_i |-> !bank_read[read_bank_i])
   `TSK_ASSERT(a_bank_range, cell_counts |-> cell_bank_i < BankW'(NumBanks))
   // verilator lint_on SYNCASYNCNET

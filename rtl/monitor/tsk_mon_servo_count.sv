@@ -1,10 +1,10 @@
 // Servo counts of one histogram slice
 //
 // A cell of a marked crossing that passes the servo filter adds one to the early (L) or late
-// (H) half of its channel's word. The increment is a read, a registered word and a write, and
-// the two increments ahead of a cell are forwarded into its word, so a channel can take a cell
-// every cycle. A word with either half at 4,095 is frozen. The servo reads a word and writes
-// zero over it in the same cycle, and does so only while no increment is in flight.
+// (H) half of its channel's word. The increment pipeline forwards the two increments ahead of
+// a cell into its word, so a channel can take a cell every cycle. A word with either half at
+// 4,095 is frozen. The servo reads a word and writes zero over it in the same cycle, and does
+// so only while no increment is in flight.
 module tsk_mon_servo_count
   import tsk_pkg::*;
 (
@@ -25,11 +25,6 @@ module tsk_mon_servo_count
   localparam int unsigned TimeW = TCorrW + 1;
 
   typedef logic [ServoChannelW-1:0] channel_t;
-  typedef logic [ServoCountW-1:0] half_t;
-
-  function automatic logic frozen(input servo_count_t word);
-    return word.low == half_t'(ServoCountMax) || word.high == half_t'(ServoCountMax);
-  endfunction
 
   // The filter only changes between steps and reaches every slice from the servo, so each
   // slice takes its own registered copy and the compares below start at a flop.
@@ -60,72 +55,37 @@ module tsk_mon_servo_count
   assign cell_counts = cell_i.valid && cell_mark_i && !cell_i.sat && energy_ok && in_window;
   assign cell_channel = {cell_i.lane_odd, cell_i.tower, cell_i.depth};
 
-  // Increment pipeline: read, read word, write
-  logic r1_valid_q;
-  logic r1_high_q;
-  channel_t r1_channel_q;
-  logic r2_valid_q;
-  logic r2_high_q;
-  channel_t r2_channel_q;
-  logic r3_valid_q;
-  logic r3_high_q;
-  channel_t r3_channel_q;
-  servo_count_t r3_word_q;
-  logic r3_fwd1_q;
-  logic r3_fwd2_q;
-  logic w1_valid_q;
-  channel_t w1_channel_q;
-  servo_count_t w1_data_q;
-  logic w2_valid_q;
-  channel_t w2_channel_q;
-  servo_count_t w2_data_q;
-  servo_count_t r3_old;
-  servo_count_t r3_new;
+  // Increments
+  logic inc_read;
+  channel_t inc_read_channel;
+  logic inc_write;
+  channel_t inc_write_channel;
+  servo_count_t inc_write_data;
+  logic inc_busy;
+  channel_t unused_word_channel;
   servo_count_t ram_rdata;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r1_valid_q <= 1'b0;
-      r2_valid_q <= 1'b0;
-      r3_valid_q <= 1'b0;
-      w1_valid_q <= 1'b0;
-      w2_valid_q <= 1'b0;
-    end else begin
-      r1_valid_q <= cell_counts;
-      r2_valid_q <= r1_valid_q;
-      r3_valid_q <= r2_valid_q;
-      w1_valid_q <= r3_valid_q;
-      w2_valid_q <= w1_valid_q;
-    end
-  end
-
-  // The read at r1 misses the writes of the two cells ahead, which are w1 and w2 by r3
-  always_ff @(posedge clk_i) begin
-    r1_high_q <= !cell_i.tcorr[TCorrW-1];
-    r1_channel_q <= cell_channel;
-    r2_high_q <= r1_high_q;
-    r2_channel_q <= r1_channel_q;
-    r3_high_q <= r2_high_q;
-    r3_channel_q <= r2_channel_q;
-    r3_word_q <= ram_rdata;
-    r3_fwd1_q <= r3_valid_q && r3_channel_q == r2_channel_q;
-    r3_fwd2_q <= w1_valid_q && w1_channel_q == r2_channel_q;
-    w1_channel_q <= r3_channel_q;
-    w1_data_q <= r3_new;
-    w2_channel_q <= w1_channel_q;
-    w2_data_q <= w1_data_q;
-  end
-
-  always_comb begin
-    if (r3_fwd1_q) r3_old = w1_data_q;
-    else if (r3_fwd2_q) r3_old = w2_data_q;
-    else r3_old = r3_word_q;
-    r3_new = r3_old;
-    if (!frozen(r3_old)) begin
-      if (r3_high_q) r3_new.high = r3_old.high + half_t'(1);
-      else r3_new.low = r3_old.low + half_t'(1);
-    end
-  end
+  tsk_mon_increment #(
+      .KeyW  (ServoChannelW),
+      .Fields(2),
+      .FieldW(ServoCountW),
+      .Freeze(1'b1)
+  ) u_increment (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .inc_i       (cell_counts),
+      .inc_key_i   (cell_channel),
+      .inc_field_i (!cell_i.tcorr[TCorrW-1]),
+      .read_o      (inc_read),
+      .read_key_o  (inc_read_channel),
+      .word_key_o  (unused_word_channel),
+      .word_i      (ram_rdata),
+      .word_zero_i (1'b0),
+      .write_o     (inc_write),
+      .write_key_o (inc_write_channel),
+      .write_data_o(inc_write_data),
+      .busy_o      (inc_busy)
+  );
 
   // Count RAM, shared with the servo's read and clear
   tsk_ram_1r1w #(
@@ -133,11 +93,11 @@ module tsk_mon_servo_count
       .Width(WordW)
   ) u_counts (
       .clk_i  (clk_i),
-      .we_i   (r3_valid_q || count_i.read),
-      .waddr_i(count_i.read ? count_i.channel : r3_channel_q),
-      .wdata_i(count_i.read ? '0 : r3_new),
-      .re_i   (r1_valid_q || count_i.read),
-      .raddr_i(count_i.read ? count_i.channel : r1_channel_q),
+      .we_i   (inc_write || count_i.read),
+      .waddr_i(count_i.read ? count_i.channel : inc_write_channel),
+      .wdata_i(count_i.read ? '0 : inc_write_data),
+      .re_i   (inc_read || count_i.read),
+      .raddr_i(count_i.read ? count_i.channel : inc_read_channel),
       .rdata_o(ram_rdata)
   );
 
@@ -156,28 +116,14 @@ module tsk_mon_servo_count
 
   assign count_o = count_q;
 
-  // Forwarding, freeze and port sharing. Verilator takes the disable condition of an assertion
-  // for a synchronous use of the reset, so that warning is off for the checks.
+  // Port sharing and filter. Verilator takes the disable condition of an assertion for a
+  // synchronous use of the reset, so that warning is off for the checks.
   // verilator lint_off SYNCASYNCNET
-  logic w1_match;
-  logic w2_match;
-  logic [WordW-1:0] r3_step;
-
-  assign r3_step  = r3_high_q ? WordW'(1 << ServoCountW) : WordW'(1);
-  assign w1_match = w1_valid_q && w1_channel_q == r3_channel_q;
-  assign w2_match = w2_valid_q && w2_channel_q == r3_channel_q;
-
-  `TSK_ASSERT(a_inc_chain1, r3_valid_q && w1_match |-> r3_old == w1_data_q)
-  `TSK_ASSERT(a_inc_chain2, r3_valid_q && w2_match && !w1_match |-> r3_old == w2_data_q)
-  `TSK_ASSERT(a_inc_step, r3_valid_q && !frozen(r3_old) |-> r3_new == r3_old + r3_step)
-  `TSK_ASSERT(a_frozen_kept, r3_valid_q && frozen(r3_old) |-> r3_new == r3_old)
-  `TSK_ASSERT(a_read_idle, count_i.read |-> !(r1_valid_q || r2_valid_q || r3_valid_q))
+  `TSK_ASSERT_INIT(a_frozen_at_ones, ServoCountMax == 2 ** ServoCountW - 1)
+  `TSK_ASSERT(a_read_idle, count_i.read |-> !inc_busy)
   `TSK_ASSERT_KNOWN(a_read_known, count_i.read)
   `TSK_ASSERT(a_read_channel_known, count_i.read |-> !$isunknown(count_i.channel))
   `TSK_ASSERT(a_filter_stable, cell_i.valid && cell_mark_i |-> filter_i == filter_q)
-  `TSK_COVER(c_forward1, r3_valid_q && r3_fwd1_q)
-  `TSK_COVER(c_forward2, r3_valid_q && r3_fwd2_q && !r3_fwd1_q)
-  `TSK_COVER(c_frozen, r3_valid_q && frozen(r3_old))
   // verilator lint_on SYNCASYNCNET
 
 endmodule
