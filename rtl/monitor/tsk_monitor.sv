@@ -84,7 +84,8 @@ module tsk_monitor
   `include "tsk_assert.svh"
 
   localparam int unsigned CountW = 16;
-  localparam int unsigned FlagCounts = 7;
+  localparam int unsigned FlagCounts = 10;
+  localparam int unsigned FlagSelW = $clog2(FlagCounts);
   localparam int unsigned FirstFlagIndex = 3;
   localparam int unsigned FirstLaneIndex = 64;
   localparam int unsigned KindsPerLane = 8;
@@ -96,15 +97,18 @@ module tsk_monitor
 
   typedef logic [CountW-1:0] count_t;
 
-  // Index order of SNAP_CROSSINGS to SNAP_VETOED
-  typedef enum logic [2:0] {
+  // Index order of SNAP_CROSSINGS to SNAP_NARROWDLY
+  typedef enum logic [FlagSelW-1:0] {
     CntCrossings,
     CntPrompt,
     CntDelayed,
     CntEarly,
     CntErrXing,
     CntVtxTime,
-    CntVetoed
+    CntVetoed,
+    CntNarrow,
+    CntTau,
+    CntNarrowDelayed
   } flag_count_e;
 
   // Flag event counters
@@ -127,6 +131,10 @@ module tsk_monitor
       flag_live_q[CntErrXing] <= flag_base[CntErrXing] + count_t'(flag_i.err_flag);
       flag_live_q[CntVtxTime] <= flag_base[CntVtxTime] + count_t'(flag_i.time_from_vtx);
       flag_live_q[CntVetoed] <= flag_base[CntVetoed] + count_t'(flag_i.n_vetoed);
+      flag_live_q[CntNarrow] <= flag_base[CntNarrow] + count_t'(flag_i.n_narrow);
+      flag_live_q[CntTau] <= flag_base[CntTau] + count_t'(flag_i.n_tau);
+      flag_live_q[CntNarrowDelayed] <=
+          flag_base[CntNarrowDelayed] + count_t'(flag_i.n_narrow_delayed);
     end
   end
 
@@ -239,9 +247,9 @@ module tsk_monitor
   logic lut_mapped;
   logic [LaneW-1:0] lut_lane;
   logic [2:0] lut_kind;
-  logic [2:0] lut_flag_sel;
+  logic [FlagSelW-1:0] lut_flag_sel;
   logic lut_flag_q;
-  logic [2:0] lut_flag_sel_q;
+  logic [FlagSelW-1:0] lut_flag_sel_q;
   logic [LaneW-1:0] lut_lane_q;
   logic [2:0] lut_kind_q;
   lut_rsp_t lut_rsp_q;
@@ -255,7 +263,7 @@ module tsk_monitor
   assign lut_hist = lut_req_i.id == LutHist;
   assign lut_lane = LaneW'((lut_req_i.index - LutIndexW'(FirstLaneIndex)) >> 3);
   assign lut_kind = lut_req_i.index[2:0];
-  assign lut_flag_sel = 3'(lut_req_i.index - LutIndexW'(FirstFlagIndex));
+  assign lut_flag_sel = FlagSelW'(lut_req_i.index - LutIndexW'(FirstFlagIndex));
   assign lut_flag_index = lut_req_i.index >= LutIndexW'(FirstFlagIndex) &&
       lut_req_i.index < LutIndexW'(FirstFlagIndex + FlagCounts);
   assign lut_lane_index = lut_req_i.index >= LutIndexW'(FirstLaneIndex) &&
@@ -270,7 +278,7 @@ module tsk_monitor
   always_comb begin
     lut_flag_count = '0;
     for (int c = 0; c < FlagCounts; c++) begin
-      if (lut_flag_sel_q == 3'(c)) lut_flag_count = flag_snap_q[c];
+      if (lut_flag_sel_q == FlagSelW'(c)) lut_flag_count = flag_snap_q[c];
     end
     lut_lane_counts = '0;
     for (int l = 0; l < NumLanes; l++) begin
@@ -416,13 +424,14 @@ module tsk_monitor
   `TSK_ASSERT_NEVER(a_ack_clash, lut_rsp_q.ack && lut_rsp_spy.ack)
   `TSK_ASSERT(a_ack_pulse, lut_rsp_q.ack |=> !lut_rsp_q.ack)
 
-  // A crossing's flag counts cover at most its reported jets, and the vetoed count moves only
-  // by the count of each crossing
+  // A crossing's flag counts cover at most its reported jets, the shape counts nest inside
+  // the narrow count, and the vetoed count moves only by the count of each crossing
   logic [JetCountW+1:0] flag_jets;
   logic flag_first;
   logic flag_later;
   count_t vetoed_live;
   count_t vetoed_added;
+  logic flag_shapes_nested;
 
   assign flag_jets = (JetCountW + 2)'(flag_i.n_prompt) + (JetCountW + 2)'(flag_i.n_delayed) +
       (JetCountW + 2)'(flag_i.n_early) + (JetCountW + 2)'(flag_i.n_vetoed);
@@ -430,8 +439,12 @@ module tsk_monitor
   assign flag_later = flag_valid_i && !flag_ctx_i.first;
   assign vetoed_live = flag_live_q[CntVetoed];
   assign vetoed_added = count_t'(flag_i.n_vetoed);
+  assign flag_shapes_nested = flag_i.n_tau <= flag_i.n_narrow &&
+      flag_i.n_narrow_delayed <= flag_i.n_narrow && flag_i.n_narrow_delayed <= flag_i.n_delayed;
 
   `TSK_ASSERT(a_flag_jets, flag_valid_i |-> flag_jets <= (JetCountW + 2)'(NumJets))
+  `TSK_ASSERT(a_flag_narrow, flag_valid_i |-> 32'(flag_i.n_narrow) <= NumJets)
+  `TSK_ASSERT(a_flag_shapes, flag_valid_i |-> flag_shapes_nested)
   `TSK_ASSERT(a_vetoed_idle, !flag_valid_i |=> $stable(vetoed_live))
   `TSK_ASSERT(a_vetoed_step, flag_later |=> vetoed_live == $past(vetoed_live + vetoed_added))
   `TSK_ASSERT(a_vetoed_restart, flag_first |=> vetoed_live == $past(vetoed_added))

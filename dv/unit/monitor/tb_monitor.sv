@@ -192,6 +192,9 @@ module tb_monitor;
     int unsigned err_xing;
     int unsigned vtx_time;
     int unsigned vetoed;
+    int unsigned narrow;
+    int unsigned tau;
+    int unsigned narrow_delayed;
     int unsigned lane_err[NumLanes][NumErrKinds];
     int unsigned hist[NumRows][HistBins];
   } orbit_t;
@@ -386,6 +389,13 @@ module tb_monitor;
     return entry;
   endfunction
 
+  // Shape counts come from a generator of their own, so the other stimulus is drawn as before
+  int shape_seed = Seed;
+
+  function automatic int unsigned shape_draw(input int unsigned max);
+    return int'($dist_uniform(shape_seed, 0, int'(max)));
+  endfunction
+
   task automatic make_crossing();
     ctx_t ctx;
     flag_item_t f;
@@ -435,6 +445,10 @@ module tb_monitor;
         JetCountW'($urandom_range(12 - int'(f.flag.n_prompt) - int'(f.flag.n_delayed)));
     f.flag.n_vetoed = JetCountW'(
         $urandom_range(12 - int'(f.flag.n_prompt) - int'(f.flag.n_delayed) - int'(f.flag.n_early)));
+    f.flag.n_narrow = JetCountW'(shape_draw(12));
+    f.flag.n_tau = JetCountW'(shape_draw(32'(f.flag.n_narrow)));
+    f.flag.n_narrow_delayed = JetCountW'(shape_draw(f.flag.n_narrow < f.flag.n_delayed ?
+                                                    32'(f.flag.n_narrow) : 32'(f.flag.n_delayed)));
     flag_items.push_back(f);
     orbits[orbit].crossings++;
     orbits[orbit].prompt += 32'(f.flag.n_prompt);
@@ -443,6 +457,9 @@ module tb_monitor;
     orbits[orbit].err_xing += 32'(f.flag.err_flag);
     orbits[orbit].vtx_time += 32'(f.flag.time_from_vtx);
     orbits[orbit].vetoed += 32'(f.flag.n_vetoed);
+    orbits[orbit].narrow += 32'(f.flag.n_narrow);
+    orbits[orbit].tau += 32'(f.flag.n_tau);
+    orbits[orbit].narrow_delayed += 32'(f.flag.n_narrow_delayed);
 
     // Error event
     e.due = cycle + longint'(ErrDelay);
@@ -640,9 +657,11 @@ module tb_monitor;
   } depth_e;
 
   int unsigned vetoed_orbits;
+  int unsigned shape_orbits;
 
   task automatic check_counters(input int o, input orbit_t ref_orbit);
     if (ref_orbit.vetoed != 0) vetoed_orbits++;
+    if (ref_orbit.tau != 0 && ref_orbit.narrow_delayed != 0) shape_orbits++;
     read_expect(LutMon, 3, ref_orbit.crossings, $sformatf("orbit %0d crossings", o));
     read_expect(LutMon, 4, ref_orbit.prompt, $sformatf("orbit %0d prompt", o));
     read_expect(LutMon, 5, ref_orbit.delayed, $sformatf("orbit %0d delayed", o));
@@ -650,6 +669,10 @@ module tb_monitor;
     read_expect(LutMon, 7, ref_orbit.err_xing, $sformatf("orbit %0d error crossings", o));
     read_expect(LutMon, 8, ref_orbit.vtx_time, $sformatf("orbit %0d vertex-time crossings", o));
     read_expect(LutMon, 9, ref_orbit.vetoed, $sformatf("orbit %0d vetoed jets", o));
+    read_expect(LutMon, 10, ref_orbit.narrow, $sformatf("orbit %0d narrow jets", o));
+    read_expect(LutMon, 11, ref_orbit.tau, $sformatf("orbit %0d tau jets", o));
+    read_expect(LutMon, 12, ref_orbit.narrow_delayed, $sformatf(
+                "orbit %0d narrow and delayed jets", o));
   endtask
 
   task automatic check_snapshot(input int o, input orbit_t ref_orbit, input depth_e depth);
@@ -691,7 +714,7 @@ module tb_monitor;
                 "orbit %0d lane 35 kind 5 at the end", o));
 
     // Unmapped entries and writes are refused
-    lut_access(1'b0, LutMon, 10, '0, rdata, err);
+    lut_access(1'b0, LutMon, 13, '0, rdata, err);
     check(err, "read of an unmapped monitor entry not refused");
     lut_access(1'b0, LutMon, 64 + 8 * 3 + 6, '0, rdata, err);
     check(err, "read of error kind 6 not refused");
@@ -1046,6 +1069,7 @@ module tb_monitor;
     snap_request = 1'b0;
     check(hot_crossings != 0, "no crossing with every cell in one bin");
     check(vetoed_orbits != 0, "no snapshot held a vetoed jet");
+    check(shape_orbits != 0, "no snapshot held a tau jet and a narrow delayed jet");
 
     spy_test();
     $display("tb_monitor: %0d playback words and %0d vertices replayed", play_checked,
