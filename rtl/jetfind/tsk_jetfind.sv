@@ -121,13 +121,9 @@ module tsk_jetfind
       .strip_max_o(strip_max)
   );
 
-  // Group shift register, newest group first
+  // Center group's beat and rows
   beat_t [CenterDelay:1] shift_beat_q;
   et_rows_t [CenterDelay:1] shift_rows_q;
-  strip_sum_t [GroupPositions-2:1] shift_sum_q;
-  strip_max_t [GroupPositions-2:1] shift_max_q;
-  logic [CoreSize-1:0][StripSumW-1:0] oldest_sum_q;
-  logic [CoreSize-1:0][TowerEtW-1:0] oldest_max_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,30 +135,27 @@ module tsk_jetfind
 
   always_ff @(posedge clk_i) begin
     shift_rows_q <= {shift_rows_q[CenterDelay-1:1], strip_rows};
-    shift_sum_q  <= {shift_sum_q[GroupPositions-3:1], strip_sum};
-    shift_max_q  <= {shift_max_q[GroupPositions-3:1], strip_max};
-    oldest_sum_q <= shift_sum_q[GroupPositions-2][RowsPerGroup-1];
-    oldest_max_q <= shift_max_q[GroupPositions-2][RowsPerGroup-1];
   end
 
   // Rows 3g-4 to 3g+6 around the center group g
   logic [WindowRows-1:0][CoreSize-1:0][StripSumW-1:0] window_sum;
   logic [WindowRows-1:0][CoreSize-1:0][ TowerEtW-1:0] window_max;
 
-  always_comb begin
-    window_sum[0] = oldest_sum_q;
-    window_max[0] = oldest_max_q;
-    for (int k = 0; k < RowsPerGroup; k++) begin
-      window_sum[1+k] = shift_sum_q[3][k];
-      window_max[1+k] = shift_max_q[3][k];
-      window_sum[1+RowsPerGroup+k] = shift_sum_q[2][k];
-      window_max[1+RowsPerGroup+k] = shift_max_q[2][k];
-      window_sum[1+2*RowsPerGroup+k] = shift_sum_q[1][k];
-      window_max[1+2*RowsPerGroup+k] = shift_max_q[1][k];
-    end
-    window_sum[WindowRows-1] = strip_sum[0];
-    window_max[WindowRows-1] = strip_max[0];
-  end
+  tsk_jetfind_shift #(
+      .TermW(StripSumW)
+  ) u_shift_sum (
+      .clk_i   (clk_i),
+      .group_i (strip_sum),
+      .window_o(window_sum)
+  );
+
+  tsk_jetfind_shift #(
+      .TermW(TowerEtW)
+  ) u_shift_max (
+      .clk_i   (clk_i),
+      .group_i (strip_max),
+      .window_o(window_max)
+  );
 
   // Seeds and jet ET
   beat_t seed_beat;

@@ -17,7 +17,6 @@ package tsk_jetfind_pkg;
 
   // Rows 3g-4 to 3g+6 around a center group g
   localparam int unsigned WindowRows = RowsPerGroup + 2 * MaxHalf;
-  localparam int unsigned GroupPositions = 5;
 
   // Stages of each part, from its input to its registered output
   localparam int unsigned PileupStages = 6;

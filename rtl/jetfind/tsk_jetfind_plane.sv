@@ -60,26 +60,16 @@ module tsk_jetfind_plane
     end
   end
 
-  // Group shift register, newest group first
-  strip_sum_t [GroupPositions-2:1] shift_sum_q;
-  logic [CoreSize-1:0][StripSumW-1:0] oldest_sum_q;
-
-  always_ff @(posedge clk_i) begin
-    shift_sum_q  <= {shift_sum_q[GroupPositions-3:1], strip_sum};
-    oldest_sum_q <= shift_sum_q[GroupPositions-2][RowsPerGroup-1];
-  end
-
+  // Rows 3g-4 to 3g+6 around the center group g
   logic [WindowRows-1:0][CoreSize-1:0][StripSumW-1:0] window_sum;
 
-  always_comb begin
-    window_sum[0] = oldest_sum_q;
-    for (int k = 0; k < RowsPerGroup; k++) begin
-      window_sum[1+k] = shift_sum_q[3][k];
-      window_sum[1+RowsPerGroup+k] = shift_sum_q[2][k];
-      window_sum[1+2*RowsPerGroup+k] = shift_sum_q[1][k];
-    end
-    window_sum[WindowRows-1] = strip_sum[0];
-  end
+  tsk_jetfind_shift #(
+      .TermW(StripSumW)
+  ) u_shift (
+      .clk_i   (clk_i),
+      .group_i (strip_sum),
+      .window_o(window_sum)
+  );
 
   // Eta sums around the center group
   logic [MaxHalf:1] eta_in_window;
