@@ -18,7 +18,8 @@ module tsk_jetfind_layout
     input logic [RowsPerGroup-1:0][LiveCols-1:0][TowerEtW-1:0] et_cols_i,
     input ctx_t                                                et_ctx_i,
 
-    input cfg_t [1:0] cfg_i,
+    input cfg_t       [1:0] cfg_i,
+    input shape_cfg_t [1:0] shape_cfg_i,
 
     output logic                      cand_valid_o,
     output logic  [              2:0] cand_group_o,
@@ -51,6 +52,7 @@ module tsk_jetfind_layout
       .et_rows_i   (et_rows),
       .et_ctx_i    (et_ctx_i),
       .cfg_i       (cfg_i),
+      .shape_cfg_i (shape_cfg_i),
       .cand_valid_o(cand_valid_o),
       .cand_group_o(cand_group_o),
       .cand_o      (cand_o),

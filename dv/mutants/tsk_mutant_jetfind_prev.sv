@@ -5,11 +5,12 @@ module tsk_mutant_jetfind_prev
     input logic clk_i,
     input logic rst_ni,
 
-    input logic           start_i,
-    input et_rows_t       et_rows_i,
-    input ctx_t           et_ctx_i,
-    input cfg_t     [1:0] cfg_i,
-    input et_rows_t       store_rows_i
+    input logic             start_i,
+    input et_rows_t         et_rows_i,
+    input ctx_t             et_ctx_i,
+    input cfg_t       [1:0] cfg_i,
+    input shape_cfg_t [1:0] shape_cfg_i,
+    input et_rows_t         store_rows_i
 );
 
   localparam logic [2:0] LastGroup = 3'(NumRowGroups - 1);
@@ -59,6 +60,7 @@ module tsk_mutant_jetfind_prev
       .et_rows_i   (et_rows_i),
       .et_ctx_i    (et_ctx_i),
       .cfg_i       (cfg_i),
+      .shape_cfg_i (shape_cfg_i),
       .cand_valid_o(cand_valid),
       .cand_group_o(cand_group),
       .cand_o      (cand),

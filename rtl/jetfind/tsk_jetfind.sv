@@ -3,9 +3,10 @@
 // The ET map streams in as eight beats of three rows. Each beat is pile-up corrected and
 // reduced to phi strip sums and maxima, and a shift register of five groups then gives the
 // seed test and the eta sums of the center group every row it can reach. The corrected map
-// is also kept for one crossing, and a second plane of window sums over the previous
-// crossing's map runs in step with the first. The seeds of row groups 1 to 6 leave as six
-// beats of 16 candidate slots, 15 cycles after the first beat.
+// is also kept for one crossing. A second plane of window sums over the previous crossing's
+// map and a third plane of core sums over the current map run in step with the first. The
+// seeds of row groups 1 to 6 leave as six beats of 16 candidate slots, 15 cycles after the
+// first beat.
 module tsk_jetfind
   import tsk_pkg::*;
   import tsk_jetfind_pkg::*;
@@ -22,7 +23,8 @@ module tsk_jetfind
     input et_rows_t       et_rows_i,
     input ctx_t           et_ctx_i,
 
-    input cfg_t [1:0] cfg_i,
+    input cfg_t       [1:0] cfg_i,
+    input shape_cfg_t [1:0] shape_cfg_i,
 
     output logic                      cand_valid_o,
     output logic  [              2:0] cand_group_o,
@@ -72,6 +74,7 @@ module tsk_jetfind
     beat_in.window = cfg_i[et_ctx_i.bank].window;
     beat_in.seed_thr = cfg_i[et_ctx_i.bank].seed_thr;
     beat_in.pu_en = cfg_i[et_ctx_i.bank].pu_en;
+    beat_in.core_half = core_half(shape_cfg_i[et_ctx_i.bank].tau_core, beat_in.window);
   end
 
   // Pile-up
@@ -187,6 +190,17 @@ module tsk_jetfind
       .window_sum_o   (e_prev)
   );
 
+  // Core sums of the current map
+  core_et_t e_core;
+
+  tsk_jetfind_core u_core (
+      .clk_i        (clk_i),
+      .strip_half_i (pileup_beat.core_half),
+      .et_rows_i    (corrected_rows),
+      .center_half_i(shift_beat_q[CenterDelay].core_half),
+      .core_sum_o   (e_core)
+  );
+
   // Candidate slots
   /* verilator lint_off UNUSEDSIGNAL */
   beat_t out_beat;
@@ -201,6 +215,7 @@ module tsk_jetfind
       .seed_rank_i (seed_rank),
       .jet_et_i    (jet_et),
       .e_prev_i    (e_prev),
+      .e_core_i    (e_core),
       .beat_o      (out_beat),
       .cand_o      (cand_o),
       .seed_count_o(group_seeds)
@@ -244,6 +259,10 @@ module tsk_jetfind
   `TSK_ASSERT(a_et_prev_beat, et_after_first |-> $past(et_more))
   `TSK_ASSERT(a_et_ctx_stable, et_after_first |-> et_ctx_i == $past(et_ctx_i))
   `TSK_ASSERT(a_et_spacing, start |-> since_start_q >= SinceW'(CyclesPerCrossing))
+  `TSK_ASSERT(a_core_half_known, et_valid_i |-> !$isunknown(beat_in.core_half))
+
+  // The strip and eta stages of the core plane read the core size at different beats
+  `TSK_ASSERT(a_core_half_stable, et_after_first |-> beat_in.core_half == $past(beat_in.core_half))
 
   // Output stream checks
   `TSK_ASSERT_KNOWN(a_cand_valid_known, cand_valid_o)
@@ -257,6 +276,21 @@ module tsk_jetfind
   end
 
   `TSK_ASSERT_NEVER(a_prev_unused_zero, cand_valid_o && !cand_ctx_o.prev_used && |slot_prev)
+
+  // The core lies inside the window, and is the whole window when C is at least W
+  logic whole_core;
+  logic [SlotsPerGroup-1:0] core_above_et;
+  logic [SlotsPerGroup-1:0] core_not_et;
+
+  assign whole_core = int'(out_beat.core_half) == int'(win_half(out_beat.window));
+
+  for (genvar j = 0; j < SlotsPerGroup; j++) begin : g_slot_core
+    assign core_above_et[j] = cand_o[j].valid && JetEtW'(cand_o[j].e_core) > cand_o[j].et;
+    assign core_not_et[j]   = cand_o[j].valid && JetEtW'(cand_o[j].e_core) != cand_o[j].et;
+  end
+
+  `TSK_ASSERT_NEVER(a_core_within_et, cand_valid_o && |core_above_et)
+  `TSK_ASSERT_NEVER(a_whole_core_et, cand_valid_o && whole_core && |core_not_et)
 
 `ifndef SYNTHESIS
   // Fixed latency

@@ -1,8 +1,8 @@
 // Compaction of one group's seeds into the 16 candidate slots
 //
 // Each seed gets its ordinal in raster order from the row ordinals and the row totals, and
-// slot j then takes the seed whose ordinal is j + 1 with its jet ET and previous-crossing
-// energy. Slots past the last seed are left empty and zero.
+// slot j then takes the seed whose ordinal is j + 1 with its jet ET, previous-crossing
+// energy and core energy. Slots past the last seed are left empty and zero.
 module tsk_jetfind_compact
   import tsk_pkg::*;
   import tsk_jetfind_pkg::*;
@@ -15,6 +15,7 @@ module tsk_jetfind_compact
     input seed_rank_t  seed_rank_i,
     input jet_et_t     jet_et_i,
     input jet_et_t     e_prev_i,
+    input core_et_t    e_core_i,
 
     output beat_t                     beat_o,
     output cand_t [SlotsPerGroup-1:0] cand_o,
@@ -43,6 +44,7 @@ module tsk_jetfind_compact
   seed_flags_t seed_q;
   jet_et_t jet_et_q;
   jet_et_t e_prev_q;
+  core_et_t e_core_q;
   logic [RowsPerGroup-1:0][RowW-1:0] eta_q;
 
   always_comb begin
@@ -64,6 +66,7 @@ module tsk_jetfind_compact
     seed_q <= seed_i;
     jet_et_q <= jet_et_i;
     e_prev_q <= e_prev_i;
+    e_core_q <= e_core_i;
     for (int k = 0; k < RowsPerGroup; k++) begin
       eta_q[k] <= RowW'(RowsPerGroup * beat_i.group + k);
     end
@@ -83,6 +86,7 @@ module tsk_jetfind_compact
           cand[j].valid = cand[j].valid | hit;
           cand[j].et = cand[j].et | ({JetEtW{hit}} & jet_et_q[k][i]);
           cand[j].e_prev = cand[j].e_prev | ({JetEtW{hit}} & e_prev_q[k][i]);
+          cand[j].e_core = cand[j].e_core | ({CoreEW{hit}} & e_core_q[k][i]);
           cand[j].eta = cand[j].eta | ({RowW{hit}} & eta_q[k]);
           cand[j].phi = cand[j].phi | ({ColW{hit}} & ColW'(CoreLo + i));
         end
@@ -109,7 +113,8 @@ module tsk_jetfind_compact
   logic [SlotsPerGroup-1:0] empty_filled;
 
   for (genvar j = 0; j < SlotsPerGroup; j++) begin : g_empty
-    assign empty_filled[j] = !cand_q[j].valid && (cand_q[j].et != '0 || cand_q[j].e_prev != '0);
+    assign empty_filled[j] = !cand_q[j].valid
+        && (cand_q[j].et != '0 || cand_q[j].e_prev != '0 || cand_q[j].e_core != '0);
   end
 
   `TSK_ASSERT_NEVER(a_empty_slot_zero, beat_q[CompactStages].valid && |empty_filled)

@@ -15,6 +15,12 @@ package tsk_jetfind_pkg;
   localparam int unsigned SeedRankW = $clog2(CoreSize + 1);
   localparam int unsigned OrdinalW = $clog2(RowsPerGroup * CoreSize + 1);
 
+  // Core plane, C = 1, 3 or 5
+  localparam int unsigned CoreMaxHalf = 2;
+  localparam int unsigned CoreHalfW = 2;
+  localparam int unsigned CoreStripW = $clog2((2 * CoreMaxHalf + 1) * ((1 << TowerEtW) - 1) + 1);
+  localparam int unsigned CoreWindowRows = RowsPerGroup + 2 * CoreMaxHalf;
+
   // Rows 3g-4 to 3g+6 around a center group g
   localparam int unsigned WindowRows = RowsPerGroup + 2 * MaxHalf;
 
@@ -36,6 +42,7 @@ package tsk_jetfind_pkg;
     win_e window;
     tower_et_t seed_thr;
     logic pu_en;
+    logic [CoreHalfW-1:0] core_half;
   } beat_t;
 
   typedef logic [RowsPerGroup-1:0][CoreSize-1:0][StripSumW-1:0] strip_sum_t;
@@ -43,6 +50,7 @@ package tsk_jetfind_pkg;
   typedef logic [RowsPerGroup-1:0][CoreSize-1:0] seed_flags_t;
   typedef logic [RowsPerGroup-1:0][CoreSize-1:0][SeedRankW-1:0] seed_rank_t;
   typedef logic [RowsPerGroup-1:0][CoreSize-1:0][JetEtW-1:0] jet_et_t;
+  typedef logic [RowsPerGroup-1:0][CoreSize-1:0][CoreEW-1:0] core_et_t;
 
   // Pile-up reciprocal
   typedef struct packed {

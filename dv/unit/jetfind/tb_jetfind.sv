@@ -1,4 +1,5 @@
-// Jet finder against a reference of pile-up, seeds, window sums and previous-crossing energy
+// Jet finder against a reference of pile-up, seeds, window sums, previous-crossing energy and
+// core energy
 module tb_jetfind;
 
   import tsk_pkg::*;
@@ -10,6 +11,11 @@ module tb_jetfind;
   localparam int unsigned MaxRingSum = NumCols * MaxTowerEt;
 
   localparam int unsigned MaxPoints = 5;
+  localparam int unsigned NumWindows = 4;
+  localparam int unsigned NumTauCores = 4;
+
+  // The largest core energy a seed can have: its earlier neighbours must be lower
+  localparam int unsigned MaxCoreEt = 13 * MaxTowerEt + 12 * (MaxTowerEt - 1);
 
   typedef int unsigned et_map_t[NumRows][NumCols];
   typedef cand_t [CandGroups-1:0][SlotsPerGroup-1:0] cand_beats_t;
@@ -22,6 +28,15 @@ module tb_jetfind;
     int unsigned e_prev[MaxPoints];
   } points_t;
 
+  // Seeds whose jet ET and E_core are worked out by hand
+  typedef struct {
+    int unsigned count;
+    int unsigned eta[MaxPoints];
+    int unsigned phi[MaxPoints];
+    int unsigned et[MaxPoints];
+    int unsigned e_core[MaxPoints];
+  } core_points_t;
+
   // A crossing takes the next sequence count plus seq_step unless seq_given is set. A reset
   // before it waits until every crossing has left, and abort_after resets the block that
   // many cycles after the crossing's first beat, so it gives no candidates.
@@ -29,6 +44,7 @@ module tb_jetfind;
     et_map_t et;
     ctx_t ctx;
     int unsigned window;
+    int unsigned tau_core;
     int unsigned seed_thr;
     bit pu_en;
     int unsigned gap;
@@ -37,6 +53,7 @@ module tb_jetfind;
     bit reset_before;
     int unsigned abort_after;
     points_t points;
+    core_points_t core_points;
     string name;
   } crossing_t;
 
@@ -44,6 +61,9 @@ module tb_jetfind;
     cand_beats_t beats;
     ctx_t ctx;
     points_t points;
+    core_points_t core_points;
+    int unsigned window;
+    int unsigned tau_core;
     int unsigned start_cycle;
     string name;
   } expected_t;
@@ -57,6 +77,7 @@ module tb_jetfind;
   et_rows_t et_rows = '0;
   ctx_t et_ctx = '0;
   cfg_t [1:0] cfg = '0;
+  shape_cfg_t [1:0] shape_cfg = '0;
   logic cand_valid;
   logic [2:0] cand_group;
   cand_t [SlotsPerGroup-1:0] cand;
@@ -70,6 +91,7 @@ module tb_jetfind;
       .et_rows_i   (et_rows),
       .et_ctx_i    (et_ctx),
       .cfg_i       (cfg),
+      .shape_cfg_i (shape_cfg),
       .cand_valid_o(cand_valid),
       .cand_group_o(cand_group),
       .cand_o      (cand),
@@ -90,11 +112,15 @@ module tb_jetfind;
   int unsigned crossings_unused;
   int unsigned seeds_with_prev;
   int unsigned max_e_prev;
+  int unsigned max_e_core;
+  int unsigned core_seeds[NumWindows][NumTauCores];
+  int unsigned core_partial[NumWindows][NumTauCores];
   seq_t last_seq;
 
   expected_t current;
   int unsigned next_group = FirstCandGroup;
   bit [MaxPoints-1:0] points_found;
+  bit [MaxPoints-1:0] core_points_found;
 
   // The map kept for the next crossing, as the specification defines it
   bit have_prev;
@@ -150,29 +176,41 @@ module tb_jetfind;
     return map;
   endfunction
 
-  // Reference of the window, seed and E_prev rules
+  // Core half width: C = 1, 3, 5 for TAU_CORE 0, 1, 2, TAU_CORE 3 as 2, never past the window
+  function automatic int core_half_of(input int unsigned tau_core, input int half);
+    int core;
+    core = (tau_core == 3) ? 2 : int'(tau_core);
+    return (core < half) ? core : half;
+  endfunction
+
+  // Reference of the window, seed, E_prev and E_core rules
   function automatic cand_beats_t reference(input crossing_t crossing, input et_map_t corrected,
                                             input et_map_t previous);
     cand_beats_t beats;
     int unsigned slots[CandGroups];
     int half;
+    int core;
     beats = '0;
     half  = int'(crossing.window) + 1;
+    core  = core_half_of(crossing.tau_core, half);
 
     for (int r = CoreLo; r <= CoreHi; r++) begin
       for (int c = CoreLo; c <= CoreHi; c++) begin
         bit seed;
         int unsigned jet;
         int unsigned e_prev;
+        int unsigned e_core;
         seed = corrected[r][c] >= crossing.seed_thr;
         jet = 0;
         e_prev = 0;
+        e_core = 0;
         for (int dr = -half; dr <= half; dr++) begin
           for (int dc = -half; dc <= half; dc++) begin
             int unsigned other;
             other = corrected[r+dr][c+dc];
             jet += other;
             e_prev += previous[r+dr][c+dc];
+            if (dr >= -core && dr <= core && dc >= -core && dc <= core) e_core += other;
             if (dr < 0 || (dr == 0 && dc < 0)) seed = seed && corrected[r][c] > other;
             else if (dr != 0 || dc != 0) seed = seed && corrected[r][c] >= other;
           end
@@ -189,6 +227,7 @@ module tb_jetfind;
             beats[g][slots[g]].eta = RowW'(r);
             beats[g][slots[g]].phi = ColW'(c);
             beats[g][slots[g]].e_prev = JetEtW'(e_prev);
+            beats[g][slots[g]].e_core = CoreEW'(e_core);
             slots[g]++;
           end
         end
@@ -223,6 +262,7 @@ module tb_jetfind;
     end
     crossing.ctx = random_ctx();
     crossing.window = window;
+    crossing.tau_core = TauCoreReset;
     crossing.seed_thr = seed_thr;
     crossing.pu_en = pu_en;
     crossing.gap = 0;
@@ -231,6 +271,7 @@ module tb_jetfind;
     crossing.reset_before = 1'b0;
     crossing.abort_after = 0;
     crossing.points.count = 0;
+    crossing.core_points.count = 0;
     crossing.name = name;
     return crossing;
   endfunction
@@ -257,11 +298,14 @@ module tb_jetfind;
   endfunction
 
   task automatic add_every_window(input crossing_t crossing);
-    for (int w = 0; w < 4; w++) begin
-      crossing_t copy;
-      copy = crossing;
-      copy.window = w;
-      stimulus.push_back(copy);
+    for (int w = 0; w < int'(NumWindows); w++) begin
+      for (int tau_core = 0; tau_core < int'(NumTauCores); tau_core++) begin
+        crossing_t copy;
+        copy = crossing;
+        copy.window = w;
+        copy.tau_core = tau_core;
+        stimulus.push_back(copy);
+      end
     end
   endtask
 
@@ -271,6 +315,16 @@ module tb_jetfind;
     crossing.points.phi[crossing.points.count] = phi;
     crossing.points.e_prev[crossing.points.count] = e_prev;
     crossing.points.count++;
+  endfunction
+
+  function automatic void add_core_point(inout crossing_t crossing, input int unsigned eta,
+                                         input int unsigned phi, input int unsigned et,
+                                         input int unsigned e_core);
+    crossing.core_points.eta[crossing.core_points.count] = eta;
+    crossing.core_points.phi[crossing.core_points.count] = phi;
+    crossing.core_points.et[crossing.core_points.count] = et;
+    crossing.core_points.e_core[crossing.core_points.count] = e_core;
+    crossing.core_points.count++;
   endfunction
 
   function automatic crossing_t follower(input string name, input int unsigned window,
@@ -591,6 +645,79 @@ module tb_jetfind;
     end
   endtask
 
+  // Core energy. A seed of 500 has rings of towers of 10, 1 and 100 at distances 1, 2 and 3,
+  // so its E_core is 500, 580 or 596 for core half widths 0, 1 and 2, and its jet ET is 580,
+  // 596, 2996 or 2996 for W = 3 to 9. Masking lane 14 takes (11, 11) out of the first ring,
+  // three towers out of the second and five out of the third.
+  task automatic core_directed();
+    int unsigned core_by_half[2][3] = '{'{500, 580, 596}, '{500, 570, 583}};
+    int unsigned jet_by_window[2][NumWindows] = '{'{580, 596, 2996, 2996}, '{570, 583, 2483, 2483}};
+    int unsigned half_of[NumWindows][NumTauCores] = '{
+        '{0, 1, 1, 1},
+        '{0, 1, 2, 2},
+        '{0, 1, 2, 2},
+        '{0, 1, 2, 2}
+    };
+    crossing_t crossing;
+
+    for (int masked = 0; masked < 2; masked++) begin
+      for (int w = 0; w < int'(NumWindows); w++) begin
+        for (int tau_core = 0; tau_core < int'(NumTauCores); tau_core++) begin
+          crossing = new_crossing((masked != 0) ? "core rings, lane 14 masked" : "core rings", w,
+                                  200, 1'b0);
+          crossing.tau_core = tau_core;
+          for (int dr = -3; dr <= 3; dr++) begin
+            for (int dc = -3; dc <= 3; dc++) begin
+              int distance;
+              distance = (dr < 0) ? -dr : dr;
+              if (dc > distance) distance = dc;
+              if (-dc > distance) distance = -dc;
+              case (distance)
+                0: crossing.et[12+dr][12+dc] = 500;
+                1: crossing.et[12+dr][12+dc] = 10;
+                2: crossing.et[12+dr][12+dc] = 1;
+                default: crossing.et[12+dr][12+dc] = 100;
+              endcase
+            end
+          end
+          if (masked != 0) mask_lane(crossing, 14);
+          add_core_point(crossing, 12, 12, jet_by_window[masked][w],
+                         core_by_half[masked][half_of[w][tau_core]]);
+          stimulus.push_back(crossing);
+        end
+      end
+    end
+
+    // Earlier towers of the core one below the seed and later ones equal to it
+    for (int w = 1; w < int'(NumWindows); w += 2) begin
+      for (int tau_core = 2; tau_core < int'(NumTauCores); tau_core++) begin
+        crossing = new_crossing("largest core", w, 1, 1'b0);
+        crossing.tau_core = tau_core;
+        for (int dr = -2; dr <= 2; dr++) begin
+          for (int dc = -2; dc <= 2; dc++) begin
+            crossing.et[12+dr][12+dc] = (dr < 0 || (dr == 0 && dc < 0)) ? MaxTowerEt - 1 :
+                MaxTowerEt;
+          end
+        end
+        add_core_point(crossing, 12, 12, MaxCoreEt, MaxCoreEt);
+        stimulus.push_back(crossing);
+      end
+    end
+
+    // Cores that reach into the halo on every side
+    crossing = new_crossing("cores at the region edges", 0, 500, 1'b1);
+    fill(crossing, 1, 40);
+    crossing.et[4][4]   = 600;
+    crossing.et[4][19]  = 601;
+    crossing.et[19][4]  = 602;
+    crossing.et[19][19] = 603;
+    crossing.et[4][11]  = 604;
+    crossing.et[11][4]  = 605;
+    crossing.et[19][12] = 606;
+    crossing.et[12][19] = 607;
+    add_every_window(crossing);
+  endtask
+
   // Random maps with every tower busy
   task automatic random_crossings();
     for (int n = 0; n < int'(RandomCrossings); n++) begin
@@ -606,8 +733,10 @@ module tb_jetfind;
         2: hi = 300;
         default: hi = MaxTowerEt;
       endcase
-      thr = $urandom_range(hi + 1, 1);
+      // A threshold above every tower of the fill, but never past the field
+      thr = $urandom_range((hi < MaxTowerEt) ? hi + 1 : MaxTowerEt, 1);
       crossing = new_crossing($sformatf("random %0d", n), $urandom_range(3), thr, 1'($urandom()));
+      crossing.tau_core = $urandom_range(NumTauCores - 1);
       fill(crossing, 1, hi);
       for (int k = $urandom_range(4); k > 0; k--) begin
         crossing.et[$urandom_range(NumRows-1)][$urandom_range(NumCols-1)] =
@@ -664,6 +793,7 @@ module tb_jetfind;
     reciprocal_check();
     directed();
     previous_directed();
+    core_directed();
     random_crossings();
 
     // Fields the jet finder does not use are left random
@@ -671,6 +801,8 @@ module tb_jetfind;
       logic [$bits(cfg_t)-1:0] bits;
       for (int b = 0; b < $bits(cfg_t); b++) bits[b] = 1'($urandom());
       cfg[bank] = bits;
+      for (int b = 0; b < $bits(shape_cfg_t); b++) bits[b] = 1'($urandom());
+      shape_cfg[bank] = shape_cfg_t'(bits[$bits(shape_cfg_t)-1:0]);
     end
     last_seq = SeqW'($urandom());
 
@@ -682,6 +814,7 @@ module tb_jetfind;
       crossing_t crossing;
       expected_t want;
       cfg_t settings;
+      shape_cfg_t shape;
       logic bank;
       bit used;
       et_map_t corrected;
@@ -699,12 +832,15 @@ module tb_jetfind;
       settings.window = win_e'(crossing.window);
       settings.seed_thr = TowerEtW'(crossing.seed_thr);
       settings.pu_en = crossing.pu_en;
+      shape = shape_cfg[bank];
+      shape.tau_core = TauCoreW'(crossing.tau_core);
       #1;
-      while (settings != cfg[bank] && in_flight[bank] != 0) begin
+      while ((settings != cfg[bank] || shape != shape_cfg[bank]) && in_flight[bank] != 0) begin
         @(negedge clk);
         #1;
       end
       cfg[bank] = settings;
+      shape_cfg[bank] = shape;
 
       used = have_prev && !crossing.ctx.first && SeqW'(prev_seq + 1'b1) == crossing.ctx.seq;
       corrected = corrected_map(crossing);
@@ -712,8 +848,12 @@ module tb_jetfind;
       want.ctx = crossing.ctx;
       want.ctx.prev_used = used;
       want.points = crossing.points;
+      want.core_points = crossing.core_points;
+      want.window = crossing.window;
+      want.tau_core = crossing.tau_core;
       want.start_cycle = cycle;
-      want.name = $sformatf("%s, W %0d", crossing.name, 2 * crossing.window + 3);
+      want.name = $sformatf("%s, W %0d, TAU_CORE %0d", crossing.name, 2 * crossing.window + 3,
+                            crossing.tau_core);
       if (crossing.abort_after == 0) begin
         expected.push_back(want);
         in_flight[bank]++;
@@ -770,6 +910,7 @@ module tb_jetfind;
         end else begin
           current = expected.pop_front();
           points_found = '0;
+          core_points_found = '0;
           if (current.ctx.prev_used) crossings_used++;
           else crossings_unused++;
           this_latency = cycle - current.start_cycle;
@@ -788,27 +929,53 @@ module tb_jetfind;
         want = current.beats[g-FirstCandGroup][s];
         same = cand[s].valid == want.valid;
         if (want.valid) same = same && cand[s] == want;
-        else same = same && cand[s].e_prev == '0;
+        else same = same && cand[s].e_prev == '0 && cand[s].e_core == '0;
         group_seeds += int'(want.valid);
+        if (want.valid) begin
+          core_seeds[current.window][current.tau_core]++;
+          if (want.e_core < want.et) core_partial[current.window][current.tau_core]++;
+        end
         check(same, $sformatf(
-              "%s: group %0d slot %0d is %0d et %0d e_prev %0d at (%0d, %0d), expected %0d et %0d e_prev %0d at (%0d, %0d)",
+              "%s: group %0d slot %0d is %0d et %0d e_prev %0d e_core %0d at (%0d, %0d), expected %0d et %0d e_prev %0d e_core %0d at (%0d, %0d)",
               current.name,
               g,
               s,
               cand[s].valid,
               cand[s].et,
               cand[s].e_prev,
+              cand[s].e_core,
               cand[s].eta,
               cand[s].phi,
               want.valid,
               want.et,
               want.e_prev,
+              want.e_core,
               want.eta,
               want.phi
               ));
         if (cand[s].valid) begin
           if (cand[s].e_prev != '0) seeds_with_prev++;
           if (int'(cand[s].e_prev) > int'(max_e_prev)) max_e_prev = int'(cand[s].e_prev);
+          if (int'(cand[s].e_core) > int'(max_e_core)) max_e_core = int'(cand[s].e_core);
+          for (int p = 0; p < int'(current.core_points.count); p++) begin
+            if (int'(cand[s].eta) == current.core_points.eta[p]
+                && int'(cand[s].phi) == current.core_points.phi[p]) begin
+              core_points_found[p] = 1'b1;
+              check(
+                  int'(cand[s].et) == current.core_points.et[p]
+                    && int'(cand[s].e_core) == current.core_points.e_core[p],
+                  $sformatf(
+                  "%s: ET %0d and E_core %0d at (%0d, %0d), worked out as %0d and %0d",
+                  current.name,
+                  cand[s].et,
+                  cand[s].e_core,
+                  cand[s].eta,
+                  cand[s].phi,
+                  current.core_points.et[p],
+                  current.core_points.e_core[p]
+                  ));
+            end
+          end
           for (int p = 0; p < int'(current.points.count); p++) begin
             if (int'(cand[s].eta) == current.points.eta[p]
                 && int'(cand[s].phi) == current.points.phi[p]) begin
@@ -836,6 +1003,14 @@ module tb_jetfind;
                 current.points.phi[p]
                 ));
         end
+        for (int p = 0; p < int'(current.core_points.count); p++) begin
+          check(core_points_found[p], $sformatf(
+                "%s: no seed at (%0d, %0d)",
+                current.name,
+                current.core_points.eta[p],
+                current.core_points.phi[p]
+                ));
+        end
         next_group = FirstCandGroup;
         in_flight[current.ctx.bank]--;
       end else begin
@@ -854,10 +1029,30 @@ module tb_jetfind;
           "previous map used in %0d crossings and unused in %0d", crossings_used, crossings_unused
           ));
     check(max_e_prev == 81 * MaxTowerEt, $sformatf("largest E_prev was %0d", max_e_prev));
+    check(max_e_core == MaxCoreEt, $sformatf("largest E_core was %0d", max_e_core));
+
+    // Every core size against every window, with a core smaller than the window wherever
+    // the core size allows one
+    for (int w = 0; w < int'(NumWindows); w++) begin
+      for (int tau_core = 0; tau_core < int'(NumTauCores); tau_core++) begin
+        check(core_seeds[w][tau_core] > 0, $sformatf(
+              "no seed at W %0d, TAU_CORE %0d", 2 * w + 3, tau_core));
+        if (core_half_of(tau_core, w + 1) < w + 1) begin
+          check(core_partial[w][tau_core] > 0, $sformatf(
+                "no E_core below ET at W %0d, TAU_CORE %0d", 2 * w + 3, tau_core));
+        end
+      end
+    end
     $display("jetfind latency %0d cycles, %0d crossings, %0d seeds", latency, stimulus.size(),
              seeds_seen);
     $display("previous map used in %0d crossings and unused in %0d, %0d seeds with E_prev",
              crossings_used, crossings_unused, seeds_with_prev);
+    $display("largest E_core %0d, seeds with E_core below ET per W and TAU_CORE:", max_e_core);
+    for (int w = 0; w < int'(NumWindows); w++) begin
+      $display("  W %0d: %0d/%0d %0d/%0d %0d/%0d %0d/%0d", 2 * w + 3, core_partial[w][0],
+               core_seeds[w][0], core_partial[w][1], core_seeds[w][1], core_partial[w][2],
+               core_seeds[w][2], core_partial[w][3], core_seeds[w][3]);
+    end
     $display("tb_jetfind: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_jetfind: %0d checks failed", failed);
     $finish;
