@@ -3,9 +3,10 @@
 // The ET map streams in as eight beats of three rows. Each beat is pile-up corrected and
 // reduced to phi strip sums and maxima, and a shift register of five groups then gives the
 // seed test and the eta sums of the center group every row it can reach. The corrected map
-// is also kept for one crossing, and a second plane of window sums over the previous
-// crossing's map runs in step with the first. The seeds of row groups 1 to 6 leave as six
-// beats of 16 candidate slots, 15 cycles after the first beat.
+// is also kept for one crossing. A second plane of window sums over the previous crossing's
+// map and a third plane of core sums over the current map run in step with the first. The
+// seeds of row groups 1 to 6 leave as six beats of 16 candidate slots, 15 cycles after the
+// first beat.
 module tsk_jetfind
   import tsk_pkg::*;
   import tsk_jetfind_pkg::*;
@@ -22,7 +23,8 @@ module tsk_jetfind
     input et_rows_t       et_rows_i,
     input ctx_t           et_ctx_i,
 
-    input cfg_t [1:0] cfg_i,
+    input cfg_t       [1:0] cfg_i,
+    input shape_cfg_t [1:0] shape_cfg_i,
 
     output logic                      cand_valid_o,
     output logic  [              2:0] cand_group_o,
@@ -72,6 +74,7 @@ module tsk_jetfind
     beat_in.window = cfg_i[et_ctx_i.bank].window;
     beat_in.seed_thr = cfg_i[et_ctx_i.bank].seed_thr;
     beat_in.pu_en = cfg_i[et_ctx_i.bank].pu_en;
+    beat_in.core_half = core_half(shape_cfg_i[et_ctx_i.bank].tau_core, beat_in.window);
   end
 
   // Pile-up
@@ -121,13 +124,9 @@ module tsk_jetfind
       .strip_max_o(strip_max)
   );
 
-  // Group shift register, newest group first
+  // Center group's beat and rows
   beat_t [CenterDelay:1] shift_beat_q;
   et_rows_t [CenterDelay:1] shift_rows_q;
-  strip_sum_t [GroupPositions-2:1] shift_sum_q;
-  strip_max_t [GroupPositions-2:1] shift_max_q;
-  logic [CoreSize-1:0][StripSumW-1:0] oldest_sum_q;
-  logic [CoreSize-1:0][TowerEtW-1:0] oldest_max_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,30 +138,27 @@ module tsk_jetfind
 
   always_ff @(posedge clk_i) begin
     shift_rows_q <= {shift_rows_q[CenterDelay-1:1], strip_rows};
-    shift_sum_q  <= {shift_sum_q[GroupPositions-3:1], strip_sum};
-    shift_max_q  <= {shift_max_q[GroupPositions-3:1], strip_max};
-    oldest_sum_q <= shift_sum_q[GroupPositions-2][RowsPerGroup-1];
-    oldest_max_q <= shift_max_q[GroupPositions-2][RowsPerGroup-1];
   end
 
   // Rows 3g-4 to 3g+6 around the center group g
   logic [WindowRows-1:0][CoreSize-1:0][StripSumW-1:0] window_sum;
   logic [WindowRows-1:0][CoreSize-1:0][ TowerEtW-1:0] window_max;
 
-  always_comb begin
-    window_sum[0] = oldest_sum_q;
-    window_max[0] = oldest_max_q;
-    for (int k = 0; k < RowsPerGroup; k++) begin
-      window_sum[1+k] = shift_sum_q[3][k];
-      window_max[1+k] = shift_max_q[3][k];
-      window_sum[1+RowsPerGroup+k] = shift_sum_q[2][k];
-      window_max[1+RowsPerGroup+k] = shift_max_q[2][k];
-      window_sum[1+2*RowsPerGroup+k] = shift_sum_q[1][k];
-      window_max[1+2*RowsPerGroup+k] = shift_max_q[1][k];
-    end
-    window_sum[WindowRows-1] = strip_sum[0];
-    window_max[WindowRows-1] = strip_max[0];
-  end
+  tsk_jetfind_shift #(
+      .TermW(StripSumW)
+  ) u_shift_sum (
+      .clk_i   (clk_i),
+      .group_i (strip_sum),
+      .window_o(window_sum)
+  );
+
+  tsk_jetfind_shift #(
+      .TermW(TowerEtW)
+  ) u_shift_max (
+      .clk_i   (clk_i),
+      .group_i (strip_max),
+      .window_o(window_max)
+  );
 
   // Seeds and jet ET
   beat_t seed_beat;
@@ -194,6 +190,17 @@ module tsk_jetfind
       .window_sum_o   (e_prev)
   );
 
+  // Core sums of the current map
+  core_et_t e_core;
+
+  tsk_jetfind_core u_core (
+      .clk_i        (clk_i),
+      .strip_half_i (pileup_beat.core_half),
+      .et_rows_i    (corrected_rows),
+      .center_half_i(shift_beat_q[CenterDelay].core_half),
+      .core_sum_o   (e_core)
+  );
+
   // Candidate slots
   /* verilator lint_off UNUSEDSIGNAL */
   beat_t out_beat;
@@ -208,6 +215,7 @@ module tsk_jetfind
       .seed_rank_i (seed_rank),
       .jet_et_i    (jet_et),
       .e_prev_i    (e_prev),
+      .e_core_i    (e_core),
       .beat_o      (out_beat),
       .cand_o      (cand_o),
       .seed_count_o(group_seeds)
@@ -251,6 +259,10 @@ module tsk_jetfind
   `TSK_ASSERT(a_et_prev_beat, et_after_first |-> $past(et_more))
   `TSK_ASSERT(a_et_ctx_stable, et_after_first |-> et_ctx_i == $past(et_ctx_i))
   `TSK_ASSERT(a_et_spacing, start |-> since_start_q >= SinceW'(CyclesPerCrossing))
+  `TSK_ASSERT(a_core_half_known, et_valid_i |-> !$isunknown(beat_in.core_half))
+
+  // The strip and eta stages of the core plane read the core size at different beats
+  `TSK_ASSERT(a_core_half_stable, et_after_first |-> beat_in.core_half == $past(beat_in.core_half))
 
   // Output stream checks
   `TSK_ASSERT_KNOWN(a_cand_valid_known, cand_valid_o)
@@ -264,6 +276,21 @@ module tsk_jetfind
   end
 
   `TSK_ASSERT_NEVER(a_prev_unused_zero, cand_valid_o && !cand_ctx_o.prev_used && |slot_prev)
+
+  // The core lies inside the window, and is the whole window when C is at least W
+  logic whole_core;
+  logic [SlotsPerGroup-1:0] core_above_et;
+  logic [SlotsPerGroup-1:0] core_not_et;
+
+  assign whole_core = int'(out_beat.core_half) == int'(win_half(out_beat.window));
+
+  for (genvar j = 0; j < SlotsPerGroup; j++) begin : g_slot_core
+    assign core_above_et[j] = cand_o[j].valid && JetEtW'(cand_o[j].e_core) > cand_o[j].et;
+    assign core_not_et[j]   = cand_o[j].valid && JetEtW'(cand_o[j].e_core) != cand_o[j].et;
+  end
+
+  `TSK_ASSERT_NEVER(a_core_within_et, cand_valid_o && |core_above_et)
+  `TSK_ASSERT_NEVER(a_whole_core_et, cand_valid_o && whole_core && |core_not_et)
 
 `ifndef SYNTHESIS
   // Fixed latency
