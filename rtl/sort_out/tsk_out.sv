@@ -128,7 +128,11 @@ module tsk_out
         2'd0: begin
           word = {1'b1, jet.timed, jet.prompt, jet.delayed, jet.early, jet.eta, jet.phi, jet.et};
         end
-        2'd1: word = {jet.vetoed, jet.e_prev[JetEtW-1], 8'b0, jet.et_bin, jet.time_q};
+        2'd1: begin
+          word = {
+            jet.vetoed, jet.e_prev[JetEtW-1], jet.narrow, jet.tau, jet.e_iso, jet.et_bin, jet.time_q
+          };
+        end
         default: word = {jet.e_prev[15:0], jet.spread};
       endcase
     end
@@ -144,7 +148,18 @@ module tsk_out
       2'd0: word = {summary.n_delayed, summary.n_early, 3'b000, summary.ht_delayed};
       2'd1: word = lane_mask[31:0];
       2'd2: word = {16'b0, time_from_vtx, zbin, vtx_valid, err, lane_mask[NumLanes-1:32]};
-      default: word = {16'b0, prev_used, summary.n_vetoed, summary.n_prompt, seed_count};
+      default: begin
+        word = {
+          4'b0000,
+          summary.n_narrow_delayed,
+          summary.n_tau,
+          summary.n_narrow,
+          prev_used,
+          summary.n_vetoed,
+          summary.n_prompt,
+          seed_count
+        };
+      end
     endcase
     return word;
   endfunction
@@ -426,6 +441,8 @@ module tsk_out
     end
   end
 
+  // A row of four jets is 384 bits, exactly six macro words wide, so any wider jet adds a
+  // seventh column of macros
   tsk_ram_1r1w #(
       .Words(Slots * RowsPerSlot),
       .Width(RowBits)
@@ -555,6 +572,9 @@ module tsk_out
         flag_q.n_delayed <= info_rd.summary.n_delayed;
         flag_q.n_early <= info_rd.summary.n_early;
         flag_q.n_vetoed <= info_rd.summary.n_vetoed;
+        flag_q.n_narrow <= info_rd.summary.n_narrow;
+        flag_q.n_tau <= info_rd.summary.n_tau;
+        flag_q.n_narrow_delayed <= info_rd.summary.n_narrow_delayed;
       end else begin
         flag_ctx_q <= '0;
         flag_ctx_q.xing <= send_launch_q.xing;
@@ -607,24 +627,40 @@ module tsk_out
   `TSK_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
 
 `ifndef SYNTHESIS
-  // Vetoed jets against their flags and the crossing's count
+  // Vetoed and shape flags against each other and the crossing's counts
   logic [JetsPerCycle-1:0] vetoed_clash;
+  logic [JetsPerCycle-1:0] tau_clash;
   logic [JetCountW-1:0] vetoed_count;
+  logic [JetCountW-1:0] narrow_count;
+  logic [JetCountW-1:0] tau_count;
+  logic [JetCountW-1:0] narrow_delayed_count;
 
   always_comb begin
     for (int j = 0; j < JetsPerCycle; j++) begin
       vetoed_clash[j] = fjet_i[j].valid && fjet_i[j].vetoed &&
           (!fjet_i[j].timed || fjet_i[j].prompt || fjet_i[j].delayed || fjet_i[j].early);
+      tau_clash[j] = fjet_i[j].valid && fjet_i[j].tau && !fjet_i[j].narrow;
     end
     vetoed_count = '0;
+    narrow_count = '0;
+    tau_count = '0;
+    narrow_delayed_count = '0;
     for (int r = 0; r < NumJets; r++) begin
       vetoed_count += JetCountW'(jets_q[r].valid && jets_q[r].vetoed);
+      narrow_count += JetCountW'(jets_q[r].valid && jets_q[r].narrow);
+      tau_count += JetCountW'(jets_q[r].valid && jets_q[r].tau);
+      narrow_delayed_count += JetCountW'(jets_q[r].valid && jets_q[r].narrow && jets_q[r].delayed);
     end
   end
 
   `TSK_ASSERT_NEVER(a_vetoed_alone, fjet_valid_i && vetoed_clash != '0)
+  `TSK_ASSERT_NEVER(a_tau_narrow, fjet_valid_i && tau_clash != '0)
   `TSK_ASSERT(a_vetoed_count, info_pend_q |-> summary_q.n_vetoed == vetoed_count)
   `TSK_ASSERT(a_vetoed_needs_prev, info_pend_q && !ctx_q.prev_used |-> summary_q.n_vetoed == '0)
+  `TSK_ASSERT(a_narrow_count, info_pend_q |-> summary_q.n_narrow == narrow_count)
+  `TSK_ASSERT(a_tau_count, info_pend_q |-> summary_q.n_tau == tau_count)
+  `TSK_ASSERT(a_narrow_delayed_count,
+              info_pend_q |-> summary_q.n_narrow_delayed == narrow_delayed_count)
 `endif
   // verilator lint_on SYNCASYNCNET
 

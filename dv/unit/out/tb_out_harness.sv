@@ -136,6 +136,9 @@ module tb_out_harness
             f.words[k][1+3*j][16:0] = jet.et;
             f.words[k][2+3*j][31] = jet.vetoed;
             f.words[k][2+3*j][30] = jet.e_prev[16];
+            f.words[k][2+3*j][29] = jet.narrow;
+            f.words[k][2+3*j][28] = jet.tau;
+            f.words[k][2+3*j][27:22] = jet.e_iso;
             f.words[k][2+3*j][21:18] = jet.et_bin;
             f.words[k][2+3*j][17:0] = jet.time_q;
             f.words[k][3+3*j][31:16] = jet.e_prev[15:0];
@@ -161,6 +164,9 @@ module tb_out_harness
             f.words[k][10][10:7]  = x.totals.n_prompt;
             f.words[k][10][14:11] = x.totals.n_vetoed;
             f.words[k][10][15]    = x.ctx.prev_used;
+            f.words[k][10][19:16] = x.totals.n_narrow;
+            f.words[k][10][23:20] = x.totals.n_tau;
+            f.words[k][10][27:24] = x.totals.n_narrow_delayed;
           end
         endcase
       end
@@ -174,6 +180,9 @@ module tb_out_harness
       f.flag.n_delayed = x.totals.n_delayed;
       f.flag.n_early = x.totals.n_early;
       f.flag.n_vetoed = x.totals.n_vetoed;
+      f.flag.n_narrow = x.totals.n_narrow;
+      f.flag.n_tau = x.totals.n_tau;
+      f.flag.n_narrow_delayed = x.totals.n_narrow_delayed;
       f.flag.time_from_vtx = x.ctx.time_from_vtx;
       f.ctx = x.ctx;
     end else begin
@@ -183,7 +192,8 @@ module tb_out_harness
   endfunction
 
   // A timed jet has exactly one of the four flags, and is vetoed only when the previous map
-  // counts. Empty ranks keep random contents, which the frame must not show.
+  // counts. A tau jet is always narrow. Empty ranks keep random contents, which the frame must
+  // not show.
   function automatic fjet_t random_jet(input bit valid, input bit prev_used);
     fjet_t j;
     int kind;
@@ -201,6 +211,7 @@ module tb_out_harness
         endcase
       end
       j.e_prev = JetEtW'($urandom_range(82_863));
+      j.tau = j.tau && j.narrow;
     end
     return j;
   endfunction
@@ -215,6 +226,11 @@ module tb_out_harness
   int unsigned prev_used_seen;
   int unsigned vetoed_seen;
   int unsigned e_prev_high_seen;
+  int unsigned narrow_seen;
+  int unsigned tau_seen;
+  int unsigned narrow_delayed_seen;
+  int unsigned iso_full_seen;
+  int unsigned shape_full_seen;
   int unsigned late_expected;
   int unsigned late_seen;
   int unsigned resync_seen;
@@ -307,13 +323,35 @@ module tb_out_harness
       if (n_jets == 0) empty_seen++;
       if (n_jets == NumJets) full_seen++;
       foreach (x.jets[r]) x.jets[r] = random_jet(r < n_jets, x.ctx.prev_used);
+
+      // Now and then every jet narrow, tau and delayed, with E_iso at its limit, so that each
+      // count reaches 12
+      if (n % 14 == 1) begin
+        shape_full_seen++;
+        foreach (x.jets[r]) begin
+          {x.jets[r].narrow, x.jets[r].tau, x.jets[r].timed, x.jets[r].delayed} = 4'b1111;
+          {x.jets[r].prompt, x.jets[r].early, x.jets[r].vetoed} = 3'b000;
+          x.jets[r].e_iso = '1;
+        end
+      end
+
       x.totals = summary_t'(SummaryBits'({$urandom(), $urandom()}));
       x.totals.n_vetoed = '0;
+      x.totals.n_narrow = '0;
+      x.totals.n_tau = '0;
+      x.totals.n_narrow_delayed = '0;
       foreach (x.jets[r]) begin
         if (x.jets[r].valid && x.jets[r].vetoed) x.totals.n_vetoed++;
         if (x.jets[r].valid && x.jets[r].e_prev[16]) e_prev_high_seen++;
+        if (x.jets[r].valid && x.jets[r].narrow) x.totals.n_narrow++;
+        if (x.jets[r].valid && x.jets[r].tau) x.totals.n_tau++;
+        if (x.jets[r].valid && x.jets[r].narrow && x.jets[r].delayed) x.totals.n_narrow_delayed++;
+        if (x.jets[r].valid && x.jets[r].e_iso == '1) iso_full_seen++;
       end
       vetoed_seen += 32'(x.totals.n_vetoed);
+      narrow_seen += 32'(x.totals.n_narrow);
+      tau_seen += 32'(x.totals.n_tau);
+      narrow_delayed_seen += 32'(x.totals.n_narrow_delayed);
       x.seeds = SeedCountW'(n_jets == NumJets ? $urandom_range(NumJets, 64) : n_jets);
       if (x.ctx.lane_mask != '0) error_flag_seen++;
 
@@ -354,7 +392,9 @@ module tb_out_harness
     check(
         empty_seen != 0 && full_seen != 0 && error_flag_seen != 0 && resync_seen != 0 &&
               vtx_time_seen != 0 && vtx_time_seen != Crossings && prev_used_seen != 0 &&
-              prev_used_seen != Crossings && vetoed_seen != 0 && e_prev_high_seen != 0,
+              prev_used_seen != Crossings && vetoed_seen != 0 && e_prev_high_seen != 0 &&
+              narrow_seen != 0 && tau_seen != 0 && narrow_delayed_seen != 0 &&
+              iso_full_seen != 0 && shape_full_seen != 0,
         "frame kinds not covered");
     if (Late) begin
       check(late_seen == late_expected, $sformatf(
