@@ -37,6 +37,7 @@ module tsk_ctrl
     output logic sync_launch_o,
     input halo_src_t halo_src_i,
     output cfg_t [1:0] cfg_o,
+    output shape_cfg_t [1:0] shape_cfg_o,
     output logic [RecoverW-1:0] recover_count_o,
 
     output lut_req_t lut_req_o,
@@ -184,6 +185,7 @@ module tsk_ctrl
       .write_i    (reg_write),
       .cfg_o      (cfg_o),
       .servo_cfg_o(servo_cfg_o),
+      .shape_cfg_o(shape_cfg_o),
       .read_sel_i (read_sel),
       .read_edge_i(read_edge),
       .read_bank_i(!timer_view.bank),

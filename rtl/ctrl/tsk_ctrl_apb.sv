@@ -126,6 +126,8 @@ module tsk_ctrl_apb
           (read_sel_o[RegOrbitLen] && access_q.wdata[XingW-1:0] < XingW'(MinOrbitLen)) ||
           (read_sel_o[RegRecoverCount] && access_q.wdata[RecoverW-1:0] == '0) ||
           (read_sel_o[RegFracMin] && access_q.wdata[FracW-1:0] > FracW'(MaxFracMin)) ||
+          (read_sel_o[RegNarrowFrac] &&
+           access_q.wdata[NarrowFracW-1:0] > NarrowFracW'(MaxNarrowFrac)) ||
           (read_sel_o[RegSpyCtrl] && &access_q.wdata[1:0]) ||
           (read_sel_o[RegServoOrbits] &&
            (servo_orbits == '0 || servo_orbits > ServoOrbitsW'(MaxServoOrbits))) ||

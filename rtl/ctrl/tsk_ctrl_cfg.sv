@@ -1,4 +1,4 @@
-// Both banks of the physics parameters and of the servo parameters
+// Both banks of the physics parameters, the servo parameters and the shape parameters
 module tsk_ctrl_cfg
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -9,6 +9,7 @@ module tsk_ctrl_cfg
     input reg_write_t write_i,
     output cfg_t [1:0] cfg_o,
     output servo_cfg_t [1:0] servo_cfg_o,
+    output shape_cfg_t [1:0] shape_cfg_o,
 
     input reg_sel_t read_sel_i,
     input logic [EdgeW-1:0] read_edge_i,
@@ -32,10 +33,18 @@ module tsk_ctrl_cfg
       ServoMinW'(1)
   };
 
+  localparam shape_cfg_t ShapeCfgReset = '{
+      tau_core: TauCoreW'(TauCoreReset),
+      narrow_frac: '0,
+      tau_et_min: TauEtMinW'(TauEtMinReset)
+  };
+
   cfg_t [1:0] cfg_q;
   cfg_t [1:0] cfg_d;
   servo_cfg_t [1:0] servo_cfg_q;
   servo_cfg_t [1:0] servo_cfg_d;
+  shape_cfg_t [1:0] shape_cfg_q;
+  shape_cfg_t [1:0] shape_cfg_d;
 
   logic unused_data;
   assign unused_data = ^write_i.data[31:JetEtW];
@@ -93,10 +102,24 @@ module tsk_ctrl_cfg
     return result;
   endfunction
 
+  function automatic shape_cfg_t write_shape_field(input shape_cfg_t cfg, input reg_e regsel,
+                                                   input logic [TauEtMinW-1:0] data);
+    shape_cfg_t result;
+    result = cfg;
+    case (regsel)
+      RegTauCore: result.tau_core = data[TauCoreW-1:0];
+      RegNarrowFrac: result.narrow_frac = data[NarrowFracW-1:0];
+      RegTauEtMin: result.tau_et_min = data[TauEtMinW-1:0];
+      default: ;
+    endcase
+    return result;
+  endfunction
+
   // Write to one bank or both
   always_comb begin
     cfg_d = cfg_q;
     servo_cfg_d = servo_cfg_q;
+    shape_cfg_d = shape_cfg_q;
     if (write_i.valid) begin
       for (int bank = 0; bank < 2; bank++) begin
         if (write_i.bank == BankSelBoth || 32'(write_i.bank) == bank) begin
@@ -104,6 +127,8 @@ module tsk_ctrl_cfg
                                     write_i.data[JetEtW-1:0]);
           servo_cfg_d[bank] =
               write_servo_field(servo_cfg_q[bank], write_i.regsel, write_i.data[ServoMinW-1:0]);
+          shape_cfg_d[bank] =
+              write_shape_field(shape_cfg_q[bank], write_i.regsel, write_i.data[TauEtMinW-1:0]);
         end
       end
     end
@@ -115,22 +140,27 @@ module tsk_ctrl_cfg
         cfg_q[bank] <= '0;
         cfg_q[bank].t_max <= TCorrW'(DefaultTMax);
         servo_cfg_q[bank] <= ServoCfgReset;
+        shape_cfg_q[bank] <= ShapeCfgReset;
       end
     end else begin
       cfg_q <= cfg_d;
       servo_cfg_q <= servo_cfg_d;
+      shape_cfg_q <= shape_cfg_d;
     end
   end
 
   assign cfg_o = cfg_q;
   assign servo_cfg_o = servo_cfg_q;
+  assign shape_cfg_o = shape_cfg_q;
 
   // Read of the shadow bank
   cfg_t shadow;
   servo_cfg_t servo_shadow;
+  shape_cfg_t shape_shadow;
 
   assign shadow = cfg_q[read_bank_i];
   assign servo_shadow = servo_cfg_q[read_bank_i];
+  assign shape_shadow = shape_cfg_q[read_bank_i];
 
   // Edge registers by comparison, so no index can pass the 15 edges
   logic [ZW-1:0] z_edge;
@@ -158,6 +188,9 @@ module tsk_ctrl_cfg
     if (read_sel_i[RegOotEn]) read_data_o |= 32'(shadow.oot_en);
     if (read_sel_i[RegOotThr]) read_data_o |= 32'(shadow.oot_thr);
     if (read_sel_i[RegOotFrac]) read_data_o |= 32'(shadow.oot_frac);
+    if (read_sel_i[RegTauCore]) read_data_o |= 32'(shape_shadow.tau_core);
+    if (read_sel_i[RegNarrowFrac]) read_data_o |= 32'(shape_shadow.narrow_frac);
+    if (read_sel_i[RegTauEtMin]) read_data_o |= 32'(shape_shadow.tau_et_min);
     if (read_sel_i[RegServoOrbits]) read_data_o |= 32'(servo_shadow.orbits);
     if (read_sel_i[RegServoWin]) read_data_o |= 32'(servo_shadow.win);
     if (read_sel_i[RegServoEMin]) read_data_o |= 32'(servo_shadow.emin);
@@ -173,13 +206,16 @@ module tsk_ctrl_cfg
       cfg_q[0].frac_min > FracW'(MaxFracMin) || cfg_q[1].frac_min > FracW'(MaxFracMin))
   `TSK_ASSERT_KNOWN(a_cfg_known, cfg_o)
   `TSK_ASSERT_KNOWN(a_servo_cfg_known, servo_cfg_o)
+  `TSK_ASSERT_KNOWN(a_shape_cfg_known, shape_cfg_o)
 
   // Values that the write checks refuse never reach a bank
-  for (genvar bank = 0; bank < 2; bank++) begin : g_servo_range
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_range
     `TSK_ASSERT_NEVER(a_servo_range,
                       servo_cfg_q[bank].orbits == '0 ||
                       servo_cfg_q[bank].orbits > ServoOrbitsW'(MaxServoOrbits) ||
                       servo_cfg_q[bank].win == '0 || servo_cfg_q[bank].step == '0)
+    `TSK_ASSERT_NEVER(a_narrow_frac_range,
+                      shape_cfg_q[bank].narrow_frac > NarrowFracW'(MaxNarrowFrac))
   end
 
 `ifndef SYNTHESIS
@@ -189,14 +225,18 @@ module tsk_ctrl_cfg
 
   `TSK_ASSERT(a_edge_range, edge_write |-> write_i.edge_index < EdgeW'(NumZEdges))
 
-  // A write leaves the other bank alone, and the veto parameters move only with their own write
+  // A write leaves the other bank alone, and the veto and shape parameters move only with their
+  // own writes
   logic [1:0] bank_written;
+  logic [1:0] shape_written;
   logic [2:0] oot_written;
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       bank_written[bank] = write_i.valid &&
           (write_i.bank == BankSelBoth || 32'(write_i.bank) == bank);
+      shape_written[bank] = bank_written[bank] &&
+          write_i.regsel inside {RegTauCore, RegNarrowFrac, RegTauEtMin};
     end
     oot_written[0] = write_i.valid && write_i.regsel == RegOotEn;
     oot_written[1] = write_i.valid && write_i.regsel == RegOotThr;
@@ -208,6 +248,20 @@ module tsk_ctrl_cfg
   `TSK_ASSERT(a_oot_en_kept, !oot_written[0] |=> $stable({cfg_q[0].oot_en, cfg_q[1].oot_en}))
   `TSK_ASSERT(a_oot_thr_kept, !oot_written[1] |=> $stable({cfg_q[0].oot_thr, cfg_q[1].oot_thr}))
   `TSK_ASSERT(a_oot_frac_kept, !oot_written[2] |=> $stable({cfg_q[0].oot_frac, cfg_q[1].oot_frac}))
+
+  // Each shape bank moves only with a shape write to it, and holds its reset values until the
+  // first one
+  logic [1:0] shape_touched_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) shape_touched_q <= '0;
+    else shape_touched_q <= shape_touched_q | shape_written;
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_shape_reset
+    `TSK_ASSERT(a_shape_kept, !shape_written[bank] |=> $stable(shape_cfg_q[bank]))
+    `TSK_ASSERT(a_shape_reset, !shape_touched_q[bank] |-> shape_cfg_q[bank] == ShapeCfgReset)
+  end
 `endif
 
 endmodule

@@ -3,7 +3,7 @@ package tsk_ctrl_pkg;
 
   import tsk_pkg::*;
 
-  localparam logic [31:0] VersionValue = 32'h0001_0004;
+  localparam logic [31:0] VersionValue = 32'h0001_0005;
   localparam int unsigned AddrW = 20;
   localparam int unsigned ErrBits = 7;
   localparam int unsigned StatusSpyPlaying = 8;
@@ -59,6 +59,9 @@ package tsk_ctrl_pkg;
   localparam logic [AddrW-1:0] AddrOotEn = 20'h00128;
   localparam logic [AddrW-1:0] AddrOotThr = 20'h0012C;
   localparam logic [AddrW-1:0] AddrOotFrac = 20'h00130;
+  localparam logic [AddrW-1:0] AddrTauCore = 20'h00134;
+  localparam logic [AddrW-1:0] AddrNarrowFrac = 20'h00138;
+  localparam logic [AddrW-1:0] AddrTauEtMin = 20'h0013C;
   localparam logic [AddrW-1:0] AddrZEdge = 20'h00140;
   localparam logic [AddrW-1:0] AddrEtEdge = 20'h00180;
   localparam logic [AddrW-1:0] AddrServoOrbits = 20'h001C0;
@@ -83,11 +86,12 @@ package tsk_ctrl_pkg;
   localparam logic [AddrW-1:0] BaseWeight = 20'h20000;
   localparam logic [AddrW-1:0] BaseThrDelayed = 20'h24000;
   localparam logic [AddrW-1:0] BaseThrEarly = 20'h24800;
+  localparam logic [AddrW-1:0] BaseTauIso = 20'h25000;
   localparam logic [AddrW-1:0] BaseHist = 20'h40000;
   localparam logic [AddrW-1:0] BaseSpy = 20'h80000;
   localparam logic [AddrW-1:0] BaseSpyVtx = 20'hB0000;
 
-  localparam int unsigned SnapCountRegs = 7;
+  localparam int unsigned SnapCountRegs = 10;
   localparam int unsigned LaneErrStride = 8;
   localparam int unsigned HistEntries = NumRows * HistBins;
   localparam int unsigned SpyWords = NumLanes * SpyLaneStride * 2;
@@ -126,6 +130,9 @@ package tsk_ctrl_pkg;
     RegOotEn,
     RegOotThr,
     RegOotFrac,
+    RegTauCore,
+    RegNarrowFrac,
+    RegTauEtMin,
     RegServoOrbits,
     RegServoWin,
     RegServoEMin,
@@ -193,6 +200,9 @@ package tsk_ctrl_pkg;
       RegOotEn: '{AddrOotEn, 1, Banked},
       RegOotThr: '{AddrOotThr, 1, Banked},
       RegOotFrac: '{AddrOotFrac, 1, Banked},
+      RegTauCore: '{AddrTauCore, 1, Banked},
+      RegNarrowFrac: '{AddrNarrowFrac, 1, Banked},
+      RegTauEtMin: '{AddrTauEtMin, 1, Banked},
       RegServoOrbits: '{AddrServoOrbits, 1, Banked},
       RegServoWin: '{AddrServoWin, 1, Banked},
       RegServoEMin: '{AddrServoEMin, 1, Banked},
@@ -339,6 +349,9 @@ package tsk_ctrl_pkg;
         end else if (in_window(addr, BaseThrEarly, ThrEntries)) begin
           {d.lut_id, d.banked} = {LutThrEarly, 1'b1};
           d.index = window_index(addr, BaseThrEarly);
+        end else if (in_window(addr, BaseTauIso, TauIsoEntries)) begin
+          {d.lut_id, d.banked} = {LutTauIso, 1'b1};
+          d.index = window_index(addr, BaseTauIso);
         end else if (in_window(
                 addr, AddrSnapCounts, SnapCountRegs
             ) || (in_window(

@@ -76,6 +76,7 @@ module tb_ctrl_bench
   halo_src_t halo_src;
   ctx_t ctx;
   cfg_t [1:0] cfg;
+  shape_cfg_t [1:0] shape_cfg;
   logic [RecoverW-1:0] recover_count;
   lut_req_t lut_req;
   lut_rsp_t lut_rsp = '0;
@@ -163,6 +164,7 @@ module tb_ctrl_bench
       .sync_launch_o          (sync_launch),
       .halo_src_i             (halo_src),
       .cfg_o                  (cfg),
+      .shape_cfg_o            (shape_cfg),
       .recover_count_o        (recover_count),
       .lut_req_o              (lut_req),
       .lut_rsp_i              (lut_rsp),
@@ -389,6 +391,8 @@ module tb_ctrl_bench
     if (target.name == RegRecover) return data[11:0] == 0;
     if (target.name == RegBanked && target.param == ParamFracMin)
       return int'(data[8:0]) > FracMinMax;
+    if (target.name == RegBanked && target.param == ParamNarrowFrac)
+      return int'(data[8:0]) > NarrowFracMax;
     if (target.name == RegSpyCtrl) return data[1:0] == 2'b11;
     if (target.name == RegBanked && target.param == ParamServoOrbits)
       return data[4:0] == 0 || int'(data[4:0]) > ServoOrbitsMax;
@@ -427,6 +431,14 @@ module tb_ctrl_bench
     c.step = m_cfg[bank][ParamServoStep][7:0];
     c.dead = m_cfg[bank][ParamServoDead][7:0];
     c.min_count = m_cfg[bank][ParamServoMin][12:0];
+    return c;
+  endfunction
+
+  function automatic shape_cfg_t model_shape_cfg(input int bank);
+    shape_cfg_t c;
+    c.tau_core = m_cfg[bank][ParamTauCore][1:0];
+    c.narrow_frac = m_cfg[bank][ParamNarrowFrac][8:0];
+    c.tau_et_min = m_cfg[bank][ParamTauEtMin][14:0];
     return c;
   endfunction
 
@@ -725,6 +737,8 @@ module tb_ctrl_bench
       resync_window = m_synced || m_resync;
 
       check(cfg[0] == model_cfg(0) && cfg[1] == model_cfg(1), "cfg_o differs from the banks");
+      check(shape_cfg[0] == model_shape_cfg(0) && shape_cfg[1] == model_shape_cfg(1),
+            "shape_cfg_o differs from the banks");
       check(irq === |(m_err & m_irq_en), "irq_o");
       check(recover_count == RecoverW'(m_recover), "recover_count_o");
       // PLAY reads 0 once the playback is done, but stays high to the monitor until the

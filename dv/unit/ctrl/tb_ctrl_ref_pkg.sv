@@ -4,11 +4,14 @@ package tb_ctrl_ref_pkg;
   import tsk_pkg::*;
 
   localparam int unsigned IdValue = 32'h5453_4B31;
-  localparam int unsigned VersionValue = 32'h0001_0004;
+  localparam int unsigned VersionValue = 32'h0001_0005;
   localparam int ResetOrbitLen = 3564;
   localparam int ResetRecoverCount = 16;
   localparam int OrbitLenMin = 32;
   localparam int FracMinMax = 256;
+  localparam int NarrowFracMax = 256;
+  localparam int TauCoreResetValue = 1;
+  localparam int TauEtMinResetValue = 32767;
   localparam int SyncGap = 352;
   localparam int TestSpyDepth = 32;
   localparam int LutTimeout = 1024;
@@ -60,9 +63,9 @@ package tb_ctrl_ref_pkg;
     int index;
   } ref_map_t;
 
-  // Banked parameters in address order: thirteen scalars, the z and ET edges, then the six
+  // Banked parameters in address order: sixteen scalars, the z and ET edges, then the six
   // servo parameters
-  localparam int NumScalars = 13;
+  localparam int NumScalars = 16;
   localparam int NumServoParams = 6;
   localparam int NumParams = NumScalars + 2 * 15 + NumServoParams;
   localparam int ParamFracMin = 6;
@@ -72,15 +75,18 @@ package tb_ctrl_ref_pkg;
   localparam int ParamOotEn = 10;
   localparam int ParamOotThr = 11;
   localparam int ParamOotFrac = 12;
-  localparam int ParamZEdge0 = 13;
-  localparam int ParamEtEdge0 = 28;
-  localparam int ParamServoOrbits = 43;
-  localparam int ParamServoWin = 44;
-  localparam int ParamServoEMin = 45;
-  localparam int ParamServoStep = 46;
-  localparam int ParamServoDead = 47;
-  localparam int ParamServoMin = 48;
-  localparam int ScalarBits[NumScalars] = '{2, 10, 1, 16, 12, 13, 9, 3, 1, 16, 1, 17, 10};
+  localparam int ParamTauCore = 13;
+  localparam int ParamNarrowFrac = 14;
+  localparam int ParamTauEtMin = 15;
+  localparam int ParamZEdge0 = 16;
+  localparam int ParamEtEdge0 = 31;
+  localparam int ParamServoOrbits = 46;
+  localparam int ParamServoWin = 47;
+  localparam int ParamServoEMin = 48;
+  localparam int ParamServoStep = 49;
+  localparam int ParamServoDead = 50;
+  localparam int ParamServoMin = 51;
+  localparam int ScalarBits[NumScalars] = '{2, 10, 1, 16, 12, 13, 9, 3, 1, 16, 1, 17, 10, 2, 9, 15};
   localparam int ServoBits[NumServoParams] = '{5, 12, 12, 8, 8, 13};
   localparam int ServoReset[NumServoParams] = '{1, 64, 0, 1, 0, 1};
 
@@ -97,6 +103,8 @@ package tb_ctrl_ref_pkg;
 
   function automatic int unsigned param_reset(int param);
     if (param >= ParamServoOrbits) return ServoReset[param-ParamServoOrbits];
+    if (param == ParamTauCore) return TauCoreResetValue;
+    if (param == ParamTauEtMin) return TauEtMinResetValue;
     return param == ParamTMax ? 4096 : 0;
   endfunction
 
@@ -113,6 +121,7 @@ package tb_ctrl_ref_pkg;
       LutOffset, LutWeight: return 32'h0000_FFFF;
       LutWalk, LutPath: return 32'h0000_1FFF;
       LutThrDelayed, LutThrEarly: return 32'h0003_FFFF;
+      LutTauIso: return 32'h0001_FFFF;
       LutMon: return index >= 64 ? 32'h0000_FFFF : 32'hFFFF_FFFF;
       LutHist: return 32'h00FF_FFFF;
       LutSpy: return index % 2 == 1 ? 32'h0000_0003 : 32'hFFFF_FFFF;
@@ -123,7 +132,9 @@ package tb_ctrl_ref_pkg;
   endfunction
 
   function automatic bit is_config_lut(lut_id_e id);
-    return id inside {LutOffset, LutWalk, LutPath, LutWeight, LutThrDelayed, LutThrEarly};
+    return id inside {
+      LutOffset, LutWalk, LutPath, LutWeight, LutThrDelayed, LutThrEarly, LutTauIso
+    };
   endfunction
 
   function automatic ref_map_t lut_window(lut_id_e id, int unsigned addr, int unsigned base);
@@ -193,9 +204,11 @@ package tb_ctrl_ref_pkg;
     end
     if (word >= 32'h24800 && word < 32'h24800 + 4 * 384)
       return lut_window(LutThrEarly, word, 32'h24800);
+    if (word >= 32'h25000 && word < 32'h25000 + 4 * 384)
+      return lut_window(LutTauIso, word, 32'h25000);
 
-    // Snapshot counters: SNAP_CROSSINGS to SNAP_VETOED, then 36 lanes of 6 error kinds
-    if ((word >= 32'h3000C && word <= 32'h30024) ||
+    // Snapshot counters: SNAP_CROSSINGS to SNAP_NARROWDLY, then 36 lanes of 6 error kinds
+    if ((word >= 32'h3000C && word <= 32'h30030) ||
         (word >= 32'h30100 && word < 32'h30100 + 4 * 8 * 36 && ((word - 32'h30100) / 4) % 8 < 6)) begin
       m = lut_window(LutMon, word, 32'h30000);
       m.read_only = 1'b1;
@@ -303,7 +316,7 @@ package tb_ctrl_ref_pkg;
       383,
       1023,
       32'h5453_4B31,
-      32'h0001_0004,
+      32'h0001_0005,
       3564,
       16,
       4096,

@@ -28,6 +28,9 @@ localparam logic [19:0] AddrVtxTOffset = 20'h00124;
 localparam logic [19:0] AddrOotEn = 20'h00128;
 localparam logic [19:0] AddrOotThr = 20'h0012C;
 localparam logic [19:0] AddrOotFrac = 20'h00130;
+localparam logic [19:0] AddrTauCore = 20'h00134;
+localparam logic [19:0] AddrNarrowFrac = 20'h00138;
+localparam logic [19:0] AddrTauEtMin = 20'h0013C;
 localparam logic [19:0] AddrZEdge = 20'h00140;
 localparam logic [19:0] AddrServoOrbits = 20'h001C0;
 localparam logic [19:0] AddrServoWin = 20'h001C4;
@@ -41,9 +44,13 @@ localparam logic [19:0] AddrSnapSkipped = 20'h30008;
 localparam logic [19:0] AddrSnapCrossings = 20'h3000C;
 localparam logic [19:0] AddrSnapVtxTime = 20'h30020;
 localparam logic [19:0] AddrSnapVetoed = 20'h30024;
+localparam logic [19:0] AddrSnapNarrow = 20'h30028;
+localparam logic [19:0] AddrSnapTau = 20'h3002C;
+localparam logic [19:0] AddrSnapNarrowDly = 20'h30030;
 localparam logic [19:0] AddrSpyCtrl = 20'h50000;
 localparam logic [19:0] BaseWeight = 20'h20000;
 localparam logic [19:0] BaseOffset = 20'h10000;
+localparam logic [19:0] BaseTauIso = 20'h25000;
 
 localparam int StatusSync = 0;
 localparam int StatusCommit = 1;
@@ -65,14 +72,15 @@ typedef struct {
   int entries;
 } window_t;
 
-localparam int NumConfigLuts = 6;
+localparam int NumConfigLuts = 7;
 window_t config_luts[NumConfigLuts] = '{
     '{LutOffset, 20'h10000, 4608},
     '{LutWalk, 20'h18000, 1024},
     '{LutPath, 20'h1C000, 3072},
     '{LutWeight, 20'h20000, 4096},
     '{LutThrDelayed, 20'h24000, 384},
-    '{LutThrEarly, 20'h24800, 384}
+    '{LutThrEarly, 20'h24800, 384},
+    '{LutTauIso, 20'h25000, 384}
 };
 
 task automatic section(input string name);
@@ -300,12 +308,21 @@ task automatic test_reset_values();
   expect_read(AddrServoStep, 1, "SERVO_STEP");
   expect_read(AddrServoDead, 0, "SERVO_DEAD");
   expect_read(AddrServoMin, 1, "SERVO_MIN");
+  expect_read(AddrTauCore, TauCoreResetValue, "TAU_CORE");
+  expect_read(AddrNarrowFrac, 0, "NARROW_FRAC");
+  expect_read(AddrTauEtMin, TauEtMinResetValue, "TAU_ET_MIN");
   for (int param = 0; param < NumParams; param++) begin
     expect_read(20'(param_addr(param)), param_reset(param), $sformatf("banked parameter %0d", param
                 ));
   end
   settle();
   check(recover_count == 16 && !irq && !spy_arm && !spy_play, "control outputs after reset");
+  for (int bank = 0; bank < 2; bank++) begin
+    check(
+        shape_cfg[bank].tau_core == 2'(TauCoreResetValue) && shape_cfg[bank].narrow_frac == 0 &&
+          shape_cfg[bank].tau_et_min == 15'(TauEtMinResetValue),
+        $sformatf("shape parameters of bank %0d after reset", bank));
+  end
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -401,8 +418,8 @@ task automatic test_errors();
       20'h001DC,
       20'h001FC,
       20'h000FC,
-      20'h00134,
-      20'h0013C,
+      20'h24FFC,
+      20'h25600,
       20'h0017C,
       20'h001BC,
       20'h00200,
@@ -413,8 +430,8 @@ task automatic test_errors();
       20'h1F000,
       20'h24600,
       20'h24E00,
-      20'h25000,
-      20'h30028,
+      20'h25FFC,
+      20'h30034,
       20'h300FC,
       20'h30118,
       20'h3011C,
@@ -458,6 +475,9 @@ task automatic test_errors();
       AddrSnapCrossings,
       AddrSnapVtxTime,
       AddrSnapVetoed,
+      AddrSnapNarrow,
+      AddrSnapTau,
+      AddrSnapNarrowDly,
       20'h30100,
       20'h40000
   };
@@ -473,8 +493,18 @@ task automatic test_errors();
   expect_error(1'b1, AddrRecover, 32'h1000, 4'hF, "RECOVER_COUNT of 0 with reserved bits");
   expect_error(1'b1, AddrFracMin, 257, 4'hF, "FRAC_MIN of 257");
   expect_error(1'b1, AddrFracMin, 511, 4'hF, "FRAC_MIN of 511");
+  write_reg(AddrNarrowFrac, 256);
+  check(!last_result.error, "NARROW_FRAC of 256 accepted");
+  expect_error(1'b1, AddrNarrowFrac, 257, 4'hF, "NARROW_FRAC of 257");
+  expect_error(1'b1, AddrNarrowFrac, 511, 4'hF, "NARROW_FRAC of 511");
+  expect_error(1'b1, AddrNarrowFrac, 32'hFFFF_FFFF, 4'hF, "NARROW_FRAC of 511 with reserved bits");
   expect_read(AddrOrbitLen, TestOrbitLen, "refused ORBIT_LEN had no effect");
   expect_read(AddrFracMin, 256, "refused FRAC_MIN had no effect");
+  expect_read(AddrNarrowFrac, 256, "refused NARROW_FRAC had no effect");
+  settle();
+  check(shape_cfg[0].narrow_frac == 256 && shape_cfg[1].narrow_frac == 256,
+        "refused NARROW_FRAC left both banks at 256");
+  write_reg(AddrNarrowFrac, 0);
 
   // Snapshot while none is held
   expect_error(1'b0, AddrSnapOrbit, 0, 4'h0, "SNAP_ORBIT without snapshot");
@@ -482,6 +512,9 @@ task automatic test_errors();
   expect_error(1'b0, AddrSnapCrossings, 0, 4'h0, "SNAP_CROSSINGS without snapshot");
   expect_error(1'b0, AddrSnapVtxTime, 0, 4'h0, "SNAP_VTXTIME without snapshot");
   expect_error(1'b0, AddrSnapVetoed, 0, 4'h0, "SNAP_VETOED without snapshot");
+  expect_error(1'b0, AddrSnapNarrow, 0, 4'h0, "SNAP_NARROW without snapshot");
+  expect_error(1'b0, AddrSnapTau, 0, 4'h0, "SNAP_TAU without snapshot");
+  expect_error(1'b0, AddrSnapNarrowDly, 0, 4'h0, "SNAP_NARROWDLY without snapshot");
   expect_error(1'b0, 20'h30100 + 4 * (8 * 35 + 5), 0, 4'h0, "SNAP_LANEERR without snapshot");
   expect_error(1'b0, 20'h40000 + 4 * (64 * 23 + 63), 0, 4'h0, "HIST without snapshot");
 
@@ -714,6 +747,7 @@ task automatic test_unsynced_writes();
     logic [31:0] value;
     value = $urandom();
     if (param == ParamFracMin) value = $urandom_range(FracMinMax, 0);
+    if (param == ParamNarrowFrac) value = $urandom_range(NarrowFracMax, 0);
     if (param == ParamServoOrbits) value = $urandom_range(ServoOrbitsMax, 1);
     if (param == ParamServoWin || param == ParamServoStep) value = $urandom_range(255, 1);
     write_reg(20'(param_addr(param)), value);
@@ -721,6 +755,7 @@ task automatic test_unsynced_writes();
   end
   settle();
   check(cfg[0] == cfg[1], "both banks equal after writes before synchronization");
+  check(shape_cfg[0] == shape_cfg[1], "both shape banks equal after writes before synchronization");
   test_config_luts(BankSelBoth);
   test_spy_memory();
   clear_err();
@@ -912,6 +947,63 @@ task automatic test_oot_registers();
       "veto parameters kept in the active bank");
 endtask
 
+// The shape parameters in each bank: field, the NARROW_FRAC limit, and a write held after a swap
+task automatic test_shape_registers();
+  int swap;
+  bit active;
+  logic [31:0] status;
+  shape_cfg_t kept;
+
+  section("TAU_CORE, NARROW_FRAC and TAU_ET_MIN in both banks");
+  clear_err();
+  read_status(status);
+  active = status[StatusBank];
+  settle();
+  kept = shape_cfg[active];
+
+  // Every bit written to the shadow bank, only the field kept
+  write_reg(AddrTauCore, 32'hFFFF_FFFF);
+  write_reg(AddrNarrowFrac, 32'hFFFF_FF00);
+  write_reg(AddrTauEtMin, 32'hFFFF_FFFF);
+  expect_read(AddrTauCore, 32'h3, "TAU_CORE keeps bits 1:0");
+  expect_read(AddrNarrowFrac, 32'h100, "NARROW_FRAC keeps bits 8:0");
+  expect_read(AddrTauEtMin, 32'h7FFF, "TAU_ET_MIN keeps bits 14:0");
+  expect_error(1'b1, AddrNarrowFrac, 32'h0000_0101, 4'hF, "NARROW_FRAC of 257 while synchronized");
+  expect_read(AddrNarrowFrac, 32'h100, "refused NARROW_FRAC left the shadow bank alone");
+  clear_err();
+  settle();
+  check(
+      shape_cfg[!active].tau_core == 2'h3 && shape_cfg[!active].narrow_frac == 9'h100 &&
+        shape_cfg[!active].tau_et_min == 15'h7FFF,
+      "shape parameters in the shadow bank");
+  check(shape_cfg[active] == kept, "shape writes leave the active bank alone");
+
+  // After the swap the other bank is the shadow, and its writes wait for the hold
+  write_reg(AddrCtrl, 32'h1);
+  swap = next_zero(last_result.done);
+  setup_at(swap + 1);
+  write_reg(AddrNarrowFrac, 32'h0000_0081);
+  check(last_result.done >= swap + OutLatency, $sformatf(
+        "NARROW_FRAC write after the swap at %0d done at %0d, before the hold ended",
+        swap,
+        last_result.done
+        ));
+  write_reg(AddrTauCore, 32'hFFFF_FFFC);
+  write_reg(AddrTauEtMin, 32'h0001_2345);
+  expect_read(AddrTauCore, 32'h0, "TAU_CORE of the new shadow bank");
+  expect_read(AddrNarrowFrac, 32'h081, "NARROW_FRAC of the new shadow bank");
+  expect_read(AddrTauEtMin, 32'h2345, "TAU_ET_MIN of the new shadow bank");
+  settle();
+  check(
+      shape_cfg[active].tau_core == 2'h0 && shape_cfg[active].narrow_frac == 9'h081 &&
+        shape_cfg[active].tau_et_min == 15'h2345,
+      "shape parameters in the new shadow bank");
+  check(
+      shape_cfg[!active].tau_core == 2'h3 && shape_cfg[!active].narrow_frac == 9'h100 &&
+        shape_cfg[!active].tau_et_min == 15'h7FFF,
+      "shape parameters kept in the active bank");
+endtask
+
 task automatic test_synced_luts();
   logic [31:0] status;
   section("LUT access for every window, shadow bank");
@@ -1001,6 +1093,12 @@ task automatic test_snapshot();
   check(lut_log[$].req.id == LutMon && lut_log[$].req.index == 8, "SNAP_VTXTIME read forwarded");
   read_reg(AddrSnapVetoed, data);
   check(lut_log[$].req.id == LutMon && lut_log[$].req.index == 9, "SNAP_VETOED read forwarded");
+  read_reg(AddrSnapNarrow, data);
+  check(lut_log[$].req.id == LutMon && lut_log[$].req.index == 10, "SNAP_NARROW read forwarded");
+  read_reg(AddrSnapTau, data);
+  check(lut_log[$].req.id == LutMon && lut_log[$].req.index == 11, "SNAP_TAU read forwarded");
+  read_reg(AddrSnapNarrowDly, data);
+  check(lut_log[$].req.id == LutMon && lut_log[$].req.index == 12, "SNAP_NARROWDLY read forwarded");
   read_reg(20'h30100 + 4 * (8 * 35 + 5), data);
   read_reg(20'h40000 + 4 * (64 * 23 + 63), data);
   read_reg(20'h40000, data);
@@ -1010,7 +1108,7 @@ task automatic test_snapshot();
   expect_error(1'b0, 20'h30118, 0, 4'h0, "SNAP_LANEERR error kind 6");
   expect_error(1'b0, 20'h3011C, 0, 4'h0, "SNAP_LANEERR error kind 7");
   expect_error(1'b0, 20'h30580, 0, 4'h0, "SNAP_LANEERR lane 36");
-  expect_error(1'b0, 20'h30028, 0, 4'h0, "past SNAP_VETOED");
+  expect_error(1'b0, 20'h30034, 0, 4'h0, "past SNAP_NARROWDLY");
   expect_error(1'b0, 20'h41800, 0, 4'h0, "HIST ring 24");
   clear_err();
 
@@ -1788,7 +1886,7 @@ task automatic random_access();
     if (addr == AddrErr) data = $urandom_range(63, 0);
   end else if (pick < 45) begin
     addr = 20'(param_addr(param));
-    if (param == ParamFracMin) data = $urandom_range(260, 250);
+    if (param == ParamFracMin || param == ParamNarrowFrac) data = $urandom_range(260, 250);
     if (param == ParamServoOrbits) data = $urandom_range(18, 0);
     if ((param == ParamServoWin || param == ParamServoStep) && $urandom_range(1, 0) != 0) begin
       data = 32'($urandom_range(2, 0)) << 8;
@@ -1798,7 +1896,7 @@ task automatic random_access();
     window = config_luts[$urandom_range(NumConfigLuts-1, 0)];
     addr   = window.base + 20'(4 * $urandom_range(window.entries - 1, 0));
   end else if (pick < 65) begin
-    addr = $urandom_range(1, 0) != 0 ? 20'h30000 + 20'(4 * $urandom_range(10, 1)) :
+    addr = $urandom_range(1, 0) != 0 ? 20'h30000 + 20'(4 * $urandom_range(13, 1)) :
         20'h40000 + 20'(4 * $urandom_range(1535, 0));
   end else if (pick < 70) begin
     addr = $urandom_range(1, 0) != 0 ? 20'h80000 + 20'(4 * $urandom_range(2000, 0)) :
@@ -1875,6 +1973,7 @@ initial begin
   test_sync_and_commit();
   test_swap_timing();
   test_oot_registers();
+  test_shape_registers();
   test_servo_giveback();
   test_synced_luts();
   test_bc0_check();
