@@ -86,6 +86,7 @@ module tsk_top
   logic sync_launch;
   halo_src_t halo_src;
   cfg_t [1:0] cfg;
+  shape_cfg_t [1:0] shape_cfg;
   logic [RecoverW-1:0] recover_count;
   lut_req_t lut_req;
   lut_rsp_t lut_rsp;
@@ -140,6 +141,7 @@ module tsk_top
       .sync_launch_o          (sync_launch),
       .halo_src_i             (halo_src),
       .cfg_o                  (cfg),
+      .shape_cfg_o            (shape_cfg),
       .recover_count_o        (recover_count),
       .lut_req_o              (lut_req),
       .lut_rsp_i              (lut_rsp),
@@ -376,6 +378,7 @@ module tsk_top
       .et_rows_i   (et_rows),
       .et_ctx_i    (et_ctx),
       .cfg_i       (cfg),
+      .shape_cfg_i (shape_cfg),
       .cand_valid_o(cand_valid),
       .cand_group_o(cand_group),
       .cand_o      (cand),
@@ -449,6 +452,7 @@ module tsk_top
       .seed_count_i   (tjet_seed_count),
       .tjet_ctx_i     (tjet_ctx),
       .cfg_i          (cfg),
+      .shape_cfg_i    (shape_cfg),
       .lut_req_i      (lut_req),
       .lut_rsp_o      (lut_rsp_classify),
       .fjet_valid_o   (fjet_valid),
