@@ -46,6 +46,7 @@ Field* field_of(B& bank, uint32_t a) {
   if (in_table(a, kWeight, kWeightEntries)) return &bank.weight[(a - kWeight) / 4];
   if (in_table(a, kThrDelayed, kThrEntries)) return &bank.thr_delayed[(a - kThrDelayed) / 4];
   if (in_table(a, kThrEarly, kThrEntries)) return &bank.thr_early[(a - kThrEarly) / 4];
+  if (in_table(a, kTauIso, kTauIsoEntries)) return &bank.tau_iso[(a - kTauIso) / 4];
   return nullptr;
 }
 
@@ -69,22 +70,26 @@ std::vector<uint32_t> bank_registers() {
   return list;
 }
 
-std::vector<uint32_t> lut_entries(bool sparse) {
+std::vector<uint32_t> lut_entries(bool sparse, bool all_depths) {
   using namespace addr;
   std::vector<uint32_t> list;
   auto table = [&](uint32_t base, uint32_t entries) {
     for (uint32_t i = 0; i < entries; ++i) list.push_back(base + 4 * i);
   };
   if (sparse) {
+    const uint32_t depths = all_depths ? 8 : 1;
     for (uint32_t lane = 0; lane < kLanes; ++lane)
       for (uint32_t tower = 0; tower < 16; ++tower)
-        list.push_back(kOffset + 4 * (128 * lane + 8 * tower));
+        for (uint32_t depth = 0; depth < depths; ++depth)
+          list.push_back(kOffset + 4 * (128 * lane + 8 * tower + depth));
     for (uint32_t energy = kEnergyStep / 2; energy < 4096; energy += kEnergyStep) {
       list.push_back(kWalk + 4 * (energy >> 2));
       list.push_back(kWeight + 4 * energy);
     }
     for (uint32_t ring = 0; ring < kRows; ++ring)
-      for (uint32_t zbin = 0; zbin < 16; ++zbin) list.push_back(kPath + 4 * (128 * ring + zbin));
+      for (uint32_t depth = 0; depth < depths; ++depth)
+        for (uint32_t zbin = 0; zbin < 16; ++zbin)
+          list.push_back(kPath + 4 * (128 * ring + 16 * depth + zbin));
   } else {
     table(kOffset, kOffsetEntries);
     table(kWalk, kWalkEntries);
@@ -93,6 +98,7 @@ std::vector<uint32_t> lut_entries(bool sparse) {
   }
   table(kThrDelayed, kThrEntries);
   table(kThrEarly, kThrEntries);
+  table(kTauIso, kTauIsoEntries);
   return list;
 }
 
@@ -111,6 +117,9 @@ Bank make_bank(Rng& rng, const BankSettings& s) {
   bank.oot_en = s.oot_en & 1;
   bank.oot_thr = s.oot_thr & 0x1FFFF;
   bank.oot_frac = s.oot_frac & 0x3FF;
+  bank.tau_core = s.tau_core & 3;
+  bank.narrow_frac = s.narrow_frac & 0x1FF;
+  bank.tau_et_min = s.tau_et_min & 0x7FFF;
   for (int i = 0; i < 15; ++i) {
     bank.z_edge[i] = uint32_t(-140 + 20 * i) & 0xFFF;
     bank.et_edge[i] = uint32_t(16 * (i + 1) + 2 * i * i) & 0x1FFFF;
@@ -135,6 +144,7 @@ Bank make_bank(Rng& rng, const BankSettings& s) {
     for (int bin = 0; bin < 16; ++bin) {
       bank.thr_delayed[16 * ring + bin] = uint32_t(s.thr_delayed - 10 * bin) & 0x3FFFF;
       bank.thr_early[16 * ring + bin] = uint32_t(s.thr_early + 10 * bin) & 0x3FFFF;
+      bank.tau_iso[16 * ring + bin] = (s.tau_iso[bin] + s.tau_iso_ring_step * ring) & 0x1FFFF;
     }
   }
   return bank;

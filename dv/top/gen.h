@@ -52,6 +52,19 @@ struct BankSettings {
   uint32_t oot_en = 0;
   uint32_t oot_thr = 0;
   uint32_t oot_frac = 0;
+  // Shape flags at their reset values: every jet is narrow and none is tau, because
+  // TAU_ET_MIN lies above every core sum. Entry 16 r + bin of the tau table takes
+  // tau_iso[bin] + tau_iso_ring_step * r.
+  uint32_t tau_core = 1;
+  uint32_t narrow_frac = 0;
+  uint32_t tau_et_min = 32767;
+  std::array<uint32_t, 16> tau_iso = {24,  32,  40,  48,  56,  64,  72,  80,
+                                      88,  96,  104, 112, 120, 128, 136, 144};
+  uint32_t tau_iso_ring_step = 0;
+  void uniform_tau_iso(uint32_t limit) {
+    tau_iso.fill(limit);
+    tau_iso_ring_step = 0;
+  }
 };
 
 // Registers and LUTs of one bank with plausible contents
@@ -73,6 +86,9 @@ inline constexpr BankedRegister kBankedRegisters[] = {
     {addr::kVtxTimeEn, 0x1, &Bank::vtx_time_en}, {addr::kVtxTOffset, 0xFFFF, &Bank::vtx_t_offset},
     {addr::kOotEn, 0x1, &Bank::oot_en},          {addr::kOotThr, 0x1FFFF, &Bank::oot_thr},
     {addr::kOotFrac, 0x3FF, &Bank::oot_frac},
+    {addr::kTauCore, 0x3, &Bank::tau_core},
+    {addr::kNarrowFrac, 0x1FF, &Bank::narrow_frac},
+    {addr::kTauEtMin, 0x7FFF, &Bank::tau_et_min},
     {addr::kServoOrbits, 0x1F, &Bank::servo_orbits},
     {addr::kServoWin, 0xFFF, &Bank::servo_win},
     {addr::kServoEmin, 0xFFF, &Bank::servo_emin},
@@ -85,9 +101,10 @@ uint32_t* bank_field(Bank& bank, uint32_t address);
 const uint32_t* bank_field(const Bank& bank, uint32_t address);
 
 // Addresses of a whole bank in load order: the registers, and the LUT entries. The sparse LUT
-// list holds the entries that cells of the sparse mode read, and every threshold entry.
+// list holds the entries that cells of the sparse mode read, and every threshold and tau
+// isolation entry. With all_depths it holds the offset and path entries of every depth cell.
 std::vector<uint32_t> bank_registers();
-std::vector<uint32_t> lut_entries(bool sparse);
+std::vector<uint32_t> lut_entries(bool sparse, bool all_depths = false);
 
 struct EventSettings {
   int pileup = 120;          // interactions per crossing
@@ -120,6 +137,23 @@ struct EventSettings {
   // A bank then needs only the LUT entries of lut_entries(true), 1,856 of 13,568, and the
   // harness loads only those, which saves about 94,000 cycles of bring-up.
   bool sparse_luts = false;
+  // Keeps the drawn depth cell of every cell in the sparse mode, so that the servo measures
+  // every channel. The bank then needs lut_entries(true, true).
+  bool sparse_all_depths = false;
+  // Tau-like objects: one to three adjacent towers holding at least tau_share of the object's
+  // ET, the rest spread thinly over the 5 x 5 towers around them
+  double tau_rate = 0;  // mean per crossing
+  int tau_et_min = 40;
+  int tau_et_max = 300;
+  double tau_share = 0.9;
+  double tau_delayed_fraction = 0;
+  // Broad QCD-like jets: ET spread as a two-dimensional Gaussian of broad_sigma towers over
+  // 7 x 7 towers
+  double broad_rate = 0;
+  int broad_et_min = 40;
+  int broad_et_max = 300;
+  double broad_sigma = 1.5;
+  double broad_delayed_fraction = 0;
   // Offset error of every channel in time LSB: its cells arrive this much later than the
   // loaded offset table says, which is what the calibration servo corrects
   std::array<int32_t, kOffsetEntries> channel_error{};
@@ -149,11 +183,15 @@ struct Event {
     int row, col;
     double et;
   };
+  enum class Kind { kJet, kTau, kBroad };
   struct JetTruth {
-    int row, col;
+    int row, col;  // the seed tower for tau-like and broad objects
     double delay;
     bool leakage = false;  // energy of a jet of the crossing before, at its place
     std::vector<Deposit> towers;
+    Kind kind = Kind::kJet;
+    bool delayed = false;
+    double et = 0;  // sum of the towers
   };
   std::vector<JetTruth> jets;
   // Collision jets and leakage jets of the crossing launched just before, when it was
@@ -178,6 +216,12 @@ using DepositFn = std::function<void(int row, int col, double et, double time)>;
 // A jet of 5 × 5 towers around row, col, deposited at the given time, and its truth
 Event::JetTruth add_jet(Rng& rng, int row, int col, double time, double delay,
                         const DepositFn& deposit);
+
+// A tau-like object or a broad jet of the given ET around row, col
+Event::JetTruth add_tau(Rng& rng, const EventSettings& settings, int row, int col, double et,
+                        double time, double delay, const DepositFn& deposit);
+Event::JetTruth add_broad(Rng& rng, const EventSettings& settings, int row, int col, double et,
+                          double time, double delay, const DepositFn& deposit);
 
 // Leakage into the crossing whose collision is at vertex_time: oot_fraction of the towers of
 // every collision jet of the crossing before, late by a delay drawn per jet. Leakage jets do

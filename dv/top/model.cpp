@@ -366,7 +366,9 @@ void Model::readout(uint64_t seq) {
                      (uint32_t(jet.delayed) << 28) | (uint32_t(jet.early) << 27) |
                      (uint32_t(jet.row) << 22) | (uint32_t(jet.col) << 17) | (jet.et & 0x1FFFF);
       f[2 + 3 * j] = (uint32_t(jet.vetoed) << 31) | ((jet.e_prev >> 16 & 1) << 30) |
-                     (jet.et_bin << 18) | (uint32_t(jet.time) & 0x3FFFF);
+                     (uint32_t(jet.narrow) << 29) | (uint32_t(jet.tau) << 28) |
+                     (std::min<uint32_t>(jet.e_iso, 63) << 22) | (jet.et_bin << 18) |
+                     (uint32_t(jet.time) & 0x3FFFF);
       f[3 + 3 * j] = ((jet.e_prev & 0xFFFF) << 16) | (jet.spread & 0xFFFF);
     }
     switch (k) {
@@ -383,7 +385,9 @@ void Model::readout(uint64_t seq) {
         break;
       default:
         f[10] = (uint32_t(p.seeds.size()) & 0x7F) | ((p.prompt & 0xF) << 7) |
-                ((p.vetoed & 0xF) << 11) | (uint32_t(p.prev_used) << 15);
+                ((p.vetoed & 0xF) << 11) | (uint32_t(p.prev_used) << 15) |
+                ((p.narrow & 0xF) << 16) | ((p.tau & 0xF) << 20) |
+                ((p.narrow_delayed & 0xF) << 24);
         break;
     }
     f = seal_frame(f);
@@ -396,6 +400,9 @@ void Model::readout(uint64_t seq) {
   mon.delayed += p.delayed;
   mon.early += p.early;
   mon.vetoed += p.vetoed;
+  mon.narrow += p.narrow;
+  mon.tau += p.tau;
+  mon.narrow_delayed += p.narrow_delayed;
   if (any_masked) ++mon.errxing;
   if (out.time.from_vtx) ++mon.vtxtime;
   for (int lane = 0; lane < kLanes; ++lane)
@@ -433,9 +440,10 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
                    paddr != kRecover;
     if (write && paddr == kOrbitLen && (pwdata & 0xFFF) < 32) error = true;
     if (write && paddr == kRecover && (pwdata & 0xFFF) == 0) error = true;
-  } else if ((paddr >= kWindow && paddr <= kOotFrac) || in_range(paddr, kZEdge, 15) ||
+  } else if ((paddr >= kWindow && paddr <= kTauEtMin) || in_range(paddr, kZEdge, 15) ||
              in_range(paddr, kEtEdge, 15) || (paddr >= kServoOrbits && paddr <= kServoMin)) {
     if (write && paddr == kFracMin && (pwdata & 0x1FF) > 256) error = true;
+    if (write && paddr == kNarrowFrac && (pwdata & 0x1FF) > 256) error = true;
     if (write && paddr == kServoOrbits && ((pwdata & 0x1F) == 0 || (pwdata & 0x1F) > 16))
       error = true;
     if (write && paddr == kServoWin && (pwdata & 0xFFF) == 0) error = true;
@@ -445,11 +453,12 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
     if (servo_owns() && (write || servo_pass_running())) error = true;
   } else if (in_range(paddr, kWalk, kWalkEntries) ||
              in_range(paddr, kPath, kPathEntries) || in_range(paddr, kWeight, kWeightEntries) ||
-             in_range(paddr, kThrDelayed, kThrEntries) || in_range(paddr, kThrEarly, kThrEntries)) {
+             in_range(paddr, kThrDelayed, kThrEntries) || in_range(paddr, kThrEarly, kThrEntries) ||
+             in_range(paddr, kTauIso, kTauIsoEntries)) {
     kind = kWaited;
   } else if (paddr == kMonCtrl) {
     volatile_reg = true;
-  } else if ((paddr >= kSnapOrbit && paddr <= kSnapVetoed) ||
+  } else if ((paddr >= kSnapOrbit && paddr <= kSnapNarrowDelayed) ||
              (in_range(paddr, kSnapLaneErr, 8 * kLanes) && ((paddr - kSnapLaneErr) / 4) % 8 < 6) ||
              in_range(paddr, kHist, 64 * kRows)) {
     // Only the orbit and skipped count are the block's own registers; the monitor serves the rest
@@ -570,6 +579,12 @@ uint32_t Model::read_register(uint32_t paddr) const {
       return shadow.oot_thr;
     case kOotFrac:
       return shadow.oot_frac;
+    case kTauCore:
+      return shadow.tau_core;
+    case kNarrowFrac:
+      return shadow.narrow_frac;
+    case kTauEtMin:
+      return shadow.tau_et_min;
     case kMonCtrl:
       return uint32_t(snap_armed_ || snap_pending_);
     case kSnapOrbit:
@@ -590,6 +605,12 @@ uint32_t Model::read_register(uint32_t paddr) const {
       return snap->vtxtime;
     case kSnapVetoed:
       return snap->vetoed;
+    case kSnapNarrow:
+      return snap->narrow;
+    case kSnapTau:
+      return snap->tau;
+    case kSnapNarrowDelayed:
+      return snap->narrow_delayed;
     case kSpyCtrl:
       return spy_ctrl_;
     case kSpySticky0:
@@ -610,6 +631,7 @@ uint32_t Model::read_register(uint32_t paddr) const {
   if (in_range(paddr, kWeight, kWeightEntries)) return shadow.weight[(paddr - kWeight) / 4];
   if (in_range(paddr, kThrDelayed, kThrEntries)) return shadow.thr_delayed[(paddr - kThrDelayed) / 4];
   if (in_range(paddr, kThrEarly, kThrEntries)) return shadow.thr_early[(paddr - kThrEarly) / 4];
+  if (in_range(paddr, kTauIso, kTauIsoEntries)) return shadow.tau_iso[(paddr - kTauIso) / 4];
   if (in_range(paddr, kSnapLaneErr, 8 * kLanes)) {
     const uint32_t index = (paddr - kSnapLaneErr) / 4;
     return snap->lane_err[index / 8][index % 8];
@@ -723,6 +745,15 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
       case kOotFrac:
         bank.oot_frac = data & 0x3FF;
         continue;
+      case kTauCore:
+        bank.tau_core = data & 3;
+        continue;
+      case kNarrowFrac:
+        bank.narrow_frac = data & 0x1FF;
+        continue;
+      case kTauEtMin:
+        bank.tau_et_min = data & 0x7FFF;
+        continue;
       case kServoOrbits:
         bank.servo_orbits = data & 0x1F;
         continue;
@@ -757,6 +788,8 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
       bank.thr_delayed[(paddr - kThrDelayed) / 4] = data & 0x3FFFF;
     if (in_range(paddr, kThrEarly, kThrEntries))
       bank.thr_early[(paddr - kThrEarly) / 4] = data & 0x3FFFF;
+    if (in_range(paddr, kTauIso, kTauIsoEntries))
+      bank.tau_iso[(paddr - kTauIso) / 4] = data & 0x1FFFF;
   }
 }
 

@@ -25,6 +25,7 @@ constexpr int kWalkEntries = 1024;
 constexpr int kPathEntries = 3072;
 constexpr int kWeightEntries = 4096;
 constexpr int kThrEntries = 384;
+constexpr int kTauIsoEntries = 384;
 
 using Frame = std::array<uint32_t, kWords>;
 using TowerMap = std::array<std::array<uint32_t, kCols>, kRows>;
@@ -41,22 +42,24 @@ constexpr uint32_t kWindow = 0x00100, kSeedThr = 0x00104, kPuEn = 0x00108, kT0 =
 constexpr uint32_t kEMin = 0x00110, kTMax = 0x00114, kFracMin = 0x00118, kHistShift = 0x0011C;
 constexpr uint32_t kVtxTimeEn = 0x00120, kVtxTOffset = 0x00124;
 constexpr uint32_t kOotEn = 0x00128, kOotThr = 0x0012C, kOotFrac = 0x00130;
+constexpr uint32_t kTauCore = 0x00134, kNarrowFrac = 0x00138, kTauEtMin = 0x0013C;
 constexpr uint32_t kZEdge = 0x00140, kEtEdge = 0x00180;
 constexpr uint32_t kServoOrbits = 0x001C0, kServoWin = 0x001C4, kServoEmin = 0x001C8;
 constexpr uint32_t kServoStep = 0x001CC, kServoDead = 0x001D0, kServoMin = 0x001D4;
 constexpr uint32_t kOffset = 0x10000, kWalk = 0x18000, kPath = 0x1C000, kWeight = 0x20000;
-constexpr uint32_t kThrDelayed = 0x24000, kThrEarly = 0x24800;
+constexpr uint32_t kThrDelayed = 0x24000, kThrEarly = 0x24800, kTauIso = 0x25000;
 constexpr uint32_t kMonCtrl = 0x30000, kSnapOrbit = 0x30004, kSnapSkipped = 0x30008;
 constexpr uint32_t kSnapCrossings = 0x3000C, kSnapPrompt = 0x30010, kSnapDelayed = 0x30014;
 constexpr uint32_t kSnapEarly = 0x30018, kSnapErrXing = 0x3001C, kSnapVtxTime = 0x30020;
-constexpr uint32_t kSnapVetoed = 0x30024;
+constexpr uint32_t kSnapVetoed = 0x30024, kSnapNarrow = 0x30028, kSnapTau = 0x3002C;
+constexpr uint32_t kSnapNarrowDelayed = 0x30030;
 constexpr uint32_t kSnapLaneErr = 0x30100;
 constexpr uint32_t kHist = 0x40000;
 constexpr uint32_t kSpyCtrl = 0x50000, kSpySticky0 = 0x50004, kSpySticky1 = 0x50008;
 constexpr uint32_t kSpyData = 0x80000, kSpyVtx = 0xB0000;
 }  // namespace addr
 
-constexpr uint32_t kVersionValue = 0x00010004;
+constexpr uint32_t kVersionValue = 0x00010005;
 
 uint8_t crc8_bits(uint8_t crc, uint32_t value, int bits);
 uint8_t frame_crc(const Frame& frame);
@@ -104,6 +107,7 @@ struct Bank {
   uint32_t oot_en = 0, oot_thr = 0, oot_frac = 0;
   uint32_t servo_orbits = 1, servo_win = 64, servo_emin = 0, servo_step = 1, servo_dead = 0,
            servo_min = 1;
+  uint32_t tau_core = 1, narrow_frac = 0, tau_et_min = 32767;
   std::array<uint32_t, 15> z_edge{};
   std::array<uint32_t, 15> et_edge{};
   std::vector<uint32_t> offset = std::vector<uint32_t>(kOffsetEntries, 0);
@@ -112,6 +116,7 @@ struct Bank {
   std::vector<uint32_t> weight = std::vector<uint32_t>(kWeightEntries, 0);
   std::vector<uint32_t> thr_delayed = std::vector<uint32_t>(kThrEntries, 0);
   std::vector<uint32_t> thr_early = std::vector<uint32_t>(kThrEntries, 0);
+  std::vector<uint32_t> tau_iso = std::vector<uint32_t>(kTauIsoEntries, 0);
   void reset_registers();
 };
 
@@ -132,7 +137,13 @@ struct Jet {
   uint32_t et_bin;
   uint32_t e_prev;
   bool timed, late, vetoed, delayed, early, prompt;
+  uint32_t e_core, e_iso;
+  bool narrow, tau;
 };
+
+// Core half-width of a jet: TAU_CORE 0, 1, 2 give 0, 1, 2 and 3 acts as 2, never beyond the
+// window's half-width
+int core_half(uint32_t tau_core, int window_half);
 
 // Everything one crossing's physics gives
 struct Physics {
@@ -145,6 +156,7 @@ struct Physics {
   std::vector<int> seeds;  // raster index
   std::vector<Jet> jets;   // reported, rank order
   uint32_t delayed = 0, vetoed = 0, early = 0, prompt = 0, ht = 0;
+  uint32_t narrow = 0, tau = 0, narrow_delayed = 0;
   std::array<std::array<uint32_t, 64>, kRows> hist{};
   int half = 1;
 };
@@ -219,7 +231,7 @@ struct OutFrame {
 
 struct MonCounts {
   uint32_t crossings = 0, prompt = 0, delayed = 0, early = 0, errxing = 0, vtxtime = 0;
-  uint32_t vetoed = 0;
+  uint32_t vetoed = 0, narrow = 0, tau = 0, narrow_delayed = 0;
   std::array<std::array<uint32_t, 6>, kLanes> lane_err{};
   std::array<std::array<uint32_t, 64>, kRows> hist{};
 };

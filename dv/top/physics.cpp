@@ -66,6 +66,9 @@ void Bank::reset_registers() {
   servo_orbits = servo_step = servo_min = 1;
   servo_win = 64;
   t_max = 4096;
+  tau_core = 1;
+  narrow_frac = 0;
+  tau_et_min = 32767;
   z_edge.fill(0);
   et_edge.fill(0);
 }
@@ -90,6 +93,11 @@ uint32_t spy_vtx_entry(bool taken, uint32_t z, bool t_valid, uint32_t t) {
   uint32_t entry = (z & 0xFFF) | (1u << 12);
   if (t_valid) entry |= ((t & 0xFFF) << 13) | (1u << 25);
   return entry;
+}
+
+int core_half(uint32_t tau_core, int window_half) {
+  const int half = std::min(int(tau_core & 3), 2);
+  return std::min(half, window_half);
 }
 
 static int64_t floor_shift(int64_t value, int shift) {
@@ -210,6 +218,8 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
 
   // Jet timing and classification
   const uint32_t oot_thr = bank.oot_thr & 0x1FFFF, oot_frac = bank.oot_frac & 0x3FF;
+  const int core = core_half(bank.tau_core, half);
+  const uint32_t narrow_frac = bank.narrow_frac & 0x1FF, tau_et_min = bank.tau_et_min & 0x7FFF;
   for (const Candidate& c : candidates) {
     Jet jet{};
     jet.row = c.row;
@@ -247,6 +257,17 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
     if (jet.vetoed) ++p.vetoed;
     if (jet.early) ++p.early;
     if (jet.prompt) ++p.prompt;
+
+    // Shape flags
+    for (int dr = -core; dr <= core; ++dr)
+      for (int dc = -core; dc <= core; ++dc) jet.e_core += p.et_sub[c.row + dr][c.col + dc];
+    jet.e_iso = jet.et - jet.e_core;
+    jet.narrow = uint64_t(256) * jet.e_core >= uint64_t(narrow_frac) * jet.et;
+    jet.tau = jet.narrow && jet.e_core >= tau_et_min &&
+              jet.e_iso <= (bank.tau_iso[16 * c.row + jet.et_bin] & 0x1FFFF);
+    if (jet.narrow) ++p.narrow;
+    if (jet.tau) ++p.tau;
+    if (jet.narrow && jet.delayed) ++p.narrow_delayed;
     p.jets.push_back(jet);
   }
   return p;

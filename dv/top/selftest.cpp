@@ -697,7 +697,8 @@ static void check_veto_ports() {
   run.writes = {{addr::kOrbitLen, 32},     {addr::kSeedThr, 10},       {addr::kWeight + 400, 1},
                 {addr::kOotEn, 0xFFFFFFFF}, {addr::kOotThr, 250},       {addr::kOotFrac, 256},
                 {addr::kOotEn | 1, 0},      {addr::kOotThr | 1, 0},     {addr::kOotFrac | 1, 0},
-                {addr::kVersion | 1, 0},    {0x134 | 1, 0},             {addr::kSnapVetoed | 1, 0}};
+                {addr::kVersion | 1, 0},    {addr::kTauCore | 1, 0},    {addr::kSnapVetoed | 1, 0},
+                {0x17C | 1, 0}};
   run.crossings = 36;
   run.make_frame = [](int lane, int n, Frame& f) {
     if (lane == 15 && n == 5) return false;
@@ -716,10 +717,10 @@ static void check_veto_ports() {
   };
   run_ports(run);
   expect(run.errors.empty(), "no model complaint in the veto run");
-  expect(run.reads.size() == 6 && run.reads[0] == 1 && run.reads[1] == 250 &&
-             run.reads[2] == 256 && run.reads[3] == kVersionValue && run.reads[4] == 0xDEAD0000u &&
-             run.reads[5] == 0xDEAD0000u,
-         "OOT registers read back, VERSION, 0x134 and SNAP_VETOED errors");
+  expect(run.reads.size() == 7 && run.reads[0] == 1 && run.reads[1] == 250 &&
+             run.reads[2] == 256 && run.reads[3] == kVersionValue && run.reads[4] == 1 &&
+             run.reads[5] == 0xDEAD0000u && run.reads[6] == 0xDEAD0000u,
+         "OOT registers read back, VERSION, TAU_CORE, SNAP_VETOED and 0x17C errors");
   expect(run.out.size() >= 36, "frames of the veto run");
   if (run.out.size() < 36) return;
 
@@ -729,8 +730,13 @@ static void check_veto_ports() {
     const std::string at = "crossing " + std::to_string(n) + ": ";
     const bool used = n % 32 != 0;
     expect((w[3][10] >> 15 & 1) == uint32_t(used), at + "previous crossing used bit");
-    expect((w[3][10] >> 16) == 0, at + "word 10 lane 3 bits 31:16 reserved");
+    // Every crossing has one jet whose 3 x 3 window is its core: narrow at NARROW_FRAC 0,
+    // E_iso 0, never tau at TAU_ET_MIN 32,767
+    expect((w[3][10] >> 16 & 15) == 1 && (w[3][10] >> 20 & 15) == 0 && (w[3][10] >> 28) == 0,
+           at + "narrow count 1, tau count 0, bits 31:28 reserved");
+    expect((w[0][2] >> 22 & 0xFF) == 0x80, at + "J1 narrow, not tau, E_iso 0");
     if (n % 2 == 0) {
+      expect((w[3][10] >> 24 & 15) == 0, at + "prompt jet not narrow and delayed");
       // The jet at 10,11 sees the odd crossing's 300 at 11,11
       expect(e_prev_of(w[0], 0) == (used ? 300u : 0u), at + "even crossing E_prev");
       expect((w[0][2] >> 31) == 0 && (w[3][10] >> 11 & 15) == 0, at + "prompt jet not vetoed");
@@ -746,13 +752,16 @@ static void check_veto_ports() {
     expect((w[3][10] >> 11 & 15) == uint32_t(vetoed), at + "vetoed count");
     expect((w[0][10] >> 28) == uint32_t(!vetoed) && (w[0][10] & 0x1FFFFF) == (vetoed ? 0u : 300u),
            at + "delayed count and HT without the vetoed jet");
-    expect((w[0][2] >> 22 & 0xFF) == 0, at + "J1 bits 29:22 reserved");
+    expect((w[3][10] >> 24 & 15) == uint32_t(!vetoed), at + "narrow and delayed unless vetoed");
     if (n < 32 && vetoed) ++vetoed_orbit0;
   }
   auto orbit0 = run.monitor.find(0);
   expect(orbit0 != run.monitor.end() && orbit0->second.vetoed == vetoed_orbit0 &&
              vetoed_orbit0 == 7,
          "orbit 0 counts its 7 vetoed jets (crossings 1, 3 and 23 to 31)");
+  expect(orbit0 != run.monitor.end() && orbit0->second.narrow == 32 && orbit0->second.tau == 0 &&
+             orbit0->second.narrow_delayed == 9,
+         "orbit 0 counts 32 narrow jets, no tau and 9 narrow and delayed (16 odd less 7 vetoed)");
 }
 
 // A 9 x 9 window of full towers through the ports, with OOT_THR above 16 bits
@@ -1175,7 +1184,7 @@ static void check_servo_ports() {
   bool resets = true;
   for (const auto& [a, v] : reset_values) resets = resets && bench.read(a) == v;
   expect(resets, "servo registers at their reset values");
-  expect(bench.read(addr::kVersion) == 0x00010004, "VERSION 0x00010004");
+  expect(bench.read(addr::kVersion) == 0x00010005, "VERSION 0x00010005");
   expect(bench.access(true, addr::kServoOrbits, 0).slverr &&
              bench.access(true, addr::kServoOrbits, 17).slverr &&
              bench.access(true, addr::kServoWin, 0x1000).slverr &&
