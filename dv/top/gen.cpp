@@ -174,6 +174,7 @@ void draw_vertex_time(Rng& rng, const EventSettings& s, double collision, bool& 
 Event::JetTruth add_jet(Rng& rng, int row, int col, double time, double delay,
                         const DepositFn& deposit) {
   Event::JetTruth jet{row, col, delay};
+  jet.delayed = delay > 0;
   const double total = 40 + rng.exponential(150);
   for (int dr = -2; dr <= 2; ++dr)
     for (int dc = -2; dc <= 2; ++dc) {
@@ -181,6 +182,96 @@ Event::JetTruth add_jet(Rng& rng, int row, int col, double time, double delay,
       const double et = total * share * 0.32 * (0.8 + 0.4 * rng.real());
       deposit(row + dr, col + dc, et, time);
       jet.towers.push_back({row + dr, col + dc, et});
+      jet.et += et;
+    }
+  return jet;
+}
+
+Event::JetTruth add_tau(Rng& rng, const EventSettings& s, int row, int col, double et,
+                        double time, double delay, const DepositFn& deposit) {
+  Event::JetTruth jet{row, col, delay};
+  jet.kind = Event::Kind::kTau;
+  jet.delayed = delay > 0;
+  auto put = [&](int r, int c, double value) {
+    deposit(r, c, value, time);
+    jet.towers.push_back({r, c, value});
+    jet.et += value;
+  };
+
+  // Core of one to three towers. The seed keeps more than half of it, so that it stays the
+  // hottest tower whichever neighbours share the rest.
+  const double share = std::clamp(s.tau_share + (1 - s.tau_share) * rng.real(), 0.0, 1.0);
+  const double core = et * share;
+  const int towers = rng.uniform(1, 3);
+  static constexpr int kNeighbour[8][2] = {{-1, -1}, {-1, 0}, {-1, 1}, {0, -1},
+                                           {0, 1},   {1, -1}, {1, 0},  {1, 1}};
+  int first = -1, second = -1;
+  double seed_part = 1;
+  if (towers >= 2) {
+    first = rng.uniform(0, 7);
+    seed_part = 0.55 + 0.3 * rng.real();
+  }
+  if (towers == 3) {
+    second = rng.uniform(0, 6);
+    if (second >= first) ++second;
+  }
+  put(row, col, core * seed_part);
+  const double rest = core * (1 - seed_part);
+  if (first >= 0) {
+    const double split = second >= 0 ? 0.2 + 0.6 * rng.real() : 1;
+    put(row + kNeighbour[first][0], col + kNeighbour[first][1], rest * split);
+    if (second >= 0)
+      put(row + kNeighbour[second][0], col + kNeighbour[second][1], rest * (1 - split));
+  }
+
+  // Thin spread over the other towers of the 5 x 5 around the seed
+  auto in_core = [&](int dr, int dc) {
+    if (dr == 0 && dc == 0) return true;
+    for (int index : {first, second})
+      if (index >= 0 && kNeighbour[index][0] == dr && kNeighbour[index][1] == dc) return true;
+    return false;
+  };
+  std::vector<std::pair<int, int>> around;
+  std::vector<double> weight;
+  double total = 0;
+  for (int dr = -2; dr <= 2; ++dr)
+    for (int dc = -2; dc <= 2; ++dc) {
+      if (in_core(dr, dc)) continue;
+      around.push_back({dr, dc});
+      weight.push_back(rng.real());
+      total += weight.back();
+    }
+  const double halo = et - core;
+  if (halo > 0 && total > 0)
+    for (size_t i = 0; i < around.size(); ++i)
+      put(row + around[i].first, col + around[i].second, halo * weight[i] / total);
+  return jet;
+}
+
+Event::JetTruth add_broad(Rng& rng, const EventSettings& s, int row, int col, double et,
+                          double time, double delay, const DepositFn& deposit) {
+  Event::JetTruth jet{row, col, delay};
+  jet.kind = Event::Kind::kBroad;
+  jet.delayed = delay > 0;
+
+  // Gaussian profile with a tower-to-tower jitter of up to 10 %, kept below the centre so that
+  // the seed stays at row, col
+  const double sigma = std::max(s.broad_sigma, 0.1);
+  std::array<std::array<double, 7>, 7> weight{};
+  double total = 0;
+  for (int dr = -3; dr <= 3; ++dr)
+    for (int dc = -3; dc <= 3; ++dc) {
+      double w = std::exp(-(dr * dr + dc * dc) / (2 * sigma * sigma));
+      if (dr != 0 || dc != 0) w = std::min(w * (0.9 + 0.2 * rng.real()), 0.98);
+      weight[dr + 3][dc + 3] = w;
+      total += w;
+    }
+  for (int dr = -3; dr <= 3; ++dr)
+    for (int dc = -3; dc <= 3; ++dc) {
+      const double value = et * weight[dr + 3][dc + 3] / total;
+      deposit(row + dr, col + dc, value, time);
+      jet.towers.push_back({row + dr, col + dc, value});
+      jet.et += value;
     }
   return jet;
 }
@@ -191,9 +282,12 @@ void add_leakage(Rng& rng, const EventSettings& s, const std::vector<Event::JetT
     if (source.leakage) continue;
     const double delay = rng.uniform(s.oot_delay_min, s.oot_delay_max);
     Event::JetTruth jet{source.row, source.col, delay, true};
+    jet.kind = source.kind;
+    jet.delayed = true;
     for (const Event::Deposit& d : source.towers) {
       deposit(d.row, d.col, s.oot_fraction * d.et, vertex_time + delay);
       jet.towers.push_back({d.row, d.col, s.oot_fraction * d.et});
+      jet.et += s.oot_fraction * d.et;
     }
     jets.push_back(std::move(jet));
   }
@@ -241,6 +335,28 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const E
     ev.jets.push_back(add_jet(rng, row, col, t, delay, deposit));
   }
 
+  // Tau-like objects and broad jets, seeded in the core region. Nothing is drawn for a kind
+  // whose rate is 0, so that the stimulus of every other setting stays as it was.
+  auto objects = [&](Event::Kind kind, double rate, int et_min, int et_max,
+                     double delayed_fraction) {
+    if (rate <= 0 || empty) return;
+    const int count = rng.poisson(rate);
+    for (int i = 0; i < count; ++i) {
+      const bool delayed = delayed_fraction > 0 && rng.chance(delayed_fraction);
+      const double delay = delayed ? rng.uniform(s.delay_min, s.delay_max) : 0;
+      const int row = rng.uniform(4, kRows - 5);
+      const int col = rng.uniform(4, kCols - 5);
+      const double et = rng.uniform(et_min, std::max(et_min, et_max));
+      const double t = vertex_time + delay;
+      ev.jets.push_back(kind == Event::Kind::kTau
+                            ? add_tau(rng, s, row, col, et, t, delay, deposit)
+                            : add_broad(rng, s, row, col, et, t, delay, deposit));
+    }
+  };
+  objects(Event::Kind::kTau, s.tau_rate, s.tau_et_min, s.tau_et_max, s.tau_delayed_fraction);
+  objects(Event::Kind::kBroad, s.broad_rate, s.broad_et_min, s.broad_et_max,
+          s.broad_delayed_fraction);
+
   // Leakage of the crossing before. Leakage jets themselves do not leak again.
   if (previous) {
     ev.after_previous = true;
@@ -275,7 +391,7 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const E
       const double e = energy[row][col] * 4 * (0.5 + rng.real());
       cell.energy = std::min<uint32_t>(4095, uint32_t(std::lround(e)));
       if (s.sparse_luts) {
-        cell.depth = 0;
+        if (!s.sparse_all_depths) cell.depth = 0;
         cell.energy = cell.energy / kEnergyStep * kEnergyStep + kEnergyStep / 2;
       }
       cell.saturated = rng.chance(s.saturate) || cell.energy >= 4095;

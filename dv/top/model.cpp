@@ -1406,7 +1406,7 @@ void Model::servo_boundary(uint64_t seq) {
       }
       break;
     case Servo::kCopyDone:
-      servo_give_back();
+      servo_give_back(false, false);
       break;
     default:
       break;
@@ -1456,18 +1456,20 @@ void Model::servo_swap() {
   err_ |= 1u << 6;
 }
 
-// At a boundary, after any commit at it. Software writes would now go to the bank that the
-// crossings in flight still read, so they wait until those have drained.
-void Model::servo_give_back() {
-  if (servo_obank_ != active_bank_) {
+// At a boundary, after any commit at it, software writes would now go to the bank that the
+// crossings in flight still read, so they wait until those have drained. The give-back at the
+// end of an unsynchronized copy pass (pass) comes after the drain and holds nothing.
+void Model::servo_give_back(bool set_last_obank, bool pass) {
+  if (!pass && servo_obank_ != active_bank_) {
     hold_until_ = std::max(hold_until_, last_launch_ + int64_t(latency_) + 11);
     servo_hold_at_ = cycle_;
   }
   servo_owned_ = servo_releasing_ = servo_frozen_ = false;
   servo_phase_ = Servo::kIdle;
   servo_obank_ = active_bank_;
+  if (set_last_obank) last_obank_ = active_bank_;
   servo_giveback_at_ = cycle_;
-  servo_giveback_pass_ = false;
+  servo_giveback_pass_ = pass;
 }
 
 void Model::servo_release() {
@@ -1496,11 +1498,7 @@ void Model::servo_resync() {
 void Model::servo_tick() {
   if (servo_copy_start_ >= 0 && cycle_ == servo_copy_start_) servo_pass(true);
   if (servo_copy_start_ >= 0 && cycle_ == servo_copy_start_ + kUnsyncCopyCycles - 1) {
-    servo_owned_ = servo_releasing_ = servo_frozen_ = false;
-    servo_phase_ = Servo::kIdle;
-    servo_obank_ = last_obank_ = active_bank_;
-    servo_giveback_at_ = cycle_;
-    servo_giveback_pass_ = true;
+    servo_give_back(true, true);
     servo_copy_start_ = -1;
   }
   const bool now_playing = playing();

@@ -491,7 +491,9 @@ class Model {
   void servo_start_step();
   void servo_pass(bool copy);
   void servo_swap();
-  void servo_give_back();
+  // set_last_obank also sets the offset bank that new launches stamp, pass marks the give-back
+  // in the last cycle of an unsynchronized copy pass
+  void servo_give_back(bool set_last_obank, bool pass);
   void servo_release();
   void servo_resync();
   void servo_tick();
