@@ -999,6 +999,228 @@ static void check_apb() {
   }
 }
 
+// Core sums, the narrow and tau flags and their counts at hand-computed cases
+static void check_shape() {
+  Bank bank;
+  bank.seed_thr = 10;
+  std::array<bool, kLanes> masked{};
+  std::array<Frame, kLanes> frames{};
+  auto one_jet = [&](const std::string& what) {
+    const Physics p = run_physics(bank, masked, frames, 0, 0);
+    expect(p.jets.size() == 1 && p.jets[0].row == 11 && p.jets[0].col == 11,
+           what + ": one jet at 11,11");
+    return p.jets.empty() ? Jet{} : p.jets[0];
+  };
+
+  // Rings around the seed at 11,11: 500, then 8 x 10, 16 x 5, 24 x 2 and 32 x 1, so the
+  // 1, 3, 5, 7 and 9 wide squares hold 500, 580, 660, 708 and 740
+  for (int dr = -4; dr <= 4; ++dr)
+    for (int dc = -4; dc <= 4; ++dc) {
+      static constexpr uint32_t kRing[5] = {500, 10, 5, 2, 1};
+      set_tower(frames, 11 + dr, 11 + dc, kRing[std::max(std::abs(dr), std::abs(dc))]);
+    }
+  // E_core by TAU_CORE (rows) and WINDOW (columns)
+  static constexpr uint32_t kCore[4][4] = {
+      {500, 500, 500, 500}, {580, 580, 580, 580}, {580, 660, 660, 660}, {580, 660, 660, 660}};
+  static constexpr uint32_t kEt[4] = {580, 660, 708, 740};
+  for (uint32_t core = 0; core < 4; ++core) {
+    for (uint32_t window = 0; window < 4; ++window) {
+      bank.tau_core = core;
+      bank.window = window;
+      const std::string at =
+          "TAU_CORE " + std::to_string(core) + " WINDOW " + std::to_string(window);
+      const Jet jet = one_jet(at);
+      expect(jet.et == kEt[window] && jet.e_core == kCore[core][window] &&
+                 jet.e_iso == kEt[window] - kCore[core][window],
+             at + ": ET " + std::to_string(jet.et) + ", E_core " + std::to_string(jet.e_core) +
+                 ", E_iso " + std::to_string(jet.e_iso));
+      expect(jet.narrow && !jet.tau, at + ": narrow at NARROW_FRAC 0, not tau at reset");
+    }
+  }
+  expect(core_half(0, 1) == 0 && core_half(2, 1) == 1 && core_half(3, 1) == 1 &&
+             core_half(3, 4) == 2 && core_half(7, 4) == 2,
+         "core half-width from TAU_CORE and the window");
+
+  // A masked lane inside the core: lane 15 holds 10,12 to 11,15 of the 5 x 5 core
+  bank.tau_core = 2;
+  bank.window = 3;
+  masked[15] = true;
+  Jet jet = one_jet("lane 15 masked");
+  // Lane 15 covers rows 8 to 11 and columns 12 to 15. Of its towers, 10,12 and 11,12 (10
+  // each) and 9,12 9,13 10,13 11,13 (5 each) lie in the 5 x 5 core, 40 in all. Rows 11 and 10
+  // hold 10 + 5 + 2 + 1 each, row 9 holds 5 + 5 + 2 + 1 and row 8 holds 2 + 2 + 2 + 1, 56 in
+  // the 9 x 9 window.
+  expect(jet.e_core == 660 - 40 && jet.et == 740 - 56,
+         "masked lane leaves the core (E_core " + std::to_string(jet.e_core) + ", ET " +
+             std::to_string(jet.et) + ")");
+  masked[15] = false;
+
+  // Exactly on the narrow boundary: seed 256 and eight neighbours of 32, C = 1, W = 3
+  frames = {};
+  set_tower(frames, 11, 11, 256);
+  for (int dr = -1; dr <= 1; ++dr)
+    for (int dc = -1; dc <= 1; ++dc)
+      if (dr || dc) set_tower(frames, 11 + dr, 11 + dc, 32);
+  bank.tau_core = 0;
+  bank.window = 0;
+  bank.narrow_frac = 128;
+  jet = one_jet("narrow boundary");
+  expect(jet.et == 512 && jet.e_core == 256 && jet.e_iso == 256 && jet.narrow,
+         "256 x 256 = 128 x 512 is narrow");
+  bank.narrow_frac = 129;
+  expect(!one_jet("narrow boundary").narrow, "NARROW_FRAC 129 (66,048 > 65,536) is not narrow");
+
+  // 256 E_core one below NARROW_FRAC ET: 256 x 254 = 65,024 against 255 x 255 = 65,025
+  frames = {};
+  set_tower(frames, 11, 11, 254);
+  set_tower(frames, 12, 12, 1);
+  bank.narrow_frac = 255;
+  jet = one_jet("one below");
+  expect(jet.et == 255 && jet.e_core == 254 && !jet.narrow, "65,024 < 65,025 is not narrow");
+  bank.narrow_frac = 254;
+  expect(one_jet("one below").narrow, "NARROW_FRAC 254 (64,770) is narrow");
+  bank.narrow_frac = 256;
+  expect(!one_jet("one below").narrow, "NARROW_FRAC 256 needs E_iso 0");
+  bank.narrow_frac = 0;
+  expect(one_jet("one below").narrow, "NARROW_FRAC 0 takes every jet");
+
+  // A single tower of ET 1 with the seed threshold at 0
+  frames = {};
+  set_tower(frames, 11, 11, 1);
+  bank.seed_thr = 0;
+  bank.narrow_frac = 256;
+  jet = one_jet("single tower of ET 1");
+  expect(jet.et == 1 && jet.e_core == 1 && jet.e_iso == 0 && jet.narrow,
+         "a single tower of ET 1 is narrow at NARROW_FRAC 256 with E_iso 0");
+  bank.seed_thr = 10;
+
+  // Tau: the 512 jet has ET bin 5 with edges 100, 200 to 1,500, so it reads entry
+  // 16 x 11 + 5 = 181. Every other entry lets everything through.
+  frames = {};
+  set_tower(frames, 11, 11, 256);
+  for (int dr = -1; dr <= 1; ++dr)
+    for (int dc = -1; dc <= 1; ++dc)
+      if (dr || dc) set_tower(frames, 11 + dr, 11 + dc, 32);
+  for (int i = 0; i < 15; ++i) bank.et_edge[i] = 100 * (i + 1);
+  bank.tau_iso.assign(kTauIsoEntries, 0x1FFFF);
+  bank.narrow_frac = 128;
+  expect(!one_jet("tau at reset").tau, "no tau at TAU_ET_MIN 32,767 with the table open");
+  bank.tau_et_min = 256;
+  bank.tau_iso[181] = 256;
+  jet = one_jet("tau");
+  expect(jet.et_bin == 5 && jet.tau, "E_iso 256 at its limit and E_core at TAU_ET_MIN is tau");
+  bank.tau_iso[181] = 255;
+  expect(!one_jet("tau").tau, "E_iso one above its limit is not tau");
+  bank.tau_iso[181] = 256;
+  bank.tau_et_min = 257;
+  expect(!one_jet("tau").tau, "E_core one below TAU_ET_MIN is not tau");
+  bank.tau_et_min = 0;
+  bank.narrow_frac = 129;
+  expect(!one_jet("tau").tau, "a jet that is not narrow is not tau");
+
+  // Counts: the tau jet with a late cell is narrow and delayed, and not when vetoed
+  bank.narrow_frac = 0;
+  bank.weight[100] = 1;
+  add_cell(frames, 11, 11, 100, 50);
+  Physics p = run_physics(bank, masked, frames, 0, 0);
+  expect(p.jets.size() == 1 && p.jets[0].delayed && p.narrow == 1 && p.tau == 1 &&
+             p.narrow_delayed == 1,
+         "a delayed tau jet counts as narrow, tau and narrow-delayed");
+  bank.oot_en = 1;
+  TowerMap previous{};
+  previous[11][11] = 1;
+  p = run_physics(bank, masked, frames, 0, 0, &previous);
+  expect(p.jets.size() == 1 && p.jets[0].vetoed && p.narrow == 1 && p.tau == 1 &&
+             p.narrow_delayed == 0,
+         "a vetoed narrow jet is not narrow-delayed");
+}
+
+// The shape registers, the tau table and the new snapshot counters over APB
+static void check_shape_apb() {
+  Model m = apb_model();
+  auto read = [&](uint32_t a) { return apb_access(m, false, a, 0); };
+  ApbResult r = read(addr::kTauCore);
+  expect(!r.slverr && r.rdata == 1, "TAU_CORE resets to 1");
+  r = read(addr::kNarrowFrac);
+  expect(!r.slverr && r.rdata == 0, "NARROW_FRAC resets to 0");
+  r = read(addr::kTauEtMin);
+  expect(!r.slverr && r.rdata == 32767, "TAU_ET_MIN resets to 32,767");
+  r = read(addr::kVersion);
+  expect(r.rdata == 0x00010005, "VERSION 1.5");
+
+  r = apb_access(m, true, addr::kNarrowFrac, 256);
+  expect(!r.slverr && read(addr::kNarrowFrac).rdata == 256, "NARROW_FRAC 256 accepted");
+  r = apb_access(m, true, addr::kNarrowFrac, 257);
+  expect(r.slverr && read(addr::kNarrowFrac).rdata == 256, "NARROW_FRAC 257 refused, no effect");
+  r = apb_access(m, true, addr::kNarrowFrac, 0xFFFFFE00);
+  expect(!r.slverr && read(addr::kNarrowFrac).rdata == 0, "NARROW_FRAC keeps bits 8:0");
+  apb_access(m, true, addr::kTauCore, 0xFFFFFFFF);
+  apb_access(m, true, addr::kTauEtMin, 0xFFFFFFFF);
+  expect(read(addr::kTauCore).rdata == 3 && read(addr::kTauEtMin).rdata == 0x7FFF,
+         "TAU_CORE 1:0 and TAU_ET_MIN 14:0");
+
+  r = apb_access(m, true, addr::kTauIso + 4 * 383, 0xFFFFFFFF);
+  expect(r.waits >= 2 && !r.slverr, "TAU_ISO write with wait states");
+  r = read(addr::kTauIso + 4 * 383);
+  expect(r.waits >= 2 && r.rdata == 0x1FFFF, "TAU_ISO entry 383 holds bits 16:0");
+  r = read(addr::kTauIso + 4 * 384);
+  expect(r.slverr, "no TAU_ISO entry 384");
+  for (uint32_t a : {addr::kSnapNarrow, addr::kSnapTau, addr::kSnapNarrowDelayed})
+    expect(read(a).slverr, "snapshot counter read with no snapshot held");
+  expect(read(addr::kSnapNarrowDelayed + 4).slverr, "nothing after SNAP_NARROWDLY");
+  expect(m.errors.empty(), "no model complaint about the shape accesses");
+}
+
+// Shape fields of the output words and the monitor through the ports: a jet of 300 at 11,11
+// with 63 or 64 beside it and a late cell on every other pair of crossings, and a broad jet at
+// 16,5 (100 with eight neighbours of 20)
+static void check_shape_ports() {
+  const uint32_t iso_entry = addr::kTauIso + 4 * (16 * 11 + 15);  // every ET edge at 0
+  PortRun run;
+  run.writes = {{addr::kOrbitLen, 32},    {addr::kSeedThr, 10},     {addr::kWeight + 400, 1},
+                {addr::kTauCore, 0},      {addr::kNarrowFrac, 200}, {addr::kNarrowFrac, 257},
+                {addr::kErr | 1, 0},      {addr::kNarrowFrac | 1, 0}, {addr::kTauEtMin, 300},
+                {iso_entry, 63},          {iso_entry | 1, 0}};
+  run.crossings = 36;
+  run.make_frame = [](int lane, int n, Frame& f) {
+    std::array<Frame, kLanes> frames{};
+    set_tower(frames, 11, 11, 300);
+    set_tower(frames, 11, 12, n % 2 ? 64 : 63);
+    if (n % 4 < 2) add_cell(frames, 11, 11, 100, 50);
+    set_tower(frames, 16, 5, 100);
+    for (int dr = -1; dr <= 1; ++dr)
+      for (int dc = -1; dc <= 1; ++dc)
+        if (dr || dc) set_tower(frames, 16 + dr, 5 + dc, 20);
+    f = frames[lane];
+    f[0] |= uint32_t(n % 32);
+    f = seal_frame(f);
+    return true;
+  };
+  run_ports(run);
+  expect(run.errors.empty(), "no model complaint in the shape run");
+  expect(run.reads.size() == 3 && (run.reads[0] >> 4 & 1) && run.reads[1] == 200 &&
+             run.reads[2] == 63,
+         "NARROW_FRAC 257 ends with PSLVERR and leaves 200, TAU_ISO reads back");
+  expect(run.out.size() >= 36, "frames of the shape run");
+  if (run.out.size() < 36) return;
+  for (int n = 0; n < 36; ++n) {
+    const auto& w = run.out[n].words;
+    const std::string at = "crossing " + std::to_string(n) + ": ";
+    // 256 x 300 = 76,800 against 200 x 363 = 72,600 or 200 x 364 = 72,800, so narrow, and tau
+    // with E_iso 63 only. The broad jet: 25,600 against 52,000, E_iso 160 saturated.
+    const bool tau = n % 2 == 0, delayed = n % 4 < 2;
+    expect((w[0][2] >> 22 & 0xFF) == (tau ? 0xFFu : 0xBFu), at + "J1 of the narrow jet");
+    expect((w[0][5] >> 22 & 0xFF) == 0x3F, at + "J1 of the broad jet");
+    expect((w[0][1] >> 28 & 1) == uint32_t(delayed), at + "delayed");
+    expect((w[3][10] >> 16) == (1u | uint32_t(tau) << 4 | uint32_t(delayed) << 8),
+           at + "narrow, tau and narrow-delayed counts in word 10");
+  }
+  auto orbit0 = run.monitor.find(0);
+  expect(orbit0 != run.monitor.end() && orbit0->second.narrow == 32 &&
+             orbit0->second.tau == 16 && orbit0->second.narrow_delayed == 16,
+         "orbit 0 counts 32 narrow, 16 tau and 16 narrow-delayed jets");
+}
+
 // Servo decisions at the specification's examples, and the dead band against a division
 static void check_servo_decide() {
   auto counts = [](uint32_t low, uint32_t high) { return low | high << 12; };
@@ -1307,6 +1529,9 @@ int main() {
   check_full_window_ports();
   check_leakage();
   check_apb();
+  check_shape();
+  check_shape_apb();
+  check_shape_ports();
   check_servo_decide();
   check_servo_schedule();
   check_servo_ports();
