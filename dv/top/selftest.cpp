@@ -1135,6 +1135,60 @@ static void check_shape() {
          "a vetoed narrow jet is not narrow-delayed");
 }
 
+// The examples of Core energy and Classification
+static void check_shape_example() {
+  Bank bank;
+  bank.seed_thr = 10;
+  bank.window = 1;
+  for (int i = 0; i < 15; ++i) bank.et_edge[i] = 70 * (i + 1);
+  std::array<bool, kLanes> masked{};
+  std::array<Frame, kLanes> frames{};
+  set_tower(frames, 11, 11, 200);
+  set_tower(frames, 10, 11, 60);
+  set_tower(frames, 9, 9, 50);
+  set_tower(frames, 11, 12, 40);
+  set_tower(frames, 13, 11, 50);
+  auto seed = [&](const std::string& what) {
+    const Physics p = run_physics(bank, masked, frames, 0, 0);
+    const Jet* jet = jet_at(p, 11, 11);
+    expect(jet != nullptr, what + ": a jet at 11,11");
+    return jet ? *jet : Jet{};
+  };
+  Jet jet = seed("TAU_CORE 1");
+  expect(jet.et == 400 && jet.e_core == 300 && jet.e_iso == 100 && jet.et_bin == 5,
+         "example: ET 400, E_core 300, E_iso 100, bin 5");
+  bank.tau_core = 0;
+  expect(seed("TAU_CORE 0").e_core == 200, "example: TAU_CORE 0 gives 200");
+  for (uint32_t core : {2u, 3u}) {
+    bank.tau_core = core;
+    expect(seed("TAU_CORE 2 or 3").e_core == 400, "example: TAU_CORE 2 and 3 give 400");
+  }
+  bank.tau_core = 1;
+  masked[15] = true;
+  jet = seed("lane 15 masked");
+  expect(jet.e_core == 260 && jet.et == 360, "example: lane 15 masked gives 260 and 360");
+  masked[15] = false;
+  bank.window = 0;
+  bank.tau_core = 2;
+  jet = seed("W = 3");
+  expect(jet.e_core == 300 && jet.et == 300, "example: W = 3 clips the 5 x 5 core to 300");
+
+  bank.window = 1;
+  bank.tau_core = 1;
+  bank.narrow_frac = 192;
+  bank.tau_et_min = 300;
+  bank.tau_iso[181] = 100;
+  jet = seed("narrow example");
+  expect(jet.narrow && jet.tau, "example: narrow at 192, tau with entry 181 at 100");
+  bank.tau_iso[181] = 99;
+  expect(!seed("narrow example").tau, "example: not tau with entry 181 at 99");
+  bank.tau_iso[181] = 0x1FFFF;
+  bank.tau_et_min = 301;
+  expect(!seed("narrow example").tau, "example: not tau at TAU_ET_MIN 301");
+  bank.narrow_frac = 193;
+  expect(!seed("narrow example").narrow, "example: not narrow at 193");
+}
+
 // The shape registers, the tau table and the new snapshot counters over APB
 static void check_shape_apb() {
   Model m = apb_model();
@@ -1530,6 +1584,7 @@ int main() {
   check_leakage();
   check_apb();
   check_shape();
+  check_shape_example();
   check_shape_apb();
   check_shape_ports();
   check_servo_decide();
