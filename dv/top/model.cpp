@@ -331,6 +331,9 @@ void Model::readout(uint64_t seq) {
   out.oot_en = bank.oot_en;
   out.oot_thr = bank.oot_thr;
   out.oot_frac = bank.oot_frac;
+  out.tau_core = bank.tau_core;
+  out.narrow_frac = bank.narrow_frac;
+  out.tau_et_min = bank.tau_et_min;
   out.obank = c.obank;
   out.marked = c.marked;
 

@@ -138,6 +138,7 @@ struct Jet {
   uint32_t e_prev;
   bool timed, late, vetoed, delayed, early, prompt;
   uint32_t e_core, e_iso;
+  uint32_t iso_limit;  // the TAU_ISO entry of the jet's ring and ET bin
   bool narrow, tau;
 };
 
@@ -225,6 +226,7 @@ struct OutFrame {
   std::array<bool, kLanes> masked{};
   std::array<uint32_t, kLanes> kinds{};
   uint32_t oot_en = 0, oot_thr = 0, oot_frac = 0;  // of the crossing's bank
+  uint32_t tau_core = 0, narrow_frac = 0, tau_et_min = 0;
   int obank = 0;
   bool marked = false;  // counted by the servo
 };

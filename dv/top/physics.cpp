@@ -263,8 +263,8 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
       for (int dc = -core; dc <= core; ++dc) jet.e_core += p.et_sub[c.row + dr][c.col + dc];
     jet.e_iso = jet.et - jet.e_core;
     jet.narrow = uint64_t(256) * jet.e_core >= uint64_t(narrow_frac) * jet.et;
-    jet.tau = jet.narrow && jet.e_core >= tau_et_min &&
-              jet.e_iso <= (bank.tau_iso[16 * c.row + jet.et_bin] & 0x1FFFF);
+    jet.iso_limit = bank.tau_iso[16 * c.row + jet.et_bin] & 0x1FFFF;
+    jet.tau = jet.narrow && jet.e_core >= tau_et_min && jet.e_iso <= jet.iso_limit;
     if (jet.narrow) ++p.narrow;
     if (jet.tau) ++p.tau;
     if (jet.narrow && jet.delayed) ++p.narrow_delayed;

@@ -1,4 +1,5 @@
 // Model pieces checked on their own, without the RTL
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <functional>
@@ -1189,6 +1190,52 @@ static void check_shape_example() {
   expect(!seed("narrow example").narrow, "example: not narrow at 193");
 }
 
+// Truth of the tau-like objects and broad jets of the generator
+static void check_shape_objects() {
+  Rng rng(7);
+  BankSettings settings;
+  const Bank bank = make_bank(rng, settings);
+  EventSettings s;
+  s.pileup = 0;
+  s.prompt_jets = 0;
+  s.delayed_fraction = 0;
+  s.tau_rate = 1.5;
+  s.broad_rate = 1.5;
+  s.tau_delayed_fraction = 1;
+  int taus = 0, broads = 0, tau_wrong = 0, broad_wrong = 0;
+  for (int n = 0; n < 300; ++n) {
+    const Event ev = generate_event(rng, bank, s);
+    for (const Event::JetTruth& jet : ev.jets) {
+      double sum = 0, seed = 0, peak = 0, near = 0;
+      int reach = 0;
+      for (const Event::Deposit& d : jet.towers) {
+        const int distance = std::max(std::abs(d.row - jet.row), std::abs(d.col - jet.col));
+        reach = std::max(reach, distance);
+        sum += d.et;
+        if (distance == 0) seed += d.et;
+        if (distance > 0) peak = std::max(peak, d.et);
+        if (distance <= 1) near += d.et;
+      }
+      const bool et_ok =
+          std::abs(sum - jet.et) < 1e-6 && jet.et > 40 - 1e-6 && jet.et < 300 + 1e-6;
+      if (jet.kind == Event::Kind::kTau) {
+        ++taus;
+        const bool delayed = jet.delayed && jet.delay >= 100 && jet.delay <= 400;
+        tau_wrong += !(et_ok && seed > peak && reach <= 2 && near >= 0.9 * jet.et - 1e-6 &&
+                       delayed);
+      } else if (jet.kind == Event::Kind::kBroad) {
+        ++broads;
+        broad_wrong += !(et_ok && jet.towers.size() == 49 && reach == 3 && seed > peak &&
+                         !jet.delayed && jet.delay == 0);
+      }
+    }
+  }
+  expect(taus > 300 && broads > 300, "tau-like and broad objects drawn");
+  expect(tau_wrong == 0, "every tau-like object keeps 90 % of its ET within one tower of its "
+                         "hottest seed, reaches 5 x 5 at most and is delayed by 100 to 400");
+  expect(broad_wrong == 0, "every broad jet fills 7 x 7 around its hottest seed and is prompt");
+}
+
 // The shape registers, the tau table and the new snapshot counters over APB
 static void check_shape_apb() {
   Model m = apb_model();
@@ -1585,6 +1632,7 @@ int main() {
   check_apb();
   check_shape();
   check_shape_example();
+  check_shape_objects();
   check_shape_apb();
   check_shape_ports();
   check_servo_decide();
