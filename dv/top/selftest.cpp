@@ -1,4 +1,5 @@
 // Model pieces checked on their own, without the RTL
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <functional>
@@ -697,7 +698,8 @@ static void check_veto_ports() {
   run.writes = {{addr::kOrbitLen, 32},     {addr::kSeedThr, 10},       {addr::kWeight + 400, 1},
                 {addr::kOotEn, 0xFFFFFFFF}, {addr::kOotThr, 250},       {addr::kOotFrac, 256},
                 {addr::kOotEn | 1, 0},      {addr::kOotThr | 1, 0},     {addr::kOotFrac | 1, 0},
-                {addr::kVersion | 1, 0},    {0x134 | 1, 0},             {addr::kSnapVetoed | 1, 0}};
+                {addr::kVersion | 1, 0},    {addr::kTauCore | 1, 0},    {addr::kSnapVetoed | 1, 0},
+                {0x17C | 1, 0}};
   run.crossings = 36;
   run.make_frame = [](int lane, int n, Frame& f) {
     if (lane == 15 && n == 5) return false;
@@ -716,10 +718,10 @@ static void check_veto_ports() {
   };
   run_ports(run);
   expect(run.errors.empty(), "no model complaint in the veto run");
-  expect(run.reads.size() == 6 && run.reads[0] == 1 && run.reads[1] == 250 &&
-             run.reads[2] == 256 && run.reads[3] == kVersionValue && run.reads[4] == 0xDEAD0000u &&
-             run.reads[5] == 0xDEAD0000u,
-         "OOT registers read back, VERSION, 0x134 and SNAP_VETOED errors");
+  expect(run.reads.size() == 7 && run.reads[0] == 1 && run.reads[1] == 250 &&
+             run.reads[2] == 256 && run.reads[3] == kVersionValue && run.reads[4] == 1 &&
+             run.reads[5] == 0xDEAD0000u && run.reads[6] == 0xDEAD0000u,
+         "OOT registers read back, VERSION, TAU_CORE, SNAP_VETOED and 0x17C errors");
   expect(run.out.size() >= 36, "frames of the veto run");
   if (run.out.size() < 36) return;
 
@@ -729,8 +731,13 @@ static void check_veto_ports() {
     const std::string at = "crossing " + std::to_string(n) + ": ";
     const bool used = n % 32 != 0;
     expect((w[3][10] >> 15 & 1) == uint32_t(used), at + "previous crossing used bit");
-    expect((w[3][10] >> 16) == 0, at + "word 10 lane 3 bits 31:16 reserved");
+    // Every crossing has one jet whose 3 x 3 window is its core: narrow at NARROW_FRAC 0,
+    // E_iso 0, never tau at TAU_ET_MIN 32,767
+    expect((w[3][10] >> 16 & 15) == 1 && (w[3][10] >> 20 & 15) == 0 && (w[3][10] >> 28) == 0,
+           at + "narrow count 1, tau count 0, bits 31:28 reserved");
+    expect((w[0][2] >> 22 & 0xFF) == 0x80, at + "J1 narrow, not tau, E_iso 0");
     if (n % 2 == 0) {
+      expect((w[3][10] >> 24 & 15) == 0, at + "prompt jet not narrow and delayed");
       // The jet at 10,11 sees the odd crossing's 300 at 11,11
       expect(e_prev_of(w[0], 0) == (used ? 300u : 0u), at + "even crossing E_prev");
       expect((w[0][2] >> 31) == 0 && (w[3][10] >> 11 & 15) == 0, at + "prompt jet not vetoed");
@@ -746,13 +753,16 @@ static void check_veto_ports() {
     expect((w[3][10] >> 11 & 15) == uint32_t(vetoed), at + "vetoed count");
     expect((w[0][10] >> 28) == uint32_t(!vetoed) && (w[0][10] & 0x1FFFFF) == (vetoed ? 0u : 300u),
            at + "delayed count and HT without the vetoed jet");
-    expect((w[0][2] >> 22 & 0xFF) == 0, at + "J1 bits 29:22 reserved");
+    expect((w[3][10] >> 24 & 15) == uint32_t(!vetoed), at + "narrow and delayed unless vetoed");
     if (n < 32 && vetoed) ++vetoed_orbit0;
   }
   auto orbit0 = run.monitor.find(0);
   expect(orbit0 != run.monitor.end() && orbit0->second.vetoed == vetoed_orbit0 &&
              vetoed_orbit0 == 7,
          "orbit 0 counts its 7 vetoed jets (crossings 1, 3 and 23 to 31)");
+  expect(orbit0 != run.monitor.end() && orbit0->second.narrow == 32 && orbit0->second.tau == 0 &&
+             orbit0->second.narrow_delayed == 9,
+         "orbit 0 counts 32 narrow jets, no tau and 9 narrow and delayed (16 odd less 7 vetoed)");
 }
 
 // A 9 x 9 window of full towers through the ports, with OOT_THR above 16 bits
@@ -990,6 +1000,328 @@ static void check_apb() {
   }
 }
 
+// Core sums, the narrow and tau flags and their counts at hand-computed cases
+static void check_shape() {
+  Bank bank;
+  bank.seed_thr = 10;
+  std::array<bool, kLanes> masked{};
+  std::array<Frame, kLanes> frames{};
+  auto one_jet = [&](const std::string& what) {
+    const Physics p = run_physics(bank, masked, frames, 0, 0);
+    expect(p.jets.size() == 1 && p.jets[0].row == 11 && p.jets[0].col == 11,
+           what + ": one jet at 11,11");
+    return p.jets.empty() ? Jet{} : p.jets[0];
+  };
+
+  // Rings around the seed at 11,11: 500, then 8 x 10, 16 x 5, 24 x 2 and 32 x 1, so the
+  // 1, 3, 5, 7 and 9 wide squares hold 500, 580, 660, 708 and 740
+  for (int dr = -4; dr <= 4; ++dr)
+    for (int dc = -4; dc <= 4; ++dc) {
+      static constexpr uint32_t kRing[5] = {500, 10, 5, 2, 1};
+      set_tower(frames, 11 + dr, 11 + dc, kRing[std::max(std::abs(dr), std::abs(dc))]);
+    }
+  // E_core by TAU_CORE (rows) and WINDOW (columns)
+  static constexpr uint32_t kCore[4][4] = {
+      {500, 500, 500, 500}, {580, 580, 580, 580}, {580, 660, 660, 660}, {580, 660, 660, 660}};
+  static constexpr uint32_t kEt[4] = {580, 660, 708, 740};
+  for (uint32_t core = 0; core < 4; ++core) {
+    for (uint32_t window = 0; window < 4; ++window) {
+      bank.tau_core = core;
+      bank.window = window;
+      const std::string at =
+          "TAU_CORE " + std::to_string(core) + " WINDOW " + std::to_string(window);
+      const Jet jet = one_jet(at);
+      expect(jet.et == kEt[window] && jet.e_core == kCore[core][window] &&
+                 jet.e_iso == kEt[window] - kCore[core][window],
+             at + ": ET " + std::to_string(jet.et) + ", E_core " + std::to_string(jet.e_core) +
+                 ", E_iso " + std::to_string(jet.e_iso));
+      expect(jet.narrow && !jet.tau, at + ": narrow at NARROW_FRAC 0, not tau at reset");
+    }
+  }
+  expect(core_half(0, 1) == 0 && core_half(2, 1) == 1 && core_half(3, 1) == 1 &&
+             core_half(3, 4) == 2 && core_half(7, 4) == 2,
+         "core half-width from TAU_CORE and the window");
+
+  // A masked lane inside the core: lane 15 holds 10,12 to 11,15 of the 5 x 5 core
+  bank.tau_core = 2;
+  bank.window = 3;
+  masked[15] = true;
+  Jet jet = one_jet("lane 15 masked");
+  // Lane 15 covers rows 8 to 11 and columns 12 to 15. Of its towers, 10,12 and 11,12 (10
+  // each) and 9,12 9,13 10,13 11,13 (5 each) lie in the 5 x 5 core, 40 in all. Rows 11 and 10
+  // hold 10 + 5 + 2 + 1 each, row 9 holds 5 + 5 + 2 + 1 and row 8 holds 2 + 2 + 2 + 1, 56 in
+  // the 9 x 9 window.
+  expect(jet.e_core == 660 - 40 && jet.et == 740 - 56,
+         "masked lane leaves the core (E_core " + std::to_string(jet.e_core) + ", ET " +
+             std::to_string(jet.et) + ")");
+  masked[15] = false;
+
+  // Exactly on the narrow boundary: seed 256 and eight neighbours of 32, C = 1, W = 3
+  frames = {};
+  set_tower(frames, 11, 11, 256);
+  for (int dr = -1; dr <= 1; ++dr)
+    for (int dc = -1; dc <= 1; ++dc)
+      if (dr || dc) set_tower(frames, 11 + dr, 11 + dc, 32);
+  bank.tau_core = 0;
+  bank.window = 0;
+  bank.narrow_frac = 128;
+  jet = one_jet("narrow boundary");
+  expect(jet.et == 512 && jet.e_core == 256 && jet.e_iso == 256 && jet.narrow,
+         "256 x 256 = 128 x 512 is narrow");
+  bank.narrow_frac = 129;
+  expect(!one_jet("narrow boundary").narrow, "NARROW_FRAC 129 (66,048 > 65,536) is not narrow");
+
+  // 256 E_core one below NARROW_FRAC ET: 256 x 254 = 65,024 against 255 x 255 = 65,025
+  frames = {};
+  set_tower(frames, 11, 11, 254);
+  set_tower(frames, 12, 12, 1);
+  bank.narrow_frac = 255;
+  jet = one_jet("one below");
+  expect(jet.et == 255 && jet.e_core == 254 && !jet.narrow, "65,024 < 65,025 is not narrow");
+  bank.narrow_frac = 254;
+  expect(one_jet("one below").narrow, "NARROW_FRAC 254 (64,770) is narrow");
+  bank.narrow_frac = 256;
+  expect(!one_jet("one below").narrow, "NARROW_FRAC 256 needs E_iso 0");
+  bank.narrow_frac = 0;
+  expect(one_jet("one below").narrow, "NARROW_FRAC 0 takes every jet");
+
+  // A single tower of ET 1 with the seed threshold at 0
+  frames = {};
+  set_tower(frames, 11, 11, 1);
+  bank.seed_thr = 0;
+  bank.narrow_frac = 256;
+  jet = one_jet("single tower of ET 1");
+  expect(jet.et == 1 && jet.e_core == 1 && jet.e_iso == 0 && jet.narrow,
+         "a single tower of ET 1 is narrow at NARROW_FRAC 256 with E_iso 0");
+  bank.seed_thr = 10;
+
+  // Tau: the 512 jet has ET bin 5 with edges 100, 200 to 1,500, so it reads entry
+  // 16 x 11 + 5 = 181. Every other entry lets everything through.
+  frames = {};
+  set_tower(frames, 11, 11, 256);
+  for (int dr = -1; dr <= 1; ++dr)
+    for (int dc = -1; dc <= 1; ++dc)
+      if (dr || dc) set_tower(frames, 11 + dr, 11 + dc, 32);
+  for (int i = 0; i < 15; ++i) bank.et_edge[i] = 100 * (i + 1);
+  bank.tau_iso.assign(kTauIsoEntries, 0x1FFFF);
+  bank.narrow_frac = 128;
+  expect(!one_jet("tau at reset").tau, "no tau at TAU_ET_MIN 32,767 with the table open");
+  bank.tau_et_min = 256;
+  bank.tau_iso[181] = 256;
+  jet = one_jet("tau");
+  expect(jet.et_bin == 5 && jet.tau, "E_iso 256 at its limit and E_core at TAU_ET_MIN is tau");
+  bank.tau_iso[181] = 255;
+  expect(!one_jet("tau").tau, "E_iso one above its limit is not tau");
+  bank.tau_iso[181] = 256;
+  bank.tau_et_min = 257;
+  expect(!one_jet("tau").tau, "E_core one below TAU_ET_MIN is not tau");
+  bank.tau_et_min = 0;
+  bank.narrow_frac = 129;
+  expect(!one_jet("tau").tau, "a jet that is not narrow is not tau");
+
+  // Counts: the tau jet with a late cell is narrow and delayed, and not when vetoed
+  bank.narrow_frac = 0;
+  bank.weight[100] = 1;
+  add_cell(frames, 11, 11, 100, 50);
+  Physics p = run_physics(bank, masked, frames, 0, 0);
+  expect(p.jets.size() == 1 && p.jets[0].delayed && p.narrow == 1 && p.tau == 1 &&
+             p.narrow_delayed == 1,
+         "a delayed tau jet counts as narrow, tau and narrow-delayed");
+  bank.oot_en = 1;
+  TowerMap previous{};
+  previous[11][11] = 1;
+  p = run_physics(bank, masked, frames, 0, 0, &previous);
+  expect(p.jets.size() == 1 && p.jets[0].vetoed && p.narrow == 1 && p.tau == 1 &&
+             p.narrow_delayed == 0,
+         "a vetoed narrow jet is not narrow-delayed");
+}
+
+// The examples of Core energy and Classification
+static void check_shape_example() {
+  Bank bank;
+  bank.seed_thr = 10;
+  bank.window = 1;
+  for (int i = 0; i < 15; ++i) bank.et_edge[i] = 70 * (i + 1);
+  std::array<bool, kLanes> masked{};
+  std::array<Frame, kLanes> frames{};
+  set_tower(frames, 11, 11, 200);
+  set_tower(frames, 10, 11, 60);
+  set_tower(frames, 9, 9, 50);
+  set_tower(frames, 11, 12, 40);
+  set_tower(frames, 13, 11, 50);
+  auto seed = [&](const std::string& what) {
+    const Physics p = run_physics(bank, masked, frames, 0, 0);
+    const Jet* jet = jet_at(p, 11, 11);
+    expect(jet != nullptr, what + ": a jet at 11,11");
+    return jet ? *jet : Jet{};
+  };
+  Jet jet = seed("TAU_CORE 1");
+  expect(jet.et == 400 && jet.e_core == 300 && jet.e_iso == 100 && jet.et_bin == 5,
+         "example: ET 400, E_core 300, E_iso 100, bin 5");
+  bank.tau_core = 0;
+  expect(seed("TAU_CORE 0").e_core == 200, "example: TAU_CORE 0 gives 200");
+  for (uint32_t core : {2u, 3u}) {
+    bank.tau_core = core;
+    expect(seed("TAU_CORE 2 or 3").e_core == 400, "example: TAU_CORE 2 and 3 give 400");
+  }
+  bank.tau_core = 1;
+  masked[15] = true;
+  jet = seed("lane 15 masked");
+  expect(jet.e_core == 260 && jet.et == 360, "example: lane 15 masked gives 260 and 360");
+  masked[15] = false;
+  bank.window = 0;
+  bank.tau_core = 2;
+  jet = seed("W = 3");
+  expect(jet.e_core == 300 && jet.et == 300, "example: W = 3 clips the 5 x 5 core to 300");
+
+  bank.window = 1;
+  bank.tau_core = 1;
+  bank.narrow_frac = 192;
+  bank.tau_et_min = 300;
+  bank.tau_iso[181] = 100;
+  jet = seed("narrow example");
+  expect(jet.narrow && jet.tau, "example: narrow at 192, tau with entry 181 at 100");
+  bank.tau_iso[181] = 99;
+  expect(!seed("narrow example").tau, "example: not tau with entry 181 at 99");
+  bank.tau_iso[181] = 0x1FFFF;
+  bank.tau_et_min = 301;
+  expect(!seed("narrow example").tau, "example: not tau at TAU_ET_MIN 301");
+  bank.narrow_frac = 193;
+  expect(!seed("narrow example").narrow, "example: not narrow at 193");
+}
+
+// Truth of the tau-like objects and broad jets of the generator
+static void check_shape_objects() {
+  Rng rng(7);
+  BankSettings settings;
+  const Bank bank = make_bank(rng, settings);
+  EventSettings s;
+  s.pileup = 0;
+  s.prompt_jets = 0;
+  s.delayed_fraction = 0;
+  s.tau_rate = 1.5;
+  s.broad_rate = 1.5;
+  s.tau_delayed_fraction = 1;
+  int taus = 0, broads = 0, tau_wrong = 0, broad_wrong = 0;
+  for (int n = 0; n < 300; ++n) {
+    const Event ev = generate_event(rng, bank, s);
+    for (const Event::JetTruth& jet : ev.jets) {
+      double sum = 0, seed = 0, peak = 0, near = 0;
+      int reach = 0;
+      for (const Event::Deposit& d : jet.towers) {
+        const int distance = std::max(std::abs(d.row - jet.row), std::abs(d.col - jet.col));
+        reach = std::max(reach, distance);
+        sum += d.et;
+        if (distance == 0) seed += d.et;
+        if (distance > 0) peak = std::max(peak, d.et);
+        if (distance <= 1) near += d.et;
+      }
+      const bool et_ok =
+          std::abs(sum - jet.et) < 1e-6 && jet.et > 40 - 1e-6 && jet.et < 300 + 1e-6;
+      if (jet.kind == Event::Kind::kTau) {
+        ++taus;
+        const bool delayed = jet.delayed && jet.delay >= 100 && jet.delay <= 400;
+        tau_wrong += !(et_ok && seed > peak && reach <= 2 && near >= 0.9 * jet.et - 1e-6 &&
+                       delayed);
+      } else if (jet.kind == Event::Kind::kBroad) {
+        ++broads;
+        broad_wrong += !(et_ok && jet.towers.size() == 49 && reach == 3 && seed > peak &&
+                         !jet.delayed && jet.delay == 0);
+      }
+    }
+  }
+  expect(taus > 300 && broads > 300, "tau-like and broad objects drawn");
+  expect(tau_wrong == 0, "every tau-like object keeps 90 % of its ET within one tower of its "
+                         "hottest seed, reaches 5 x 5 at most and is delayed by 100 to 400");
+  expect(broad_wrong == 0, "every broad jet fills 7 x 7 around its hottest seed and is prompt");
+}
+
+// The shape registers, the tau table and the new snapshot counters over APB
+static void check_shape_apb() {
+  Model m = apb_model();
+  auto read = [&](uint32_t a) { return apb_access(m, false, a, 0); };
+  ApbResult r = read(addr::kTauCore);
+  expect(!r.slverr && r.rdata == 1, "TAU_CORE resets to 1");
+  r = read(addr::kNarrowFrac);
+  expect(!r.slverr && r.rdata == 0, "NARROW_FRAC resets to 0");
+  r = read(addr::kTauEtMin);
+  expect(!r.slverr && r.rdata == 32767, "TAU_ET_MIN resets to 32,767");
+  r = read(addr::kVersion);
+  expect(r.rdata == 0x00010005, "VERSION 1.5");
+
+  r = apb_access(m, true, addr::kNarrowFrac, 256);
+  expect(!r.slverr && read(addr::kNarrowFrac).rdata == 256, "NARROW_FRAC 256 accepted");
+  r = apb_access(m, true, addr::kNarrowFrac, 257);
+  expect(r.slverr && read(addr::kNarrowFrac).rdata == 256, "NARROW_FRAC 257 refused, no effect");
+  r = apb_access(m, true, addr::kNarrowFrac, 0xFFFFFE00);
+  expect(!r.slverr && read(addr::kNarrowFrac).rdata == 0, "NARROW_FRAC keeps bits 8:0");
+  apb_access(m, true, addr::kTauCore, 0xFFFFFFFF);
+  apb_access(m, true, addr::kTauEtMin, 0xFFFFFFFF);
+  expect(read(addr::kTauCore).rdata == 3 && read(addr::kTauEtMin).rdata == 0x7FFF,
+         "TAU_CORE 1:0 and TAU_ET_MIN 14:0");
+
+  r = apb_access(m, true, addr::kTauIso + 4 * 383, 0xFFFFFFFF);
+  expect(r.waits >= 2 && !r.slverr, "TAU_ISO write with wait states");
+  r = read(addr::kTauIso + 4 * 383);
+  expect(r.waits >= 2 && r.rdata == 0x1FFFF, "TAU_ISO entry 383 holds bits 16:0");
+  r = read(addr::kTauIso + 4 * 384);
+  expect(r.slverr, "no TAU_ISO entry 384");
+  for (uint32_t a : {addr::kSnapNarrow, addr::kSnapTau, addr::kSnapNarrowDelayed})
+    expect(read(a).slverr, "snapshot counter read with no snapshot held");
+  expect(read(addr::kSnapNarrowDelayed + 4).slverr, "nothing after SNAP_NARROWDLY");
+  expect(m.errors.empty(), "no model complaint about the shape accesses");
+}
+
+// Shape fields of the output words and the monitor through the ports: a jet of 300 at 11,11
+// with 63 or 64 beside it and a late cell on every other pair of crossings, and a broad jet at
+// 16,5 (100 with eight neighbours of 20)
+static void check_shape_ports() {
+  const uint32_t iso_entry = addr::kTauIso + 4 * (16 * 11 + 15);  // every ET edge at 0
+  PortRun run;
+  run.writes = {{addr::kOrbitLen, 32},    {addr::kSeedThr, 10},     {addr::kWeight + 400, 1},
+                {addr::kTauCore, 0},      {addr::kNarrowFrac, 200}, {addr::kNarrowFrac, 257},
+                {addr::kErr | 1, 0},      {addr::kNarrowFrac | 1, 0}, {addr::kTauEtMin, 300},
+                {iso_entry, 63},          {iso_entry | 1, 0}};
+  run.crossings = 36;
+  run.make_frame = [](int lane, int n, Frame& f) {
+    std::array<Frame, kLanes> frames{};
+    set_tower(frames, 11, 11, 300);
+    set_tower(frames, 11, 12, n % 2 ? 64 : 63);
+    if (n % 4 < 2) add_cell(frames, 11, 11, 100, 50);
+    set_tower(frames, 16, 5, 100);
+    for (int dr = -1; dr <= 1; ++dr)
+      for (int dc = -1; dc <= 1; ++dc)
+        if (dr || dc) set_tower(frames, 16 + dr, 5 + dc, 20);
+    f = frames[lane];
+    f[0] |= uint32_t(n % 32);
+    f = seal_frame(f);
+    return true;
+  };
+  run_ports(run);
+  expect(run.errors.empty(), "no model complaint in the shape run");
+  expect(run.reads.size() == 3 && (run.reads[0] >> 4 & 1) && run.reads[1] == 200 &&
+             run.reads[2] == 63,
+         "NARROW_FRAC 257 ends with PSLVERR and leaves 200, TAU_ISO reads back");
+  expect(run.out.size() >= 36, "frames of the shape run");
+  if (run.out.size() < 36) return;
+  for (int n = 0; n < 36; ++n) {
+    const auto& w = run.out[n].words;
+    const std::string at = "crossing " + std::to_string(n) + ": ";
+    // 256 x 300 = 76,800 against 200 x 363 = 72,600 or 200 x 364 = 72,800, so narrow, and tau
+    // with E_iso 63 only. The broad jet: 25,600 against 52,000, E_iso 160 saturated.
+    const bool tau = n % 2 == 0, delayed = n % 4 < 2;
+    expect((w[0][2] >> 22 & 0xFF) == (tau ? 0xFFu : 0xBFu), at + "J1 of the narrow jet");
+    expect((w[0][5] >> 22 & 0xFF) == 0x3F, at + "J1 of the broad jet");
+    expect((w[0][1] >> 28 & 1) == uint32_t(delayed), at + "delayed");
+    expect((w[3][10] >> 16) == (1u | uint32_t(tau) << 4 | uint32_t(delayed) << 8),
+           at + "narrow, tau and narrow-delayed counts in word 10");
+  }
+  auto orbit0 = run.monitor.find(0);
+  expect(orbit0 != run.monitor.end() && orbit0->second.narrow == 32 &&
+             orbit0->second.tau == 16 && orbit0->second.narrow_delayed == 16,
+         "orbit 0 counts 32 narrow, 16 tau and 16 narrow-delayed jets");
+}
+
 // Servo decisions at the specification's examples, and the dead band against a division
 static void check_servo_decide() {
   auto counts = [](uint32_t low, uint32_t high) { return low | high << 12; };
@@ -1175,7 +1507,7 @@ static void check_servo_ports() {
   bool resets = true;
   for (const auto& [a, v] : reset_values) resets = resets && bench.read(a) == v;
   expect(resets, "servo registers at their reset values");
-  expect(bench.read(addr::kVersion) == 0x00010004, "VERSION 0x00010004");
+  expect(bench.read(addr::kVersion) == 0x00010005, "VERSION 0x00010005");
   expect(bench.access(true, addr::kServoOrbits, 0).slverr &&
              bench.access(true, addr::kServoOrbits, 17).slverr &&
              bench.access(true, addr::kServoWin, 0x1000).slverr &&
@@ -1298,6 +1630,11 @@ int main() {
   check_full_window_ports();
   check_leakage();
   check_apb();
+  check_shape();
+  check_shape_example();
+  check_shape_objects();
+  check_shape_apb();
+  check_shape_ports();
   check_servo_decide();
   check_servo_schedule();
   check_servo_ports();
