@@ -108,6 +108,13 @@ pile-up rule and the masks of both crossings, and the jet's flags from its repor
 its bank's thresholds. It checks the "previous crossing used" bit and the counts and HT of
 word 10 the same way, independently of the transaction model.
 
+The generator can also place τ-like objects, which keep at least 90 % of their ET in one to
+three adjacent towers, and broad jets, spread as a Gaussian of 1.5 towers over 7 × 7 towers,
+each prompt or delayed. Every test of the shape flags, and every veto test, also recomputes
+for each reported jet its jet ET and ``E_core`` from the towers it sent, with the pile-up rule,
+the masks and the ``TAU_CORE`` and window of its bank, and from them ``E_iso``, both flags and
+the three counts of word 10. An empty rank must carry 0 in J1.
+
 For the calibration servo the generator can make the cells of every channel late by an error
 of that channel's own, which the loaded offset table does not know, so the true offset of a
 channel is its loaded offset plus its error. The servo tests draw the errors uniformly within
@@ -133,8 +140,9 @@ are ``window_lane_error``, the four ``orbit_len`` tests, ``bc0_first_cycle``,
 ``health_boundary``, ``playback_late_header``, the seven ``halo_`` tests,
 ``apb_back_to_back``, ``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``,
 ``oot_boundary_change``, ``oot_playback``, ``oot_snapshot``, ``oot_reset_traffic``,
-``servo_enable_disable``, ``servo_resync``, ``servo_playback``, ``servo_monitor`` and
-``servo_snapshot``. None of them is about the contents of the tables or about the physics of
+``servo_enable_disable``, ``servo_resync``, ``servo_playback``, ``servo_monitor``,
+``servo_snapshot``, ``tau_physics``, ``tau_reset_value``, ``tau_boundary_change``,
+``tau_retune``, ``tau_playback``, ``tau_snapshot`` and ``tau_reset_traffic``. None of them is about the contents of the tables or about the physics of
 cell times. ``servo_convergence`` and its long run also use the sparse mode, which confines
 the servo to the 576 channels of depth 0, each of which then collects cells 16 times faster
 than with every depth in use.
@@ -456,6 +464,58 @@ model's banks hold what the harness recorded.
        with its setup phase at edge 3 after reset, followed back to back by reads of reset
        values and of the data written. Reset also falls between the setup and access edges of
        a write to each register, and during a held write to ``OOT_THR``, which must not land
+   * - ``tau_physics``
+     - 2,000 crossings of generator traffic with pile-up, one τ-like object and one broad jet
+       per crossing of ET 60 to 300, at W = 9 and C = 3 with ``NARROW_FRAC`` 192,
+       ``TAU_ET_MIN`` 40 and an isolation limit of 24 plus a fifth of each bin's upper edge.
+       Over the objects whose seed lies at least W from every other generated object and that
+       a reported jet is seeded within one tower of, at least 90 % of the τ-like objects must
+       be τ, at most 10 % of the broad jets, and at least 90 % of the delayed τ-like objects
+       narrow and delayed. The test prints its settings and the three figures. A long form
+       with 20,000 crossings, ``tau_physics_long``, runs outside CI
+   * - ``tau_rules``
+     - nine placed jets five towers apart (W = 5) in five banks: ``256·E_core`` equal to
+       ``NARROW_FRAC·ET`` and one below, ``E_iso`` at its limit and one above, ``E_core`` at
+       ``TAU_ET_MIN`` and one below, ``NARROW_FRAC`` of 0 and of 256, ``E_iso`` of 62, 63, 64
+       and far above (field saturated), a row plateau and a square plateau with a core of one
+       tower, and ``TAU_CORE`` 3, which must act as 2, so that the core is the window. Every
+       fourth crossing is empty
+   * - ``tau_single_tower``
+     - a single tower of ET 1 with ``SEED_THR`` 0 and ``NARROW_FRAC`` 256: one jet of ET 1,
+       narrow and τ with ``E_iso`` 0, and every other rank, like every rank of the empty
+       crossings between, zero in all three words
+   * - ``tau_reset_value``
+     - generator traffic with τ-like objects on a block whose three shape registers were never
+       written and whose ``TAU_ISO`` table was never loaded. Every jet must be narrow and none
+       τ
+   * - ``tau_core_window``
+     - every ``TAU_CORE`` against every window size, on four jets seeded on the four edges of
+       the core region, so that their cores reach into the halo. A lane of halo towers inside
+       the upper jet's core is masked in crossings 2 to 18 of every orbit
+   * - ``tau_veto``
+     - a narrow delayed jet, vetoed and kept in turn, must be counted as narrow and, only when
+       kept, as narrow and delayed
+   * - ``tau_boundary_change``
+     - ``TAU_CORE`` and the window changed at the same orbit boundary as a CRC error on lane 4
+       in the last and first crossings, four times. A jet whose core reaches lane 4 must lose
+       that lane's towers from ``E_core`` and its ET, with the C and W of its own bank
+   * - ``tau_retune``
+     - six commits under traffic, each with new ``TAU_CORE``, ``NARROW_FRAC`` and
+       ``TAU_ET_MIN`` and a whole new ``TAU_ISO`` table, written and read back entry by entry
+       while crossings run. ``NARROW_FRAC`` above 256 ends with PSLVERR, and ``TAU_ISO`` and
+       ``TAU_CORE`` writes after each swap are held until the old bank drains
+   * - ``tau_playback``
+     - the capture of an orbit with τ-like objects and its playback, which must give every
+       output word of the captured orbit
+   * - ``tau_snapshot``
+     - ``SNAP_NARROW``, ``SNAP_TAU`` and ``SNAP_NARROWDLY`` against the orbit's frames, held
+       over two boundaries, released and taken again, and ``SNAP_TAU`` 0 for an orbit whose
+       bank has ``TAU_ET_MIN`` back at 32,767
+   * - ``tau_reset_traffic``
+     - a reset at a random phase under traffic with τ objects, followed by a ``TAU_ISO`` write
+       and reads of the shape registers from edge 3. After the bank is loaded again a second
+       reset is followed by accesses from edge 3 and traffic on the reset values, when every
+       jet must be narrow and none τ
    * - ``servo_after_reset``
      - the servo registers read with the setup phase at edge 3 after reset: ``SERVO_CTRL``,
        ``SERVO_STATUS``, ``SERVO_STEPS``, ``SERVO_MOVES`` and ``SERVO_SKIPS`` at 0, the six

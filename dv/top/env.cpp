@@ -572,7 +572,7 @@ void Env::load_bank(const Bank& b, bool registers, bool luts) {
   load(b, addresses);
 }
 
-void Env::load_bank_sparse(const Bank& b, const std::vector<Event>& sample) {
+void Env::load_bank_sparse(const Bank& b, const std::vector<Event>& sample, bool tau_table) {
   using namespace addr;
   load(b, bank_registers());
   std::set<uint32_t> entries;
@@ -591,6 +591,7 @@ void Env::load_bank_sparse(const Bank& b, const std::vector<Event>& sample) {
   for (int i = 0; i < kThrEntries; ++i) {
     entries.insert(kThrDelayed + 4 * i);
     entries.insert(kThrEarly + 4 * i);
+    if (tau_table) entries.insert(kTauIso + 4 * i);
   }
   load(b, std::vector<uint32_t>(entries.begin(), entries.end()));
 }

@@ -145,7 +145,10 @@ class Env {
   // A load goes to the shadow bank, or to both banks while the block is not synchronized.
   // With events.sparse_luts, only the LUT entries of the sparse mode are written.
   void load_bank(const Bank& bank, bool registers = true, bool luts = true);
-  void load_bank_sparse(const Bank& bank, const std::vector<Event>& events);
+  void load_bank_sparse(const Bank& bank, const std::vector<Event>& events,
+                        bool tau_table = true);
+  // Writes the given registers and LUT entries of bank
+  void load(const Bank& bank, const std::vector<uint32_t>& addresses);
   // Writes the registers and LUT entries in which bank differs from what is loaded where the
   // writes go
   void load_changes(const Bank& bank);
@@ -227,7 +230,6 @@ class Env {
   void fail(const std::string& text);
   void check_assertions();
   void check_xchg(const PortsIn& in);
-  void load(const Bank& bank, const std::vector<uint32_t>& addresses);
 
   std::string test_;
   int assertion_cycles_ = 0;

@@ -20,6 +20,21 @@ namespace tsk {
 constexpr uint32_t kOotPhysicsThr = 40;
 constexpr uint32_t kOotPhysicsFrac = 256;
 
+// Shape settings for the generator's τ-like objects and broad jets at W = 9 and C = 3. A τ-like
+// object keeps at least 90 % of its ET in one to three adjacent towers, which a 3 × 3 core
+// around its hottest tower holds, while a broad jet of width 1.5 towers has about half of its ET
+// in that core. NARROW_FRAC 192 (three quarters) lies between the two with room for the pile-up
+// that subtraction leaves in the window. The isolation limit of a bin is a fifth of its upper
+// edge plus 24 counts of pile-up, and TAU_ET_MIN keeps cores below the objects' ET range out.
+constexpr uint32_t kTauPhysicsWindow = 3, kTauPhysicsCore = 1, kTauPhysicsNarrowFrac = 192;
+constexpr uint32_t kTauPhysicsCoreMin = 40;
+constexpr uint32_t kTauPhysicsEtLow = 60, kTauPhysicsEtHigh = 300;
+inline uint32_t tau_physics_iso(int bin) {
+  // Upper ET edge of each bin as make_bank sets the edges, 16 (i + 1) + 2 i^2
+  const uint32_t upper = bin < 15 ? uint32_t(16 * (bin + 1) + 2 * bin * bin) : 700;
+  return 24 + upper / 5;
+}
+
 struct TestCase {
   std::string name;
   int64_t max_cycles;
