@@ -7412,7 +7412,7 @@ const std::vector<TestCase>& test_cases() {
       {"oot_reset_traffic", 300000, sparse(test_oot_reset_traffic)},
       {"oot_apb_after_reset", 30000, test_oot_apb_after_reset},
       {"tau_physics", 200000, sparse([](Env& e) { test_tau_physics(e, 2000, "tau_physics"); })},
-      // Outside CI, through make tau-physics
+      // Outside CI
       {"tau_physics_long", 900000,
        sparse([](Env& e) { test_tau_physics(e, 20000, "tau_physics_long"); })},
       {"tau_rules", 150000, test_tau_rules},
