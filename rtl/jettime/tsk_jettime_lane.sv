@@ -202,6 +202,7 @@ module tsk_jettime_lane
         e: '0,
         e_timed: '0,
         e_prev: read_rank.e_prev,
+        e_core: read_rank.e_core,
         index: count_q,
         ring: active_seq_q[RingIndexW-1:0]
     };
@@ -267,7 +268,8 @@ module tsk_jettime_lane
           spread: calc_spread,
           e: calc_info.e,
           e_timed: calc_info.e_timed,
-          e_prev: calc_info.e_prev
+          e_prev: calc_info.e_prev,
+          e_core: calc_info.e_core
       };
     end
   end
@@ -394,7 +396,7 @@ module tsk_jettime_lane
 
   `TSK_ASSERT(
       a_result_rank,
-      calc_valid && seen.valid |-> result.valid && (result.et == seen.et) && (result.eta == seen.eta) && (result.phi == seen.phi) && (result.e_prev == seen.e_prev))
+      calc_valid && seen.valid |-> result.valid && (result.et == seen.et) && (result.eta == seen.eta) && (result.phi == seen.phi) && (result.e_prev == seen.e_prev) && (result.e_core == seen.e_core))
   `TSK_ASSERT(a_result_empty, calc_valid && !seen.valid |-> result == '0)
   `TSK_ASSERT(a_result_order, calc_valid |-> seen_read_q != seen_write_q)
 `endif

@@ -96,6 +96,7 @@ package tsk_jettime_pkg;
     logic [JetEW-1:0] e;
     logic [JetEW-1:0] e_timed;
     logic [JetEtW-1:0] e_prev;
+    logic [CoreEW-1:0] e_core;
     logic [JetIndexW-1:0] index;
     logic [RingIndexW-1:0] ring;
   } jet_info_t;

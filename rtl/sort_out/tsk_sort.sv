@@ -336,7 +336,8 @@ module tsk_sort
     for (int i = 0; i < NumJets; i++) begin
       seen = cand_seen_q[final_q[MergeStages].entry][rank_o[i].tag];
       if (rank_o[i].valid && (!seen.valid || seen.et != rank_o[i].et || seen.eta != rank_o[i].eta
-          || seen.phi != rank_o[i].phi || seen.e_prev != rank_o[i].e_prev)) begin
+          || seen.phi != rank_o[i].phi || seen.e_prev != rank_o[i].e_prev
+          || seen.e_core != rank_o[i].e_core)) begin
         rank_field_error = 1'b1;
       end
     end

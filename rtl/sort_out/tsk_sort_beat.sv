@@ -44,6 +44,7 @@ module tsk_sort_beat
         entry[i].eta = cand_i[i].eta;
         entry[i].phi = cand_i[i].phi;
         entry[i].e_prev = cand_i[i].e_prev;
+        entry[i].e_core = cand_i[i].e_core;
       end
       key[i] = sort_key(entry[i].valid, entry[i].et, entry[i].tag);
       count  = count + BeatCountW'(cand_i[i].valid);

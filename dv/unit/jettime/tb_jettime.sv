@@ -69,6 +69,19 @@ module tb_jettime;
     endcase
   endfunction
 
+  // E_core of a seed, often at the ends of its 15 bits or at the largest core sum
+  function automatic logic [CoreEW-1:0] rand_e_core();
+    case ($urandom_range(
+        5
+    ))
+      0: return '0;
+      1: return '1;
+      2: return CoreEW'(25575);
+      3: return CoreEW'($urandom_range(16384, 32767));
+      default: return CoreEW'($urandom());
+    endcase
+  endfunction
+
   // Reference arithmetic from the specification
   function automatic longint ref_time(input longint s0, input longint s1);
     longint num;
@@ -145,6 +158,7 @@ module tb_jettime;
     longint want_t;
     longint want_spread;
     longint e_prev;
+    longint e_core;
     string  what;
   } calc_case_t;
 
@@ -295,6 +309,8 @@ module tb_jettime;
       calc_info.et = JetEtW'(i);
       calc_info.e_prev = rand_e_prev();
       calc_cases[i].e_prev = longint'(calc_info.e_prev);
+      calc_info.e_core = rand_e_core();
+      calc_cases[i].e_core = longint'(calc_info.e_core);
       calc_expect.push_back(calc_cases[i]);
       if ($urandom_range(3) == 0) begin
         @(negedge clk);
@@ -317,6 +333,8 @@ module tb_jettime;
         check(calc_out_info.et == JetEtW'(seen), $sformatf("calc order: jet %0d", seen));
         check(calc_out_info.e_prev == JetEtW'(c.e_prev), $sformatf(
               "calc jet %0d: E_prev %0d, expected %0d", seen, calc_out_info.e_prev, c.e_prev));
+        check(calc_out_info.e_core == CoreEW'(c.e_core), $sformatf(
+              "calc jet %0d: E_core %0d, expected %0d", seen, calc_out_info.e_core, c.e_core));
         check(
             calc_time == JetTimeW'(c.t) && calc_spread == SpreadW'(c.spread)
               && calc_s0_pos == (c.s0 != 0),
@@ -707,6 +725,7 @@ module tb_jettime;
     j.e = JetEW'(e);
     j.e_timed = JetEW'(et);
     j.e_prev = rk.e_prev;
+    j.e_core = rk.e_core;
     return j;
   endfunction
 
@@ -718,6 +737,7 @@ module tb_jettime;
     int unsigned cols[$];
     longint unsigned et[$];
     logic [JetEtW-1:0] e_prev[$];
+    logic [CoreEW-1:0] e_core[$];
     int unsigned tag[$];
     int unsigned slot_count[CandGroups];
     int unsigned raster[$];
@@ -745,12 +765,14 @@ module tb_jettime;
           if (slot_count[g] >= SlotsPerGroup) $fatal(1, "generator: group %0d overfull", g);
           et.push_back(($urandom_range(4) == 0) ? 64'(1000) : 64'($urandom_range(131071)));
           e_prev.push_back(rand_e_prev());
+          e_core.push_back(rand_e_core());
           xing_cand[x][g][slot_count[g]] = '{
               valid: 1'b1,
               et: JetEtW'(et[$]),
               eta: RowW'(rows[k]),
               phi: ColW'(cols[k]),
-              e_prev: e_prev[$]
+              e_prev: e_prev[$],
+              e_core: e_core[$]
           };
           tag.push_back(SlotsPerGroup * g + slot_count[g]);
           raster.push_back(p);
@@ -774,7 +796,8 @@ module tb_jettime;
           et: JetEtW'(et[best]),
           eta: RowW'(raster[best] / NumCols),
           phi: ColW'(raster[best] % NumCols),
-          e_prev: e_prev[best]
+          e_prev: e_prev[best],
+          e_core: e_core[best]
       };
       et[best] = 0;
       raster[best] = NumTowers + best;
@@ -886,6 +909,7 @@ module tb_jettime;
 
   // Output beats against the expected crossings, in order
   int unsigned wide_e_prev_seen = 0;
+  int unsigned high_e_core_seen = 0;
 
   initial begin : unit_monitor
     int unsigned x;
@@ -918,6 +942,7 @@ module tb_jettime;
           if (xing_expect[x][n].valid && xing_expect[x][n].e_prev > JetEtW'(65535)) begin
             wide_e_prev_seen++;
           end
+          if (xing_expect[x][n].valid && xing_expect[x][n].e_core[CoreEW-1]) high_e_core_seen++;
         end
         if (pair == 0) begin
           int unsigned p;
@@ -951,7 +976,9 @@ module tb_jettime;
     repeat (20) @(negedge clk);
     check(!tjet_valid, "beat after the last crossing");
     check(wide_e_prev_seen != 0, "no jet with E_prev above 65,535");
+    check(high_e_core_seen != 0, "no jet with the top bit of E_core set");
     $display("%0d jets with E_prev above 65,535", wide_e_prev_seen);
+    $display("%0d jets with the top bit of E_core set", high_e_core_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
     $finish;

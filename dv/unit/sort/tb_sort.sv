@@ -56,6 +56,7 @@ module tb_sort;
   int unsigned cycle;
   int latency = -1;
   int unsigned wide_e_prev_seen;
+  int unsigned high_e_core_seen;
   bit driving_done;
   crossing_t stimulus[$];
   expected_t expected[$];
@@ -87,6 +88,7 @@ module tb_sort;
           entry.eta = crossing.cands[g][s].eta;
           entry.phi = crossing.cands[g][s].phi;
           entry.e_prev = crossing.cands[g][s].e_prev;
+          entry.e_core = crossing.cands[g][s].e_core;
           found.push_back(entry);
           result.seed_count++;
         end
@@ -143,6 +145,19 @@ module tb_sort;
     endcase
   endfunction
 
+  // E_core of a candidate, often at the ends of its 15 bits or at the largest core sum
+  function automatic logic [CoreEW-1:0] random_e_core();
+    case ($urandom_range(
+        5
+    ))
+      0: return '0;
+      1: return '1;
+      2: return CoreEW'(25575);
+      3: return CoreEW'(16384);
+      default: return CoreEW'($urandom());
+    endcase
+  endfunction
+
   // Candidates of beat g at distinct core positions of its rows, in raster order
   function automatic void place(inout crossing_t crossing, input int unsigned g,
                                 input int unsigned count, input int unsigned et_lo,
@@ -174,6 +189,7 @@ module tb_sort;
           crossing.cands[g][slot].eta = RowW'(3 * (g + 1) + k);
           crossing.cands[g][slot].phi = ColW'(CoreLo + i);
           crossing.cands[g][slot].e_prev = random_e_prev();
+          crossing.cands[g][slot].e_core = random_e_core();
           slot++;
         end
       end
@@ -252,6 +268,7 @@ module tb_sort;
             crossing.cands[g][slot].eta = RowW'(row);
             crossing.cands[g][slot].phi = ColW'(col);
             crossing.cands[g][slot].e_prev = random_e_prev();
+            crossing.cands[g][slot].e_core = random_e_core();
             slot++;
           end
         end
@@ -284,6 +301,24 @@ module tb_sort;
       for (int s = 0; s < 4; s++) begin
         crossing.cands[g][s].et = JetEtW'(100 + 4 * g + s);
         crossing.cands[g][s].e_prev = JetEtW'(131071 - 1000 * (4 * g + s));
+      end
+    end
+    stimulus.push_back(crossing);
+
+    // Ranking ignores E_core
+    crossing = new_crossing("equal ET, E_core rising in raster order", 0);
+    for (int g = 0; g < CandGroups; g++) begin
+      place(crossing, g, 4, 700, 700);
+      for (int s = 0; s < 4; s++) crossing.cands[g][s].e_core = CoreEW'(4 * g + s);
+    end
+    stimulus.push_back(crossing);
+
+    crossing = new_crossing("E_core against ET", 0);
+    for (int g = 0; g < CandGroups; g++) begin
+      place(crossing, g, 4, 1, 1);
+      for (int s = 0; s < 4; s++) begin
+        crossing.cands[g][s].et = JetEtW'(200 + 4 * g + s);
+        crossing.cands[g][s].e_core = CoreEW'(32767 - 1000 * (4 * g + s));
       end
     end
     stimulus.push_back(crossing);
@@ -384,6 +419,7 @@ module tb_sort;
           check(same, $sformatf(
                 "%s: rank %0d is %p, expected %p", want.name, i, rank[i], want.ranks[i]));
           if (want.ranks[i].valid && want.ranks[i].e_prev > JetEtW'(65535)) wide_e_prev_seen++;
+          if (want.ranks[i].valid && want.ranks[i].e_core[CoreEW-1]) high_e_core_seen++;
         end
       end
     end
@@ -394,8 +430,10 @@ module tb_sort;
     wait (driving_done);
     check(expected.size() == 0, $sformatf("%0d crossings gave no ranks", expected.size()));
     check(wide_e_prev_seen != 0, "no rank with E_prev above 65,535");
+    check(high_e_core_seen != 0, "no rank with the top bit of E_core set");
     $display("sort latency %0d cycles, %0d ranks with E_prev above 65,535", latency,
              wide_e_prev_seen);
+    $display("%0d ranks with the top bit of E_core set", high_e_core_seen);
     $display("tb_sort: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_sort: %0d checks failed", failed);
     $finish;
