@@ -286,13 +286,17 @@ bind tsk_sort tsk_cover_sort u_cover (
 module tsk_cover_classify
   import tsk_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     valid_i,
-    input fjet_t [JetsPerCycle-1:0] jets_i,
-    input logic                     summary_valid_i,
-    input ctx_t                     ctx_i,
-    input cfg_t                     cfg_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          valid_i,
+    input fjet_t      [JetsPerCycle-1:0] jets_i,
+    input logic                          summary_valid_i,
+    input ctx_t                          ctx_i,
+    input cfg_t                          cfg_i,
+    input shape_cfg_t                    shape_cfg_i,
+    input logic                          tau_fail_narrow_i,
+    input logic                          tau_fail_core_i,
+    input logic                          tau_fail_iso_i
 );
 
   localparam int unsigned ProductW = OotFracW + JetEtW;
@@ -314,18 +318,39 @@ module tsk_cover_classify
   logic kept_by_frac;
   logic e_prev_wide;
   logic veto_on;
+  logic narrow;
+  logic not_narrow;
+  logic tau;
+  logic iso_saturated;
+  logic narrow_delayed;
+  logic any_valid;
+  logic core_whole;
+
+  assign core_whole = 32'(core_half(shape_cfg_i.tau_core, cfg_i.window)) == win_half(cfg_i.window);
 
   assign veto_on = cfg_i.oot_en && ctx_i.prev_used;
 
   always_comb begin
-    untimed      = 1'b0;
-    delayed      = 1'b0;
-    early        = 1'b0;
-    vetoed       = 1'b0;
-    kept_by_thr  = 1'b0;
-    kept_by_frac = 1'b0;
-    e_prev_wide  = 1'b0;
+    untimed        = 1'b0;
+    delayed        = 1'b0;
+    early          = 1'b0;
+    vetoed         = 1'b0;
+    kept_by_thr    = 1'b0;
+    kept_by_frac   = 1'b0;
+    e_prev_wide    = 1'b0;
+    narrow         = 1'b0;
+    not_narrow     = 1'b0;
+    tau            = 1'b0;
+    iso_saturated  = 1'b0;
+    narrow_delayed = 1'b0;
+    any_valid      = 1'b0;
     for (int k = 0; k < JetsPerCycle; k++) begin
+      any_valid |= jets_i[k].valid;
+      narrow |= jets_i[k].narrow;
+      not_narrow |= jets_i[k].valid && !jets_i[k].narrow;
+      tau |= jets_i[k].tau;
+      iso_saturated |= jets_i[k].valid && jets_i[k].e_iso == '1;
+      narrow_delayed |= jets_i[k].narrow && jets_i[k].delayed;
       untimed |= jets_i[k].valid && !jets_i[k].timed;
       delayed |= jets_i[k].delayed;
       early |= jets_i[k].early;
@@ -352,16 +377,35 @@ module tsk_cover_classify
   // OOT_EN set on a crossing whose previous map does not count
   `TSK_COVER_POINT(c_oot_prev_unused, summary_valid_i && cfg_i.oot_en && !ctx_i.prev_used)
 
+  // Shape flags
+  `TSK_COVER_POINT(c_jet_narrow, valid_i && narrow)
+  `TSK_COVER_POINT(c_jet_not_narrow, valid_i && not_narrow)
+  `TSK_COVER_POINT(c_jet_tau, valid_i && tau)
+  `TSK_COVER_POINT(c_jet_narrow_delayed, valid_i && narrow_delayed)
+  `TSK_COVER_POINT(c_e_iso_saturated, valid_i && iso_saturated)
+
+  // A jet that misses tau on one of its three terms alone
+  `TSK_COVER_POINT(c_tau_fail_narrow, tau_fail_narrow_i)
+  `TSK_COVER_POINT(c_tau_fail_core, tau_fail_core_i)
+  `TSK_COVER_POINT(c_tau_fail_iso, tau_fail_iso_i)
+
+  // A core as wide as the window
+  `TSK_COVER_POINT(c_core_whole_window, valid_i && any_valid && core_whole)
+
 endmodule
 
 bind tsk_classify tsk_cover_classify u_cover (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .valid_i        (fjet_valid_o),
-    .jets_i         (fjet_o),
-    .summary_valid_i(summary_valid_o),
-    .ctx_i          (fjet_ctx_o),
-    .cfg_i          (cfg_i[fjet_ctx_o.bank])
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .valid_i          (fjet_valid_o),
+    .jets_i           (fjet_o),
+    .summary_valid_i  (summary_valid_o),
+    .ctx_i            (fjet_ctx_o),
+    .cfg_i            (cfg_i[fjet_ctx_o.bank]),
+    .shape_cfg_i      (shape_cfg_i[fjet_ctx_o.bank]),
+    .tau_fail_narrow_i(s3_valid_q && (~s3_narrow_q & s3_core_ok_q & s3_iso_ok) != '0),
+    .tau_fail_core_i  (s3_valid_q && (s3_narrow_q & ~s3_core_ok_q & s3_iso_ok) != '0),
+    .tau_fail_iso_i   (s3_valid_q && (s3_narrow_q & s3_core_ok_q & ~s3_iso_ok) != '0)
 );
 
 // Crossing timer
