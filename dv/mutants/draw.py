@@ -35,6 +35,12 @@ FEATURES = {
         "paths": """rtl/servo rtl/monitor rtl/tcorr rtl/ctrl rtl/rx/tsk_rx.sv""".split(),
         "leave_out": [],
     },
+    "tau": {
+        "since": "6c85830",
+        "paths": """rtl/jetfind rtl/sort_out rtl/jettime rtl/classify rtl/monitor/tsk_monitor.sv
+            rtl/ctrl""".split(),
+        "leave_out": ["2618568"],
+    },
 }
 PER_KIND = 15
 SEED = b"torsk-l1t mutants"
