@@ -189,6 +189,10 @@ jet-timing lane holds such a calculation and carries ``E_prev`` with every rank,
      - ``tsk_jetfind_plane``
      - the second window-sum plane, which repeats the strip sums, the group shift register
        and the eta sums over the stored map to give ``E_prev``
+   * - ``jetfind_core``
+     - ``tsk_jetfind_core``
+     - the core plane, whose strip sums, group shift register and eta sums over the current
+       map give ``E_core``
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=8``
      - the jet finder with ET columns 0 to 7 live, and a store that keeps those eight
@@ -237,6 +241,11 @@ read-out of accumulator lanes 1 to 35, the health of receiver lanes 4 to 35, wei
 4 to 17 with the 18-way table fan-out, jet-finder columns 8 to 23, jet-timing strip columns 1 to
 15 and eta columns 2 to 15, the monitor's lanes past the second, and the histogram read-out
 of the sixth block row (slices 15 to 17).
+
+In release 1.5 the jet finder's own logic is in no layout either, because ``jetfind_small``
+stopped at synthesis (see Failures and fixes). That is its crossing context, beat control,
+the group shift registers of the current plane and the candidate outputs. Its stages and
+planes are each laid out whole.
 
 Whole-design synthesis
 ----------------------
@@ -388,42 +397,46 @@ the sorter's final merge.
 Results
 -------
 
-The table has one row for each of the 32 tops of ``syn/layout_tops.txt``. The eleven tops
-whose RTL changed in release 1.4 were laid out again from its final RTL with ``make pnr
-LAYOUT_TOPS=...`` and ``PNR_CORES=3``, in several build folders, the four tops of the jet
-finder in a run of their own. The eleven are these:
+The table has one row for each of the 33 tops of ``syn/layout_tops.txt``. The twelve tops
+of the jet finder and the monitor, whose RTL changed in release 1.5, were laid out again from
+its final RTL in one run of ``make -j2 pnr LAYOUT_TOPS=...`` with ``PNR_CORES=2``, two tops
+at a time. The twelve are these:
 
-* ``jetfind_strip``, ``jetfind_seed``, ``jetfind_plane`` and ``jetfind_small``, whose four
-  window-sum adder trees are now one shared module, ``tsk_jetfind_pair_sum``. Their synthesis
-  gives the netlists of release 1.3 apart from the register names, and the layouts of
-  ``jetfind_strip`` and ``jetfind_plane`` came out with the same figures as before.
-* ``ctrl``, with the servo's registers and stamps
-* ``rx_small``, which carries the servo bits with each crossing's cells
-* ``tcorr``, which takes those bits and gives the servo a port on every offset table
-* ``mon_slice``, ``mon_hist`` and ``mon_small``, whose slices now hold the servo's counts
-* ``servo``, the new calibration servo ``tsk_servo``, laid out whole from
-  ``rtl/servo/servo.f``
+* ``jetfind_core``, the new core plane ``tsk_jetfind_core``, laid out whole from
+  ``rtl/jetfind/jetfind.f``
+* ``jetfind_plane``, whose group shift register is now the shared module
+  ``tsk_jetfind_shift``. Its layout came out with the same figures as in release 1.4.
+* ``jetfind_strip`` and ``jetfind_seed``, whose pair sums take the reach of their plane as a
+  parameter, and ``jetfind_pileup`` and ``jetfind_store``. All four carry the core half width
+  (``core_half``) in their beats.
+* ``jetfind_compact``, which registers the core sums with the jet ET and puts ``E_core`` in
+  every candidate
+* ``jetfind_small``, which holds all of these
+* ``mon_slice``, ``mon_hist`` and ``mon_small``, whose histogram and servo counts now share
+  one increment pipeline, ``tsk_mon_increment``, and ``mon_small`` with the three new flag
+  counters (narrow, tau and narrow-delayed jets)
+* ``mon_spy``, whose own RTL did not change but which reads the changed package and file
+  list of the monitor. Its layout also came out with the same figures as in release 1.4.
 
-Every one of them passed, and its routed netlist was proved (see Equivalence of the routed
-netlists). ``mon_hist`` first stopped at synthesis, because at full size it now has 42,680
-cells, over the limit of 40,000. Its row now builds 15 slices, and in that form it passed at
-its first attempt (see Layout of the monitor).
+Eleven of them passed at their first attempt, and each routed netlist was proved (see
+Equivalence of the routed netlists). ``jetfind_small`` stopped at synthesis with 45,854
+cells, 5,854 over the limit of 40,000, so it has no layout in this release (see Failures and
+fixes).
 
-The other 21 tops were not laid out again. Their RTL did not change in this release, so their
-rows keep the figures of release 1.3. The receiver's package gained a field in release 1.4,
-but only ``tsk_rx`` uses it, so ``rx_lane`` and ``rx_vtx`` are among these tops. Their
-figures come from the run of release 1.3 with ``make -j3 pnr PNR_CORES=2``. In that run
-``jettime_lane`` stopped at synthesis with 91,017 cells, over the limit of 90,000 that its
-row gave then, and it passed under its present limit of 95,000 (see Layout tops) in a second
-run of its own with ``PNR_CORES=3``.
+The other 21 tops were not laid out again in this run. ``ctrl``, ``rx_small``, ``tcorr`` and
+``servo`` keep the figures of release 1.4, laid out with ``PNR_CORES=3``, and the other 17
+those of release 1.3. Most of the tops of release 1.3 came from a run of ``make -j3 pnr
+PNR_CORES=2``. In that run ``jettime_lane`` stopped at synthesis with 91,017 cells, over the
+limit of 90,000 that its row gave then, and it passed under its present limit of 95,000 (see
+Layout tops) in a second run of its own with ``PNR_CORES=3``.
 
 Cells after layout include the buffers, clock tree and hold buffers that the flow adds, and
 leave out fillers, decaps and taps. The area counts the RAM macros, and the utilization is
 that area over the core area. Area, die edge, utilization and slacks are given as the
 layout's result file has them. Slacks are the worst of each corner, in ps, and a positive
 number is met. The time is that of the whole top, synthesis included, and for
-``jettime_lane`` that of its second run. The tops of release 1.4 ran on three cores and most
-of those of release 1.3 on two, so their times do not compare.
+``jettime_lane`` that of its second run. The tops of release 1.5 ran on two cores, those of
+release 1.4 on three and most of those of release 1.3 on two, so their times do not compare.
 
 .. list-table::
    :header-rows: 1
@@ -624,69 +637,69 @@ of those of release 1.3 on two, so their times do not compare.
      - 262
      - passed
    * - ``jetfind_strip``
-     - 26,771
-     - 39,468
-     - 4,980.5
-     - 51.4 %
-     - 102.61
-     - 156.3
-     - 47.9
-     - 729.6
-     - 15.4
+     - 26,790
+     - 41,457
+     - 5,136.1
+     - 53.0 %
+     - 102.64
+     - 150.5
+     - 58.4
+     - 728.2
+     - 18.6
      - 0
-     - 231
+     - 285
      - passed
    * - ``jetfind_seed``
-     - 23,685
-     - 36,411
-     - 4,493.1
-     - 52.0 %
-     - 97.08
-     - 203.9
-     - 40.4
-     - 750.3
-     - 10.3
+     - 23,737
+     - 35,050
+     - 4,381.3
+     - 50.7 %
+     - 97.14
+     - 249.0
+     - 36.8
+     - 774.8
+     - 8.9
      - 0
-     - 268
+     - 177
      - passed
    * - ``jetfind_pileup``
-     - 17,325
-     - 30,164
-     - 3,739.3
+     - 17,316
+     - 29,992
+     - 3,742.9
      - 57.2 %
-     - 85.03
-     - 658.1
-     - 58.1
-     - 970.2
-     - 15.0
+     - 85.10
+     - 695.4
+     - 60.2
+     - 1004.8
+     - 13.8
      - 0
-     - 255
+     - 164
      - passed
    * - ``jetfind_compact``
-     - 20,554
-     - 37,529
-     - 4,219.3
-     - 58.5 %
-     - 89.12
-     - 792.9
-     - 56.4
-     - 1037.7
-     - 20.1
+     - 26,063
+     - 50,583
+     - 5,925.8
+     - 60.9 %
+     - 102.72
+     - 784.2
+     - 64.9
+     - 1034.0
+     - 20.0
      - 0
-     - 356
+     - 492
      - passed
    * - ``jetfind_store``
-     - 22,027
-     - 36,439
-     - 4,547.6
-     - 55.4 %
+     - 22,028
+     - 37,690
+     - 4,654.5
+     - 56.7 %
      - 94.80
-     - 868.8
-     - 37.7
-     - 1060.7
-     - 18.8
+     - 859.7
+     - 63.4
+     - 1054.9
+     - 19.4
      - 0
-     - 219
+     - 181
      - passed
    * - ``jetfind_plane``
      - 29,392
@@ -699,21 +712,34 @@ of those of release 1.3 on two, so their times do not compare.
      - 791.9
      - 13.4
      - 0
-     - 183
+     - 211
+     - passed
+   * - ``jetfind_core``
+     - 17,951
+     - 28,011
+     - 3,827.9
+     - 51.7 %
+     - 90.26
+     - 396.6
+     - 32.6
+     - 837.8
+     - 15.5
+     - 0
+     - 96
      - passed
    * - ``jetfind_small``
-     - 39,824
-     - 56,862
-     - 7,703.3
-     - 49.8 %
-     - 128.60
-     - 509.6
-     - 60.5
-     - 903.5
-     - 12.3
-     - 0
-     - 239
-     - passed
+     - 45,854
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - failed
    * - ``jettime_strip``
      - 30,082
      - 34,770
@@ -793,30 +819,30 @@ of those of release 1.3 on two, so their times do not compare.
      - 578
      - passed
    * - ``mon_slice``
-     - 2,515
-     - 6,097
-     - 4,383.6
-     - 42.6 %
-     - 105.66
-     - 70.6
-     - 53.0
-     - 152.8
-     - 13.7
+     - 2,540
+     - 6,110
+     - 4,387.1
+     - 42.7 %
+     - 105.67
+     - 69.8
+     - 69.7
+     - 152.5
+     - 13.5
      - 0
-     - 98
+     - 72
      - passed
    * - ``mon_hist``
-     - 36,244
-     - 94,200
-     - 65,764.2
-     - 42.7 %
-     - 396.66
-     - 150.3
-     - 19.6
-     - 733.7
-     - 16.2
+     - 35,932
+     - 88,979
+     - 65,324.1
+     - 42.4 %
+     - 396.68
+     - 38.7
+     - 20.8
+     - 701.1
+     - 16.5
      - 0
-     - 437
+     - 473
      - passed
    * - ``mon_spy``
      - 6,377
@@ -829,20 +855,20 @@ of those of release 1.3 on two, so their times do not compare.
      - 685.8
      - 18.3
      - 0
-     - 259
+     - 147
      - passed
    * - ``mon_small``
-     - 10,280
-     - 20,323
-     - 20,787.5
-     - 41.8 %
-     - 227.28
-     - 386.2
-     - 53.5
-     - 789.4
-     - 15.4
+     - 10,694
+     - 21,572
+     - 20,930.4
+     - 41.9 %
+     - 227.67
+     - 368.5
+     - 73.7
+     - 789.7
+     - 16.4
      - 0
-     - 167
+     - 143
      - passed
    * - ``servo``
      - 14,836
@@ -858,15 +884,22 @@ of those of release 1.3 on two, so their times do not compare.
      - 101
      - passed
 
-Every die is square. Every top meets every check, every net is routed, and the flow wrote
-the merged GDS of each. The top nearest its cell limit is ``jetfind_small``, 176 cells under
-40,000, followed by ``jettime_calc``, 2,005 under its own 45,000, and ``sort``, 2,058 under
-40,000. Neither the flow's KLayout DRC nor LVS was run, and the top level is not laid out.
+Every die is square. Every top but ``jetfind_small`` meets every check, every net is routed,
+and the flow wrote the merged GDS of each. The top nearest its cell limit is
+``jettime_calc``, 2,005 cells under its own 45,000, followed by ``sort``, 2,058 under 40,000,
+and ``mon_hist``, 4,068 under 40,000. Neither the flow's KLayout DRC nor LVS was run, and
+the top level is not laid out.
 
 ``tcorr`` has 15,811 cells after synthesis and 57,639 after layout, up from 14,329 and
 50,396 in release 1.3. Its hold slack at BC is +2.2 ps, on a path into a pin of a walk-table
 RAM macro. That is under the 20 ps margin that hold repair works to, but it is not negative,
 and the top passes.
+
+``mon_hist`` has +38.7 ps of setup slack at WC, down from +150.3 ps in release 1.4. The
+worst path runs from the port ``corr_i[38]`` to a key register of the new increment pipeline
+(``g_slice[1].u_slice.u_increment.r1_key_q[1]``) through 29 hold buffers, which hold repair
+adds because the clock reaches that register about 516 ps after ``clk_i``. In the design
+these inputs come from the output registers of the time correction.
 
 ``servo`` passes, but its synthesis alone misses the clock, which is a known limit of laying
 it out on its own. Eight paths from its input ports fail by up to 73.5 ps, from ``count_i``
@@ -963,6 +996,17 @@ the design, the most the repair takes, and the top passes. It has 66,345 cells a
 from 19,183 after synthesis. Its 9,000 registered inputs each need a chain of
 hold buffers, which the port clock 150 ps late does not cover at that tree depth.
 
+``jetfind_small`` fails in release 1.5 at synthesis, with 45,854 cells against the limit of
+40,000. The core plane and ``E_core`` in the candidates take it 6,030 cells past its count
+of release 1.4. None of the layout settings helps here, since the count is that of
+synthesis, and a row with parameters may not carry a cell limit of its own. With seven live
+columns, in a copy of the table given to ``make pnr`` and ``make equiv`` as ``PNR_TABLE``,
+the same RTL synthesizes to 35,855 cells and passes every check, with 51,845 cells after
+layout, +695.2 ps of setup slack at WC and +13.2 ps of hold slack at BC, and its routed
+netlist was proved in 80 s. At ``LiveCols=6`` it synthesizes to 27,808 cells. The row still
+builds eight columns, so this release has no layout or proof of ``jetfind_small`` at the
+parameters of its row.
+
 ``out`` first failed with 456 router violations (449 on M4, 18 shorts) along the pin
 edges of the ``fakeregfile_128x64`` macros of ``u_frames``. The extraction then refused the
 layout, so the flow stopped in its final report without timing figures. In that macro's LEF
@@ -1049,13 +1093,18 @@ top works in ``build/signoff/equiv/<name>/``, and its result line gives the verd
 layout's verdict, the cells of synthesis and of the routed netlist, the physical-only cells
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
-The table gives the layouts of the Results section. The eleven tops laid out again in
-release 1.4 were checked on its final RTL with ``make equiv LAYOUT_TOPS=...``, each in the
-build folder of its layout. Every one was proved with no physical-only cell dropped. The
-result of these rows gives the time of the proof, and the check's own synthesis took 2 to
-25 s per top.
+The table gives the layouts of the Results section. The eleven tops laid out in release 1.5
+were checked on its final RTL with ``make equiv LAYOUT_TOPS=... SIGNOFF_JOBS=2``, two tops at
+a time on one thread each, in the build folder of their layouts. Every one was proved with no
+physical-only cell dropped. The result of these rows gives the time of the proof, and the
+check's own synthesis took 1 to 16 s per top. ``jetfind_small`` has no layout in this
+release, so its check ended at once with ``netlist-missing``.
 
-The other 21 rows are the checks of release 1.3, whose layouts those tops keep, and they
+``ctrl``, ``rx_small``, ``tcorr`` and ``servo`` keep the checks of release 1.4, which were
+run on its final RTL with ``make equiv`` in the build folders of their layouts, and their
+rows also give the time of the proof.
+
+The other 17 rows are the checks of release 1.3, whose layouts those tops keep, and they
 were not run again. They ran on the final RTL of release 1.3, three tops at a time on one
 thread each, and every one was proved. The machine was shut down while the check of that
 release's ``mon_hist`` was still running, and the build folder of the run was lost with the
@@ -1144,39 +1193,44 @@ synthesis and after layout are those of the Results table.
      - proved
    * - ``jetfind_strip``
      - ``tsk_jetfind_strip``
-     - 26,771
-     - 39,468
-     - proved, 59 s
+     - 26,790
+     - 41,457
+     - proved, 84 s
    * - ``jetfind_seed``
      - ``tsk_jetfind_seed``
-     - 23,685
-     - 36,411
-     - proved, 29 s
+     - 23,737
+     - 35,050
+     - proved, 22 s
    * - ``jetfind_pileup``
      - ``tsk_jetfind_pileup``
-     - 17,325
-     - 30,164
-     - proved
+     - 17,316
+     - 29,992
+     - proved, 22 s
    * - ``jetfind_compact``
      - ``tsk_jetfind_compact``
-     - 20,554
-     - 37,529
-     - proved
+     - 26,063
+     - 50,583
+     - proved, 27 s
    * - ``jetfind_store``
      - ``tsk_jetfind_store``
-     - 22,027
-     - 36,439
-     - proved
+     - 22,028
+     - 37,690
+     - proved, 36 s
    * - ``jetfind_plane``
      - ``tsk_jetfind_plane``
      - 29,392
      - 39,132
-     - proved, 69 s
+     - proved, 64 s
+   * - ``jetfind_core``
+     - ``tsk_jetfind_core``
+     - 17,951
+     - 28,011
+     - proved, 10 s
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=8``
-     - 39,824
-     - 56,862
-     - proved, 90 s
+     - 45,854
+     -
+     - not proved, no layout (``netlist-missing``)
    * - ``jettime_strip``
      - ``tsk_jettime_strip``, ``Cols=1``
      - 30,082
@@ -1209,24 +1263,24 @@ synthesis and after layout are those of the Results table.
      - proved
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
-     - 2,515
-     - 6,097
-     - proved, 5 s
+     - 2,540
+     - 6,110
+     - proved, 4 s
    * - ``mon_hist``
      - ``tsk_mon_hist``, ``BuiltSlices=15``
-     - 36,244
-     - 94,200
-     - proved, 21 s
+     - 35,932
+     - 88,979
+     - proved, 41 s
    * - ``mon_spy``
      - ``tsk_mon_spy_layout``, ``BuiltLanes=2``
      - 6,377
      - 13,793
-     - proved
+     - proved, 11 s
    * - ``mon_small``
      - ``tsk_monitor_layout``, ``BuiltLanes=2``, ``SpyDepth=16``
-     - 10,280
-     - 20,323
-     - proved, 13 s
+     - 10,694
+     - 21,572
+     - proved, 21 s
    * - ``servo``
      - ``tsk_servo``
      - 14,836
