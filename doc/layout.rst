@@ -194,8 +194,8 @@ jet-timing lane holds such a calculation and carries ``E_prev`` with every rank,
      - the core plane, whose strip sums, group shift register and eta sums over the current
        map give ``E_core``
    * - ``jetfind_small``
-     - ``tsk_jetfind_layout``, ``LiveCols=8``
-     - the jet finder with ET columns 0 to 7 live, and a store that keeps those eight
+     - ``tsk_jetfind_layout``, ``LiveCols=7``
+     - the jet finder with ET columns 0 to 6 live, and a store that keeps those seven
        columns
    * - ``jettime_strip``
      - ``tsk_jettime_strip``, ``Cols=1``
@@ -238,14 +238,9 @@ eight words, is in no layout top. The strip sums are laid out only at ``Cols=1``
 sums at ``Cols=2``.
 What the reduced-size builds leave out is the full width of the unit-level logic: the
 read-out of accumulator lanes 1 to 35, the health of receiver lanes 4 to 35, weighting slices
-4 to 17 with the 18-way table fan-out, jet-finder columns 8 to 23, jet-timing strip columns 1 to
+4 to 17 with the 18-way table fan-out, jet-finder columns 7 to 23, jet-timing strip columns 1 to
 15 and eta columns 2 to 15, the monitor's lanes past the second, and the histogram read-out
 of the sixth block row (slices 15 to 17).
-
-In release 1.5 the jet finder's own logic is in no layout either, because ``jetfind_small``
-stopped at synthesis (see Failures and fixes). That is its crossing context, beat control,
-the group shift registers of the current plane and the candidate outputs. Its stages and
-planes are each laid out whole.
 
 Whole-design synthesis
 ----------------------
@@ -420,8 +415,8 @@ at a time. The twelve are these:
 
 Eleven of them passed at their first attempt, and each routed netlist was proved (see
 Equivalence of the routed netlists). ``jetfind_small`` stopped at synthesis with 45,854
-cells, 5,854 over the limit of 40,000, so it has no layout in this release (see Failures and
-fixes).
+cells at its former eight live columns, 5,854 over the limit of 40,000, so its row now keeps
+seven, where it passed (see Failures and fixes).
 
 The other 21 tops were not laid out again in this run. ``ctrl``, ``rx_small``, ``tcorr`` and
 ``servo`` keep the figures of release 1.4, laid out with ``PNR_CORES=3``, and the other 17
@@ -728,18 +723,18 @@ release 1.4 on three and most of those of release 1.3 on two, so their times do 
      - 96
      - passed
    * - ``jetfind_small``
-     - 45,854
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - failed
+     - 35,855
+     - 51,845
+     - 7,040.3
+     - 50.0 %
+     - 122.80
+     - 695.2
+     - 63.5
+     - 974.6
+     - 13.2
+     - 0
+     - 228
+     - passed
    * - ``jettime_strip``
      - 30,082
      - 34,770
@@ -884,7 +879,7 @@ release 1.4 on three and most of those of release 1.3 on two, so their times do 
      - 101
      - passed
 
-Every die is square. Every top but ``jetfind_small`` meets every check, every net is routed,
+Every die is square. Every top meets every check, every net is routed,
 and the flow wrote the merged GDS of each. The top nearest its cell limit is
 ``jettime_calc``, 2,005 cells under its own 45,000, followed by ``sort``, 2,058 under 40,000,
 and ``mon_hist``, 4,068 under 40,000. Neither the flow's KLayout DRC nor LVS was run, and
@@ -996,16 +991,15 @@ the design, the most the repair takes, and the top passes. It has 66,345 cells a
 from 19,183 after synthesis. Its 9,000 registered inputs each need a chain of
 hold buffers, which the port clock 150 ps late does not cover at that tree depth.
 
-``jetfind_small`` fails in release 1.5 at synthesis, with 45,854 cells against the limit of
-40,000. The core plane and ``E_core`` in the candidates take it 6,030 cells past its count
-of release 1.4. None of the layout settings helps here, since the count is that of
-synthesis, and a row with parameters may not carry a cell limit of its own. With seven live
-columns, in a copy of the table given to ``make pnr`` and ``make equiv`` as ``PNR_TABLE``,
-the same RTL synthesizes to 35,855 cells and passes every check, with 51,845 cells after
-layout, +695.2 ps of setup slack at WC and +13.2 ps of hold slack at BC, and its routed
-netlist was proved in 80 s. At ``LiveCols=6`` it synthesizes to 27,808 cells. The row still
-builds eight columns, so this release has no layout or proof of ``jetfind_small`` at the
-parameters of its row.
+``jetfind_small`` failed in release 1.5 at synthesis, with 45,854 cells against the limit of
+40,000 at eight live columns. The core plane and ``E_core`` in the candidates took it 6,030
+cells past its count of release 1.4. None of the layout settings helps here, since the count
+is that of synthesis, and a row with parameters may not carry a cell limit of its own, so
+the row now keeps seven live columns. There the same RTL synthesizes to 35,855 cells and
+passes every check, with 51,845 cells after layout, +695.2 ps of setup slack at WC and
++13.2 ps of hold slack at BC, and its routed netlist was proved in 80 s. That run gave
+``make pnr`` and ``make equiv`` a copy of the table with the new row as ``PNR_TABLE``. At
+``LiveCols=6`` it synthesizes to 27,808 cells.
 
 ``out`` first failed with 456 router violations (449 on M4, 18 shorts) along the pin
 edges of the ``fakeregfile_128x64`` macros of ``u_frames``. The extraction then refused the
@@ -1093,12 +1087,11 @@ top works in ``build/signoff/equiv/<name>/``, and its result line gives the verd
 layout's verdict, the cells of synthesis and of the routed netlist, the physical-only cells
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
-The table gives the layouts of the Results section. The eleven tops laid out in release 1.5
+The table gives the layouts of the Results section. The twelve tops laid out in release 1.5
 were checked on its final RTL with ``make equiv LAYOUT_TOPS=... SIGNOFF_JOBS=2``, two tops at
 a time on one thread each, in the build folder of their layouts. Every one was proved with no
 physical-only cell dropped. The result of these rows gives the time of the proof, and the
-check's own synthesis took 1 to 16 s per top. ``jetfind_small`` has no layout in this
-release, so its check ended at once with ``netlist-missing``.
+check's own synthesis took 1 to 16 s per top.
 
 ``ctrl``, ``rx_small``, ``tcorr`` and ``servo`` keep the checks of release 1.4, which were
 run on its final RTL with ``make equiv`` in the build folders of their layouts, and their
@@ -1227,10 +1220,10 @@ synthesis and after layout are those of the Results table.
      - 28,011
      - proved, 10 s
    * - ``jetfind_small``
-     - ``tsk_jetfind_layout``, ``LiveCols=8``
-     - 45,854
-     -
-     - not proved, no layout (``netlist-missing``)
+     - ``tsk_jetfind_layout``, ``LiveCols=7``
+     - 35,855
+     - 51,845
+     - proved, 80 s
    * - ``jettime_strip``
      - ``tsk_jettime_strip``, ``Cols=1``
      - 30,082
