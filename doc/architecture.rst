@@ -178,8 +178,9 @@ cycle before its first read, a crossing compares the tag with its own sequence n
 first-of-orbit mark, at least two cycles after the crossing before it wrote the tag. When
 the previous map does not count, the read register takes zeros, as it does for the towers of
 lanes masked in the current crossing, so the unreset data never leaves the store. A second
-plane repeats the strip sums, the group shift register and the eta sums without the maxima
-and the seed test. The strip sums, the eta sums and both stages of the second plane are
+plane has its own strip sums and eta sums without the maxima and the seed test, and lines its
+strip sums up through the same group shift register module as the current plane,
+``tsk_jetfind_shift``. The strip sums, the eta sums and both stages of the second plane are
 instances of one pair-sum module, ``tsk_jetfind_pair_sum``, which adds the middle term and
 the pairs inside the window into three registered partial sums and adds those into a
 registered sum in the next cycle. The second plane takes its window sizes from the current
@@ -193,9 +194,11 @@ rows as the current plane, with no store in front, and is built like the second 
 the pair-sum module and the shared group shift register, with the eta sums but without the
 maxima and the seed test. Its half width is the crossing's ``TAU_CORE`` clipped to the
 window, so it needs pairs up to distance 2 only and is about half the size of the second
-plane. With the shorter reach its sums are ready about one beat before the current plane's
-seed test, so they wait in a hold register (about 720 flops) and go to the compaction with
-the jet ET and ``E_prev``. From there ``E_core`` rides in the candidate, in every rank entry
+plane. With the shorter reach its eta sums could be ready a beat before the current plane's
+seed test. We keep its strip sums one group position longer in its shift register instead
+(624 flops of 13-bit sums), so the core sums come out in the same cycle as the jet ET and go
+to the compaction with it and ``E_prev``. That costs 96 flops fewer than holding the 15-bit
+core sums after the eta stage. From there ``E_core`` rides in the candidate, in every rank entry
 through the sorter and in the record beside the jet-timing dividers, as ``E_prev`` does, and
 it never enters a sort key.
 
