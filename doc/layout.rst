@@ -76,7 +76,7 @@ top has thousands of ports on a small die. ``acc_lane`` has 4,136 pins, and
 and 3,980.
 
 ``tsk_jettime_edge`` registers the 8,928 bits of the moment rows on their way to the strips,
-so it has 20,249 port bits on 19,183 cells. At 40 % its die edge holds only 7,652 pins on
+so it has 20,339 port bits on 19,274 cells. At 40 % its die edge holds only 7,652 pins on
 M4 and M5. On a die large enough for all of them on those two layers (4 %), the clock tree
 reached 370 ps and hold repair stopped at its buffer cap with -295.6 ps of hold. This top
 therefore gets 12 % and pins on M6 and M7 as well, which keeps the die smaller.
@@ -142,11 +142,13 @@ registers of the neighbouring units. The wrappers are linted and format-checked 
 
 A row built at full size can carry a cell limit of its own, as a ``cell_limit:N`` word
 after its file list. The word reaches neither synthesis nor the equivalence check, and a row
-that has both the word and parameters fails. Two rows have one, each with its reason above
+that has both the word and parameters fails. Three rows have one, each with its reason above
 it, since no parameter makes these modules smaller. The jet-timing calculation, whose divider
-stages register their segment sums and carries, has 42,995 cells and a limit of 45,000. The
-jet-timing lane holds such a calculation and carries ``E_prev`` with every rank, so it has
-91,017 cells and a limit of 95,000. Every other top keeps the limit of 40,000.
+stages register their segment sums and carries, has 44,677 cells and a limit of 45,000. The
+jet-timing lane holds such a calculation and carries ``E_prev`` and ``E_core`` with every
+rank, so it has 95,802 cells and a limit of 100,000. Since release 1.5 the sorter carries
+``E_core`` beside ``E_prev`` with every candidate and rank, which takes it to 45,809 cells, so
+it is laid out whole under a limit of 48,000. Every other top keeps the limit of 40,000.
 
 .. list-table::
    :header-rows: 1
@@ -154,9 +156,12 @@ jet-timing lane holds such a calculation and carries ``E_prev`` with every rank,
    * - top
      - module and parameters
      - contents
-   * - ``classify``, ``ctrl``, ``xchg``, ``out``, ``sort``
+   * - ``classify``, ``ctrl``, ``xchg``, ``out``
      - the unit
      - the whole unit
+   * - ``sort``
+     - ``tsk_sort``, ``cell_limit:48000``
+     - the whole sorter, its ranks carrying ``E_prev`` and ``E_core``
    * - ``tcorr``
      - ``tsk_tcorr_layout``
      - the whole time-correction unit, with every input registered
@@ -212,8 +217,8 @@ jet-timing lane holds such a calculation and carries ``E_prev`` with every rank,
        window decode and term enables, the choice of lane by the low sequence bit, the ring
        read at the start of a crossing's pair beats and the output registers
    * - ``jettime_lane``
-     - ``tsk_jettime_lane``, ``cell_limit:95000``
-     - one jet-timing lane with its calculation, its ranks carrying ``E_prev``
+     - ``tsk_jettime_lane``, ``cell_limit:100000``
+     - one jet-timing lane with its calculation, its ranks carrying ``E_prev`` and ``E_core``
    * - ``mon_slice``, ``mon_hist``, ``mon_spy``, ``mon_small``
      - see Layout of the monitor
      - every module of the monitor
@@ -388,42 +393,47 @@ the sorter's final merge.
 Results
 -------
 
-The table has one row for each of the 32 tops of ``syn/layout_tops.txt``. The eleven tops
-whose RTL changed in release 1.4 were laid out again from its final RTL with ``make pnr
-LAYOUT_TOPS=...`` and ``PNR_CORES=3``, in several build folders, the four tops of the jet
-finder in a run of their own. The eleven are these:
+The table has one row for each of the 32 tops of ``syn/layout_tops.txt``. The tops whose RTL
+changed in release 1.5 were laid out again from its final RTL with ``make -j2 pnr
+LAYOUT_TOPS=...`` and ``PNR_CORES=2``, two tops at a time on two cores each, the tops of the
+jet finder and the monitor in a run of their own. Outside those two units eight tops changed,
+and they ran together in one build folder:
 
-* ``jetfind_strip``, ``jetfind_seed``, ``jetfind_plane`` and ``jetfind_small``, whose four
-  window-sum adder trees are now one shared module, ``tsk_jetfind_pair_sum``. Their synthesis
-  gives the netlists of release 1.3 apart from the register names, and the layouts of
-  ``jetfind_strip`` and ``jetfind_plane`` came out with the same figures as before.
-* ``ctrl``, with the servo's registers and stamps
-* ``rx_small``, which carries the servo bits with each crossing's cells
-* ``tcorr``, which takes those bits and gives the servo a port on every offset table
-* ``mon_slice``, ``mon_hist`` and ``mon_small``, whose slices now hold the servo's counts
-* ``servo``, the new calibration servo ``tsk_servo``, laid out whole from
-  ``rtl/servo/servo.f``
+* ``sort``, which carries ``E_core`` beside ``E_prev`` with every candidate and rank
+* ``jettime_lane``, whose ranks, timed jets and calculation context (``jet_info_t``) carry
+  ``E_core``
+* ``jettime_calc``, which takes that context down its pipeline
+* ``jettime_edge``, whose output registers hold the timed jets
+* ``jettime_seeds``, whose candidate port carries ``E_core`` as well. The seed maps read only
+  the valid bit and position of a candidate, so the new bits drive no logic, but the ports
+  are wider than those of the layout of release 1.4.
+* ``classify``, with the shape flags and a τ isolation table for each jet lane
+* ``out``, whose stored jet has grown to 96 bits
+* ``ctrl``, with the three banked shape registers and the address window of the τ isolation
+  table
 
-Every one of them passed, and its routed netlist was proved (see Equivalence of the routed
-netlists). ``mon_hist`` first stopped at synthesis, because at full size it now has 42,680
-cells, over the limit of 40,000. Its row now builds 15 slices, and in that form it passed at
-its first attempt (see Layout of the monitor).
+Every one of them passed at its first attempt, and its routed netlist was proved (see
+Equivalence of the routed netlists). Synthesis alone had already given ``sort`` 45,809 cells
+and ``jettime_lane`` 95,802, over the limits of 40,000 and 95,000 that their rows had before.
+The sorter now has a limit of its own and the lane's was raised (see Layout tops).
 
-The other 21 tops were not laid out again. Their RTL did not change in this release, so their
-rows keep the figures of release 1.3. The receiver's package gained a field in release 1.4,
-but only ``tsk_rx`` uses it, so ``rx_lane`` and ``rx_vtx`` are among these tops. Their
-figures come from the run of release 1.3 with ``make -j3 pnr PNR_CORES=2``. In that run
-``jettime_lane`` stopped at synthesis with 91,017 cells, over the limit of 90,000 that its
-row gave then, and it passed under its present limit of 95,000 (see Layout tops) in a second
-run of its own with ``PNR_CORES=3``.
+``jettime_strip`` and ``jettime_eta`` were not laid out again. Neither reads a candidate, a
+rank, a timed jet or the calculation context, and the two packages they import only gained
+fields and names that these modules do not use, so their logic is that of release 1.4. The
+same holds for the other tops outside the jet finder and the monitor. The LUT bus gained a
+table number, but ``tsk_tcorr_lut`` compares it with its own three tables only. The rows of
+``rx_small``, ``tcorr`` and ``servo`` keep the figures of release 1.4, laid out with
+``PNR_CORES=3``. Those of ``xchg``, ``rx_lane``, ``rx_vtx``, the accumulator's and weighting's
+tops, ``jettime_strip`` and ``jettime_eta`` come from the run of release 1.3 with ``make -j3
+pnr PNR_CORES=2``.
 
 Cells after layout include the buffers, clock tree and hold buffers that the flow adds, and
 leave out fillers, decaps and taps. The area counts the RAM macros, and the utilization is
 that area over the core area. Area, die edge, utilization and slacks are given as the
 layout's result file has them. Slacks are the worst of each corner, in ps, and a positive
-number is met. The time is that of the whole top, synthesis included, and for
-``jettime_lane`` that of its second run. The tops of release 1.4 ran on three cores and most
-of those of release 1.3 on two, so their times do not compare.
+number is met. The time is that of the whole top, synthesis included. The tops of release 1.5
+ran two at a time on two cores each, on a machine busy with other runs, those of release 1.4
+on three cores and most of those of release 1.3 on two, so their times do not compare.
 
 .. list-table::
    :header-rows: 1
@@ -442,30 +452,30 @@ of those of release 1.3 on two, so their times do not compare.
      - time (s)
      - verdict
    * - ``classify``
-     - 7,749
-     - 14,693
-     - 6,140.6
-     - 44.0 %
-     - 122.21
-     - 516.4
-     - 51.2
-     - 905.0
-     - 18.4
+     - 9,771
+     - 18,505
+     - 8,867.8
+     - 43.9 %
+     - 146.41
+     - 535.2
+     - 50.8
+     - 905.2
+     - 18.3
      - 0
-     - 112
+     - 105
      - passed
    * - ``ctrl``
-     - 6,831
-     - 10,516
-     - 1,381.7
-     - 50.7 %
-     - 56.35
-     - 46.6
-     - 58.6
-     - 139.5
-     - 18.0
+     - 7,024
+     - 10,813
+     - 1,422.2
+     - 50.6 %
+     - 57.14
+     - 47.1
+     - 55.9
+     - 139.7
+     - 17.7
      - 0
-     - 70
+     - 113
      - passed
    * - ``xchg``
      - 15,143
@@ -481,30 +491,30 @@ of those of release 1.3 on two, so their times do not compare.
      - 108
      - passed
    * - ``out``
-     - 14,330
-     - 23,037
-     - 5,638.9
-     - 46.1 %
-     - 114.71
-     - 261.6
-     - 38.7
-     - 642.1
-     - 16.4
+     - 15,125
+     - 23,482
+     - 5,710.8
+     - 45.6 %
+     - 116.04
+     - 303.6
+     - 42.5
+     - 658.4
+     - 18.3
      - 0
-     - 172
+     - 159
      - passed
    * - ``sort``
-     - 37,942
-     - 53,680
-     - 6,966.5
-     - 49.7 %
-     - 122.61
-     - 432.5
-     - 76.1
-     - 853.2
-     - 14.0
+     - 45,809
+     - 67,291
+     - 8,756.2
+     - 50.8 %
+     - 135.39
+     - 383.3
+     - 38.8
+     - 848.3
+     - 14.9
      - 0
-     - 350
+     - 515
      - passed
    * - ``tcorr``
      - 15,811
@@ -741,56 +751,56 @@ of those of release 1.3 on two, so their times do not compare.
      - 274
      - passed
    * - ``jettime_seeds``
-     - 5,663
-     - 7,610
-     - 933.7
+     - 5,680
+     - 7,638
+     - 932.9
      - 49.2 %
-     - 47.70
-     - 531.2
-     - 45.4
-     - 903.2
-     - 19.9
+     - 47.73
+     - 524.7
+     - 44.1
+     - 893.9
+     - 19.4
      - 0
-     - 129
+     - 88
      - passed
    * - ``jettime_calc``
-     - 42,995
-     - 67,818
-     - 9,046.4
-     - 54.3 %
-     - 133.27
-     - 761.9
-     - 73.8
-     - 993.2
-     - 13.9
+     - 44,677
+     - 71,608
+     - 9,504.5
+     - 54.7 %
+     - 135.98
+     - 770.2
+     - 73.2
+     - 1008.6
+     - 17.0
      - 0
-     - 293
+     - 207
      - passed
    * - ``jettime_edge``
-     - 19,183
-     - 66,345
-     - 7,061.6
-     - 26.5 %
-     - 167.37
-     - 94.5
-     - 56.8
-     - 164.0
-     - 92.9
+     - 19,274
+     - 65,976
+     - 6,947.3
+     - 26.0 %
+     - 167.72
+     - 111.0
+     - 53.8
+     - 172.3
+     - 88.8
      - 0
-     - 334
+     - 170
      - passed
    * - ``jettime_lane``
-     - 91,017
-     - 171,010
-     - 21,013.6
-     - 59.6 %
-     - 192.02
-     - 519.0
-     - 69.9
-     - 908.1
-     - 10.5
+     - 95,802
+     - 183,410
+     - 22,306.3
+     - 60.7 %
+     - 195.88
+     - 488.7
+     - 69.1
+     - 885.6
+     - 9.1
      - 0
-     - 578
+     - 676
      - passed
    * - ``mon_slice``
      - 2,515
@@ -860,8 +870,8 @@ of those of release 1.3 on two, so their times do not compare.
 
 Every die is square. Every top meets every check, every net is routed, and the flow wrote
 the merged GDS of each. The top nearest its cell limit is ``jetfind_small``, 176 cells under
-40,000, followed by ``jettime_calc``, 2,005 under its own 45,000, and ``sort``, 2,058 under
-40,000. Neither the flow's KLayout DRC nor LVS was run, and the top level is not laid out.
+40,000, followed by ``jettime_calc``, 323 under its own 45,000, and ``sort``, 2,191 under its
+own 48,000. Neither the flow's KLayout DRC nor LVS was run, and the top level is not laid out.
 
 ``tcorr`` has 15,811 cells after synthesis and 57,639 after layout, up from 14,329 and
 50,396 in release 1.3. Its hold slack at BC is +2.2 ps, on a path into a pin of a walk-table
@@ -959,8 +969,8 @@ laid out through ``tsk_tcorr_layout``, which registers every input, and meets ev
 one bit to its crossing contexts. Its tree came out at 311 to 313 ps at WC, and hold repair
 stopped at its cap of 60 % with 7,245 endpoints still short. The same had happened when its
 term enables were split in release 1.1.1. Its hold repair may now add buffers up to 100 % of
-the design, the most the repair takes, and the top passes. It has 66,345 cells after layout
-from 19,183 after synthesis. Its 9,000 registered inputs each need a chain of
+the design, the most the repair takes, and the top passes. It has 65,976 cells after layout
+from 19,274 after synthesis. Its 9,000 registered inputs each need a chain of
 hold buffers, which the port clock 150 ps late does not cover at that tree depth.
 
 ``out`` first failed with 456 router violations (449 on M4, 18 shorts) along the pin
@@ -1049,18 +1059,20 @@ top works in ``build/signoff/equiv/<name>/``, and its result line gives the verd
 layout's verdict, the cells of synthesis and of the routed netlist, the physical-only cells
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
-The table gives the layouts of the Results section. The eleven tops laid out again in
-release 1.4 were checked on its final RTL with ``make equiv LAYOUT_TOPS=...``, each in the
-build folder of its layout. Every one was proved with no physical-only cell dropped. The
-result of these rows gives the time of the proof, and the check's own synthesis took 2 to
-25 s per top.
+The table gives the layouts of the Results section. The eight tops laid out again in release
+1.5 outside the jet finder and the monitor were checked on its final RTL with ``make equiv
+LAYOUT_TOPS=...`` and ``SIGNOFF_JOBS=2``, two tops at a time on one thread each, in the build
+folder of their layouts. Every one was proved with no physical-only cell dropped. The result
+of these rows gives the time of the proof, and the check's own synthesis took 3 to 43 s per
+top. The longest proof was that of ``jettime_lane``, 115 s on 183,410 cells.
 
-The other 21 rows are the checks of release 1.3, whose layouts those tops keep, and they
-were not run again. They ran on the final RTL of release 1.3, three tops at a time on one
-thread each, and every one was proved. The machine was shut down while the check of that
-release's ``mon_hist`` was still running, and the build folder of the run was lost with the
-result lines of its proofs. Their verdicts are known, but not their check times or how many
-physical-only cells were dropped, so the table gives no time for them. A proof only runs
+The other rows keep the checks of the release whose layouts they keep, and were not run
+again. Those of release 1.4 give the time of the proof. Those of release 1.3 ran on its final
+RTL, three tops at a time on one thread each, and every one was proved. The machine was shut
+down while the check of that release's ``mon_hist`` was still running, and the build folder
+of the run was lost with the result lines of its proofs. Their verdicts are known, but not
+their check times or how many physical-only cells were dropped, so the table gives no time
+for them. A proof only runs
 when the check's own synthesis equals the flow's netlist byte for byte, so the cells of
 synthesis and after layout are those of the Results table.
 
@@ -1074,14 +1086,14 @@ synthesis and after layout are those of the Results table.
      - result
    * - ``classify``
      - ``tsk_classify``
-     - 7,749
-     - 14,693
-     - proved
+     - 9,771
+     - 18,505
+     - proved, 11 s
    * - ``ctrl``
      - ``tsk_ctrl``
-     - 6,831
-     - 10,516
-     - proved, 11 s
+     - 7,024
+     - 10,813
+     - proved, 15 s
    * - ``xchg``
      - ``tsk_xchg``
      - 15,143
@@ -1089,14 +1101,14 @@ synthesis and after layout are those of the Results table.
      - proved
    * - ``out``
      - ``tsk_out``
-     - 14,330
-     - 23,037
-     - proved
+     - 15,125
+     - 23,482
+     - proved, 86 s
    * - ``sort``
      - ``tsk_sort``
-     - 37,942
-     - 53,680
-     - proved
+     - 45,809
+     - 67,291
+     - proved, 38 s
    * - ``tcorr``
      - ``tsk_tcorr_layout``
      - 15,811
@@ -1189,24 +1201,24 @@ synthesis and after layout are those of the Results table.
      - proved
    * - ``jettime_seeds``
      - ``tsk_jettime_seeds_layout``
-     - 5,663
-     - 7,610
-     - proved
+     - 5,680
+     - 7,638
+     - proved, 6 s
    * - ``jettime_calc``
      - ``tsk_jettime_calc``
-     - 42,995
-     - 67,818
-     - proved
+     - 44,677
+     - 71,608
+     - proved, 53 s
    * - ``jettime_edge``
      - ``tsk_jettime_edge``
-     - 19,183
-     - 66,345
-     - proved
+     - 19,274
+     - 65,976
+     - proved, 11 s
    * - ``jettime_lane``
      - ``tsk_jettime_lane``
-     - 91,017
-     - 171,010
-     - proved
+     - 95,802
+     - 183,410
+     - proved, 115 s
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
      - 2,515
