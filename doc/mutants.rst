@@ -178,6 +178,22 @@ lines lie in the servo's controller and pass engines, the count RAM of the monit
 port of time correction, the control unit's registers, timer and APB checks, and the
 receiver's fields.
 
+The narrow-jet and τ classifier is the fourth, drawn with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --feature tau --count 6
+
+Its release is 1.4, whose RTL is that of ``6c85830``. The paths are the jet finder, the sorter
+and output, the jet timing, the classifier, the monitor's top and the control unit. The
+commit that moved the jet finder's group shift register into a module of its own
+(``tsk_jetfind_shift``) is left out, because it shares code without changing what the jet
+finder does. The monitor's shared increment pipeline lies outside the paths for the same
+reason. The mutable lines lie in the core plane and the candidate compaction of the jet
+finder, in the shared pair-sum module and in the classifier's shape flags and counts. The
+lines added to the sorter, the jet timing and the output carry fields and hold no operator of
+the list, and those of the control unit were not drawn.
+
 Equivalent mutants and waivers
 ------------------------------
 
@@ -235,18 +251,20 @@ Results
 -------
 
 Every row below is from one run of ``make mutants`` (``dv/mutants/run.sh`` on the units of
-``dv/mutants/units.txt``) on the final RTL of release 1.4, with all unit tests involved
-passing on the unchanged RTL, in the run of ``.ci/run`` on a clean clone. It took 176 s on an
-8-core machine that was running other jobs too. Lines are given as drawn, and most have moved
+``dv/mutants/units.txt``) on the final RTL of release 1.5, with all unit tests involved
+passing on the unchanged RTL. It took 360 s on an 8-core machine that was running layouts
+and a run of CI at the same time. Lines are given as drawn, and most have moved
 since. Rows 3, 13, 16 and 26 of the first draw left the table because their lines were
 rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are the halo exchange's own
 draw, of which row 39 left with its line, rows 42 to 47 are the vertex time's draw and rows 48
 to 53 the out-of-time veto's. Rows 51 and 52 of the veto left with their lines when the jet
 finder's window sums moved into one shared module, and a further draw for the veto added rows
-54 and 55. Rows 56 to 62 are the calibration servo's draw, of which row 60 left with its line.
+54 and 55. Rows 56 to 62 are the calibration servo's draw, of which row 60 left with its line, and
+rows 63 to 68 the narrow-jet and τ classifier's. Rows 4 and 7 now name the shared increment
+pipeline of the monitor, ``tsk_mon_increment.sv``, where their statements moved unchanged.
 The classifier joined ``dv/mutants/units.txt`` with its first rows, and the servo with its
-own. Release 1.3 had 48 rows, with 43 killed, 3 proved equivalent and 2 waived. Of the 54 rows
-now 49 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 and 28).
+own. Release 1.3 had 48 rows, with 43 killed, 3 proved equivalent and 2 waived. Release 1.4 had 54 rows, with 49 killed. Of the 60 rows
+now 55 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 and 28).
 
 .. list-table::
    :header-rows: 1
@@ -637,8 +655,50 @@ now 49 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 a
      - ``assign view_o.locked = ctrl_q.owned || ctrl_s.owned;``
      - ``assign view_o.locked = ctrl_q.owned;``
      - killed
+   * - 63
+     - control
+     - unit/classify
+     - ``classify/tsk_classify.sv:254``
+     - ``s2_core_ok_q[j] <= s1_jet_q[j].valid && s1_core_ok_q[j];``
+     - ``s2_core_ok_q[j] <= s1_jet_q[j].valid || s1_core_ok_q[j];``
+     - killed
+   * - 64
+     - control
+     - unit/jetfind
+     - ``jetfind/tsk_jetfind_core.sv:35``
+     - ``strip_in_core[d] = d <= int'(strip_half_i);``
+     - ``strip_in_core[d] = d < int'(strip_half_i);``
+     - killed
+   * - 65
+     - control
+     - unit/classify
+     - ``classify/tsk_classify.sv:125``
+     - ``s1_core_ok_q[j] <= tjet_i[j].e_core >= shape_cfg_i[tjet_ctx_i.bank].tau_et_min;``
+     - ``s1_core_ok_q[j] <= tjet_i[j].e_core > shape_cfg_i[tjet_ctx_i.bank].tau_et_min;``
+     - killed
+   * - 66
+     - datapath
+     - unit/jetfind
+     - ``jetfind/tsk_jetfind_pair_sum.sv:65``
+     - ``sum_q <= part_sum[0] + part_sum[1] + part_sum[2];``
+     - ``sum_q <= part_sum[0] - part_sum[1] + part_sum[2];``
+     - killed
+   * - 67
+     - datapath
+     - unit/classify
+     - ``classify/tsk_classify.sv:493``
+     - ``run_next.n_narrow_delayed += JetCountW'(fjet_q[j].narrow && fjet_q[j].delayed);``
+     - ``run_next.n_narrow_delayed += JetCountW'(fjet_q[j].narrow || fjet_q[j].delayed);``
+     - killed
+   * - 68
+     - datapath
+     - unit/jetfind
+     - ``jetfind/tsk_jetfind_compact.sv:89``
+     - ``cand[j].e_core = cand[j].e_core | ({CoreEW{hit}} & e_core_q[k][i]);``
+     - ``cand[j].e_core = cand[j].e_core | ({CoreEW{hit}} | e_core_q[k][i]);``
+     - killed
 
-Mutant 7 sets ``w1_valid_q`` to one at reset in the histogram slice. For one cycle after reset
+Mutant 7 sets ``w1_valid_q`` to one at reset in the increment pipeline of the histogram slice. For one cycle after reset
 ``r3_fwd2_q`` can then pick the forwarded word, and the wrong sum moves on through ``w1_data_q``
 and ``w2_data_q``. Every one of these is used only while ``r3_valid_q`` or ``w1_valid_q`` is
 high, and both are still low from reset, so no count or read-out changes and no stimulus can
