@@ -566,7 +566,8 @@ void Env::load_bank(const Bank& b, bool registers, bool luts) {
   std::vector<uint32_t> addresses;
   if (registers) addresses = bank_registers();
   if (luts) {
-    const std::vector<uint32_t> entries = lut_entries(events.sparse_luts);
+    const std::vector<uint32_t> entries =
+        lut_entries(events.sparse_luts, events.sparse_all_depths);
     addresses.insert(addresses.end(), entries.begin(), entries.end());
   }
   load(b, addresses);
@@ -600,7 +601,8 @@ void Env::load_changes(const Bank& next) {
   const int banks = write_banks();
   std::vector<uint32_t> changed;
   std::vector<uint32_t> addresses = bank_registers();
-  const std::vector<uint32_t> entries = lut_entries(events.sparse_luts);
+  const std::vector<uint32_t> entries =
+        lut_entries(events.sparse_luts, events.sparse_all_depths);
   addresses.insert(addresses.end(), entries.begin(), entries.end());
   for (uint32_t a : addresses) {
     bool differs = false;
@@ -764,6 +766,8 @@ void Env::physics_checks(const OutFrame& expect, const std::array<Frame, kOutLan
       ++jets_checked;
       if (j0 >> 28 & 1) ++delayed_seen;
       if (j1 >> 31) ++vetoed_seen;
+      narrow_seen += j1 >> 29 & 1;
+      tau_seen += j1 >> 28 & 1;
       seeds.push_back({row, col});
       const std::string where = "crossing " + std::to_string(expect.crossing) + " jet at " +
                                 std::to_string(row) + "," + std::to_string(col);
@@ -788,6 +792,29 @@ void Env::physics_checks(const OutFrame& expect, const std::array<Frame, kOutLan
                                                " vs double " + std::to_string(e_prev));
       check(vetoed_seen_bit == veto, where + ": vetoed " + std::to_string(vetoed_seen_bit) +
                                          " vs double " + std::to_string(veto));
+
+      // Jet ET, E_core and the shape flags from the crossing's ET' map, in double precision
+      const int core = std::min({int(expect.tau_core & 3), 2, half});
+      double window_et = 0, e_core = 0;
+      for (int r = std::max(0, row - half); r <= std::min(kRows - 1, row + half); ++r)
+        for (int c = std::max(0, col - half); c <= std::min(kCols - 1, col + half); ++c) {
+          window_et += p.et_sub[r][c];
+          if (std::abs(r - row) <= core && std::abs(c - col) <= core) e_core += p.et_sub[r][c];
+        }
+      const bool narrow_bit = j1 >> 29 & 1, tau_bit = j1 >> 28 & 1;
+      const uint32_t iso_field = j1 >> 22 & 63;
+      const bool narrow = et > 0 && e_core / et >= double(expect.narrow_frac & 0x1FF) / 256;
+      ++shapes_compared;
+      check(window_et == et, where + ": ET " + std::to_string(et) + " vs window sum " +
+                                 std::to_string(window_et));
+      check(double(iso_field) == std::min(63.0, et - e_core),
+            where + ": E_iso field " + std::to_string(iso_field) + " vs double " +
+                std::to_string(et - e_core));
+      check(narrow_bit == narrow, where + ": narrow " + std::to_string(narrow_bit) +
+                                      " vs double " + std::to_string(narrow));
+      check(!tau_bit || (narrow && e_core >= double(expect.tau_et_min & 0x7FFF)),
+            where + ": tau with E_core " + std::to_string(e_core) + " and TAU_ET_MIN " +
+                std::to_string(expect.tau_et_min & 0x7FFF));
 
       // Double-precision moments from the corrected cells of the window
       double s0 = 0, s1 = 0;

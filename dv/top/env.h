@@ -206,6 +206,9 @@ class Env {
   uint64_t jets_checked = 0;
   uint64_t delayed_seen = 0;
   uint64_t vetoed_seen = 0;
+  uint64_t narrow_seen = 0, tau_seen = 0;
+  // Jets whose ET, E_core and shape flags the double-precision check took
+  uint64_t shapes_compared = 0;
   uint64_t e_prev_compared = 0;  // jets whose E_prev and veto the double-precision model checked
   uint64_t times_compared = 0;    // jet times against the double-precision model
   double worst_time_error = 0;    // in output LSB
