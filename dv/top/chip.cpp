@@ -447,6 +447,27 @@ ChipEvent Chip::generate(const ChipEvent* previous) {
     ev.jets.push_back(add_jet(rng, row, col, t, t - vertex_time, deposit));
   }
 
+  // Tau-like objects and broad jets, at the rates per region scaled to the chip. Nothing is
+  // drawn for a kind whose rate is 0, so the stimulus of the other tests stays as it was.
+  auto objects = [&](Event::Kind kind, double rate, int et_min, int et_max,
+                     double delayed_fraction) {
+    if (rate <= 0) return;
+    const int count = rng.poisson(rate * area);
+    for (int i = 0; i < count; ++i) {
+      const bool delayed = delayed_fraction > 0 && rng.chance(delayed_fraction);
+      const double delay = delayed ? rng.uniform(s.delay_min, s.delay_max) : 0;
+      const int row = rng.uniform(4, kChipTowers - 5), col = rng.uniform(4, kChipTowers - 5);
+      const double et = rng.uniform(et_min, std::max(et_min, et_max));
+      const double t = vertex_time + delay;
+      ev.jets.push_back(kind == Event::Kind::kTau
+                            ? add_tau(rng, s, row, col, et, t, delay, deposit)
+                            : add_broad(rng, s, row, col, et, t, delay, deposit));
+    }
+  };
+  objects(Event::Kind::kTau, s.tau_rate, s.tau_et_min, s.tau_et_max, s.tau_delayed_fraction);
+  objects(Event::Kind::kBroad, s.broad_rate, s.broad_et_min, s.broad_et_max,
+          s.broad_delayed_fraction);
+
   // Leakage of the jets of the crossing before, as the block's generator gives it
   ev.leakage = previous && s.oot_probability > 0 && rng.chance(s.oot_probability);
   if (ev.leakage) add_leakage(rng, s, previous->jets, vertex_time, deposit, ev.jets);
@@ -936,6 +957,98 @@ void test_chip_shared_link_crc(Chip& chip) {
   }
 }
 
+// Shape flags
+
+// τ-like objects and broad jets in the traffic, and the shape settings of the physics test in
+// every block, at the window the test chooses
+void tau_objects(Chip& chip) {
+  EventSettings& e = chip.settings.events;
+  e.tau_rate = 1.0;
+  e.broad_rate = 1.0;
+  e.tau_et_min = e.broad_et_min = int(kTauPhysicsEtLow);
+  e.tau_et_max = e.broad_et_max = int(kTauPhysicsEtHigh);
+  e.tau_delayed_fraction = 0.3;
+  e.broad_delayed_fraction = 0.2;
+  for (Bank& b : chip.bank) {
+    b.tau_core = kTauPhysicsCore;
+    b.narrow_frac = kTauPhysicsNarrowFrac;
+    b.tau_et_min = kTauPhysicsCoreMin;
+    for (int ring = 0; ring < kRows; ++ring)
+      for (int bin = 0; bin < 16; ++bin) b.tau_iso[size_t(16 * ring + bin)] = tau_physics_iso(bin);
+  }
+}
+
+// τ-like objects anywhere in the chip, so that every block reports τ jets and some of their
+// cores and windows take exchanged towers
+void test_chip_tau(Chip& chip) {
+  constexpr uint64_t kCrossings = 200;
+  chip.settings.sparse_luts = true;
+  tau_objects(chip);
+  for (Bank& b : chip.bank) b.window = kTauPhysicsWindow;
+  chip.bring_up(100);
+
+  const int half = int(chip.bank[0].window) + 1;
+  std::array<uint64_t, kInstances> frames{}, jets{}, narrow{}, tau{}, tau_exchanged{},
+      narrow_delayed{}, counted{};
+  for (int i = 0; i < kInstances; ++i) {
+    chip.env[i]->on_frame = [&, i](const OutFrame& expect,
+                                   const std::array<Frame, kOutLanes>& seen) {
+      const Chip::Instance& in = chip.inst[i];
+      ++frames[i];
+      chip.check_towers(i, expect);
+      const ChipEvent* global = chip.event_at(expect.launch);
+      for (int k = 0; k < kOutLanes; ++k)
+        for (int j = 0; j < 3; ++j) {
+          const uint32_t j0 = seen[k][1 + 3 * j], j1 = seen[k][2 + 3 * j];
+          if (!(j0 >> 31)) continue;
+          ++jets[i];
+          narrow[i] += j1 >> 29 & 1;
+          narrow_delayed[i] += (j1 >> 29 & 1) && (j0 >> 28 & 1);
+          if (!(j1 >> 28 & 1)) continue;
+          ++tau[i];
+          const int row = j0 >> 22 & 31, col = j0 >> 17 & 31;
+          bool uses = false;
+          for (int r = std::max(0, row - half); r <= std::min(kRows - 1, row + half); ++r)
+            for (int c = std::max(0, col - half); c <= std::min(kCols - 1, col + half); ++c)
+              uses = uses || (global && in.source[6 * (r / 4) + c / 4] != kNoStream &&
+                              global->et[in.row + r][in.col + c]);
+          tau_exchanged[i] += uses;
+        }
+      counted[i] += seen[3][10] >> 24 & 15;
+    };
+  }
+
+  const uint64_t start = chip.env[0]->model.launches();
+  chip.run_until([&] { return chip.env[0]->model.launches() - start >= kCrossings; },
+                 int64_t(kCrossings) * 11 + 100, "crossings");
+  chip.run(1);
+  chip.traffic(false);
+  chip.run(OUT_LATENCY + 40);
+
+  std::printf("chip_tau: W = %d, C = %u, NARROW_FRAC %u, TAU_ET_MIN %u, %.1f tau-like and %.1f "
+              "broad objects of ET %u to %u per region and crossing\n",
+              2 * half + 1, 2 * chip.bank[0].tau_core + 1, chip.bank[0].narrow_frac,
+              chip.bank[0].tau_et_min, chip.settings.events.tau_rate,
+              chip.settings.events.broad_rate, kTauPhysicsEtLow, kTauPhysicsEtHigh);
+  for (int i = 0; i < kInstances; ++i) {
+    const std::string who(1, chip.inst[i].name);
+    std::printf("chip_tau: %s: %llu frames, %llu jets, %llu narrow, %llu tau (%llu with exchanged "
+                "towers in the window), %llu narrow and delayed\n",
+                who.c_str(), static_cast<unsigned long long>(frames[i]),
+                static_cast<unsigned long long>(jets[i]),
+                static_cast<unsigned long long>(narrow[i]),
+                static_cast<unsigned long long>(tau[i]),
+                static_cast<unsigned long long>(tau_exchanged[i]),
+                static_cast<unsigned long long>(narrow_delayed[i]));
+    chip.check(frames[i] >= kCrossings, who + " frame per crossing");
+    chip.check(tau[i] > 0 && tau_exchanged[i] > 0,
+               who + " reports tau jets, some with exchanged towers in the window");
+    chip.check(narrow[i] > tau[i] && narrow[i] < jets[i], who + " narrow and broad jets both");
+    chip.check(narrow_delayed[i] > 0 && counted[i] == narrow_delayed[i],
+               who + " narrow and delayed jets, as word 10 counts them");
+  }
+}
+
 // Calibration servo
 
 constexpr int kChipErrorRange = 40;
@@ -1095,6 +1208,7 @@ void test_chip_accept(Chip& chip) {
       c.previous_seq = expect.seq;
     };
 
+  tau_objects(chip);
   for (Bank& b : chip.bank) b.vtx_time_en = 1;
   const ChipServo servo{1, 2, 16, 8};
   servo_errors(chip, servo);
@@ -1132,6 +1246,10 @@ void test_chip_accept(Chip& chip) {
                 who.c_str(), static_cast<unsigned long long>(e.vetoed_seen),
                 static_cast<unsigned long long>(e.e_prev_compared));
     chip.check(e.vetoed_seen > 0, who + " jets made by leakage vetoed");
+    std::printf("chip_accept: %s: %llu narrow and %llu tau jets\n", who.c_str(),
+                static_cast<unsigned long long>(e.narrow_seen),
+                static_cast<unsigned long long>(e.tau_seen));
+    chip.check(e.tau_seen > 0 && e.narrow_seen > e.tau_seen, who + " narrow and tau jets");
     std::printf("chip_accept: %s: %llu frames, %llu launch gaps, %llu words compared, %llu differ, "
                 "%llu flagged, latency%s, %llu jet times, worst difference %.4f LSB\n",
                 who.c_str(), static_cast<unsigned long long>(c.frames),
@@ -1169,6 +1287,7 @@ const std::vector<ChipTestCase>& chip_test_cases() {
       {"chip_shared_link_crc", 400000, test_chip_shared_link_crc},
       {"chip_accept", 900000, test_chip_accept},
       {"chip_servo", 80000, test_chip_servo},
+      {"chip_tau", 40000, test_chip_tau},
   };
   return cases;
 }
