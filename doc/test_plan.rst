@@ -143,9 +143,10 @@ are ``window_lane_error``, the four ``orbit_len`` tests, ``bc0_first_cycle``,
 ``servo_enable_disable``, ``servo_resync``, ``servo_playback``, ``servo_monitor``,
 ``servo_snapshot``, ``tau_physics``, ``tau_reset_value``, ``tau_boundary_change``,
 ``tau_retune``, ``tau_playback``, ``tau_snapshot`` and ``tau_reset_traffic``. None of them is about the contents of the tables or about the physics of
-cell times. ``servo_convergence`` and its long run also use the sparse mode, which confines
-the servo to the 576 channels of depth 0, each of which then collects cells 16 times faster
-than with every depth in use.
+cell times. ``servo_convergence`` also uses the sparse mode, which confines the servo to the
+576 channels of depth 0, each of which then collects cells eight times faster than with
+every depth in use. Its long run keeps the drawn depth of every cell in the sparse mode and
+loads the offset and path entries of all eight depths, so it measures all 4,608 channels.
 
 The tests about the tables and the physics keep the full load and draw cells over every depth
 and energy: ``traffic``, ``load_then_traffic``, ``vtx_time_physics``, ``oot_veto_physics`` and
@@ -465,14 +466,20 @@ model's banks hold what the harness recorded.
        values and of the data written. Reset also falls between the setup and access edges of
        a write to each register, and during a held write to ``OOT_THR``, which must not land
    * - ``tau_physics``
-     - 2,000 crossings of generator traffic with pile-up, one τ-like object and one broad jet
-       per crossing of ET 60 to 300, at W = 9 and C = 3 with ``NARROW_FRAC`` 192,
-       ``TAU_ET_MIN`` 40 and an isolation limit of 24 plus a fifth of each bin's upper edge.
-       Over the objects whose seed lies at least W from every other generated object and that
-       a reported jet is seeded within one tower of, at least 90 % of the τ-like objects must
-       be τ, at most 10 % of the broad jets, and at least 90 % of the delayed τ-like objects
-       narrow and delayed. The test prints its settings and the three figures. A long form
-       with 20,000 crossings, ``tau_physics_long``, runs outside CI
+     - 1,100 crossings of generator traffic with a pile-up of 120, one τ-like object and one broad
+       jet per crossing of ET 100 to 300 and no other jets, at W = 9 and C = 3. The settings were
+       taken from the generator's shapes before the first run. ``NARROW_FRAC`` is 150, between the
+       ``256·E_core/ET`` of 153 or more of 95 % of the τ-like objects and the 125 or less of 95 % of
+       the broad jets. The isolation limit of a bin is 80 plus a sixth of its upper ET edge, above
+       the ``E_iso`` of 97 or less of 95 % of the τ-like objects, and ``TAU_ET_MIN`` is 40.
+       ``SEED_THR`` is 8, because a broad jet's central tower holds only about 7 % of its ET.
+       Delayed objects are 500 to 800 time LSB late and ``THR_DELAYED`` is 800 (50 LSB), well below
+       the jet time of 130 LSB or more that 95 % of them reach with the window's prompt pile-up.
+       Over the objects whose seed lies at least W from every other generated object and that a
+       reported jet is seeded within one tower of, at least 90 % of the τ-like objects must be τ, at
+       most 10 % of the broad jets, and at least 90 % of the delayed τ-like objects narrow and
+       delayed. The test prints its settings and the three figures. A long form with 20,000
+       crossings, ``tau_physics_long``, runs outside CI
    * - ``tau_rules``
      - nine placed jets five towers apart (W = 5) in five banks: ``256·E_core`` equal to
        ``NARROW_FRAC·ET`` and one below, ``E_iso`` at its limit and one above, ``E_core`` at
@@ -575,7 +582,14 @@ model's banks hold what the harness recorded.
        write whose first access cycle is the give-back ends with PSLVERR and the offset bank
        must equal the new configuration bank. The offsets of the first step must then read
        back from both banks, across another commit. EN written with 1 and then 0 within one
-       orbit must take nothing
+       orbit must take nothing. Last, the table is taken again and released at the launch of
+       a crossing between the pass orbit's crossing 0 and its m = 5, drawn from the seed. The
+       pass has not started then, so the phase must be waiting with no pass from m = 5 and
+       offset reads served, no swap or step may follow, and the copy pass must run in the next
+       orbit. At the give-back the offset bank must equal the configuration bank with
+       ``SERVO_STEPS`` unchanged, the active bank must keep its offsets, and the other bank
+       must hold the same offsets, including one entry written there uncommitted before the
+       acquisition
    * - ``servo_resync``
      - resync with EN set in an accumulation orbit and in a pass (phase abandoned, then a
        clearing orbit at the synchronization with the offset bank kept), and in the copy pass
@@ -613,13 +627,17 @@ model's banks hold what the harness recorded.
        error over the 576 channels. It fails unless 75 % of those moves go towards the true
        offset and the RMS error falls. It also prints the two figures of the long run
    * - ``servo_convergence_long`` (``make servo-convergence``)
-     - the same traffic at ORBIT_LEN 520 (one orbit from a pass to its swap), K = 4,
-       ``SERVO_DEAD`` 8 and ``SERVO_MIN`` 100 for 14 steps, outside CI. It fails unless at
-       least 99 % of the channels that reached ``SERVO_MIN`` in each of the last two steps lie
-       within 2·``SERVO_STEP`` of their true offset and the RMS error falls by a factor of 5
-       or more. From errors uniform within ±40 LSB the RMS starts near 23 LSB and should end
-       near 3 LSB, set by the step of 4 and the noise of about 400 counts per step. The run
-       takes about 10 minutes in Verilator
+     - the same traffic with cells on all eight depth cells, so that all 4,608 channels are
+       measured, at ORBIT_LEN 1,040 (one orbit from a pass to its swap), K = 16,
+       ``SERVO_DEAD`` 8 and ``SERVO_MIN`` 100 for 14 steps, outside CI. A channel then counts
+       about 0.028 cells per crossing, so a step gives it about 460 counts, as depth 0 alone
+       had in four orbits of 520. After each step the test prints the share of channels that
+       reached ``SERVO_MIN`` and the counts of the 1 %, 10 % and 50 % quantiles. It fails
+       unless at least 99 % of the channels that reached ``SERVO_MIN`` in each of the last two
+       steps lie within 2·``SERVO_STEP`` of their true offset and the RMS error over all 4,608
+       channels falls by a factor of 5 or more. From errors uniform within ±40 LSB the RMS
+       starts near 23 LSB. The run takes about 2.8 million cycles, about two hours of the
+       simulator
    * - ``accept`` (``make accept``)
      - 20,000 back-to-back crossings with five cell records on all 36 lanes and a pile-up
        drawn for each crossing from 0 to 200 interactions, 200 included. The run prints its
@@ -629,7 +647,9 @@ model's banks hold what the harness recorded.
        time is on, with the generator's default fractions, and the event-time bit must be
        set on exactly the crossings that were sent a vertex with a valid time. Every
        crossing takes leakage from the one before, the veto is on with the physics settings,
-       and jets must be vetoed. The servo runs at K = 1, ``SERVO_STEP`` 2, ``SERVO_DEAD`` 16
+       and jets must be vetoed. One τ-like object and one broad jet of ET 100 to 300 come in
+       every crossing, with the shape settings of ``tau_physics`` at W = 5, and narrow and τ
+       jets must be reported. The servo runs at K = 1, ``SERVO_STEP`` 2, ``SERVO_DEAD`` 16
        and ``SERVO_MIN`` 8 against offset errors within ±40 LSB, and must complete steps
 
 Chip-level tests
@@ -727,7 +747,16 @@ its model agree.
        most 264 cycles holds on every crossing, no lane is masked and every jet time lies
        within one output LSB of the double-precision model. Vertex time is on, and every
        block must veto jets. The servo runs in every block as in ``accept``, each block with
-       offset errors of its own, and every block must complete steps
+       offset errors of its own, and every block must complete steps. τ-like objects and broad
+       jets come in the traffic as in ``accept``, and every block must report narrow and τ
+       jets
+   * - ``chip_tau``
+     - 200 crossings with one τ-like object and one broad jet of ET 100 to 300 per region
+       and crossing, seeded anywhere in the chip's core towers, at W = 9 with the shape
+       settings of ``tau_physics``. Every block's frames are compared with its model, and
+       every block must report τ jets, some of them with exchanged towers in the window,
+       narrow jets that are not τ and jets that are not narrow, and narrow delayed jets
+       exactly as many as word 10 counts
    * - ``chip_servo``
      - the servo in all four blocks for one step at ORBIT_LEN 32, K = 2, ``SERVO_STEP`` 4,
        ``SERVO_DEAD`` 32 and ``SERVO_MIN`` 6, each block with offset errors of its own

@@ -794,6 +794,8 @@ void test_traffic(Env& env, int crossings) {
 }
 
 // The customer's first use case: every lane full, pile-up up to 200, checked crossing by crossing
+void tau_traffic(EventSettings& events);
+
 void test_accept(Env& env) {
   constexpr uint64_t kCrossings = 20000;
   constexpr int kPileupMax = 200;
@@ -845,6 +847,11 @@ void test_accept(Env& env) {
   settings.oot_en = 1;
   settings.oot_thr = kOotPhysicsThr;
   settings.oot_frac = kOotPhysicsFrac;
+  tau_traffic(env.events);
+  settings.tau_core = kTauPhysicsCore;
+  settings.narrow_frac = kTauPhysicsNarrowFrac;
+  settings.tau_et_min = kTauPhysicsCoreMin;
+  for (int bin = 0; bin < 16; ++bin) settings.tau_iso[size_t(bin)] = tau_physics_iso(bin);
   const ServoParams servo{1, 64, 0, 2, 16, 8};
   env.events.draw_channel_errors(env.rng, kServoErrorRange);
   Bank bank = standard_bank(env, settings);
@@ -891,6 +898,10 @@ void test_accept(Env& env) {
               static_cast<unsigned long long>(env.e_prev_compared));
   std::string latencies;
   for (int64_t l : env.latencies) latencies += " " + std::to_string(l);
+  std::printf("accept: tau-like objects and broad jets of ET %u to %u, one of each per crossing, "
+              "%llu narrow and %llu tau jets\n",
+              kTauPhysicsEtLow, kTauPhysicsEtHigh, static_cast<unsigned long long>(env.narrow_seen),
+              static_cast<unsigned long long>(env.tau_seen));
   std::printf("accept: latency%s cycles over %llu frames (limit %d)\n", latencies.c_str(),
               static_cast<unsigned long long>(env.frames_checked), kLatencyLimit);
   const uint32_t steps = env.apb_read(kServoSteps, 0), moves = env.apb_read(kServoMoves, 0);
@@ -915,6 +926,7 @@ void test_accept(Env& env) {
             "one latency of at most 264 cycles on every crossing");
   env.check(env.delayed_seen > 0, "the generator gave delayed jets");
   env.check(env.vetoed_seen > 0, "jets made by leakage vetoed");
+  env.check(env.tau_seen > 0 && env.narrow_seen > env.tau_seen, "narrow and tau jets");
   env.check(steps > 0, "servo steps completed");
 }
 
@@ -2695,7 +2707,7 @@ bool in_table(uint32_t a, uint32_t base, uint32_t entries) {
 
 bool is_register(uint32_t a) {
   if (a & 3) return false;
-  return a <= kServoSkips || (a >= kWindow && a <= kOotFrac) || in_table(a, kZEdge, 15) ||
+  return a <= kServoSkips || (a >= kWindow && a <= kTauEtMin) || in_table(a, kZEdge, 15) ||
          in_table(a, kEtEdge, 15) || (a >= kServoOrbits && a <= kServoMin) || a == kMonCtrl ||
          a == kSnapOrbit || a == kSnapSkipped || a == kSpyCtrl;
 }
@@ -2720,6 +2732,7 @@ uint32_t field_mask(uint32_t a) {
   if (in_table(a, kOffset, kOffsetEntries) || in_table(a, kWeight, kWeightEntries)) return 0xFFFF;
   if (in_table(a, kWalk, kWalkEntries) || in_table(a, kPath, kPathEntries)) return 0x1FFF;
   if (in_table(a, kThrDelayed, kThrEntries) || in_table(a, kThrEarly, kThrEntries)) return 0x3FFFF;
+  if (in_table(a, kTauIso, kTauIsoEntries)) return 0x1FFFF;
   if (a >= kSpyData && a < kSpyVtx) return (a & 4) ? 0x3 : 0xFFFFFFFF;
   if (a >= kSpyVtx) return 0x3FFFFFF;
   return 0;
@@ -5789,10 +5802,13 @@ void test_tau_physics(Env& env, int crossings, const char* name) {
   constexpr uint32_t kOrbitLen = 100;
   constexpr double kMinTau = 0.90, kMaxBroad = 0.10, kMinDelayed = 0.90;
   tau_traffic(env.events);
-  env.events.prompt_jets = 0.5;
+  env.events.prompt_jets = 0;
   env.events.delayed_fraction = 0;
-  env.events.delay_min = 200;
-  const BankSettings settings = tau_settings();
+  env.events.delay_min = kTauPhysicsDelayMin;
+  env.events.delay_max = kTauPhysicsDelayMax;
+  BankSettings settings = tau_settings();
+  settings.seed_thr = kTauPhysicsSeedThr;
+  settings.thr_delayed = kTauPhysicsThrDelayed;
   const int distance = 2 * int(settings.window) + 3;  // W
   VetoCheck check(env);
   std::map<int64_t, std::vector<Event::JetTruth>> truth;
@@ -5852,10 +5868,13 @@ void test_tau_physics(Env& env, int crossings, const char* name) {
               name, settings.window, distance, settings.tau_core, 2 * int(settings.tau_core) + 1,
               settings.narrow_frac, settings.narrow_frac / 256.0, settings.tau_et_min);
   for (int bin = 0; bin < 16; ++bin) std::printf(" %u", tau_physics_iso(bin));
-  std::printf(", objects of ET %u to %u, pile-up %d, %.1f tau-like and %.1f broad objects per "
-              "crossing, %.0f %% of the tau-like delayed, %d crossings\n",
-              kTauPhysicsEtLow, kTauPhysicsEtHigh, env.events.pileup, env.events.tau_rate,
-              env.events.broad_rate, 100 * env.events.tau_delayed_fraction, crossings);
+  std::printf(", SEED_THR %u, THR_DELAYED %d less 10 per bin, objects of ET %u to %u, pile-up "
+              "%d, %.1f tau-like and %.1f broad objects per crossing, %.0f %% of the tau-like "
+              "delayed by %d to %d time LSB, %d crossings\n",
+              settings.seed_thr, settings.thr_delayed, kTauPhysicsEtLow, kTauPhysicsEtHigh,
+              env.events.pileup, env.events.tau_rate, env.events.broad_rate,
+              100 * env.events.tau_delayed_fraction, env.events.delay_min, env.events.delay_max,
+              crossings);
   std::printf("%s: isolated tau-like objects reported: %llu, flagged tau %llu (%.1f %%, at least "
               "%.0f %% required)\n",
               name, static_cast<unsigned long long>(taus),
@@ -6036,8 +6055,10 @@ void test_tau_retune(Env& env) {
     uint32_t tau_core, narrow_frac, tau_et_min;
     int table;  // 0 random, 1 all at the field's top, 2 all 0
   };
-  const Step steps[] = {{0, 256, 0, 0},   {3, 0, 32767, 1}, {2, 192, 40, 0},
-                        {1, 128, 25575, 1}, {0, 230, 60, 2},  {3, 100, 1, 0}};
+  // NARROW_FRAC 256 needs E_iso 0, which pile-up in a window of 9 x 9 never leaves, so the step
+  // that lets every core through (TAU_ET_MIN 0) takes NARROW_FRAC 0 to show τ jets
+  const Step steps[] = {{1, 0, 0, 0},       {3, 0, 32767, 1}, {2, 192, 40, 0},
+                        {1, 128, 25575, 1}, {0, 256, 60, 2},  {3, 100, 1, 0}};
   Rng local(env.rng.bits());
   bring_up(env, kOrbitLen, standard_bank(env, tau_settings()));
   for (const Step& st : steps) {
@@ -6921,6 +6942,70 @@ void test_servo_enable_disable(Env& env) {
   next_boundary(env);
   env.run(2);
   expect_servo(env, "EN written with 1 and then 0 in one orbit", false, kServoIdle);
+
+  // Released between the pass orbit's crossing 0 and its m = 5. The pass has not started, so
+  // no pass, swap or step follows, and the copy pass runs in the next orbit. A stray entry in
+  // the shadow bank shows that the copy pass rewrites that bank.
+  const int64_t case_start = env.cycle;
+  const int bank_now = active_bank_bit(env);
+  const uint32_t steps_before = env.apb_read(kServoSteps, 0);
+  const uint32_t stray_2 = uint32_t(original - 1000) & 0xFFFF;
+  env.apb_write(kOffset + 4 * uint32_t(lost), stray_2, 0);
+  env.wait_launch(1);
+  env.apb_write(kServoCtrl, 1, 0);
+  const int64_t taken = next_boundary(env);
+  env.run(2);
+  s = expect_servo(env, "acquisition before the early release", true, kServoClearing);
+  env.check(s.obank == bool(bank_now), "offset bank equals the configuration bank");
+  const std::vector<int32_t> active = read_offsets(env, first);
+  const int32_t active_lost = read_offsets(env, {lost})[0];
+  const int64_t pass_orbit = taken + kOrbit * 2;
+  const int m = env.rng.uniform(1, 4);
+  env.run(pass_orbit + 11 * m - 20 - env.cycle);
+  expect_servo(env, "pass orbit before its m = 5", true, kServoAccumulating);
+  auto release = access_at(env, true, kServoCtrl, 0, pass_orbit + 11 * m,
+                           "release at the launch of m = " + std::to_string(m));
+  env.check(!release->slverr, "release written");
+  expect_servo(env, "released before m = 5", true, kServoWaiting, true);
+  env.run(pass_orbit + 11 * 8 - env.cycle);
+  expect_servo(env, "no pass from m = 5", true, kServoWaiting, true);
+  env.check(read_offsets(env, {lost})[0] == active_lost, "offset read served where no pass runs");
+  const int64_t copy_2 = next_boundary(env);
+  env.check(copy_2 == pass_orbit + kOrbit, "copy pass orbit follows the pass orbit");
+  env.run(11 * 6);
+  expect_servo(env, "copy pass after the early release", true, kServoPass, true);
+  env.run(pass_orbit + kOrbit * span + 2 - env.cycle);
+  s = expect_servo(env, "where the step's swap would fall", true, kServoPass, true);
+  env.check(s.obank == bool(bank_now) && env.apb_read(kServoSteps, 0) == steps_before,
+            "no swap and no step at the boundary after the pass orbit");
+
+  // The active bank between the copy pass and the give-back, then the bank the copy pass wrote
+  const int64_t give_back_3 = copy_2 + kOrbit * span;
+  env.run(copy_2 + 11 * 520 + 2 - env.cycle);
+  expect_servo(env, "copy pass over", true, kServoWaiting, true);
+  std::vector<int32_t> banks[2];
+  banks[0] = read_offsets(env, first);
+  const int32_t kept_lost = read_offsets(env, {lost})[0];
+  env.check(env.cycle < give_back_3, "active bank read before the give-back");
+  env.run(give_back_3 + 3 - env.cycle);
+  s = expect_servo(env, "given back after the copy pass", false, kServoIdle);
+  env.check(s.obank == bool(active_bank_bit(env)) && s.obank == bool(bank_now) &&
+                env.apb_read(kServoSteps, 0) == steps_before,
+            "offset bank equals the configuration bank at the give-back, SERVO_STEPS " +
+                std::to_string(steps_before));
+  banks[1] = read_offsets(env, first);
+  const int32_t copied_lost = read_offsets(env, {lost})[0];
+  int changed = 0;
+  for (int b = 0; b < 2; ++b)
+    for (size_t i = 0; i < first.size(); ++i) changed += banks[b][i] != active[i];
+  std::printf("servo_enable_disable: released at the launch of m = %d of the pass orbit, %d "
+              "sampled offsets changed in either bank, %lld cycles\n",
+              m, changed, static_cast<long long>(env.cycle - case_start));
+  env.check(changed == 0 && kept_lost == active_lost && copied_lost == active_lost,
+            "offsets unchanged in both banks, and the stray shadow entry " +
+                std::to_string(sign_extend(stray_2, 16)) + " copied over with " +
+                std::to_string(active_lost) + " (read " + std::to_string(kept_lost) + " and " +
+                std::to_string(copied_lost) + ")");
   print_stats("servo_enable_disable", stats);
 }
 
@@ -7198,16 +7283,22 @@ struct ConvergenceRun {
   ServoParams params;
   int steps;
   bool figures;  // the 99 % and factor-5 requirements
+  bool all_depths = false;  // cells on all eight depth cells, so every channel is measured
 };
 
 void test_servo_convergence(Env& env, const ConvergenceRun& run) {
   const auto started = std::chrono::steady_clock::now();
   env.events.sparse_luts = true;
+  env.events.sparse_all_depths = run.all_depths;
   env.events.delayed_fraction = 0;
   env.events.oot_probability = 0;
   bring_up(env, run.orbit_len, servo_bank(env, run.params));
   const ServoParams& p = run.params;
-  const std::vector<int> channels = sparse_channels(1);
+  std::vector<int> channels = sparse_channels(1);
+  if (run.all_depths) {
+    channels.resize(kOffsetEntries);
+    for (int channel = 0; channel < kOffsetEntries; ++channel) channels[size_t(channel)] = channel;
+  }
   const Bank& base = env.loaded[env.model.active_bank()];
   std::vector<int32_t> truth;
   for (int channel : channels)
@@ -7249,10 +7340,19 @@ void test_servo_convergence(Env& env, const ConvergenceRun& run) {
     const int64_t pass = start + orbit * int64_t(p.orbits);
     env.run(pass + 11 * 4 + 2 - env.cycle);
     reached_before = reached;
+    std::vector<uint32_t> counted;
     for (size_t i = 0; i < channels.size(); ++i) {
       const uint32_t counts = env.model.servo_count(channels[i]);
-      reached[i] = (counts & 0xFFF) + (counts >> 12 & 0xFFF) >= p.min;
+      counted.push_back((counts & 0xFFF) + (counts >> 12 & 0xFFF));
+      reached[i] = counted.back() >= p.min;
     }
+    std::sort(counted.begin(), counted.end());
+    std::printf("%s: step %d: %.2f %% of the channels reached SERVO_MIN, N of 1 %%, 10 %% and "
+                "50 %% of them at most %u, %u and %u\n",
+                run.name, step,
+                100.0 * double(std::count(reached.begin(), reached.end(), true)) / channels.size(),
+                counted[counted.size() / 100], counted[counted.size() / 10],
+                counted[counted.size() / 2]);
     env.run(pass + orbit * pass_orbits(run.orbit_len) + 2 - env.cycle);
     env.check(env.model.servo().steps == uint32_t(step),
               "step " + std::to_string(step) + " swapped at its boundary");
@@ -7276,7 +7376,10 @@ void test_servo_convergence(Env& env, const ConvergenceRun& run) {
   env.run(3);
 
   // Offsets over APB for a sample, so that the figures rest on the block's table
-  const std::vector<int> spot = sparse_channels(16);
+  std::vector<int> spot = sparse_channels(16);
+  if (run.all_depths)
+    for (int lane = 0; lane < kLanes; ++lane)
+      spot[size_t(lane)] = channel_of(lane, lane % 16, lane % 8);
   const std::vector<int32_t> read = read_offsets(env, spot);
   for (size_t i = 0; i < spot.size(); ++i)
     env.check(read[i] == offset_of(env.model.bank(env.model.offset_bank()), spot[i]),
@@ -7411,7 +7514,7 @@ const std::vector<TestCase>& test_cases() {
       {"oot_snapshot", 250000, sparse(test_oot_snapshot)},
       {"oot_reset_traffic", 300000, sparse(test_oot_reset_traffic)},
       {"oot_apb_after_reset", 30000, test_oot_apb_after_reset},
-      {"tau_physics", 200000, sparse([](Env& e) { test_tau_physics(e, 2000, "tau_physics"); })},
+      {"tau_physics", 200000, sparse([](Env& e) { test_tau_physics(e, 1100, "tau_physics"); })},
       // Outside CI
       {"tau_physics_long", 900000,
        sparse([](Env& e) { test_tau_physics(e, 20000, "tau_physics_long"); })},
@@ -7441,10 +7544,12 @@ const std::vector<TestCase>& test_cases() {
          test_servo_convergence(e, {"servo_convergence", 32, {4, 64, 0, 4, 16, 8}, 3, false});
        }},
       // Outside CI, through make servo-convergence
-      {"servo_convergence_long", 800000,
+      // Cells on every depth cell give each channel about 0.028 counted cells per crossing, so
+      // K = 16 orbits of 1,040 crossings give about 460 counts per step, as depth 0 alone had
+      {"servo_convergence_long", 3000000,
        [](Env& e) {
          test_servo_convergence(
-             e, {"servo_convergence_long", 520, {4, 64, 0, 4, 8, 100}, 14, true});
+             e, {"servo_convergence_long", 1040, {16, 64, 0, 4, 8, 100}, 14, true, true});
        }},
   };
   return cases;

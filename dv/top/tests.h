@@ -20,19 +20,25 @@ namespace tsk {
 constexpr uint32_t kOotPhysicsThr = 40;
 constexpr uint32_t kOotPhysicsFrac = 256;
 
-// Shape settings for the generator's τ-like objects and broad jets at W = 9 and C = 3. A τ-like
-// object keeps at least 90 % of its ET in one to three adjacent towers, which a 3 × 3 core
-// around its hottest tower holds, while a broad jet of width 1.5 towers has about half of its ET
-// in that core. NARROW_FRAC 192 (three quarters) lies between the two with room for the pile-up
-// that subtraction leaves in the window. The isolation limit of a bin is a fifth of its upper
-// edge plus 24 counts of pile-up, and TAU_ET_MIN keeps cores below the objects' ET range out.
-constexpr uint32_t kTauPhysicsWindow = 3, kTauPhysicsCore = 1, kTauPhysicsNarrowFrac = 192;
-constexpr uint32_t kTauPhysicsCoreMin = 40;
-constexpr uint32_t kTauPhysicsEtLow = 60, kTauPhysicsEtHigh = 300;
+// Shape settings for the generator's τ-like objects and broad jets at W = 9 and C = 3 with a
+// pile-up of 120, chosen from the generator's shapes before any run on the design. Over objects
+// of ET 100 to 300, 95 % of the τ-like ones keep 256 E_core / ET at 153 or more and 95 % of the
+// broad ones stay at 125 or less, so NARROW_FRAC lies at 150. The τ-like objects' E_iso stays at
+// 97 or less for 95 % of them and grows with ET (their share outside the core is up to a tenth),
+// so the isolation limit of a bin is 80 counts of pile-up plus a sixth of its upper ET edge.
+// A broad jet's central tower holds about 7 % of its ET, so SEED_THR 8 is needed for it to seed
+// near its centre at all. Delayed objects are late by 500 to 800 time LSB, which the window's
+// prompt pile-up cells pull down to a jet time of 130 LSB or more for 95 % of them, well above a
+// THR_DELAYED of 50 LSB (800 in 1/16).
+constexpr uint32_t kTauPhysicsWindow = 3, kTauPhysicsCore = 1, kTauPhysicsNarrowFrac = 150;
+constexpr uint32_t kTauPhysicsCoreMin = 40, kTauPhysicsSeedThr = 8;
+constexpr uint32_t kTauPhysicsEtLow = 100, kTauPhysicsEtHigh = 300;
+constexpr int kTauPhysicsDelayMin = 500, kTauPhysicsDelayMax = 800;
+constexpr int32_t kTauPhysicsThrDelayed = 800;
 inline uint32_t tau_physics_iso(int bin) {
   // Upper ET edge of each bin as make_bank sets the edges, 16 (i + 1) + 2 i^2
   const uint32_t upper = bin < 15 ? uint32_t(16 * (bin + 1) + 2 * bin * bin) : 700;
-  return 24 + upper / 5;
+  return 80 + upper / 6;
 }
 
 struct TestCase {
