@@ -18,6 +18,9 @@ Invariants checked on every top-level test
 * Every jet time lies within one output LSB of the double-precision model, and between the
   smallest and largest corrected time of the timed cells in its window.
 * No two reported seeds lie within one window of each other.
+* Every reported jet's ET equals the sum of the model's ``ET'`` over its window, and its
+  ``E_iso`` field, narrow flag and τ flag agree with ``E_core`` summed over its core in double
+  precision. A τ jet must be narrow with ``E_core`` of at least ``TAU_ET_MIN``.
 * Every APB response, wait state and ``irq_o`` matches the model. A register write, or any
   write that ends with PSLVERR, must complete in its first access cycle, and a register read,
   or any read that ends with PSLVERR, in the second. A LUT, histogram or spy access must take
@@ -131,9 +134,9 @@ that does one, which keeps CI far from its half hour. Most tests therefore run t
 in its sparse mode, as the chip tests do. Every cell is then on depth 0 and its energy lies
 in the middle of a step of 64 (32, 96 and so on up to 4,064). Such cells read only 1,088 of
 the 12,800 OFFSET, WALK, PATH and WEIGHT entries, and bring-up loads those with every
-register and the whole threshold tables, 1,856 LUT writes in about 13,500 cycles. The model
-still takes its banks from the APB writes and the outputs are compared word for word, so the
-sparse mode narrows the cells that the test sends and changes no check. The tests that use it
+register and the whole threshold and τ isolation tables, 2,240 LUT writes in about 15,800
+cycles. The model still takes its banks from the APB writes and the outputs are compared word
+for word, so the sparse mode narrows the cells that the test sends and changes no check. The tests that use it
 are ``window_lane_error``, the four ``orbit_len`` tests, ``bc0_first_cycle``,
 ``lane_errors``, ``skew``, ``stuck_orbit``, ``commit_sweep``, ``reset_mid_traffic``,
 ``monitor``, ``resync_bc0``, ``spy_capture``, both ``snapshot_boundary`` tests,
@@ -703,7 +706,7 @@ random words, no frame, a long or short frame and a header outside the window.
 
 A full LUT load takes about 94,000 cycles per block, which is too slow for four blocks in the
 simulator. The tests below other than ``chip_accept`` therefore put every cell on depth 0,
-with its energy on a grid of 64, and load only the 1,856 LUT entries that such cells use.
+with its energy on a grid of 64, and load only the 2,240 LUT entries that such cells use.
 ``chip_accept`` loads every entry and draws cells freely.
 
 Besides the invariants of the top-level tests, which hold on each block, every chip test
