@@ -7546,7 +7546,7 @@ const std::vector<TestCase>& test_cases() {
       // Outside CI, through make servo-convergence
       // Cells on every depth cell give each channel about 0.028 counted cells per crossing, so
       // K = 16 orbits of 1,040 crossings give about 460 counts per step, as depth 0 alone had
-      {"servo_convergence_long", 3000000,
+      {"servo_convergence_long", 3500000,
        [](Env& e) {
          test_servo_convergence(
              e, {"servo_convergence_long", 1040, {16, 64, 0, 4, 8, 100}, 14, true, true});
