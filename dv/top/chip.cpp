@@ -663,8 +663,7 @@ void check_strap(Chip& chip, int i) {
 }
 
 // Jets near the inner boundaries, so that their windows and pile-up use exchanged towers
-void test_chip_traffic(Chip& chip) {
-  constexpr uint64_t kCrossings = 1000;
+void test_chip_traffic(Chip& chip, uint64_t crossings) {
   chip.settings.events.prompt_jets = 1.0;
   chip.settings.jet_band_low = 16;
   chip.settings.jet_band_high = 23;
@@ -717,8 +716,8 @@ void test_chip_traffic(Chip& chip) {
   }
 
   const uint64_t start = chip.env[0]->model.launches();
-  chip.run_until([&] { return chip.env[0]->model.launches() - start >= kCrossings; },
-                 int64_t(kCrossings) * 11 + 100, "crossings");
+  chip.run_until([&] { return chip.env[0]->model.launches() - start >= crossings; },
+                 int64_t(crossings) * 11 + 100, "crossings");
   chip.run(1);
   chip.traffic(false);
   chip.run(OUT_LATENCY + 40);
@@ -740,9 +739,9 @@ void test_chip_traffic(Chip& chip) {
                std::string(1, chip.inst[i].name) + " vetoes, some with exchanged towers");
     all_jets += jets[i];
     all_exchanged += exchanged[i];
-    chip.check(frames[i] >= kCrossings, std::string(1, chip.inst[i].name) + " frame per crossing");
+    chip.check(frames[i] >= crossings, std::string(1, chip.inst[i].name) + " frame per crossing");
     chip.check(flagged[i] == 0, std::string(1, chip.inst[i].name) + " no lane masked");
-    chip.check(exchanged[i] * 10 >= kCrossings,
+    chip.check(exchanged[i] * 10 >= crossings,
                std::string(1, chip.inst[i].name) + " jets on exchanged towers every tenth crossing");
     chip.check(from_vertex[i] > 0 && time_wrong[i] == 0,
                std::string(1, chip.inst[i].name) +
@@ -1164,7 +1163,8 @@ void test_chip_accept(Chip& chip) {
 
 const std::vector<ChipTestCase>& chip_test_cases() {
   static const std::vector<ChipTestCase> cases = {
-      {"chip_traffic", 400000, test_chip_traffic},
+      {"chip_traffic", 400000, [](Chip& c) { test_chip_traffic(c, 300); }},
+      {"chip_traffic_long", 400000, [](Chip& c) { test_chip_traffic(c, 1000); }},
       {"chip_reset_one", 400000, test_chip_reset_one},
       {"chip_shared_link_crc", 400000, test_chip_shared_link_crc},
       {"chip_accept", 900000, test_chip_accept},

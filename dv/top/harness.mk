@@ -42,7 +42,7 @@ $(BUILD)/test/$(SIM)/top/model_selftest.result: $(TOP_SELFTEST_BIN)
 	  then verdict=passed; else verdict=failed; fi; \
 	echo "$$verdict $$(( $$(date +%s) - start ))" >$@
 
-.PHONY: accept top-harness depth servo-convergence
+.PHONY: accept long top-harness depth servo-convergence
 
 top-harness: $(TOP_HARNESS_BIN)
 
@@ -53,6 +53,28 @@ accept: $(TOP_HARNESS_BIN)
 	  grep -E '^(measured latency|latency L|accept:|ERROR)'
 	@$(TOP_HARNESS_BIN) --test chip_accept --seed 20000 | tee $(TOP_BUILD)/chip_accept.log | \
 	  grep -E '^(chip_accept|ERROR)'
+
+# Long forms of the tests that CI runs shortened, outside CI, NPROC at a time
+LONG_TEST_LIST := $(TOP_DIR)/long_tests.txt
+LONG_TESTS := $(if $(wildcard $(LONG_TEST_LIST)), \
+  $(shell awk '$$1 !~ /^(#|$$)/ {print $$1}' $(LONG_TEST_LIST)))
+LONG_RESULTS := $(BUILD)/long/$(SIM)
+LONG_TIMEOUT ?= 7200
+
+long: $(TOP_HARNESS_BIN)
+	@rm -rf $(LONG_RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(NPROC) \
+	  $(addprefix $(LONG_RESULTS)/,$(addsuffix .result,$(LONG_TESTS))) 2>&1 \
+	  | grep -v 'not remade because of errors' || true
+	@dv/summary.sh $(LONG_RESULTS) $(LONG_TESTS)
+
+$(LONG_RESULTS)/%.result: $(TOP_HARNESS_BIN)
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	if timeout $(LONG_TIMEOUT) $(TOP_HARNESS_BIN) --test $* \
+	  --seed $$(awk '$$1 == "$*" {print $$2; exit}' $(LONG_TEST_LIST)) >$(@:.result=.log) 2>&1; \
+	  then verdict=passed; else verdict=failed; fi; \
+	echo "$$verdict $$(( $$(date +%s) - start ))" >$@
 
 # The calibration servo's convergence over 14 steps at ORBIT_LEN 520, outside CI
 servo-convergence: $(TOP_HARNESS_BIN)

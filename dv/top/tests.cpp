@@ -6343,9 +6343,9 @@ std::function<void(Env&)> sparse(std::function<void(Env&)> run) {
 
 const std::vector<TestCase>& test_cases() {
   static const std::vector<TestCase> cases = {
-      {"traffic", 200000, [](Env& e) { test_traffic(e, 2000); }},
+      {"traffic", 200000, sparse([](Env& e) { test_traffic(e, 2000); })},
       {"accept", 900000, test_accept},
-      {"vtx_time_physics", 300000, test_vtx_time_physics},
+      {"vtx_time_physics", 300000, sparse(test_vtx_time_physics)},
       {"plateau", 120000, test_plateau},
       {"s0_zero", 120000, test_s0_zero},
       {"single_cell", 120000, test_single_cell},
@@ -6372,11 +6372,9 @@ const std::vector<TestCase>& test_cases() {
       {"spy_capture", 200000, sparse(test_spy)},
       // The request offsets are split over two tests, so that each half runs in parallel
       {"snapshot_boundary", 500000,
-       sparse([](Env& e) { test_snapshot_boundary(e, {-6, -1, 1, 2, 20, 60, 118, 124, 126}); })},
+       sparse([](Env& e) { test_snapshot_boundary(e, {-1, 2, 60, 126}); })},
       {"snapshot_boundary_late", 500000,
-       sparse([](Env& e) {
-         test_snapshot_boundary(e, {128, 129, 130, 131, 132, 134, 140, 240, 250});
-       })},
+       sparse([](Env& e) { test_snapshot_boundary(e, {128, 131, 134, 240}); })},
       {"health_boundary", 200000, sparse(test_health_boundary)},
       {"playback_late_header", 300000, sparse(test_playback_late_header)},
       {"halo_source", 400000, sparse(test_halo_source)},
@@ -6395,7 +6393,7 @@ const std::vector<TestCase>& test_cases() {
       {"vtx_time_boundary", 250000, sparse(test_vtx_time_boundary)},
       {"vtx_time_spy", 200000, test_vtx_time_spy},
       {"vtx_time_reset", 300000, sparse(test_vtx_time_reset)},
-      {"oot_veto_physics", 300000, test_oot_veto_physics},
+      {"oot_veto_physics", 300000, sparse(test_oot_veto_physics)},
       {"oot_thr_boundary", 150000, test_oot_thr_boundary},
       {"oot_frac_boundary", 150000, test_oot_frac_boundary},
       {"oot_extremes", 150000, test_oot_extremes},
@@ -6424,12 +6422,22 @@ const std::vector<TestCase>& test_cases() {
        [](Env& e) {
          test_servo_convergence(e, {"servo_convergence", 32, {4, 64, 0, 4, 16, 8}, 3, false});
        }},
-      // Outside CI, through make servo-convergence
+      // Long forms, outside CI. Those of the physics tests and traffic load every LUT entry
+      // and draw cells over every depth and energy.
       {"servo_convergence_long", 800000,
        [](Env& e) {
          test_servo_convergence(
              e, {"servo_convergence_long", 520, {4, 64, 0, 4, 8, 100}, 14, true});
        }},
+      {"traffic_long", 200000, [](Env& e) { test_traffic(e, 2000); }},
+      {"vtx_time_physics_long", 300000, test_vtx_time_physics},
+      {"oot_veto_physics_long", 300000, test_oot_veto_physics},
+      {"snapshot_boundary_long", 500000,
+       sparse([](Env& e) { test_snapshot_boundary(e, {-6, -1, 1, 2, 20, 60, 118, 124, 126}); })},
+      {"snapshot_boundary_late_long", 500000,
+       sparse([](Env& e) {
+         test_snapshot_boundary(e, {128, 129, 130, 131, 132, 134, 140, 240, 250});
+       })},
   };
   return cases;
 }
