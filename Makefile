@@ -218,9 +218,10 @@ COV_TARGET ?= 90
 COV_POINTS := dv/coverage/tsk_cover_points.sv
 COV_FLAGS := --coverage-line --coverage-user
 
-# The unit tests run for seconds, so their large coverage models are compiled without
-# optimization. The top model is compiled at -O1 to shorten its build.
-COV_UNIT_CFLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+# The unit tests run for seconds, so their large coverage models and the simulator's own
+# library are compiled without optimization. The top model is compiled at -O1 to shorten its
+# build.
+COV_UNIT_CFLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 COV_TOP_CFLAGS := -CFLAGS -O1
 COV_TOP_BIN := $(COV)/top/build/Vtsk_top
 COV_TOP_TESTS := $(filter-out model_selftest,$(TOP_TESTS))
