@@ -386,7 +386,19 @@ void Chip::bring_up(uint32_t length, uint32_t recover) {
     post_write(i, kRecover, recover);
     post_bank(i, true);
   }
-  run_until([&] { return apb_idle(); }, 400000, "configuration");
+  // Each block takes its configuration clocked on its own, because one model clocked alone runs
+  // several times faster in the simulator than four in lockstep. No block is synchronized yet, so
+  // nothing crosses between them, and their in-streams stay quiet until they are back in step.
+  solo_ = true;
+  int64_t configured = cycle();
+  for (int i = 0; i < kInstances; ++i) {
+    Env& e = *env[i];
+    e.run_until([&] { return e.apb.idle(); }, 400000,
+                std::string("configuration of ") + inst[i].name);
+    configured = std::max(configured, e.cycle);
+  }
+  for (auto& e : env) e->run(configured - e->cycle);
+  solo_ = false;
   orbit_len = length;
   t0 = cycle() + 7;
   traffic(true);
