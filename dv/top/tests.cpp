@@ -2671,8 +2671,8 @@ uint32_t random_banked(Rng& rng, bool lut, bool sparse = false) {
     case 1: return random_entry(rng, kWalk, kWalkEntries, sparse);
     case 2: return random_entry(rng, kPath, kPathEntries, sparse);
     case 3: return random_entry(rng, kWeight, kWeightEntries, sparse);
-    case 4: return kThrDelayed + 4 * rng.uniform(0, kThrEntries - 1);
-    case 5: return kThrEarly + 4 * rng.uniform(0, kThrEntries - 1);
+    case 4: return random_entry(rng, kThrDelayed, kThrEntries, sparse);
+    case 5: return random_entry(rng, kThrEarly, kThrEntries, sparse);
     case 6: return kZEdge + 4 * rng.uniform(0, 14);
     default: return kEtEdge + 4 * rng.uniform(0, 14);
   }
