@@ -85,18 +85,14 @@ std::vector<uint32_t> lut_entries(bool sparse) {
     }
     for (uint32_t ring = 0; ring < kRows; ++ring)
       for (uint32_t zbin = 0; zbin < 16; ++zbin) list.push_back(kPath + 4 * (128 * ring + zbin));
-    // A threshold is read at the row of a seed, and seeds lie in the core rows 4 to 19
-    for (uint32_t base : {kThrDelayed, kThrEarly})
-      for (int entry = 16 * kHaloRows; entry < 16 * (kRows - kHaloRows); ++entry)
-        list.push_back(base + 4 * uint32_t(entry));
   } else {
     table(kOffset, kOffsetEntries);
     table(kWalk, kWalkEntries);
     table(kPath, kPathEntries);
     table(kWeight, kWeightEntries);
-    table(kThrDelayed, kThrEntries);
-    table(kThrEarly, kThrEntries);
   }
+  table(kThrDelayed, kThrEntries);
+  table(kThrEarly, kThrEntries);
   return list;
 }
 

@@ -85,8 +85,7 @@ uint32_t* bank_field(Bank& bank, uint32_t address);
 const uint32_t* bank_field(const Bank& bank, uint32_t address);
 
 // Addresses of a whole bank in load order: the registers, and the LUT entries. The sparse LUT
-// list holds the entries that cells of the sparse mode read, and the threshold entries of the
-// core rows.
+// list holds the entries that cells of the sparse mode read, and every threshold entry.
 std::vector<uint32_t> bank_registers();
 std::vector<uint32_t> lut_entries(bool sparse);
 
@@ -118,8 +117,8 @@ struct EventSettings {
   int oot_delay_min = 200;  // time LSB, 2 ns
   int oot_delay_max = 500;
   // Cells on depth 0 with energies in the middle of steps of kEnergyStep, as in the chip tests.
-  // A bank then needs only the LUT entries of lut_entries(true), 1,600 of 13,568, and the
-  // harness loads only those, which saves about 95,000 cycles of bring-up.
+  // A bank then needs only the LUT entries of lut_entries(true), 1,856 of 13,568, and the
+  // harness loads only those, which saves about 94,000 cycles of bring-up.
   bool sparse_luts = false;
   // Offset error of every channel in time LSB: its cells arrive this much later than the
   // loaded offset table says, which is what the calibration servo corrects

@@ -15,7 +15,6 @@ constexpr int kLanes = 36;
 constexpr int kOutLanes = 4;
 constexpr int kRows = 24;
 constexpr int kCols = 24;
-constexpr int kHaloRows = 4;  // rows on each side of the core
 constexpr int kWords = 11;
 constexpr int kMaxJets = 12;
 constexpr int kStreams = 28;  // exchange streams each way

@@ -6331,7 +6331,7 @@ std::function<void(Env&)> with_servo(std::function<void(Env&)> run) {
 }
 
 // Traffic on the sparse mode, for tests whose purpose does not need the whole range of cell
-// depths and energies. Their bring-up then takes about 12,000 cycles instead of 107,000.
+// depths and energies. Their bring-up then takes about 13,500 cycles instead of 107,000.
 std::function<void(Env&)> sparse(std::function<void(Env&)> run) {
   return [run](Env& env) {
     env.events.sparse_luts = true;
