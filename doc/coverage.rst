@@ -31,9 +31,10 @@ RTL and is skipped. A test that fails still counts, and the report names it, bec
 what a crash or a run past ``TEST_TIMEOUT`` does, fails the run, and so does a chip-level test
 that leaves out the file of any of its blocks.
 
-The unit models are compiled without optimization, because the unit tests run for seconds and
-the instrumented models are large. The top model is compiled at ``-O1`` to shorten its build,
-which is the longest step of the run.
+The unit models and the simulator's own library in each unit build are compiled without
+optimization, because the unit tests run for seconds and the instrumented models are large.
+The top model is compiled at ``-O1`` to shorten its build, which is the longest step of the
+run.
 
 The report folder ``$(BUILD)/cov/report/`` contains the following files.
 
@@ -212,7 +213,9 @@ not compile. The 16 corner points are bound into ``tsk_xchg``. The point
 as well, so only the top-level tests can reach it.
 
 In that run ``make coverage`` ran beside ``make test`` on an 8-core machine, and the whole of
-``.ci/run`` took 42 minutes. The coverage tests took 1,909 s of it.
+``.ci/run`` took 42 minutes. The coverage tests took 1,909 s of it. A later run with the
+shortened CI forms of the test plan (section Long forms) gave the same line, branch and
+cover-point figures, with the coverage tests taking 2,592 s on a machine loaded by other jobs.
 
 Release 1.1 counted only the first block of each chip-level test, because all four blocks
 wrote the same coverage file. Each block now writes a file of its own, and the figures above

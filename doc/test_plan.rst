@@ -124,24 +124,29 @@ that does one, which keeps CI far from its half hour. Most tests therefore run t
 in its sparse mode, as the chip tests do. Every cell is then on depth 0 and its energy lies
 in the middle of a step of 64 (32, 96 and so on up to 4,064). Such cells read only 1,088 of
 the 12,800 OFFSET, WALK, PATH and WEIGHT entries, and bring-up loads those with every
-register and the whole threshold tables, 1,856 LUT writes in about 13,500 cycles. The model
-still takes its banks from the APB writes and the outputs are compared word for word, so the
-sparse mode narrows the cells that the test sends and changes no check. The tests that use it
-are ``window_lane_error``, the four ``orbit_len`` tests, ``bc0_first_cycle``,
-``lane_errors``, ``skew``, ``stuck_orbit``, ``commit_sweep``, ``reset_mid_traffic``,
-``monitor``, ``resync_bc0``, ``spy_capture``, both ``snapshot_boundary`` tests,
-``health_boundary``, ``playback_late_header``, the seven ``halo_`` tests,
-``apb_back_to_back``, ``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``,
-``oot_boundary_change``, ``oot_playback``, ``oot_snapshot``, ``oot_reset_traffic``,
-``servo_enable_disable``, ``servo_resync``, ``servo_playback``, ``servo_monitor`` and
-``servo_snapshot``. None of them is about the contents of the tables or about the physics of
-cell times. ``servo_convergence`` and its long run also use the sparse mode, which confines
-the servo to the 576 channels of depth 0, each of which then collects cells 16 times faster
-than with every depth in use.
+register and the whole threshold tables, 1,856 LUT writes in about 13,500 cycles. The model still takes its banks from the APB writes
+and the outputs are compared word for word, so the sparse mode narrows the cells that the
+test sends and changes no check. The tests that use it are ``traffic``,
+``vtx_time_physics``, ``oot_veto_physics``, ``window_lane_error``, the four ``orbit_len``
+tests, ``bc0_first_cycle``, ``lane_errors``, ``skew``, ``stuck_orbit``, ``commit_sweep``,
+``reset_mid_traffic``, ``monitor``, ``resync_bc0``, ``spy_capture``, both
+``snapshot_boundary`` tests, ``health_boundary``, ``playback_late_header``, the seven
+``halo_`` tests, ``apb_back_to_back``, ``apb_write_read``, ``vtx_time_boundary``,
+``vtx_time_reset``, ``oot_boundary_change``, ``oot_playback``, ``oot_snapshot``,
+``oot_reset_traffic``, ``servo_enable_disable``, ``servo_resync``, ``servo_playback``,
+``servo_monitor`` and ``servo_snapshot``. Apart from ``traffic`` and the two physics tests,
+none of them is about the contents of the tables or about the physics of cell times. The
+sparse mode changes only the cell records, so the tower energies, jets and ``E_prev`` of
+every crossing stay those of the full draw, and only the weights of the jet times come from
+energies on the grid. The long forms of ``traffic`` and the physics tests load every entry
+and draw cells over every depth and energy (section Long forms). ``servo_convergence`` and
+its long run also use the sparse mode, which confines the servo to the 576 channels of
+depth 0, each of which then collects cells 16 times faster than with every depth in use.
 
-The tests about the tables and the physics keep the full load and draw cells over every depth
-and energy: ``traffic``, ``load_then_traffic``, ``vtx_time_physics``, ``oot_veto_physics`` and
-``accept``. The directed tests load only the entries that their own cells use.
+In CI only ``load_then_traffic`` loads every entry and draws cells over every depth and
+energy, so the full tables are read on every run. ``accept`` and the long forms of
+``traffic``, ``vtx_time_physics`` and ``oot_veto_physics`` do the same outside CI. The
+directed tests load only the entries that their own cells use.
 
 A test that commits a new configuration (``commit_sweep``, and the retunes of the vertex-time
 and veto tests) writes only the registers and LUT entries in which it differs from what the
@@ -169,7 +174,8 @@ model's banks hold what the harness recorded.
        expects a read whose first access cycle is a swap cycle to return the old shadow bank
    * - ``traffic``
      - 2,000 back-to-back crossings from the toy generator at a pile-up of 120, with 95 % of
-       the lanes carrying five cell records, random skew, vertices and delayed jets
+       the lanes carrying five cell records, random skew, vertices and delayed jets, on the
+       sparse tables
    * - ``vtx_time_physics``
      - prompt jets only, with collisions spread by 200 ps, no pile-up and cells timed to 20
        ps. 1,500 crossings run on T0 and then, after a commit, 1,500 with vertex time on. The
@@ -178,7 +184,8 @@ model's banks hold what the harness recorded.
        RMS falls by a factor of 4 or more with vertex time. We expect about 6.3, from
        200 ps against the 30 ps of the detector and about 10 ps of jet error, and a jet error
        of up to 40 ps would still pass. The event-time bit must be clear on every crossing
-       of the first half and set on every crossing of the second
+       of the first half and set on every crossing of the second. The cells are those of the
+       sparse mode, whose energies on a grid of 64 leave the cell time resolution unchanged
    * - ``plateau``
      - an equal-energy plateau gives one seed, at its first tower
    * - ``s0_zero``, ``single_cell``, ``saturated_cell``, ``time_range``
@@ -254,7 +261,8 @@ model's banks hold what the harness recorded.
      - snapshot requests placed from just before a crossing-0 launch to the cycles after it
        in which the cell, lane error and flag streams reach the boundary, each snapshot read
        in full at ORBIT_LEN 32. The first test places the requests up to 126 cycles after
-       the launch and the second from 128 cycles on, so that the two halves run side by side
+       the launch and the second from 128 cycles on, so that the two halves run side by side.
+       In CI each places four of its requests (section Long forms)
    * - ``health_boundary``
      - a lane error seen only after the capture's first launch (skew 8) saved with the
        health, playback output equal to the capture's, and live frames cut by the switch to
@@ -372,7 +380,8 @@ model's banks hold what the harness recorded.
        Chebyshev distance of at least W. The test prints the settings and both figures, and
        fails unless the veto removes at least 90 % of the jets made by leakage and at least
        95 % of the genuine ones keep their delayed flag. Both halves must report the same
-       jets, and none may be vetoed with ``OOT_EN`` clear.
+       jets, and none may be vetoed with ``OOT_EN`` clear. The cells are those of the sparse
+       mode, which leaves the tower energies, and so the jets and ``E_prev``, as drawn.
 
        We set the thresholds from the leakage model. Leakage brings back a fraction f of a
        jet's energy, so a jet made by it has about f times the ET that the crossing before
@@ -623,8 +632,15 @@ random words, no frame, a long or short frame and a header outside the window.
 
 A full LUT load takes about 94,000 cycles per block, which is too slow for four blocks in the
 simulator. The tests below other than ``chip_accept`` therefore put every cell on depth 0,
-with its energy on a grid of 64, and load only the 1,856 LUT entries that such cells use.
-``chip_accept`` loads every entry and draws cells freely.
+with its energy on a grid of 64, and load only the 1,856 LUT entries that such cells use. ``chip_accept`` loads every entry and draws cells freely.
+
+The simulator clocks one block alone about four times faster per block than four in
+lockstep, so each block takes its configuration on its own. Until the last block has drained
+its APB writes, the blocks are clocked one after the other, with their in-streams quiet, and
+the ones that finished first are then clocked idle until all four reach the same cycle. No
+block is synchronized in that time, so no frame crosses between them, and every check of a
+single block still runs. From there on the four are clocked in lockstep as above, before the
+first ``bc0_i``. A chip test's bring-up then costs about as much as four single-block ones.
 
 Besides the invariants of the top-level tests, which hold on each block, every chip test
 checks that the tower energies each model worked on equal the chip's event on every
@@ -638,7 +654,7 @@ its model agree.
    * - test
      - cases
    * - ``chip_traffic``
-     - 1,000 crossings with jets centred in chip rows or columns 16 to 23, so that window
+     - 300 crossings with jets centred in chip rows or columns 16 to 23, so that window
        sums and pile-up use exchanged towers, with vertex time on. Every block must show its
        strap in ``STATUS.HALO_SRC``, mask no lane, and report a jet whose window holds
        exchanged towers in at least one crossing in ten. The test prints how many jets did.
@@ -678,6 +694,45 @@ its model agree.
 
 Every block writes the same coverage file when the harness ends, so ``make coverage``
 counts the chip tests through block A only.
+
+Long forms
+----------
+
+Some tests run in CI in a shorter form, so that ``.ci/run`` keeps within its budget. Each
+keeps every check of its long form, and the long form runs outside CI under the same seed
+with the suffix ``_long``. ``make long`` runs all of them, ``NPROC`` at a time, and ends with
+the same summary as ``make test``. A release runs it beside ``make accept``. Each long form is
+the test as CI ran it in release 1.4, so its figures are those of that release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - test
+     - in CI
+     - the long form adds
+   * - ``traffic``
+     - 2,000 crossings on the sparse tables
+     - every LUT entry loaded, and cells over every depth and energy
+   * - ``vtx_time_physics``
+     - 1,500 crossings in each half on the sparse tables
+     - every LUT entry loaded, and cells over every depth and energy
+   * - ``oot_veto_physics``
+     - 20 orbits of 64 in each half on the sparse tables
+     - every LUT entry loaded, and cells over every depth and energy
+   * - ``snapshot_boundary``
+     - requests at −1, +2, +60 and +126 cycles from the launch
+     - requests at −6, +1, +20, +118 and +124 as well
+   * - ``snapshot_boundary_late``
+     - requests at +128, +131, +134 and +240
+     - requests at +129, +130, +132, +140 and +250 as well
+   * - ``chip_traffic``
+     - 300 crossings, so at least 30 jets with exchanged towers in the window on each block
+     - 1,000 crossings, and at least 100 such jets on each block
+   * - ``servo_convergence``
+     - three steps at ``ORBIT_LEN`` 32
+     - ``servo_convergence_long``, 14 steps at ``ORBIT_LEN`` 520 (also ``make
+       servo-convergence``)
 
 Cover points
 ------------
