@@ -215,7 +215,7 @@ as well, so only the top-level tests can reach it.
 In that run ``make coverage`` ran beside ``make test`` on an 8-core machine, and the whole of
 ``.ci/run`` took 42 minutes. The coverage tests took 1,909 s of it. A later run with the
 shortened CI forms of the test plan (section Long forms) gave the same line, branch and
-cover-point figures, with the coverage tests taking 2,592 s on a machine loaded by other jobs.
+cover-point figures, with its builds and tests taking 2,592 s on a machine loaded by other jobs.
 
 Release 1.1 counted only the first block of each chip-level test, because all four blocks
 wrote the same coverage file. Each block now writes a file of its own, and the figures above
