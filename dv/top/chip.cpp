@@ -386,7 +386,19 @@ void Chip::bring_up(uint32_t length, uint32_t recover) {
     post_write(i, kRecover, recover);
     post_bank(i, true);
   }
-  run_until([&] { return apb_idle(); }, 400000, "configuration");
+  // Each block takes its configuration clocked on its own, because one model clocked alone runs
+  // several times faster in the simulator than four in lockstep. No block is synchronized yet, so
+  // nothing crosses between them, and their in-streams stay quiet until they are back in step.
+  solo_ = true;
+  int64_t configured = cycle();
+  for (int i = 0; i < kInstances; ++i) {
+    Env& e = *env[i];
+    e.run_until([&] { return e.apb.idle(); }, 400000,
+                std::string("configuration of ") + inst[i].name);
+    configured = std::max(configured, e.cycle);
+  }
+  for (auto& e : env) e->run(configured - e->cycle);
+  solo_ = false;
   orbit_len = length;
   t0 = cycle() + 7;
   traffic(true);
@@ -684,8 +696,7 @@ void check_strap(Chip& chip, int i) {
 }
 
 // Jets near the inner boundaries, so that their windows and pile-up use exchanged towers
-void test_chip_traffic(Chip& chip) {
-  constexpr uint64_t kCrossings = 1000;
+void test_chip_traffic(Chip& chip, uint64_t crossings) {
   chip.settings.events.prompt_jets = 1.0;
   chip.settings.jet_band_low = 16;
   chip.settings.jet_band_high = 23;
@@ -738,8 +749,8 @@ void test_chip_traffic(Chip& chip) {
   }
 
   const uint64_t start = chip.env[0]->model.launches();
-  chip.run_until([&] { return chip.env[0]->model.launches() - start >= kCrossings; },
-                 int64_t(kCrossings) * 11 + 100, "crossings");
+  chip.run_until([&] { return chip.env[0]->model.launches() - start >= crossings; },
+                 int64_t(crossings) * 11 + 100, "crossings");
   chip.run(1);
   chip.traffic(false);
   chip.run(OUT_LATENCY + 40);
@@ -761,9 +772,9 @@ void test_chip_traffic(Chip& chip) {
                std::string(1, chip.inst[i].name) + " vetoes, some with exchanged towers");
     all_jets += jets[i];
     all_exchanged += exchanged[i];
-    chip.check(frames[i] >= kCrossings, std::string(1, chip.inst[i].name) + " frame per crossing");
+    chip.check(frames[i] >= crossings, std::string(1, chip.inst[i].name) + " frame per crossing");
     chip.check(flagged[i] == 0, std::string(1, chip.inst[i].name) + " no lane masked");
-    chip.check(exchanged[i] * 10 >= kCrossings,
+    chip.check(exchanged[i] * 10 >= crossings,
                std::string(1, chip.inst[i].name) + " jets on exchanged towers every tenth crossing");
     chip.check(from_vertex[i] > 0 && time_wrong[i] == 0,
                std::string(1, chip.inst[i].name) +
@@ -1282,7 +1293,8 @@ void test_chip_accept(Chip& chip) {
 
 const std::vector<ChipTestCase>& chip_test_cases() {
   static const std::vector<ChipTestCase> cases = {
-      {"chip_traffic", 400000, test_chip_traffic},
+      {"chip_traffic", 400000, [](Chip& c) { test_chip_traffic(c, 300); }},
+      {"chip_traffic_long", 400000, [](Chip& c) { test_chip_traffic(c, 1000); }},
       {"chip_reset_one", 400000, test_chip_reset_one},
       {"chip_shared_link_crc", 400000, test_chip_shared_link_crc},
       {"chip_accept", 900000, test_chip_accept},

@@ -134,8 +134,9 @@ struct EventSettings {
   int oot_delay_min = 200;  // time LSB, 2 ns
   int oot_delay_max = 500;
   // Cells on depth 0 with energies in the middle of steps of kEnergyStep, as in the chip tests.
-  // A bank then needs only the LUT entries of lut_entries(true), 1,856 of 13,568, and the
-  // harness loads only those, which saves about 94,000 cycles of bring-up.
+  // A bank then needs only the LUT entries of lut_entries(true), 2,240 of 13,952 with the tau
+  // isolation table, and the harness loads only those, which saves about 94,000 cycles of
+  // bring-up.
   bool sparse_luts = false;
   // Keeps the drawn depth cell of every cell in the sparse mode, so that the servo measures
   // every channel. The bank then needs lut_entries(true, true).
