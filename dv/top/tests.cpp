@@ -7243,10 +7243,17 @@ void test_servo_playback(Env& env) {
   env.apb_write(kSpyCtrl, 2, 0);
   const int64_t play = next_boundary(env);
   env.check(play == held + kOrbit, "playback from the next boundary");
-  env.run(play + kOrbit + 2 - env.cycle);
+  // The playback ends 8 cycles after that boundary, and two reads can take longer than that,
+  // so the freeze is read before the boundary and the playback right after it
+  env.run(play + kOrbit - 12 - env.cycle);
   s = read_servo(env);
   env.check(s.frozen && env.apb_read(kStatus, 0) >> 8 & 1,
-            "still frozen at the boundary inside the playback's last cycles: SERVO_STATUS " +
+            "still frozen in the playback's last crossing: SERVO_STATUS " + servo_text(s));
+  env.run(play + kOrbit + 2 - env.cycle);
+  const bool playing = env.apb_read(kStatus, 0) >> 8 & 1;
+  s = read_servo(env);
+  env.check(playing && s.obank == !before && env.apb_read(kServoSteps, 0) == 1,
+            "no swap at the boundary inside the playback's last cycles: SERVO_STATUS " +
                 servo_text(s));
   env.run_until([&] { return !(env.apb_read(kStatus, 0) >> 8 & 1); }, 40, "end of the playback");
   s = expect_servo(env, "after the playback", true, kServoWaiting);
