@@ -949,3 +949,30 @@ of its module.
    * - ``c_servo_release_unsynced``
      - ``tsk_servo_ctrl``
      - a copy pass that starts while the block is not synchronized (``servo_resync``)
+   * - ``c_jet_narrow``
+     - ``tsk_classify``
+     - a reported jet that is narrow
+   * - ``c_jet_not_narrow``
+     - ``tsk_classify``
+     - a reported jet that is not narrow
+   * - ``c_jet_tau``
+     - ``tsk_classify``
+     - a reported τ jet
+   * - ``c_tau_fail_narrow``
+     - ``tsk_classify``
+     - a jet that passes the core and isolation tests but is not τ because it is not narrow
+   * - ``c_tau_fail_core``
+     - ``tsk_classify``
+     - a narrow jet within its isolation limit that is not τ because ``E_core`` is below ``TAU_ET_MIN``
+   * - ``c_tau_fail_iso``
+     - ``tsk_classify``
+     - a narrow jet whose core reaches ``TAU_ET_MIN`` that is not τ because ``E_iso`` is above its limit
+   * - ``c_core_whole_window``
+     - ``tsk_classify``
+     - a reported jet whose core is the whole window (C ≥ W)
+   * - ``c_e_iso_saturated``
+     - ``tsk_classify``
+     - a reported jet whose ``E_iso`` field saturates at 63
+   * - ``c_jet_narrow_delayed``
+     - ``tsk_classify``
+     - a reported jet that is both narrow and delayed
