@@ -459,26 +459,8 @@ ChipEvent Chip::generate(const ChipEvent* previous) {
     ev.jets.push_back(add_jet(rng, row, col, t, t - vertex_time, deposit));
   }
 
-  // Tau-like objects and broad jets, at the rates per region scaled to the chip. Nothing is
-  // drawn for a kind whose rate is 0, so the stimulus of the other tests stays as it was.
-  auto objects = [&](Event::Kind kind, double rate, int et_min, int et_max,
-                     double delayed_fraction) {
-    if (rate <= 0) return;
-    const int count = rng.poisson(rate * area);
-    for (int i = 0; i < count; ++i) {
-      const bool delayed = delayed_fraction > 0 && rng.chance(delayed_fraction);
-      const double delay = delayed ? rng.uniform(s.delay_min, s.delay_max) : 0;
-      const int row = rng.uniform(4, kChipTowers - 5), col = rng.uniform(4, kChipTowers - 5);
-      const double et = rng.uniform(et_min, std::max(et_min, et_max));
-      const double t = vertex_time + delay;
-      ev.jets.push_back(kind == Event::Kind::kTau
-                            ? add_tau(rng, s, row, col, et, t, delay, deposit)
-                            : add_broad(rng, s, row, col, et, t, delay, deposit));
-    }
-  };
-  objects(Event::Kind::kTau, s.tau_rate, s.tau_et_min, s.tau_et_max, s.tau_delayed_fraction);
-  objects(Event::Kind::kBroad, s.broad_rate, s.broad_et_min, s.broad_et_max,
-          s.broad_delayed_fraction);
+  // Tau-like objects and broad jets, at the rates per region scaled to the chip
+  add_shape_objects(rng, s, area, kChipTowers, vertex_time, deposit, ev.jets);
 
   // Leakage of the jets of the crossing before, as the block's generator gives it
   ev.leakage = previous && s.oot_probability > 0 && rng.chance(s.oot_probability);

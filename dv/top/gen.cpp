@@ -293,6 +293,30 @@ void add_leakage(Rng& rng, const EventSettings& s, const std::vector<Event::JetT
   }
 }
 
+void add_shape_objects(Rng& rng, const EventSettings& s, double scale, int size,
+                       double vertex_time, const DepositFn& deposit,
+                       std::vector<Event::JetTruth>& jets) {
+  auto objects = [&](Event::Kind kind, double rate, int et_min, int et_max,
+                     double delayed_fraction) {
+    if (rate <= 0) return;
+    const int count = rng.poisson(rate * scale);
+    for (int i = 0; i < count; ++i) {
+      const bool delayed = delayed_fraction > 0 && rng.chance(delayed_fraction);
+      const double delay = delayed ? rng.uniform(s.delay_min, s.delay_max) : 0;
+      const int row = rng.uniform(4, size - 5);
+      const int col = rng.uniform(4, size - 5);
+      const double et = rng.uniform(et_min, std::max(et_min, et_max));
+      const double t = vertex_time + delay;
+      jets.push_back(kind == Event::Kind::kTau
+                         ? add_tau(rng, s, row, col, et, t, delay, deposit)
+                         : add_broad(rng, s, row, col, et, t, delay, deposit));
+    }
+  };
+  objects(Event::Kind::kTau, s.tau_rate, s.tau_et_min, s.tau_et_max, s.tau_delayed_fraction);
+  objects(Event::Kind::kBroad, s.broad_rate, s.broad_et_min, s.broad_et_max,
+          s.broad_delayed_fraction);
+}
+
 Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const Event* previous,
                      bool empty) {
   Event ev;
@@ -335,27 +359,8 @@ Event generate_event(Rng& rng, const Bank& bank, const EventSettings& s, const E
     ev.jets.push_back(add_jet(rng, row, col, t, delay, deposit));
   }
 
-  // Tau-like objects and broad jets, seeded in the core region. Nothing is drawn for a kind
-  // whose rate is 0, so that the stimulus of every other setting stays as it was.
-  auto objects = [&](Event::Kind kind, double rate, int et_min, int et_max,
-                     double delayed_fraction) {
-    if (rate <= 0 || empty) return;
-    const int count = rng.poisson(rate);
-    for (int i = 0; i < count; ++i) {
-      const bool delayed = delayed_fraction > 0 && rng.chance(delayed_fraction);
-      const double delay = delayed ? rng.uniform(s.delay_min, s.delay_max) : 0;
-      const int row = rng.uniform(4, kRows - 5);
-      const int col = rng.uniform(4, kCols - 5);
-      const double et = rng.uniform(et_min, std::max(et_min, et_max));
-      const double t = vertex_time + delay;
-      ev.jets.push_back(kind == Event::Kind::kTau
-                            ? add_tau(rng, s, row, col, et, t, delay, deposit)
-                            : add_broad(rng, s, row, col, et, t, delay, deposit));
-    }
-  };
-  objects(Event::Kind::kTau, s.tau_rate, s.tau_et_min, s.tau_et_max, s.tau_delayed_fraction);
-  objects(Event::Kind::kBroad, s.broad_rate, s.broad_et_min, s.broad_et_max,
-          s.broad_delayed_fraction);
+  // Tau-like objects and broad jets, seeded in the core region
+  if (!empty) add_shape_objects(rng, s, 1.0, kRows, vertex_time, deposit, ev.jets);
 
   // Leakage of the crossing before. Leakage jets themselves do not leak again.
   if (previous) {

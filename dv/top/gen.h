@@ -224,6 +224,13 @@ Event::JetTruth add_tau(Rng& rng, const EventSettings& settings, int row, int co
 Event::JetTruth add_broad(Rng& rng, const EventSettings& settings, int row, int col, double et,
                           double time, double delay, const DepositFn& deposit);
 
+// Tau-like objects and broad jets at the settings' rates times scale, seeded from tower 4 to
+// size - 5 in both directions. Nothing is drawn for a kind whose rate is 0, so the stimulus of
+// every other setting stays as it was.
+void add_shape_objects(Rng& rng, const EventSettings& settings, double scale, int size,
+                       double vertex_time, const DepositFn& deposit,
+                       std::vector<Event::JetTruth>& jets);
+
 // Leakage into the crossing whose collision is at vertex_time: oot_fraction of the towers of
 // every collision jet of the crossing before, late by a delay drawn per jet. Leakage jets do
 // not leak again.
