@@ -1689,7 +1689,7 @@ void test_apb_access(Env& env) {
   timed(false, 0x48, 0, true);
   timed(false, 0x2, 0, true);
   timed(false, 0x17C, 0, true);
-  timed(false, 0x134, 0, true);
+  timed(false, 0x1D8, 0, true);
   timed(false, 0x1BC, 0, true);
   timed(false, kOffset + 4 * kOffsetEntries, 0, true);
   timed(false, kThrEarly + 4 * kThrEntries, 0, true);
@@ -6287,7 +6287,7 @@ void test_servo_after_reset(Env& env) {
     b.read(kServoStep, 1);
     b.read(kServoDead, 0);
     b.read(kServoMin, 1);
-    b.read(kVersion, 0x00010004);
+    b.read(kVersion, kVersionValue);
     b.read(kErr, 0);
     run_from_edge_3(env, b, "servo registers read at edge 3");
   }
