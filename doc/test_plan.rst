@@ -541,7 +541,7 @@ model's banks hold what the harness recorded.
    * - ``servo_after_reset``
      - the servo registers read with the setup phase at edge 3 after reset: ``SERVO_CTRL``,
        ``SERVO_STATUS``, ``SERVO_STEPS``, ``SERVO_MOVES`` and ``SERVO_SKIPS`` at 0, the six
-       banked parameters at their reset values and ``VERSION`` 0x00010004. Writes at edge 3
+       banked parameters at their reset values and ``VERSION`` 0x00010005. Writes at edge 3
        check each field and the value rules on the field: ``SERVO_ORBITS`` of 0 and 17 and
        a word whose field is 0, ``SERVO_WIN`` and ``SERVO_STEP`` of 0 and words whose field is
        0, and writes to the four read-only registers must end with PSLVERR. EN written before
