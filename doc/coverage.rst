@@ -136,8 +136,8 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on a clean
-clone of release 1.4, over the 14 unit testbenches and 75 top-level tests, four of them on a
-chip of four blocks, with every block of those four counted. Every test passed, and the run
+clone of release 1.5, over the 14 unit testbenches and 87 top-level tests, five of them on a
+chip of four blocks, with every block of those five counted. Every test passed, and the run
 passed.
 
 .. list-table::
@@ -151,29 +151,29 @@ passed.
      - 100% (36/36)
      - 100% (38/38)
    * - ``rtl/classify``
-     - 100% (32/32)
-     - 100% (46/46)
+     - 100% (44/44)
+     - 100% (60/60)
    * - ``rtl/common``
      - 100% (15/15)
      - 100% (20/20)
    * - ``rtl/ctrl``
-     - 100% (78/78)
-     - 99.5% (215/216)
+     - 100% (84/84)
+     - 99.6% (223/224)
    * - ``rtl/jetfind``
-     - 100% (106/106)
+     - 100% (121/121)
      - 100% (60/60)
    * - ``rtl/jettime``
      - 100% (109/109)
      - 100% (118/118)
    * - ``rtl/monitor``
-     - 100% (108/108)
-     - 99.4% (171/172)
+     - 100% (107/107)
+     - 99.4% (169/170)
    * - ``rtl/rx``
      - 100% (53/53)
      - 100% (106/106)
    * - ``rtl/servo``
-     - 96.2% (50/52)
-     - 98.0% (98/100)
+     - 98.1% (51/52)
+     - 99.0% (99/100)
    * - ``rtl/sort_out``
      - 100% (116/116)
      - 100% (130/130)
@@ -190,13 +190,14 @@ passed.
      - 100% (13/13)
      - 100% (16/16)
    * - total
-     - 99.7% (780/782)
-     - 99.6% (1,136/1,140)
+     - 99.9% (813/814)
+     - 99.7% (1,157/1,160)
 
-The two line points and two branch points of ``rtl/servo`` that were never hit are one case:
-a release in the four launches between a pass orbit's crossing 0 and m = 5, where
-``tsk_servo_ctrl`` drops the pass and starts the copy pass at the next boundary. No test
-reaches it, and it is listed in the README's known issues.
+The line point and branch point of ``rtl/servo`` that were never hit are the default of the
+case that gives the phase of the software view in ``tsk_servo_ctrl``. The controller's eight
+states fill its 3-bit state, so no value reaches it. A release in the four launches between a
+pass orbit's crossing 0 and m = 5, never reached in release 1.4, is now a case of
+``servo_enable_disable``.
 
 Two more branch points were never hit, and both are kept in the figures because they are real
 logic. They are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits (``skipped_inc`` in
@@ -204,8 +205,8 @@ logic. They are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits (
 24 bits (``read_sum`` in ``tsk_mon_hist``). Neither count can be reached in a simulation of
 practical length.
 
-Every one of the 57 cover points was hit, the six of the out-of-time veto and the ten of the
-calibration servo among them. The 17 points of the halo exchange take each
+Every one of the 66 cover points was hit, the six of the out-of-time veto, the ten of the
+calibration servo and the nine of the shape flags among them. The 17 points of the halo exchange take each
 lane's source from the strap in force by the rule of the interface specification, so the
 cover file needs nothing from the exchange's package, which the builds of the other units do
 not compile. The 16 corner points are bound into ``tsk_xchg``. The point
@@ -213,9 +214,8 @@ not compile. The 16 corner points are bound into ``tsk_xchg``. The point
 as well, so only the top-level tests can reach it.
 
 In that run ``make coverage`` ran beside ``make test`` on an 8-core machine, and the whole of
-``.ci/run`` took 42 minutes. The coverage tests took 1,909 s of it. A later run with the
-shortened CI forms of the test plan (section Long forms) gave the same line, branch and
-cover-point figures, with its builds and tests taking 2,592 s on a machine loaded by other jobs.
+``.ci/run`` took 33 minutes 48 s. The coverage tests took 1,771 s of it, 842 s of which went to
+the build of the top harness. In release 1.4 they took 1,909 s of a 42-minute run.
 
 Release 1.1 counted only the first block of each chip-level test, because all four blocks
 wrote the same coverage file. Each block now writes a file of its own, and the figures above
