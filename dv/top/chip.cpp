@@ -661,6 +661,17 @@ std::string describe(const Seen& s) {
          hex(s.kinds);
 }
 
+// Whether the window of a jet seeded at row, col holds energy of a tower that the block takes
+// from an in-stream
+bool window_uses_exchange(const Chip::Instance& in, const ChipEvent& global, int row, int col,
+                          int half) {
+  for (int r = std::max(0, row - half); r <= std::min(kRows - 1, row + half); ++r)
+    for (int c = std::max(0, col - half); c <= std::min(kCols - 1, col + half); ++c)
+      if (in.source[6 * (r / 4) + c / 4] != kNoStream && global.et[in.row + r][in.col + c])
+        return true;
+  return false;
+}
+
 void record_frames(Chip& chip, std::array<std::map<int64_t, Seen>, kInstances>& frames) {
   for (int i = 0; i < kInstances; ++i)
     chip.env[i]->on_frame = [&chip, &frames, i](const OutFrame& expect,
@@ -717,11 +728,7 @@ void test_chip_traffic(Chip& chip, uint64_t crossings) {
             continue;
           }
           const int row = j0 >> 22 & 31, col = j0 >> 17 & 31;
-          bool uses = false;
-          for (int r = std::max(0, row - half); r <= std::min(kRows - 1, row + half); ++r)
-            for (int c = std::max(0, col - half); c <= std::min(kCols - 1, col + half); ++c)
-              if (in.source[6 * (r / 4) + c / 4] != kNoStream && global->et[in.row + r][in.col + c])
-                uses = true;
+          const bool uses = window_uses_exchange(in, *global, row, col, half);
           if (uses) ++exchanged[i];
           const bool veto = seen[k][2 + 3 * j] >> 31;
           vetoed[i] += veto;
@@ -1000,12 +1007,7 @@ void test_chip_tau(Chip& chip) {
           if (!(j1 >> 28 & 1)) continue;
           ++tau[i];
           const int row = j0 >> 22 & 31, col = j0 >> 17 & 31;
-          bool uses = false;
-          for (int r = std::max(0, row - half); r <= std::min(kRows - 1, row + half); ++r)
-            for (int c = std::max(0, col - half); c <= std::min(kCols - 1, col + half); ++c)
-              uses = uses || (global && in.source[6 * (r / 4) + c / 4] != kNoStream &&
-                              global->et[in.row + r][in.col + c]);
-          tau_exchanged[i] += uses;
+          tau_exchanged[i] += global && window_uses_exchange(in, *global, row, col, half);
         }
       counted[i] += seen[3][10] >> 24 & 15;
     };
