@@ -22,12 +22,19 @@
   initial begin : name \
     if (!(cond)) $fatal(1, "[%m] elaboration check %s failed", `"name`"); \
   end
+
+// A check of combinational logic, skipped while an input is unknown
+`define TSK_ASSERT_COMB(name, cond) \
+  always_comb begin : name \
+    if (!$isunknown(cond)) assert (cond) else $error("[%m] assertion %s failed", `"name`"); \
+  end
 `else
 `define TSK_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
 `define TSK_ASSERT_NEVER(name, prop, clk = clk_i, rst_n = rst_ni)
 `define TSK_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
 `define TSK_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
 `define TSK_ASSERT_INIT(name, cond)
+`define TSK_ASSERT_COMB(name, cond)
 `endif
 
 `endif

@@ -191,6 +191,95 @@ package tsk_pkg;
   typedef logic [RowW-1:0] row_t;
   typedef logic [ColW-1:0] col_t;
 
+  // Upset protection. A table or count word is stored with five Hamming check bits and an
+  // overall parity bit, so fields of up to 26 bits are corrected and double errors detected.
+  localparam int unsigned SecdedHammingW = 5;
+  localparam int unsigned SecdedCheckW = SecdedHammingW + 1;
+  localparam int unsigned SecdedMaxDataW = 26;
+  localparam int unsigned OffsetCodeW = OffsetW + SecdedCheckW;
+  localparam int unsigned WalkCodeW = WalkW + SecdedCheckW;
+  localparam int unsigned FlightCodeW = FlightW + SecdedCheckW;
+  localparam int unsigned WeightCodeW = WeightW + SecdedCheckW;
+  localparam int unsigned ThrCodeW = ThrW + SecdedCheckW;
+  localparam int unsigned TauIsoCodeW = TauIsoW + SecdedCheckW;
+  localparam int unsigned HistCodeW = HistCountW + SecdedCheckW;
+  localparam int unsigned ServoCountCodeW = 2 * ServoCountW + SecdedCheckW;
+  localparam int unsigned MemInitWords = 8192;
+  localparam int unsigned MemInitAddrW = $clog2(MemInitWords);
+  localparam int unsigned UpsetCountW = 7;
+  localparam int unsigned UpsetCopyW = 6;
+  localparam int unsigned UpsetAddrW = 13;
+  localparam int unsigned UpsetStatW = 32;
+  localparam int unsigned ScrubSpacing = CyclesPerCrossing;
+
+  // Units that report table and count reads, in the order of their ports on control
+  localparam int unsigned UpsetSources = 4;
+  localparam int unsigned UpsetSrcTcorr = 0;
+  localparam int unsigned UpsetSrcWeight = 1;
+  localparam int unsigned UpsetSrcClassify = 2;
+  localparam int unsigned UpsetSrcMonitor = 3;
+
+  // Units with three-copy registers outside control, in the order of their ports on control
+  localparam int unsigned TmrUnits = 6;
+  localparam int unsigned TmrXchg = 0;
+  localparam int unsigned TmrTcorr = 1;
+  localparam int unsigned TmrWeight = 2;
+  localparam int unsigned TmrClassify = 3;
+  localparam int unsigned TmrOut = 4;
+  localparam int unsigned TmrServo = 5;
+
+  // Table numbers of UPSET_LOC
+  typedef enum logic [3:0] {
+    MemOffset = 4'd0,
+    MemWalk = 4'd1,
+    MemPath = 4'd2,
+    MemWeight = 4'd3,
+    MemThrDelayed = 4'd4,
+    MemThrEarly = 4'd5,
+    MemTauIso = 4'd6,
+    MemHist = 4'd7,
+    MemServoCount = 4'd8
+  } upset_mem_e;
+
+  // Reads of one unit in one cycle, already gated by UPSET_EN. found marks an uncorrectable
+  // word seen by any read, the scrubber's included, and names the first by table, copy and
+  // address.
+  typedef struct packed {
+    logic [UpsetCountW-1:0] corrected;
+    logic [UpsetCountW-1:0] uncorrectable;
+    logic found;
+    upset_mem_e memory;
+    logic [UpsetCopyW-1:0] copy;
+    logic [UpsetAddrW-1:0] addr;
+  } upset_report_t;
+
+  // Memory initialization, one word address of every table and count RAM per cycle
+  typedef struct packed {
+    logic valid;
+    logic [MemInitAddrW-1:0] addr;
+  } mem_init_t;
+
+  // Whether a crossing's cells used an uncorrectable word, weighting to the classifier once
+  // per crossing
+  typedef struct packed {
+    logic valid;
+    seq_t seq;
+    logic upset;
+  } xing_upset_t;
+
+  // Check column of data bit i: the i-th integer from 3 up that is not a power of two
+  function automatic logic [SecdedHammingW-1:0] secded_column(input int unsigned index);
+    int unsigned value;
+    int unsigned seen;
+    value = 2;
+    seen  = 0;
+    do begin
+      value++;
+      if ((value & (value - 1)) != 0) seen++;
+    end while (seen <= index);
+    return SecdedHammingW'(value);
+  endfunction
+
   // Crossing context, stamped by the timer at launch and completed by the receiver
   typedef struct packed {
     xing_t xing;
@@ -364,6 +453,7 @@ package tsk_pkg;
     logic [JetCountW-1:0] n_narrow;
     logic [JetCountW-1:0] n_tau;
     logic [JetCountW-1:0] n_narrow_delayed;
+    logic upset;
   } flag_event_t;
 
   // Raw cell record as carried on a lane
@@ -398,6 +488,7 @@ package tsk_pkg;
     tcorr_t tcorr;
     logic bank;
     logic seq_par;
+    logic upset;
   } corr_cell_t;
 
   // Weighting to the tower accumulator
@@ -498,6 +589,7 @@ package tsk_pkg;
     logic [JetCountW-1:0] n_tau;
     logic [JetCountW-1:0] n_narrow_delayed;
     logic [HtW-1:0] ht_delayed;
+    logic upset;
   } summary_t;
 
   // Output and lane framing

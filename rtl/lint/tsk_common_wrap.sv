@@ -29,7 +29,17 @@ module tsk_common_wrap (
     input  logic [23:0] dual_macro_wdata_i,
     input  logic        dual_macro_re_i,
     input  logic [ 7:0] dual_macro_raddr_i,
-    output logic [23:0] dual_macro_rdata_o
+    output logic [23:0] dual_macro_rdata_o,
+    input  logic [15:0] code_data_i,
+    output logic [21:0] code_o,
+    input  logic [31:0] decode_i,
+    output logic [25:0] decode_data_o,
+    output logic        decode_single_o,
+    output logic        decode_double_o,
+    input  logic        tmr_we_i,
+    input  logic [ 7:0] tmr_d_i,
+    output logic [ 7:0] tmr_q_o,
+    output logic        tmr_err_o
 );
 
   tsk_rst_sync u_rst_sync (
@@ -98,6 +108,34 @@ module tsk_common_wrap (
       .re_i   (dual_macro_re_i),
       .raddr_i(dual_macro_raddr_i),
       .rdata_o(dual_macro_rdata_o)
+  );
+
+  tsk_secded_enc #(
+      .DataW(16)
+  ) u_encode (
+      .data_i(code_data_i),
+      .code_o(code_o)
+  );
+
+  tsk_secded_dec #(
+      .DataW(26)
+  ) u_decode (
+      .code_i  (decode_i),
+      .data_o  (decode_data_o),
+      .single_o(decode_single_o),
+      .double_o(decode_double_o)
+  );
+
+  tsk_tmr_reg #(
+      .Width(8),
+      .ResetValue(8'h5A)
+  ) u_tmr (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (tmr_we_i),
+      .d_i   (tmr_d_i),
+      .q_o   (tmr_q_o),
+      .err_o (tmr_err_o)
   );
 
 endmodule
