@@ -253,7 +253,8 @@ module tsk_tcorr_slice
           sat: sat4_q,
           tcorr: time4_q,
           bank: bank4_q,
-          seq_par: seq_par4_q
+          seq_par: seq_par4_q,
+          upset: 1'b0
       };
 
   assign corr_mark_o = mark4_q;
