@@ -782,7 +782,9 @@ Output lane k (0 to 3) carries jets of ranks ``3k``, ``3k + 1`` and ``3k + 2`` i
      - the crossing's bank
    * - 15
      - first crossing of the orbit (crossing number 0)
-   * - 14:12
+   * - 14
+     - upset, the crossing used an uncorrectable table word (see Upset protection)
+   * - 13:12
      - reserved, 0
    * - 11:0
      - crossing number
@@ -1160,6 +1162,368 @@ again after the copy pass until the give-back. A resync while owned makes it aba
 cycle after the write completes, until the synchronization or the copy pass. A change at a
 launch ``T`` is seen by a read whose first access cycle is ``T`` or later.
 
+Upset protection
+----------------
+
+A trigger ASIC at a collider sees single-event upsets in every fill, and this block keeps
+nearly all of its physics in stored state. Every word of every table and count RAM is
+therefore stored with a SECDED code, and every register whose value lives longer than one
+crossing is held in three copies with a vote. A single upset never changes an output word.
+A word with two bad bits gives the defined result below, which marks the frame of every
+crossing that used it, and is counted and located for software.
+
+Code
+~~~~
+
+A field ``d`` of ``K`` bits (``K`` at most 26) is stored as a code word of ``K + 6`` bits,
+``{p, c[4:0], d[K−1:0]}`` from the top bit down. Data bit ``i`` has the column ``h(i)``, the
+``i``-th integer from 3 upwards that is not a power of two (3, 5, 6, 7, 9, 10, 11, 12, 13, 14,
+15, 17 and so on to 31). Check bit ``c[j]`` is the XOR of the data bits whose column has bit
+``j`` set, and ``p`` is the XOR of all ``K + 5`` bits below it, so every code word has even
+parity. A field of zeros gives the code word of zeros.
+
+A read takes the syndrome ``s``, the stored ``c`` XOR the check bits formed from the stored
+field, and the parity ``P`` of the whole stored word:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - syndrome and parity
+     - result
+   * - ``s`` = 0 and ``P`` = 0
+     - clean, the field is used as stored
+   * - ``P`` = 1 and ``s`` is 0 or a power of two
+     - corrected, a check or parity bit was wrong and the field is used as stored
+   * - ``P`` = 1 and ``s`` = ``h(i)`` with ``i`` < ``K``
+     - corrected, the field is used with bit ``i`` inverted
+   * - any other
+     - uncorrectable
+
+For example, the 16-bit offset 0x0001 has ``c`` = 0b00011 and ``p`` = 1, so it is stored as the
+22-bit word 0x230001.
+
+.. list-table:: Code words
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - memory
+     - field
+     - code word
+     - copies × words
+   * - channel offset
+     - 16
+     - 22
+     - 18 × 512
+   * - time walk
+     - 13
+     - 19
+     - 18 × 2,048
+   * - path length
+     - 13
+     - 19
+     - 18 × 1,024
+   * - weight
+     - 16
+     - 22
+     - 18 × 8,192
+   * - delayed threshold, early threshold
+     - 18
+     - 24
+     - 2 × 768 each
+   * - τ isolation
+     - 17
+     - 23
+     - 2 × 768
+   * - time histogram word
+     - 24
+     - 30
+     - 18 × 3 × 256
+   * - servo count word (H in bits 23:12, L in 11:0)
+     - 24
+     - 30
+     - 18 × 256
+
+A LUT write stores the code word of the written field, and a read returns the corrected field
+(the APB read of an uncorrectable word is below). The tables are not reset and need not hold
+code words after power-up (see Memory initialization).
+
+Words that a read uses
+~~~~~~~~~~~~~~~~~~~~~~
+
+A read uses its word when the word's value enters a result. Only a used word can change a
+result, be counted or mark a frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - word
+     - used by
+   * - ``OFFSET`` (at the cell's offset bank), ``WALK``, ``PATH``
+     - every valid cell record of an unmasked lane whose saturation bit is clear
+   * - ``WEIGHT``
+     - every such cell with ``E ≥ E_MIN`` that time correction did not treat as saturated and
+       whose corrected time has ``|t| ≤ T_MAX``
+   * - ``THR_DELAYED`` and ``THR_EARLY`` (both)
+     - every reported jet that is timed (``S0 > 0``, ``E > 0`` and the timed-energy fraction)
+   * - ``TAU_ISO``
+     - every reported jet that is narrow and has ``E_core ≥ TAU_ET_MIN``
+   * - histogram word
+     - an increment whose read is not replaced by forwarding, and an APB read
+   * - servo count word
+     - an increment whose read is not replaced by forwarding, and the read of a pass or copy
+       pass, but not the reads of a clearing orbit
+   * - active ``OFFSET`` in a pass
+     - the read of a pass or copy pass
+   * - any word
+     - an APB read
+
+An increment's read is replaced by forwarding when one of the cells counted by the same
+histogram slice in the three cycles before it incremented the same word. Cells of a slice come
+one per cycle in slot order, so the cells of records ``k`` and ``k + 3`` of one lane are three
+cycles apart. A read of a word that the slice still treats as zero (the first live bank after
+reset, before its clear pass has reached the word) uses no RAM word either.
+
+Results of an uncorrectable word
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Correction and these results apply whatever ``UPSET_EN`` says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - word and reader
+     - result
+   * - ``OFFSET``, ``WALK`` or ``PATH`` used by a cell
+     - the cell is treated as saturated: its energy counts in ``E`` and its time does not
+       (``w`` = 0), and it is not counted in the histograms or the servo counts
+   * - ``WEIGHT`` used by a cell
+     - ``w`` = 0, so the cell is not timed. Its corrected time is right, and the histograms
+       and the servo counts take it as usual
+   * - ``THR_DELAYED`` or ``THR_EARLY`` used by a jet
+     - the jet is reported untimed (J0 bit 30 clear, no timing class), is left out of the
+       delayed, early, prompt and vetoed counts, HT and the narrow-and-delayed count, and keeps
+       its time, spread and shape flags
+   * - ``TAU_ISO`` used by a jet
+     - τ is 0
+   * - histogram or servo count word in an increment
+     - the word restarts from zero before the increment (a servo count word becomes 1 in the
+       counted half and 0 in the other)
+   * - servo count word in a pass or copy pass
+     - the word is taken as zero (N = 0, so the move is 0 and the channel counts as below
+       ``SERVO_MIN`` when ``SERVO_MIN`` is above 0), and the pass writes the decoded active
+       offset into the other bank as usual
+   * - active ``OFFSET`` in a pass or copy pass
+     - the channel's word in the other bank is not written, and the channel counts in none of
+       the up, down and clamped counts. Its count word is cleared as usual
+   * - any word read over APB
+     - the access ends with PSLVERR, read data 0, and sets ``ERR.4`` as any PSLVERR does
+
+A crossing in which a cell used an uncorrectable ``OFFSET``, ``WALK``, ``PATH`` or ``WEIGHT``
+word, or a reported jet an uncorrectable ``THR_DELAYED``, ``THR_EARLY`` or ``TAU_ISO`` word,
+while ``UPSET_EN`` was set, has the upset bit (bit 14) set in the header of all four output
+lanes, and the CRCs cover it. Count RAMs set no frame bit, since they affect only monitoring
+and the servo. For example, with ``UPSET_EN`` set and ``TAU_ET_MIN`` at its reset value, an
+uncorrectable ``TAU_ISO`` word is never used, so it marks no frame and changes no result.
+
+An uncorrectable word stays until it is written again (see Repair).
+
+Scrubbing
+~~~~~~~~~
+
+Correcting on read leaves the stored word wrong, and a second upset in it would make it
+uncorrectable. While ``UPSET_EN`` is set, a scrubber therefore walks every table. There is one
+scrub address for each of ``OFFSET``, ``WALK``, ``PATH`` and ``WEIGHT``, shared by the 18 copies
+of that table, and one for the classifier's three tables and both their copies. The address
+runs over every word of a copy, both banks, from 0 to the copy's last word (the addresses
+are those of Location below) and then starts again at 0. It is 0 after reset, after
+``MEM_INIT`` and whenever ``UPSET_EN`` is written from 0 to 1.
+
+Each scrubber takes one step every 11 cycles, in a slot in which the datapath does not read
+its table (slot 10 of the cell schedule in time correction and weighting, and a cycle with no
+jet lookup in the classifier), also while the block is not synchronized. A step is lost when
+the LUT bus or the servo uses the table in that slot, because both take precedence over the
+scrubber. Otherwise a step does one of two things:
+
+* When no copy holds a write-back, every copy reads the word at the scrub address. A copy that
+  finds a corrected word keeps its corrected code word as a write-back. When no copy keeps
+  one, the address moves on to the next word.
+* Otherwise every copy that holds a write-back writes it, and the address moves on.
+
+A LUT-bus, servo or ``MEM_INIT`` write to a word of a copy cancels that copy's write-back to
+the same word, so the newer write stands. When every write-back of a step has been cancelled,
+the next step reads the same address again. An uncorrectable word is reported (see Reports)
+and is neither written nor held, and the address moves on. Clearing ``UPSET_EN`` drops every
+write-back.
+
+With the LUT bus idle and no servo pass, the scrubber reads word ``a`` of its walk in its step
+``a + R + 1`` after the walk starts, where ``R`` is the number of write-back steps before it,
+and a write-back is written in the next step. Steps are 11 cycles apart, and the first comes
+within 11 cycles of the start, so word ``a`` is read within ``11·(a + R + 1) + 16`` cycles of
+the ``UPSET_EN`` write and repaired at most 11 cycles later. At the default ``ORBIT_LEN`` the
+largest table (8,192 weight words) is walked in 2.3 orbits. Count RAMs are not scrubbed: every
+word is rewritten when its bank is cleared each orbit or at each servo step, and a held
+snapshot is corrected when it is read.
+
+Memory initialization
+~~~~~~~~~~~~~~~~~~~~~
+
+After power-up the tables and count RAMs hold random words, most of which are uncorrectable.
+Writing 1 to ``CTRL.MEM_INIT`` writes the zero code word into every word of every table and
+count RAM, both banks and every copy: in cycle ``k`` (0 to 8,191) after the write completes,
+word ``k`` of every copy that has a word ``k``. ``CTRL.MEM_INIT`` and ``STATUS.INIT`` read 1 in
+those 8,192 cycles. Every table then reads 0 in both banks, and every histogram and servo
+count word is 0.
+
+``MEM_INIT`` is accepted only while ``STATUS.SYNC``, ``STATUS.RESYNC`` and
+``SERVO_STATUS.OWNED`` are all clear and no initialization is running. Otherwise the write
+ends with PSLVERR and nothing in it acts. While it runs, every access that the LUT bus serves
+(the LUT windows, ``HIST``, the spy memory and the registers that the monitor holds) ends with
+PSLVERR, and ``bc0_i`` is ignored with no error, so the block synchronizes at the first
+``bc0_i`` after it. A reset stops it and leaves the tables partly written. Software
+initializes once after power-up, loads its tables and then sets ``UPSET_EN``. A reset keeps the
+tables, so after one software only sets ``UPSET_EN`` again.
+
+Reports
+~~~~~~~
+
+``UPSET_CTRL.EN`` (reset 0) turns on the scrubbers and every report: the upset bit of the
+frame, the counts, the location, ``ERR.7`` and the monitor's upset count. A read is reported
+when ``UPSET_EN`` is set in its cycle. A write of ``UPSET_EN`` therefore applies to reads from
+the cycle after it completes, and a crossing launched within ``OUT_LATENCY`` cycles before the
+write may have the upset bit either way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - register
+     - counts or holds
+   * - ``UPSET_CORR``
+     - corrected words: every scrubber write-back written, every increment read and every pass
+       or copy pass read of a count word that uses a corrected word, and every APB read of a
+       corrected word. Reads by the datapath and a pass's offset reads are not counted, because
+       the stored word stays wrong until the scrubber writes it back and counts it then
+   * - ``UPSET_UNCORR``
+     - uncorrectable words: every datapath read that uses one (once per cell and table, once
+       per jet and table), every increment read and every pass or copy pass read of a count
+       word or an active offset that uses one, and every APB read of one. Scrubber reads are
+       not counted, because the scrubber finds the same word again on every walk
+   * - ``UPSET_LOC``
+     - the first uncorrectable word found since the last clear, by any read, the scrubber's
+       included: VALID, its table, copy and address
+   * - ``UPSET_VOTE``
+     - the cycles in which the three copies of any three-copy register differed
+
+The counts saturate at 2³²−1. A write of any value to one of these four registers clears it,
+and a report in the cycle of the clearing write counts after the clear. An APB read of a
+histogram word adds the three slices that hold the ring, so it counts each of their three
+words. ``ERR.7`` is set whenever an uncorrectable word is found by any read, and raises
+``irq_o`` when ``IRQ_EN.7`` is set. When several are found in one cycle, ``UPSET_LOC`` takes the
+lowest table number, then the lowest copy, then the lowest address. Reads of different units
+less than 8 cycles apart may be located in either order.
+
+.. list-table:: Location (``UPSET_LOC``)
+   :header-rows: 1
+   :widths: 24 12 20 44
+
+   * - table
+     - number
+     - copy
+     - address
+   * - ``OFFSET``
+     - 0
+     - slice ``l / 2``
+     - ``256·bank + 128·(l % 2) + 8·t + d``
+   * - ``WALK``
+     - 1
+     - slice
+     - ``1024·bank + (E >> 2)``
+   * - ``PATH``
+     - 2
+     - slice
+     - ``512·bank + 128·(r % 4) + 16·d + zbin``
+   * - ``WEIGHT``
+     - 3
+     - slice
+     - ``4096·bank + E``
+   * - ``THR_DELAYED``
+     - 4
+     - jet lane (the jet's rank modulo 2)
+     - ``384·bank + 16·r + bin``
+   * - ``THR_EARLY``
+     - 5
+     - jet lane
+     - ``384·bank + 16·r + bin``
+   * - ``TAU_ISO``
+     - 6
+     - jet lane
+     - ``384·bank + 16·r + bin``
+   * - histogram word
+     - 7
+     - slice
+     - ``256·m + 64·(r % 4) + bin``, with ``m`` (0 to 2) the slice's histogram RAM
+   * - servo count word
+     - 8
+     - slice
+     - ``128·(l % 2) + 8·t + d``
+
+The slice of lane ``l`` is ``l / 2``, and ring ``r`` of a slice's histograms is held by the
+three slices of its block row. The bank of ``OFFSET`` is the offset bank. A slice's three
+histogram RAMs take the roles live, snapshot and clearing in turn (see Monitor), and the
+location names the RAM, not the role.
+
+Repair
+~~~~~~
+
+An uncorrectable word stays until it is written. A word in the shadow bank is repaired by a
+LUT write of its entry. A word in the active bank is repaired by writing the entry into the
+shadow bank, setting ``COMMIT``, waiting for the swap and for ``STATUS.HOLD`` to fall, and
+writing the entry again, which now goes to the bank that held the bad word. No crossing after
+the swap reads that bank until the next swap. A bad word of the offset table while the servo
+owns it sits either in the bank the next pass writes, which that pass repairs unless the
+channel's active word is bad too, or in the active offset bank. For the latter, software
+clears ``SERVO_CTRL.EN``, waits for ``SERVO_STATUS.OWNED`` to fall, repairs the word as for any
+table and sets ``EN`` again. Histogram and servo count words are repaired when their bank is
+next cleared or the word is next incremented.
+
+Three-copy registers
+~~~~~~~~~~~~~~~~~~~~
+
+Each of these registers is held in three copies. Every user sees the bitwise majority, and
+every cycle each copy reloads from the majority or from the new value, so an upset in one
+copy lasts one cycle, changes nothing that can be seen, and adds one to ``UPSET_VOTE``:
+
+* every register that software writes in Control and status (``CTRL``'s armed bits,
+  ``ERR``, ``IRQ_EN``, ``ORBIT_LEN``, ``RECOVER_COUNT``, ``SERVO_CTRL``, ``UPSET_CTRL``, and the
+  spy and monitor commands), and both banks of every banked parameter;
+* the crossing timer: phase, crossing number, orbit number, sequence number, the
+  synchronization and resync state, the end-of-orbit flag and the ``ORBIT_LEN`` in force;
+* the configuration bank and the offset bank, the armed commit, the swap, the write hold
+  and its count;
+* the APB slave's held access (address, controls, write data, and the bank and hold taken
+  at acceptance) and the LUT bus request, the ``MEM_INIT`` count and the scrub addresses;
+* the exchange strap in force;
+* the output unit's cycle counter and launch queue;
+* the servo's ownership, phase, orbit count, release, freeze, the step latch of the six
+  parameters and the pass counters.
+
+A scrubber's write-back holds a code word, which protects itself. The rest stays single:
+
+* lane health. An upset there masks a good lane for at most ``RECOVER_COUNT`` crossings or
+  lets a recovering lane back early, and a frame that failed its checks is never used. It
+  shows as a lane error;
+* the monitor's counters, histogram bank roles and snapshot state, the spy and playback
+  state, the upset reports and ``SERVO_STEPS``, ``SERVO_MOVES`` and ``SERVO_SKIPS``, which are
+  reports and never reach an output frame;
+* every datapath register, the deskew buffers, the moment and ET maps, the candidate buffers
+  and the previous-crossing store, which are written again for every crossing, so an upset
+  there affects at most one crossing;
+* the frame store, whose words are covered by their lane CRCs, and the spy memory, whose lane
+  words are checked by the receiver's CRC on playback.
+
 Registers
 ---------
 
@@ -1187,26 +1551,28 @@ Control and status
    * - 0x00004
      - VERSION
      - RO
-     - 0x00010005
+     - 0x00010006
      - major 31:16, minor 15:0 of the release (see below)
    * - 0x00008
      - CTRL
      - W1S
      - 0
-     - 0 COMMIT (reads 1 while armed), 1 RESYNC (reads 1 while waiting)
+     - 0 COMMIT (reads 1 while armed), 1 RESYNC (reads 1 while waiting), 2 MEM_INIT (reads 1
+       while running, see Memory initialization)
    * - 0x0000C
      - STATUS
      - RO
      - 0
      - 0 SYNC, 1 COMMIT armed, 2 active bank, 3 RESYNC waiting, 4 HOLD, 5 snapshot
-       pending, 6 snapshot held, 7 spy capturing, 8 spy playing, 23:16 HALO_SRC (the strap in
-       force)
+       pending, 6 snapshot held, 7 spy capturing, 8 spy playing, 9 INIT (``MEM_INIT`` running),
+       23:16 HALO_SRC (the strap in force)
    * - 0x00010
      - ERR
      - W1C
      - 0
      - 0 BC0 mismatch, 1 lane error (any bad frame), 2 snapshot ready, 3 synchronized, 4
-       APB error (an access ended with PSLVERR), 5 spy done, 6 servo step done
+       APB error (an access ended with PSLVERR), 5 spy done, 6 servo step done, 7 uncorrectable
+       word found (see Reports)
    * - 0x00014
      - IRQ_EN
      - RW
@@ -1274,6 +1640,32 @@ Control and status
      - RO
      - 0
      - 12:0 channels below ``SERVO_MIN``, 28:16 clamped offsets of the last completed step
+   * - 0x00048
+     - UPSET_CTRL
+     - RW
+     - 0
+     - 0 EN, scrubbing and upset reports (see Reports)
+   * - 0x0004C
+     - UPSET_CORR
+     - RO, a write clears
+     - 0
+     - corrected words (32 bits, saturating)
+   * - 0x00050
+     - UPSET_UNCORR
+     - RO, a write clears
+     - 0
+     - uncorrectable words (32 bits, saturating)
+   * - 0x00054
+     - UPSET_LOC
+     - RO, a write clears
+     - 0
+     - 12:0 address, 18:13 copy, 22:19 table, 31 VALID, of the first uncorrectable word since
+       the last clear
+   * - 0x00058
+     - UPSET_VOTE
+     - RO, a write clears
+     - 0
+     - cycles in which the copies of a three-copy register differed (32 bits, saturating)
 
 ``VERSION`` gives the major and minor number of the release that the block implements. A
 release that adds a register, a field or a behaviour that software can see raises the minor
@@ -1515,6 +1907,10 @@ Monitor
      - SNAP_NARROWDLY
      - RO
      - jets reported in the orbit that were both narrow and delayed
+   * - 0x30034
+     - SNAP_UPSET
+     - RO
+     - crossings in the orbit whose frame has the upset bit
    * - 0x30100 + 4·(8·l + k)
      - SNAP_LANEERR
      - RO
@@ -1651,13 +2047,19 @@ An access ends with ``pslverr_o`` high, and has no effect, when:
 
 * the address is not listed in this section, or ``paddr_i[1:0]`` is not 0;
 * it is a write with ``pstrb_i`` other than 0b1111;
-* it is a write to a read-only register;
+* it is a write to a read-only register other than ``UPSET_CORR``, ``UPSET_UNCORR``,
+  ``UPSET_LOC`` and ``UPSET_VOTE``, which a write clears;
 * it writes ``ORBIT_LEN`` below 32, ``RECOVER_COUNT`` of 0, ``FRAC_MIN`` or ``NARROW_FRAC``
   above 256, ``SERVO_ORBITS`` of 0 or above 16, ``SERVO_WIN`` of 0 or ``SERVO_STEP`` of 0;
 * it writes the offset table while the calibration servo owns it, or reads the offset table
   while the servo owns it and a pass runs;
 * it reads a snapshot register or histogram while no snapshot is held;
 * it accesses the spy memory while a capture or playback is running.
+* it writes ``CTRL.MEM_INIT`` while the block is synchronized, a resync waits, the servo owns
+  the offset table or an initialization runs, or it is served by the LUT bus while an
+  initialization runs (see Memory initialization);
+* it reads a table, histogram or servo-owned word that is uncorrectable (see Upset
+  protection).
 
 A read that ends with PSLVERR returns 0. Every access ending with PSLVERR sets ``ERR.4``.
 
@@ -1670,7 +2072,9 @@ healthy, the monitor counts are cleared, the output lanes are idle, the lane, in
 and vertex inputs are ignored, the strap in force returns to 0, and APB accesses are not
 answered. The out-streams follow Forwarding under Halo exchange. The calibration servo
 returns to idle with EN clear and offset bank 0 (see Synchronization and reset under
-Calibration servo). LUT, histogram, spy memory and servo count contents are kept. Crossings launched before a reset give no frame after it, and their maps
+Calibration servo). ``UPSET_EN`` clears, the upset counts, location and vote count clear,
+a running ``MEM_INIT`` stops and every scrub address returns to 0. LUT, histogram, spy
+memory and servo count contents are kept. Crossings launched before a reset give no frame after it, and their maps
 are never used as a previous map.
 
 Requests that meet
@@ -1754,3 +2158,24 @@ except where a row names the first access cycle of a read.
        first orbit after the synchronization. With EN = 0 the copy pass runs in free cycles
        once the last frame has been sent, and the table is given back before the block can
        synchronize
+   * - a scrubber write-back held for a word, and a LUT-bus or servo write to the same word of
+       the same copy before it is written
+     - the newer write stands and the write-back is dropped. A scrub read after that write
+       reads the new word
+   * - a LUT access and a scrub step on the same table in one slot
+     - the LUT access goes first and the scrub step is lost
+   * - a servo pass and a scrub step on the offset table in slot 10 of a marked crossing
+     - the pass goes first and the offset scrub step is lost. The other tables scrub as usual
+   * - ``MEM_INIT`` running, and a LUT, ``HIST``, spy memory or monitor register access
+     - PSLVERR, with no effect
+   * - ``MEM_INIT`` running, and ``bc0_i``
+     - ``bc0_i`` is ignored with no error, and the first ``bc0_i`` after the 8,192 cycles
+       synchronizes the block
+   * - an uncorrectable word in the shadow bank, and the swap that makes that bank active
+     - crossings run on their own bank, so the last crossing of the old orbit is not affected,
+       and every crossing from crossing 0 on that uses the word has the upset bit
+   * - a write of ``UPSET_EN`` and crossings in flight
+     - reads from the cycle after the write completes are reported, and a crossing launched
+       within ``OUT_LATENCY`` cycles before it may have the upset bit either way
+   * - a write that clears an upset count or ``UPSET_LOC``, and a report in the same cycle
+     - the clear acts first and the report is counted or located after it
