@@ -400,8 +400,10 @@ package tsk_pkg;
     logic [OffsetW-1:0] wdata;
   } servo_offset_req_t;
 
+  // A read of a clearing orbit takes no count, so an upset in it is not reported
   typedef struct packed {
     logic read;
+    logic clear;
     logic [ServoChannelW-1:0] channel;
   } servo_count_req_t;
 

@@ -107,6 +107,7 @@ module tsk_servo_pass
   channel_t offset_channel_q;
   offset_t offset_wdata_q;
   logic count_read_q;
+  logic count_clear_q;
   channel_t count_channel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -126,6 +127,7 @@ module tsk_servo_pass
     offset_channel_q <= channel_q;
     offset_wdata_q <= new_q;
     count_channel_q <= clearing_q ? clear_channel_q : channel_q;
+    count_clear_q <= clearing_q;
   end
 
   assign offset_req_o = '{
@@ -135,7 +137,7 @@ module tsk_servo_pass
           channel: offset_channel_q,
           wdata: offset_wdata_q
       };
-  assign count_req_o = '{read: count_read_q, channel: count_channel_q};
+  assign count_req_o = '{read: count_read_q, clear: count_clear_q, channel: count_channel_q};
 
   // Decision pipeline. The offset word arrives in stage 0, the cycle after the RAM cycle, and
   // the count word in stage 1.
