@@ -7,7 +7,8 @@ VERILATE_verilator := verilator
 VERILATE ?= $(or $(VERILATE_$(SIM)),verilator)
 
 TOP_MODEL_SOURCES := $(addprefix $(TOP_DIR)/,model.cpp physics.cpp gen.cpp)
-TOP_SOURCES := $(addprefix $(TOP_DIR)/,main.cpp env.cpp tests.cpp chip.cpp) $(TOP_MODEL_SOURCES)
+TOP_SOURCES := $(addprefix $(TOP_DIR)/,main.cpp env.cpp chip.cpp) \
+  $(sort $(wildcard $(TOP_DIR)/tests*.cpp)) $(TOP_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h)
 TOP_RTL_FILES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh rtl/common/sim/*.sv)
 

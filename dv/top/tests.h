@@ -47,6 +47,120 @@ struct TestCase {
   std::function<void(Env&)> run;
 };
 
+// Every single-block test, registered in tests.cpp
 const std::vector<TestCase>& test_cases();
+
+// Calibration servo settings of a bank
+struct ServoParams {
+  uint32_t orbits = 1, win = 64, emin = 0, step = 1, dead = 0, min = 1;
+};
+
+// Prompt traffic with pile-up and every channel's offset off by up to 40 LSB. After each step
+// the test takes the active offsets from the model, whose every output word and offset read
+// is compared with the block, and measures them against the true offsets (the loaded table
+// plus the channel's error).
+struct ConvergenceRun {
+  const char* name;
+  uint32_t orbit_len;
+  ServoParams params;
+  int steps;
+  bool figures;  // the 99 % and factor-5 requirements
+  bool all_depths = false;  // cells on all eight depth cells, so every channel is measured
+};
+
+// Datapath
+void test_traffic(Env& env, int crossings);
+void test_accept(Env& env);
+void test_plateau(Env& env);
+void test_s0_zero(Env& env);
+void test_single_cell(Env& env);
+void test_saturated_cell(Env& env);
+void test_time_range(Env& env);
+void test_thirteen_seeds(Env& env);
+void test_core_rows(Env& env);
+void test_load_then_traffic(Env& env);
+void test_commit_sweep(Env& env);
+
+// Receiver and timing
+void test_window_lane_error(Env& env);
+void test_orbit_len(Env& env, uint32_t len);
+void test_bc0_first_cycle(Env& env);
+void test_lane_errors(Env& env);
+void test_skew(Env& env);
+void test_stuck_orbit(Env& env);
+void test_reset_mid_traffic(Env& env);
+void test_resync(Env& env);
+
+// APB
+void test_apb_first_cycle(Env& env);
+void test_apb_access(Env& env);
+void test_apb_back_to_back(Env& env);
+void test_apb_after_reset(Env& env);
+void test_apb_write_read(Env& env);
+
+// Monitor, snapshots, spy capture and playback
+void test_monitor(Env& env);
+void test_spy(Env& env);
+void test_snapshot_boundary(Env& env, const std::vector<int>& offsets);
+void test_health_boundary(Env& env);
+void test_playback_late_header(Env& env);
+
+// Halo exchange
+void test_halo_source(Env& env);
+void test_halo_forward(Env& env);
+void test_halo_skew(Env& env);
+void test_halo_lane_errors(Env& env);
+void test_halo_neighbour_reset(Env& env);
+void test_halo_strap_change(Env& env);
+void test_halo_playback(Env& env);
+
+// Vertex time
+void test_vtx_time_physics(Env& env);
+void test_vtx_time_fallback(Env& env);
+void test_vtx_time_window(Env& env);
+void test_vtx_time_extremes(Env& env);
+void test_vtx_time_boundary(Env& env);
+void test_vtx_time_spy(Env& env);
+void test_vtx_time_reset(Env& env);
+
+// Out-of-time veto
+void test_oot_thr_boundary(Env& env);
+void test_oot_frac_boundary(Env& env);
+void test_oot_extremes(Env& env);
+void test_oot_disabled(Env& env);
+void test_oot_full_window(Env& env);
+void test_oot_mask_previous(Env& env);
+void test_oot_mask_current(Env& env);
+void test_oot_first_crossings(Env& env);
+void test_oot_boundary_change(Env& env);
+void test_oot_playback(Env& env);
+void test_oot_snapshot(Env& env);
+void test_oot_reset_traffic(Env& env);
+void test_oot_apb_after_reset(Env& env);
+void test_oot_veto_physics(Env& env);
+
+// Narrow-jet and tau classifier
+void test_tau_rules(Env& env);
+void test_tau_single_tower(Env& env);
+void test_tau_reset_value(Env& env);
+void test_tau_core_window(Env& env);
+void test_tau_veto(Env& env);
+void test_tau_physics(Env& env, int crossings, const char* name);
+void test_tau_playback(Env& env);
+void test_tau_snapshot(Env& env);
+void test_tau_retune(Env& env);
+void test_tau_boundary_change(Env& env);
+void test_tau_reset_traffic(Env& env);
+
+// Calibration servo
+void test_servo_after_reset(Env& env);
+void test_servo_boundaries(Env& env);
+void test_servo_retune(Env& env);
+void test_servo_k16(Env& env);
+void test_servo_enable_disable(Env& env);
+void test_servo_resync(Env& env);
+void test_servo_reset_pass(Env& env);
+void test_servo_playback(Env& env);
+void test_servo_convergence(Env& env, const ConvergenceRun& run);
 
 }  // namespace tsk

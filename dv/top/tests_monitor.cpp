@@ -1,0 +1,491 @@
+// Top-level tests of the monitor, the snapshots, spy capture and playback
+
+#include "tests_common.h"
+
+#include <array>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+namespace tsk {
+
+using namespace addr;
+
+void test_monitor(Env& env) {
+  bring_up(env, 64, standard_bank(env));
+  env.edit_frame = [&](LaneFrame& f) {
+    if (f.lane == 2 && f.crossing % 7 == 3) f.words[0] ^= 0x01000000;
+    if (f.lane == 20 && f.crossing % 13 == 5) f.send = false;
+  };
+  env.apb_read(kSnapCrossings, 1);
+  env.apb_read(kHist + 4 * 10, 1);
+  env.apb_write(kIrqEn, 0x3F);
+  env.run(11 * 70);
+
+  for (int round = 0; round < 2; ++round) {
+    if (round == 0)
+      env.apb_write(kMonCtrl, 1);
+    else
+      env.apb_write(kMonCtrl, 3);  // release and a new request in one write
+    env.run_until([&] { return (env.apb_read(kStatus) >> 6 & 1) != 0; }, 11 * 200, "snapshot held");
+    env.check(env.apb_read(kErr) & 4, "ERR.2 with the snapshot");
+    for (uint32_t a = kSnapOrbit; a <= kSnapVetoed; a += 4) env.apb_read(a, 0);
+    for (int lane = 0; lane < kLanes; ++lane)
+      for (int kind = 0; kind < 6; ++kind) env.apb_read(kSnapLaneErr + 4 * (8 * lane + kind), 0);
+    for (int i = 0; i < 64 * kRows; ++i) env.apb_read(kHist + 4 * i, 0);
+    env.apb_read(kSnapLaneErr + 4 * 6, 1);
+    env.apb_write(kErr, 4);
+    env.run(11 * 64 * 2);
+    env.apb_read(kSnapSkipped, 0);
+    env.apb_read(kMonCtrl);
+  }
+  env.apb_write(kMonCtrl, 2);
+  env.apb_read(kSnapOrbit, 1);
+}
+
+void test_spy(Env& env) {
+  env.skew.fill(0);
+  env.lanes.quiet_idle = true;
+  env.edit_vertex = [&](int64_t launch, uint32_t, int64_t& cycle, uint32_t&, uint32_t&) {
+    cycle = launch + env.rng.uniform(0, 7);
+    return env.rng.chance(0.8);
+  };
+  bring_up(env, 40, standard_bank(env));
+  env.edit_frame = [&](LaneFrame& f) {
+    if (f.lane == 9 && f.crossing == 38) f.words[0] ^= 0x01000000;
+  };
+  env.run(11 * 30);
+  env.apb_read(kSpyCtrl, 0);
+  env.apb_write(kSpyCtrl, 1);
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 11 * 200, "capture done");
+  env.run(40);
+  env.check(env.apb_read(kErr) >> 5 & 1, "ERR.5 after the capture");
+  env.apb_read(kSpySticky0, 0);
+  env.apb_read(kSpySticky1, 0);
+  const int words = 11 * SPY_DEPTH + 8;
+  for (int n = 0; n < SPY_DEPTH; ++n) env.apb_read(kSpyVtx + 4 * n, 0);
+  for (int lane : {0, 9, 35})
+    for (int i = 0; i < words; ++i) {
+      env.apb_post(false, kSpyData + 8 * (512 * lane + i), 0, 0xF, 0);
+      env.apb_post(false, kSpyData + 8 * (512 * lane + i) + 4, 0, 0xF, 0);
+    }
+  for (int n = 0; n < 300; ++n) {
+    const int lane = env.rng.uniform(0, kLanes - 1), i = env.rng.uniform(0, words - 1);
+    env.apb_post(false, kSpyData + 8 * (512 * lane + i) + 4 * env.rng.uniform(0, 1));
+  }
+  env.apb_wait();
+
+  // Edit one recorded frame so that the playback differs from the capture
+  Frame f;
+  const int lane = 14, start = 11 * 3;
+  for (int i = 0; i < kWords; ++i) f[i] = env.model.spy_data[512 * lane + start + i];
+  f[1] ^= 0x3FF;
+  f = seal_frame(f);
+  env.apb_write(kSpyData + 8 * (512 * lane + start), f[0]);
+  env.apb_write(kSpyData + 8 * (512 * lane + start + 1), f[1]);
+  env.apb_write(kSpyVtx + 4 * 5, 0x1000 | 0x7D0);
+
+  env.apb_write(kSpyCtrl, 2);
+  std::printf("PLAY written at cycle %lld\n", static_cast<long long>(env.cycle));
+  env.run_until([&] { return env.model.spy_running(); }, 11 * 100, "playback start");
+  std::printf("playback from cycle %lld\n", static_cast<long long>(env.cycle));
+  env.run(50);
+  env.apb_read(kSpyData, 1);
+  env.check(env.apb_read(kStatus) >> 8 & 1, "STATUS.8 while playing");
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 11 * 200, "playback done");
+  env.run(11 * 10);
+  env.apb_write(kSpyCtrl, 0);
+  env.run(11 * 60);
+  env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0, "live lanes recovered");
+}
+
+// Snapshot requests placed around the first-of-orbit launch, where the cell, lane error and
+// flag streams cross the orbit boundary at different cycles
+void test_snapshot_boundary(Env& env, const std::vector<int>& offsets) {
+  constexpr uint32_t kOrbitLen = 32;
+  constexpr int64_t kOrbitCycles = 11 * kOrbitLen;
+  int64_t orbit = -1;
+  int64_t last_x0 = -1;
+  env.on_launch = [&](int64_t launch, uint32_t crossing) {
+    if (crossing != 0) return;
+    ++orbit;
+    last_x0 = launch;
+  };
+
+  // Lane errors whose counts change from orbit to orbit
+  env.edit_frame = [&](LaneFrame& f) {
+    const int64_t frame_orbit = orbit + (f.crossing == 0 ? 1 : 0);
+    if (f.lane == 2 && (f.crossing == 0 || f.crossing == kOrbitLen - 1)) f.words[0] ^= 1u << 24;
+    if (f.lane == 20 && f.crossing >= 1 && f.crossing <= uint32_t(frame_orbit % 4)) f.send = false;
+    if (f.lane == 33 && f.crossing == kOrbitLen - 2 && frame_orbit % 2) f.words[0] ^= 1u << 25;
+  };
+  bring_up(env, kOrbitLen, standard_bank(env));
+  env.run(kOrbitCycles * 2);
+
+  // Completion cycle of the SNAP_REQ write relative to the crossing-0 launch
+  for (const int offset : offsets) {
+    env.apb_wait();
+    int64_t boundary = last_x0;
+    while (boundary + offset - 2 <= env.cycle) boundary += kOrbitCycles;
+    env.run(boundary + offset - 2 - env.cycle);
+    auto request = env.apb_post(true, kMonCtrl, 1, 0xF, 0);
+    env.run_until([&] { return request->done; }, 50, "snapshot request");
+    const std::string where = "request at launch " + std::string(offset < 0 ? "" : "+") +
+                              std::to_string(offset) + ": ";
+    env.check(request->end == boundary + offset && !request->slverr,
+              where + "SNAP_REQ write ended at " + std::to_string(request->end));
+    // The request is taken at the first crossing-0 launch after the write
+    const uint32_t expect_orbit = uint32_t(orbit);
+    env.apb_read(kMonCtrl, 0);
+
+    env.run_until([&] { return env.model.snapshot_held(); }, 2 * kOrbitCycles + OUT_LATENCY + 40,
+                  "snapshot held");
+    env.check(env.apb_read(kStatus) >> 6 & 1, where + "STATUS.6 with the snapshot held");
+
+    // The orbit must differ from the one before it, or a mixed snapshot would go unseen
+    const auto& mon = env.model.monitor();
+    auto now = mon.find(expect_orbit), before = mon.find(expect_orbit - 1);
+    if (now != mon.end() && before != mon.end()) {
+      const MonCounts &a = now->second, &b = before->second;
+      env.check(a.hist != b.hist, where + "histograms differ from the previous orbit");
+      env.check(a.prompt != b.prompt || a.delayed != b.delayed || a.early != b.early,
+                where + "flag counts differ from the previous orbit");
+      env.check(a.lane_err != b.lane_err, where + "lane errors differ from the previous orbit");
+    } else {
+      env.check(false, where + "model holds the previous orbit's counts");
+    }
+
+    env.check(env.apb_read(kSnapOrbit, 0) == expect_orbit,
+              where + "SNAP_ORBIT is the orbit current at the request");
+    env.check(env.apb_read(kSnapSkipped, 0) == 0, where + "SNAP_SKIPPED 0 when read at once");
+    env.check(env.apb_read(kSnapCrossings, 0) == kOrbitLen, where + "SNAP_CROSSINGS whole orbit");
+
+    // Every snapshot word, compared with the model as each read ends
+    std::vector<std::shared_ptr<ApbTxn>> counters, lane_errors, hist;
+    for (uint32_t a = kSnapPrompt; a <= kSnapVetoed; a += 4)
+      counters.push_back(env.apb_post(false, a, 0, 0xF, 0));
+    for (int lane = 0; lane < kLanes; ++lane)
+      for (int kind = 0; kind < 6; ++kind)
+        lane_errors.push_back(env.apb_post(false, kSnapLaneErr + 4 * (8 * lane + kind), 0, 0xF, 0));
+    for (int i = 0; i < 64 * kRows; ++i)
+      hist.push_back(env.apb_post(false, kHist + 4 * i, 0, 0xF, 0));
+    env.apb_wait();
+    uint64_t flags = 0, errors = 0, cells = 0;
+    bool slverr = false;
+    for (size_t i = 0; i < 3; ++i) flags += counters[i]->rdata;
+    for (auto& t : lane_errors) errors += t->rdata;
+    for (auto& t : hist) cells += t->rdata;
+    for (auto* group : {&counters, &lane_errors, &hist})
+      for (auto& t : *group) slverr |= t->slverr;
+    env.check(!slverr, where + "no PSLVERR while the snapshot is held");
+    env.check(flags > 0 && errors > 0 && cells > 0,
+              where + "flag counts, lane errors and histograms all non-zero");
+
+    env.apb_write(kMonCtrl, 2);
+    env.apb_read(kSnapOrbit, 1);
+  }
+}
+
+// Lane health saved by a capture across the crossing-0 boundary and loaded by playback
+void test_health_boundary(Env& env) {
+  constexpr uint32_t kOrbitLen = 32;
+  constexpr int64_t kOrbitCycles = 11 * kOrbitLen;
+  // Lane roles: late error at the boundary, recovering lanes, cut live frames, spoiled live lane
+  constexpr int kLate = 9, kRecovering = 4, kAlmost = 27, kCutError = 15, kCutClean = 21,
+                kLive = 30;
+  env.skew.fill(0);
+  env.skew[kLate] = env.skew[kCutError] = env.skew[kCutClean] = 8;
+  env.lanes.quiet_idle = true;
+  env.edit_vertex = [&](int64_t launch, uint32_t, int64_t& cycle, uint32_t&, uint32_t&) {
+    cycle = launch + env.rng.uniform(0, 7);
+    return env.rng.chance(0.8);
+  };
+
+  enum class Stage { kLive, kCapture, kPlay, kPlayCut };
+  Stage stage = Stage::kLive;
+  bool spoil_live = false;
+  int64_t capture_launch = -1;
+  std::vector<int64_t> play_launches;
+  std::map<int64_t, std::array<Frame, kOutLanes>> seen_frames;
+
+  auto crc_error = [](LaneFrame& f) { f.words[0] ^= 1u << 24; };
+  env.edit_frame = [&](LaneFrame& f) {
+    const uint32_t n = f.crossing;
+    switch (stage) {
+      case Stage::kCapture:
+        if (f.lane == kRecovering && n == 20) crc_error(f);
+        if (f.lane == kAlmost && n == 16) crc_error(f);
+        if (f.lane == kLate && n == kOrbitLen - 1) crc_error(f);
+        break;
+      case Stage::kPlay:
+        if (n == kOrbitLen - 1 && env.skew[f.lane] == 8) f.send = false;
+        break;
+      case Stage::kPlayCut:
+        if (n == kOrbitLen - 1 && f.lane == kLate) f.send = false;
+        if (n == kOrbitLen - 1 && f.lane == kCutError) crc_error(f);
+        if (n == 0 && f.lane == kLive) crc_error(f);
+        break;
+      default:
+        break;
+    }
+    if (spoil_live && f.lane == kLive) crc_error(f);
+  };
+  env.on_launch = [&](int64_t launch, uint32_t crossing) {
+    if (crossing == 2) spoil_live = false;
+    if (crossing != 0) return;
+    if (stage == Stage::kCapture) capture_launch = launch;
+    if (stage == Stage::kPlay || stage == Stage::kPlayCut) play_launches.push_back(launch);
+    spoil_live = stage == Stage::kPlayCut;
+    stage = Stage::kLive;
+  };
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    seen_frames[expect.launch] = seen;
+  };
+
+  bring_up(env, kOrbitLen, standard_bank(env));
+  env.run(kOrbitCycles * 2);
+
+  // Capture, armed early in the orbit whose last crossing fails late on lane kLate
+  env.wait_launch(1);
+  env.apb_write(kSpyCtrl, 1);
+  stage = Stage::kCapture;
+  env.run_until([&] { return capture_launch >= 0; }, 2 * kOrbitCycles, "capture start");
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 2 * kOrbitCycles, "capture done");
+  env.check(env.apb_read(kErr) >> 5 & 1, "ERR.5 after the capture");
+  const uint32_t saved = (1u << kLate) | (1u << kRecovering) | (1u << kAlmost);
+  env.check(env.apb_read(kSpySticky0, 0) == saved,
+            "SPY_STICKY0 holds the health after the readout of the last crossing");
+  env.check(env.apb_read(kSpySticky1, 0) == 0, "SPY_STICKY1 clear");
+  env.run_until([&] { return env.cycle > capture_launch + kOrbitCycles + OUT_LATENCY + 20; },
+                2 * kOrbitCycles + OUT_LATENCY, "capture orbit frames");
+
+  // Masks of the capture orbit follow from the saved counts and RECOVER_COUNT 16
+  for (uint32_t n = 0; n < kOrbitLen; ++n) {
+    auto found = seen_frames.find(capture_launch + 11 * n);
+    if (found == seen_frames.end()) {
+      env.check(false, "capture frame of crossing " + std::to_string(n) + " seen");
+      continue;
+    }
+    const uint32_t mask = found->second[1][10];
+    const uint32_t expect = (n < 16 ? 1u << kLate : 0) | (n < 5 ? 1u << kRecovering : 0) |
+                            (n < 1 ? 1u << kAlmost : 0);
+    env.check(mask == expect, "capture crossing " + std::to_string(n) + " lane mask " +
+                                  std::to_string(mask) + ", expected " + std::to_string(expect));
+  }
+
+  // Two playbacks: one after a clean boundary, one with live frames cut by the switch
+  for (const Stage play : {Stage::kPlay, Stage::kPlayCut}) {
+    const std::string name = play == Stage::kPlay ? "playback" : "playback with cut frames";
+    const size_t index = play_launches.size();
+    env.wait_launch(1);
+    env.apb_write(kSpyCtrl, 2);
+    stage = play;
+    env.run_until([&] { return play_launches.size() > index; }, 2 * kOrbitCycles, name + " start");
+    const int64_t start = play_launches[index];
+
+    // kCutError must never be sticky, whatever the live lane did at the switch
+    env.run(25);
+    env.check((env.apb_read(kSticky0) >> kCutError & 1) == 0, name + ": cut lane not sticky");
+    env.run(11 * 4);
+    env.check((env.apb_read(kSticky0) >> kCutError & 1) == 0, name + ": cut lane not sticky later");
+
+    env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 2 * kOrbitCycles, name + " done");
+    env.run_until([&] { return env.cycle > start + kOrbitCycles + OUT_LATENCY + 20; },
+                  2 * kOrbitCycles + OUT_LATENCY, name + " frames");
+    for (uint32_t n = 0; n < kOrbitLen; ++n) {
+      auto live = seen_frames.find(capture_launch + 11 * n);
+      auto again = seen_frames.find(start + 11 * n);
+      if (live == seen_frames.end() || again == seen_frames.end()) {
+        env.check(false, name + ": frames of crossing " + std::to_string(n) + " seen");
+        continue;
+      }
+      for (int k = 0; k < kOutLanes; ++k)
+        for (int i = 0; i < kWords; ++i)
+          env.check(live->second[k][i] == again->second[k][i],
+                    name + ": crossing " + std::to_string(n) + " lane " + std::to_string(k) +
+                        " word " + std::to_string(i) + " differs from the capture");
+    }
+
+    // Back to live lanes, which recover after RECOVER_COUNT clean crossings
+    env.apb_write(kSpyCtrl, 0);
+    env.run(11 * 40);
+    env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0,
+              name + ": live lanes recovered");
+  }
+}
+
+// Live headers after the last arrival window before the switch to playback, which must
+// leave nothing in crossing 0
+void test_playback_late_header(Env& env) {
+  constexpr uint32_t kOrbitLen = 32;
+  constexpr int64_t kOrbitCycles = 11 * kOrbitLen;
+  constexpr uint32_t kLast = kOrbitLen - 1;
+
+  // Last live frame of a lane, by header cycle after T_{-1} and header contents
+  struct Cut {
+    int lane;
+    int skew;
+    int number;  // crossing number in the header, -1 as generated
+    bool count_error;
+  };
+  const Cut cuts[] = {
+      {3, 9, -1, false},  {17, 10, -1, false}, {22, 9, 0, false},
+      {34, 10, 0, true},  {28, 8, 30, false},
+  };
+  constexpr uint32_t kLate0 = (1u << 3) | (1u << 17) | (1u << 22);
+  constexpr uint32_t kLate1 = 1u << (34 - 32);
+  constexpr uint32_t kCut0 = kLate0 | (1u << 28);
+
+  enum class Stage { kLive, kControl, kCapture, kCut };
+  Stage stage = Stage::kLive;
+  int64_t control_start = -1, capture_start = -1, play_start = -1;
+  std::map<int64_t, std::array<Frame, kOutLanes>> seen_frames;
+
+  env.skew.fill(0);
+  env.lanes.quiet_idle = true;
+  env.edit_vertex = [&](int64_t launch, uint32_t, int64_t& cycle, uint32_t&, uint32_t&) {
+    cycle = launch + env.rng.uniform(0, 7);
+    return env.rng.chance(0.8);
+  };
+  env.edit_frame = [&](LaneFrame& f) {
+    if ((stage != Stage::kControl && stage != Stage::kCut) || f.crossing != kLast) return;
+    for (const Cut& cut : cuts) {
+      if (cut.lane != f.lane) continue;
+      f.skew = cut.skew;
+      if (cut.number >= 0) f.words[0] = (f.words[0] & ~0xFFFu) | uint32_t(cut.number);
+      if (cut.count_error) f.words[0] = (f.words[0] & ~0x7000u) | 0x6000u;
+      f.words = seal_frame(f.words);
+    }
+  };
+  env.on_launch = [&](int64_t launch, uint32_t crossing) {
+    if (crossing != 0) return;
+    if (stage == Stage::kControl) control_start = launch;
+    if (stage == Stage::kCapture) capture_start = launch;
+    if (stage == Stage::kCut) play_start = launch;
+    stage = Stage::kLive;
+  };
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    seen_frames[expect.launch] = seen;
+  };
+  auto frame_at = [&](int64_t launch, const std::string& what) {
+    auto found = seen_frames.find(launch);
+    env.check(found != seen_frames.end(), what + " frame seen");
+    return found == seen_frames.end() ? nullptr : &found->second;
+  };
+  auto kinds_of = [](const std::array<Frame, kOutLanes>& f) { return f[2][10] >> 4 & 0x3F; };
+  auto hex = [](uint32_t v) {
+    char text[16];
+    std::snprintf(text, sizeof text, "0x%x", v);
+    return std::string(text);
+  };
+
+  bring_up(env, kOrbitLen, standard_bank(env));
+  env.run(kOrbitCycles * 2);
+
+  // Live control, where the late headers charge crossing 0
+  env.wait_launch(1);
+  stage = Stage::kControl;
+  env.run_until([&] { return control_start >= 0; }, 2 * kOrbitCycles, "control orbit");
+  env.run_until([&] { return env.cycle > control_start + OUT_LATENCY + 20; }, OUT_LATENCY + 40,
+                "control frame");
+  if (auto* f = frame_at(control_start, "live crossing 0")) {
+    const uint32_t kinds = kinds_of(*f);
+    env.check((kinds >> 4 & 1) && (kinds >> 3 & 1) && (kinds >> 1 & 1),
+              "live crossing 0 carries the window, crossing and count errors, kinds " + hex(kinds));
+    env.check(((*f)[1][10] & kLate0) == kLate0 && ((*f)[2][10] & kLate1) == kLate1,
+              "late lanes masked in live crossing 0");
+  }
+
+  // Capture of a clean orbit
+  env.wait_launch(1);
+  env.apb_write(kSpyCtrl, 1);
+  stage = Stage::kCapture;
+  env.run_until([&] { return capture_start >= 0; }, 2 * kOrbitCycles, "capture start");
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 2 * kOrbitCycles, "capture done");
+  env.check(env.apb_read(kSpySticky0, 0) == 0 && env.apb_read(kSpySticky1, 0) == 0,
+            "capture saved clean health");
+
+  // Playback after an orbit whose last live frames are cut by the switch
+  env.wait_launch(1);
+  env.apb_write(kSpyCtrl, 2);
+  stage = Stage::kCut;
+  env.apb_write(kErr, 0x3F);
+  env.run_until([&] { return play_start >= 0; }, 2 * kOrbitCycles, "playback start");
+
+  // ERR.1 from the last live crossing is cleared within 11 cycles of showing, ahead of the
+  // readout of crossing 0, so that ERR.1 later on can only come from the playback
+  env.run(7);
+  bool live_error = false;
+  for (int i = 0; i < 30 && !live_error; ++i) {
+    auto read = env.apb_post(false, kErr, 0, 0xF, 0);
+    env.run_until([&] { return read->done; }, 50, "ERR read");
+    live_error = read->rdata >> 1 & 1;
+  }
+  env.check(live_error, "ERR.1 from the missing frames of the last live crossing");
+  auto clear = env.apb_post(true, kErr, 2, 0xF, 0);
+  env.run_until([&] { return clear->done; }, 50, "ERR.1 clear");
+
+  // Error and sticky state once crossing 0 is read out
+  env.run_until([&] { return env.cycle > play_start + 11 * 8 + 20; }, 11 * 12,
+                "playback crossing 8");
+  env.check((env.apb_read(kErr) >> 1 & 1) == 0, "no lane error from crossing 0 of the playback");
+  const uint32_t sticky0 = env.apb_read(kSticky0), sticky1 = env.apb_read(kSticky1);
+  env.check(sticky0 == 0 && sticky1 == 0, "loaded health leaves no lane sticky, LANE_STICKY0 " +
+                                              hex(sticky0) + " LANE_STICKY1 " + hex(sticky1));
+
+  // Monitor counts of the playback orbit
+  env.apb_write(kMonCtrl, 1);
+  env.run_until([&] { return (env.apb_read(kStatus) >> 6 & 1) != 0; },
+                2 * kOrbitCycles + OUT_LATENCY + 40, "snapshot held");
+  env.check(env.apb_read(kSnapCrossings, 0) == kOrbitLen, "snapshot of the whole playback orbit");
+  env.check(env.apb_read(kSnapErrXing, 0) == 0, "no playback crossing with the error flag");
+  for (const Cut& cut : cuts)
+    for (int kind = 0; kind < 6; ++kind) {
+      const uint32_t count = env.apb_read(kSnapLaneErr + 4 * (8 * cut.lane + kind), 0);
+      env.check(count == 0, "playback orbit lane " + std::to_string(cut.lane) + " error kind " +
+                                std::to_string(kind) + " count " + std::to_string(count));
+    }
+  env.apb_write(kMonCtrl, 2);
+
+  // The last live crossing misses the cut frames, with no other error kind
+  if (auto* f = frame_at(play_start - 11, "last live crossing")) {
+    env.check((*f)[1][10] == kCut0 && ((*f)[2][10] & 0xF) == kLate1,
+              "cut lanes masked in the last live crossing, seen " + hex((*f)[1][10]) + " " +
+                  hex((*f)[2][10] & 0xF));
+    env.check(kinds_of(*f) == 1u << 5, "the last live crossing sees missing frames only, kinds " +
+                                           hex(kinds_of(*f)));
+  }
+
+  // Crossing 0 of the playback carries nothing of the cut frames
+  env.run_until([&] { return env.cycle > play_start + kOrbitCycles + OUT_LATENCY + 20; },
+                2 * kOrbitCycles + OUT_LATENCY, "playback frames");
+  if (auto* f = frame_at(play_start, "playback crossing 0")) {
+    env.check((*f)[1][10] == 0 && ((*f)[2][10] & 0xF) == 0 && ((*f)[0][0] >> 23 & 1) == 0,
+              "no lane masked in playback crossing 0, seen " + hex((*f)[1][10]) + " " +
+                  hex((*f)[2][10] & 0xF));
+    env.check(kinds_of(*f) == 0, "no error kind in playback crossing 0, seen " + hex(kinds_of(*f)));
+  }
+  for (uint32_t n = 0; n < kOrbitLen; ++n) {
+    auto live = seen_frames.find(capture_start + 11 * n);
+    auto again = seen_frames.find(play_start + 11 * n);
+    if (live == seen_frames.end() || again == seen_frames.end()) {
+      env.check(false, "frames of crossing " + std::to_string(n) + " seen");
+      continue;
+    }
+    for (int k = 0; k < kOutLanes; ++k)
+      for (int i = 0; i < kWords; ++i)
+        env.check(live->second[k][i] == again->second[k][i],
+                  "playback crossing " + std::to_string(n) + " lane " + std::to_string(k) +
+                      " word " + std::to_string(i) + " differs from the capture");
+  }
+
+  // Back to live lanes
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 2 * kOrbitCycles, "playback done");
+  env.apb_write(kSpyCtrl, 0);
+  env.run(11 * 40);
+  env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0, "live lanes recovered");
+}
+
+}  // namespace tsk
