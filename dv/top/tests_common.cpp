@@ -380,6 +380,71 @@ void finish_veto_test(Env& env, const VetoCheck& check, const char* name) {
   env.check(check.counts.frames > 0 && check.counts.untraced == 0, "every frame traced");
 }
 
+PlaybackRun capture_and_play(Env& env, const BankSettings& settings, int orbits_before,
+                             const char* name) {
+  static_assert(kPlaybackOrbitLen == SPY_DEPTH, "one orbit fills the spy");
+  constexpr uint32_t kOrbitLen = kPlaybackOrbitLen;
+  env.skew.fill(0);
+  env.lanes.quiet_idle = true;
+  VetoCheck check(env);
+  int orbit = -1, capture_orbit = -1, play_orbit = -1;
+  bool arm = false, play = false;
+  std::map<std::pair<int, uint32_t>, int64_t> launch_of;  // by orbit and crossing
+  std::map<int64_t, std::array<Frame, kOutLanes>> frames;
+  env.edit_event = [&](Event& ev, uint32_t crossing) { check.launch(ev, crossing); };
+  env.on_launch = [&](int64_t launch, uint32_t crossing) {
+    if (crossing == 0) {
+      ++orbit;
+      play_orbit = play ? orbit : -1;
+      if (arm) capture_orbit = orbit;
+      arm = play = false;
+    }
+    launch_of[{orbit, crossing}] = launch;
+    if (play_orbit == orbit) check.replay(launch, launch_of[{capture_orbit, crossing}]);
+  };
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    check.frame(expect, seen);
+    frames[expect.launch] = seen;
+  };
+
+  bring_up(env, kOrbitLen, standard_bank(env, settings));
+  env.run(11 * orbits_before * kOrbitLen);
+  env.wait_launch(1);
+  env.apb_write(kSpyCtrl, 1);
+  arm = true;
+  env.run_until([&] { return capture_orbit >= 0; }, 11 * 2 * kOrbitLen, "capture start");
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 11 * 3 * kOrbitLen, "capture done");
+  env.wait_launch(1);
+  env.apb_write(kSpyCtrl, 2);
+  play = true;
+  env.run_until([&] { return play_orbit >= 0; }, 11 * 2 * kOrbitLen, "playback start");
+  const int played = play_orbit;
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 11 * 3 * kOrbitLen, "playback done");
+  env.run(OUT_LATENCY + 40);
+  write_at(env, kSpyCtrl, 0, 1);
+  env.run(11 * 40);
+  finish_veto_test(env, check, name);
+
+  // The hooks refer to this function's locals
+  env.clear_hooks();
+
+  PlaybackRun run;
+  run.capture_orbit = capture_orbit;
+  run.played = played;
+  for (uint32_t n = 0; n < kOrbitLen; ++n) {
+    auto a = frames.find(launch_of[{capture_orbit, n}]), b = frames.find(launch_of[{played, n}]);
+    if (a == frames.end() || b == frames.end()) {
+      env.check(false, "frames of crossing " + std::to_string(n) + " in both orbits");
+      continue;
+    }
+    ++run.compared;
+    for (int k = 0; k < kOutLanes; ++k)
+      for (int i = 0; i < kWords; ++i) run.differ += a->second[k][i] != b->second[k][i];
+    run.captured.push_back(a->second);
+  }
+  return run;
+}
+
 void tau_traffic(EventSettings& events) {
   events.tau_rate = 1.0;
   events.broad_rate = 1.0;

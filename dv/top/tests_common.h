@@ -191,6 +191,19 @@ void spread_sum(Event& ev, int row, int col, int half, uint32_t sum);
 
 void finish_veto_test(Env& env, const VetoCheck& check, const char* name);
 
+// Capture of one orbit and its playback while the live lanes carry other crossings, every frame
+// checked by VetoCheck. The traffic is set up by the caller.
+constexpr uint32_t kPlaybackOrbitLen = 32;
+
+struct PlaybackRun {
+  int capture_orbit = -1, played = -1;
+  int compared = 0, differ = 0;
+  std::vector<std::array<Frame, kOutLanes>> captured;  // frames of the captured orbit
+};
+
+PlaybackRun capture_and_play(Env& env, const BankSettings& settings, int orbits_before,
+                             const char* name);
+
 // Generator traffic with τ-like objects and broad jets, a fifth of them delayed, at the physics
 // settings of tests.h
 void tau_traffic(EventSettings& events);

@@ -577,68 +577,19 @@ void test_tau_physics(Env& env, int crossings, const char* name) {
 // Capture of an orbit with τ-like objects and its playback while the live lanes carry other
 // crossings. The played orbit must give every output word of the captured one.
 void test_tau_playback(Env& env) {
-  constexpr uint32_t kOrbitLen = 32;
-  static_assert(kOrbitLen == SPY_DEPTH, "one orbit fills the spy");
-  env.skew.fill(0);
-  env.lanes.quiet_idle = true;
   tau_traffic(env.events);
-  VetoCheck check(env);
-  int orbit = -1, capture_orbit = -1, play_orbit = -1;
-  bool arm = false, play = false;
-  std::map<std::pair<int, uint32_t>, int64_t> launch_of;
-  std::map<int64_t, std::array<Frame, kOutLanes>> frames;
-  env.edit_event = [&](Event& ev, uint32_t crossing) { check.launch(ev, crossing); };
-  env.on_launch = [&](int64_t launch, uint32_t crossing) {
-    if (crossing == 0) {
-      ++orbit;
-      play_orbit = play ? orbit : -1;
-      if (arm) capture_orbit = orbit;
-      arm = play = false;
-    }
-    launch_of[{orbit, crossing}] = launch;
-    if (play_orbit == orbit) check.replay(launch, launch_of[{capture_orbit, crossing}]);
-  };
-  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
-    check.frame(expect, seen);
-    frames[expect.launch] = seen;
-  };
+  const PlaybackRun run = capture_and_play(env, tau_settings(), 1, "tau_playback");
 
-  bring_up(env, kOrbitLen, standard_bank(env, tau_settings()));
-  env.run(11 * kOrbitLen);
-  env.wait_launch(1);
-  env.apb_write(kSpyCtrl, 1);
-  arm = true;
-  env.run_until([&] { return capture_orbit >= 0; }, 11 * 2 * kOrbitLen, "capture start");
-  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 11 * 3 * kOrbitLen, "capture done");
-  env.wait_launch(1);
-  env.apb_write(kSpyCtrl, 2);
-  play = true;
-  env.run_until([&] { return play_orbit >= 0; }, 11 * 2 * kOrbitLen, "playback start");
-  const int played = play_orbit;
-  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 11 * 3 * kOrbitLen, "playback done");
-  env.run(OUT_LATENCY + 40);
-  write_at(env, kSpyCtrl, 0, 1);
-  env.run(11 * 40);
-  finish_shape_test(env, check, "tau_playback");
-
-  int compared = 0, differ = 0;
   uint32_t tau = 0, narrow_delayed = 0;
-  for (uint32_t n = 0; n < kOrbitLen; ++n) {
-    auto a = frames.find(launch_of[{capture_orbit, n}]), b = frames.find(launch_of[{played, n}]);
-    if (a == frames.end() || b == frames.end()) {
-      env.check(false, "frames of crossing " + std::to_string(n) + " in both orbits");
-      continue;
-    }
-    ++compared;
-    for (int k = 0; k < kOutLanes; ++k)
-      for (int i = 0; i < kWords; ++i) differ += a->second[k][i] != b->second[k][i];
-    tau += seen_summary(a->second).tau;
-    narrow_delayed += seen_summary(a->second).narrow_delayed;
+  for (const auto& seen : run.captured) {
+    tau += seen_summary(seen).tau;
+    narrow_delayed += seen_summary(seen).narrow_delayed;
   }
   std::printf("tau_playback: capture in orbit %d, playback in orbit %d: %d crossings compared, %d "
               "words differ; the capture has %u tau jets and %u narrow delayed jets\n",
-              capture_orbit, played, compared, differ, tau, narrow_delayed);
-  env.check(compared == int(kOrbitLen) && differ == 0, "the playback gives the capture's output");
+              run.capture_orbit, run.played, run.compared, run.differ, tau, narrow_delayed);
+  env.check(run.compared == int(kPlaybackOrbitLen) && run.differ == 0,
+            "the playback gives the capture's output");
   env.check(tau >= 10 && narrow_delayed >= 2, "tau and narrow delayed jets in the captured orbit");
 }
 
