@@ -29,7 +29,13 @@ module tsk_tcorr_layout
     output corr_cell_t [NumSlices-1:0] corr_o,
     output logic       [NumSlices-1:0] corr_mark_o,
     output logic                       corr_start_o,
-    output ctx_t                       corr_ctx_o
+    output ctx_t                       corr_ctx_o,
+
+    input  logic                          upset_en_i,
+    input  mem_init_t                     mem_init_i,
+    output upset_report_t                 upset_o,
+    output logic                          tmr_err_o,
+    output logic          [NumSlices-1:0] servo_bad_o
 );
 
   `include "tsk_assert.svh"
@@ -43,6 +49,8 @@ module tsk_tcorr_layout
   cfg_t [1:0] cfg_q;
   lut_req_t lut_req_q;
   servo_offset_req_t [NumSlices-1:0] servo_req_q;
+  logic upset_en_q;
+  mem_init_t mem_init_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -54,6 +62,8 @@ module tsk_tcorr_layout
       cfg_q        <= '0;
       lut_req_q    <= '0;
       servo_req_q  <= '0;
+      upset_en_q   <= 1'b0;
+      mem_init_q   <= '0;
     end else begin
       cell_q       <= cell_i;
       cell_start_q <= cell_start_i;
@@ -63,6 +73,8 @@ module tsk_tcorr_layout
       cfg_q        <= cfg_i;
       lut_req_q    <= lut_req_i;
       servo_req_q  <= servo_req_i;
+      upset_en_q   <= upset_en_i;
+      mem_init_q   <= mem_init_i;
     end
   end
 
@@ -83,7 +95,12 @@ module tsk_tcorr_layout
       .corr_o       (corr_o),
       .corr_mark_o  (corr_mark_o),
       .corr_start_o (corr_start_o),
-      .corr_ctx_o   (corr_ctx_o)
+      .corr_ctx_o   (corr_ctx_o),
+      .upset_en_i   (upset_en_q),
+      .mem_init_i   (mem_init_q),
+      .upset_o      (upset_o),
+      .tmr_err_o    (tmr_err_o),
+      .servo_bad_o  (servo_bad_o)
   );
 
 endmodule

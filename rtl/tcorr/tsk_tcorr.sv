@@ -32,7 +32,13 @@ module tsk_tcorr
     output corr_cell_t [NumSlices-1:0] corr_o,
     output logic       [NumSlices-1:0] corr_mark_o,
     output logic                       corr_start_o,
-    output ctx_t                       corr_ctx_o
+    output ctx_t                       corr_ctx_o,
+
+    input  logic                          upset_en_i,
+    input  mem_init_t                     mem_init_i,
+    output upset_report_t                 upset_o,
+    output logic                          tmr_err_o,
+    output logic          [NumSlices-1:0] servo_bad_o
 );
 
   `include "tsk_assert.svh"
@@ -141,6 +147,14 @@ module tsk_tcorr
         .corr_mark_o    (corr_mark_o[s])
     );
   end
+
+  // Upset protection
+  logic unused_upset;
+
+  assign unused_upset = ^{upset_en_i, mem_init_i};
+  assign upset_o = '0;
+  assign tmr_err_o = 1'b0;
+  assign servo_bad_o = '0;
 
 `ifndef SYNTHESIS
   // Slot schedule of the input stream

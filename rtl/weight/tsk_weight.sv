@@ -26,7 +26,13 @@ module tsk_weight
 
     output wcell_t [NumSlices-1:0] wcell_o,
     output logic                   wcell_start_o,
-    output ctx_t                   wcell_ctx_o
+    output ctx_t                   wcell_ctx_o,
+
+    input  logic          upset_en_i,
+    input  mem_init_t     mem_init_i,
+    output upset_report_t upset_o,
+    output logic          tmr_err_o,
+    output xing_upset_t   xing_upset_o
 );
 
   `include "tsk_assert.svh"
@@ -117,6 +123,14 @@ module tsk_weight
     logic unused_slice;
     assign unused_slice = ^{corr_i[s], lut_en[s]};
   end
+
+  // Upset protection
+  logic unused_upset;
+
+  assign unused_upset = ^{upset_en_i, mem_init_i};
+  assign upset_o = '0;
+  assign tmr_err_o = 1'b0;
+  assign xing_upset_o = '0;
 
 `ifndef SYNTHESIS
   // Slot schedule of the input stream

@@ -52,7 +52,7 @@ module tsk_weight_slice
   // The depth is not needed past the time correction
   logic unused_depth;
 
-  assign unused_depth = ^corr_i.depth;
+  assign unused_depth = ^{corr_i.depth, corr_i.upset};
 
   // Stage 1: table read, cuts and t*t
   logic valid1_q;
