@@ -7,3 +7,5 @@ rtl/common/tsk_carry_save.sv
 rtl/common/tsk_secded_enc.sv
 rtl/common/tsk_secded_dec.sv
 rtl/common/tsk_tmr_reg.sv
+rtl/common/tsk_scrub.sv
+rtl/common/tsk_scrub_copy.sv
