@@ -4,7 +4,9 @@
 // tables, so the slot schedule of the cell stream is kept and the start and context are only
 // delayed. Every slice subtracts the event time taken with the crossing's start. The LUT bus
 // agent uses the slice RAMs in cycles where their cell is invalid. In slot 10 of a crossing
-// marked for a servo pass the offset RAMs belong to the calibration servo instead.
+// marked for a servo pass the offset RAMs belong to the calibration servo instead. One
+// scrubber per table walks all 18 copies in slot 10 whenever the servo and the bus leave it
+// free, and every cycle's reads of uncorrectable or corrected words are summed into upset_o.
 module tsk_tcorr
   import tsk_pkg::*;
 (
@@ -43,7 +45,7 @@ module tsk_tcorr
 
   `include "tsk_assert.svh"
 
-  localparam int unsigned Latency = 4;
+  localparam int unsigned Latency = 5;
 
   // Start, context and event time
   logic [Latency-1:0] start_q;
@@ -88,10 +90,11 @@ module tsk_tcorr
   logic lut_we;
   logic lut_bank;
   logic [$clog2(WalkEntries)-1:0] lut_index;
-  logic [OffsetW-1:0] lut_wdata;
+  logic [OffsetCodeW-1:0] lut_code;
   logic [NumSlices-1:0][OffsetW-1:0] offset_rdata;
   logic [NumSlices-1:0][WalkW-1:0] walk_rdata;
   logic [NumSlices-1:0][FlightW-1:0] path_rdata;
+  logic [NumSlices-1:0][2:0] rdata_bad;
 
   // The LUT bus keeps off the offset RAMs in the servo's cycle. Walk and path accesses may
   // still take it, because with every lane full slot 10 is their only free cycle.
@@ -117,44 +120,215 @@ module tsk_tcorr
       .we_o          (lut_we),
       .bank_o        (lut_bank),
       .index_o       (lut_index),
-      .wdata_o       (lut_wdata),
+      .code_o        (lut_code),
       .offset_rdata_i(offset_rdata),
       .walk_rdata_i  (walk_rdata),
-      .path_rdata_i  (path_rdata)
+      .path_rdata_i  (path_rdata),
+      .rdata_bad_i   (rdata_bad)
+  );
+
+  // Upset enable, registered on entry and kept beside the reads up to their decode
+  logic upset_en_q;
+  logic report_en2_q;
+  logic report_en3_q;
+  logic scrub_restart;
+  logic scrub_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_en_q   <= 1'b0;
+      report_en2_q <= 1'b0;
+      report_en3_q <= 1'b0;
+    end else begin
+      upset_en_q   <= upset_en_i;
+      report_en2_q <= upset_en_q;
+      report_en3_q <= report_en2_q;
+    end
+  end
+
+  assign scrub_restart = mem_init_i.valid || (upset_en_q && !report_en2_q);
+  assign scrub_drop = scrub_restart || !upset_en_q;
+
+  // Scrub slot, the RAM cycle of slot 10. Without crossings it keeps its 11-cycle spacing.
+  localparam int unsigned ScrubSlotW = $clog2(ScrubSpacing);
+
+  logic [ScrubSlotW-1:0] scrub_slot;
+  logic [ScrubSlotW-1:0] scrub_slot_d;
+  logic scrub_step;
+  logic scrub_slot_err;
+
+  assign scrub_step = scrub_slot == '0;
+
+  always_comb begin
+    if (cell_start_i) scrub_slot_d = ScrubSlotW'(1);
+    else if (scrub_slot >= ScrubSlotW'(ScrubSpacing - 1)) scrub_slot_d = '0;
+    else scrub_slot_d = scrub_slot + 1'b1;
+  end
+
+  tsk_tmr_reg #(
+      .Width(ScrubSlotW)
+  ) u_scrub_slot (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (1'b1),
+      .d_i   (scrub_slot_d),
+      .q_o   (scrub_slot),
+      .err_o (scrub_slot_err)
+  );
+
+  // Scrubbers. The servo, the LUT bus and initialization take a table first.
+  localparam int unsigned OffsetAddrW = $clog2(2 * OffsetSliceEntries);
+  localparam int unsigned WalkAddrW = $clog2(2 * WalkEntries);
+  localparam int unsigned PathAddrW = $clog2(2 * PathSliceEntries);
+
+  logic [NumSlices-1:0][2:0] scrub_held;
+  logic [2:0] held;
+  logic [2:0] taken;
+  logic [2:0] scrub_read;
+  logic [2:0] scrub_write;
+  logic [2:0] scrub_err;
+  logic [OffsetAddrW-1:0] scrub_offset_addr;
+  logic [WalkAddrW-1:0] scrub_walk_addr;
+  logic [PathAddrW-1:0] scrub_path_addr;
+  logic servo_any;
+
+  always_comb begin
+    held = '0;
+    servo_any = 1'b0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      held |= scrub_held[s];
+      servo_any |= servo_req_i[s].en;
+    end
+  end
+
+  assign taken[0] = (|lut_offset_en) || servo_any || mem_init_i.valid;
+  assign taken[1] = (|lut_walk_en) || mem_init_i.valid;
+  assign taken[2] = (|lut_path_en) || mem_init_i.valid;
+
+  tsk_scrub #(
+      .Words(2 * OffsetSliceEntries)
+  ) u_offset_scrub (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     (upset_en_q),
+      .restart_i(scrub_restart),
+      .step_i   (scrub_step),
+      .taken_i  (taken[0]),
+      .held_i   (held[0]),
+      .read_o   (scrub_read[0]),
+      .write_o  (scrub_write[0]),
+      .addr_o   (scrub_offset_addr),
+      .tmr_err_o(scrub_err[0])
+  );
+
+  tsk_scrub #(
+      .Words(2 * WalkEntries)
+  ) u_walk_scrub (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     (upset_en_q),
+      .restart_i(scrub_restart),
+      .step_i   (scrub_step),
+      .taken_i  (taken[1]),
+      .held_i   (held[1]),
+      .read_o   (scrub_read[1]),
+      .write_o  (scrub_write[1]),
+      .addr_o   (scrub_walk_addr),
+      .tmr_err_o(scrub_err[1])
+  );
+
+  tsk_scrub #(
+      .Words(2 * PathSliceEntries)
+  ) u_path_scrub (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .en_i     (upset_en_q),
+      .restart_i(scrub_restart),
+      .step_i   (scrub_step),
+      .taken_i  (taken[2]),
+      .held_i   (held[2]),
+      .read_o   (scrub_read[2]),
+      .write_o  (scrub_write[2]),
+      .addr_o   (scrub_path_addr),
+      .tmr_err_o(scrub_err[2])
   );
 
   // Slices
+  logic [NumSlices-1:0][2:0] report_corrected;
+  logic [NumSlices-1:0][2:0] report_uncorrectable;
+  logic [NumSlices-1:0][2:0] report_found;
+  logic [NumSlices-1:0][2:0][UpsetAddrW-1:0] report_addr;
+  logic [NumSlices-1:0] slice_err;
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     tsk_tcorr_slice u_slice (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .cell_i         (cell_i[s]),
-        .event_time_i   (event_time_q),
-        .event_par_i    (ctx_q.seq[0]),
-        .lut_offset_en_i(lut_offset_en[s]),
-        .lut_walk_en_i  (lut_walk_en[s]),
-        .lut_path_en_i  (lut_path_en[s]),
-        .lut_we_i       (lut_we),
-        .lut_bank_i     (lut_bank),
-        .lut_index_i    (lut_index),
-        .lut_wdata_i    (lut_wdata),
-        .offset_rdata_o (offset_rdata[s]),
-        .walk_rdata_o   (walk_rdata[s]),
-        .path_rdata_o   (path_rdata[s]),
-        .servo_req_i    (servo_req_i[s]),
-        .corr_o         (corr_o[s]),
-        .corr_mark_o    (corr_mark_o[s])
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .cell_i                (cell_i[s]),
+        .event_time_i          (event_time_q),
+        .event_par_i           (ctx_q.seq[0]),
+        .lut_offset_en_i       (lut_offset_en[s]),
+        .lut_walk_en_i         (lut_walk_en[s]),
+        .lut_path_en_i         (lut_path_en[s]),
+        .lut_we_i              (lut_we),
+        .lut_bank_i            (lut_bank),
+        .lut_index_i           (lut_index),
+        .lut_code_i            (lut_code),
+        .offset_rdata_o        (offset_rdata[s]),
+        .walk_rdata_o          (walk_rdata[s]),
+        .path_rdata_o          (path_rdata[s]),
+        .rdata_bad_o           (rdata_bad[s]),
+        .servo_req_i           (servo_req_i[s]),
+        .servo_bad_o           (servo_bad_o[s]),
+        .mem_init_i            (mem_init_i),
+        .scrub_read_i          (scrub_read),
+        .scrub_write_i         (scrub_write),
+        .scrub_drop_i          (scrub_drop),
+        .scrub_offset_addr_i   (scrub_offset_addr),
+        .scrub_walk_addr_i     (scrub_walk_addr),
+        .scrub_path_addr_i     (scrub_path_addr),
+        .scrub_held_o          (scrub_held[s]),
+        .report_en_i           (report_en3_q),
+        .report_corrected_o    (report_corrected[s]),
+        .report_uncorrectable_o(report_uncorrectable[s]),
+        .report_found_o        (report_found[s]),
+        .report_addr_o         (report_addr[s]),
+        .tmr_err_o             (slice_err[s]),
+        .corr_o                (corr_o[s]),
+        .corr_mark_o           (corr_mark_o[s])
     );
   end
 
-  // Upset protection
-  logic unused_upset;
+  // Reports of the cycle. Scrub write-backs count as they are written, the reads at their
+  // decode. The lowest table, then copy, is located.
+  upset_report_t report;
 
-  assign unused_upset = ^{upset_en_i, mem_init_i};
-  assign upset_o = '0;
-  assign tmr_err_o = 1'b0;
-  assign servo_bad_o = '0;
+  always_comb begin
+    report = '0;
+    for (int t = 2; t >= 0; t--) begin
+      for (int s = NumSlices - 1; s >= 0; s--) begin
+        report.corrected += UpsetCountW'(report_corrected[s][t])
+            + UpsetCountW'(scrub_write[t] && scrub_held[s][t]);
+        report.uncorrectable += UpsetCountW'(report_uncorrectable[s][t]);
+        if (report_found[s][t]) begin
+          report.found  = 1'b1;
+          report.memory = upset_mem_e'(t);
+          report.copy   = UpsetCopyW'(s);
+          report.addr   = report_addr[s][t];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_o   <= '0;
+      tmr_err_o <= 1'b0;
+    end else begin
+      upset_o   <= report;
+      tmr_err_o <= scrub_slot_err || (|scrub_err) || (|slice_err);
+    end
+  end
 
 `ifndef SYNTHESIS
   // Slot schedule of the input stream
@@ -233,6 +407,25 @@ module tsk_tcorr
   end
 
   `TSK_ASSERT(a_servo_slot, servo_slot_o |-> run_q && (slot == 4'(ServoSlot)) && servo_q.pass)
+
+  // The scrub step falls in the RAM cycle of slot 10, where no cell reads
+  `TSK_ASSERT(a_scrub_slot, run_q && (slot == 4'(ServoSlot)) |=> scrub_step)
+
+  // Memory initialization counts up one word per cycle, with no crossing, bus or servo access
+  `TSK_ASSERT(
+      a_init_next,
+      mem_init_i.valid && (mem_init_i.addr != '1) |=> mem_init_i.valid && (mem_init_i.addr == $past
+      (mem_init_i.addr) + 1'b1))
+  `TSK_ASSERT_NEVER(a_init_crossing, mem_init_i.valid && (cell_start_i || run_q))
+  `TSK_ASSERT_NEVER(
+      a_init_lut,
+      mem_init_i.valid && lut_req_i.valid && (lut_req_i.id inside {LutOffset, LutWalk, LutPath}))
+  `TSK_COVER(c_scrub_restart, upset_en_q && !report_en2_q)
+
+  // Reports stay within the reads of one cycle
+  `TSK_ASSERT(a_report_memory,
+              upset_o.found |-> upset_o.memory inside {MemOffset, MemWalk, MemPath})
+  `TSK_ASSERT(a_report_gated, !report_en3_q && !upset_en_q |=> upset_o == '0)
   `TSK_COVER(c_servo_hold, servo_hold && lut_req_i.valid)
 
   // Servo accesses come in the cycle after the servo slot, or with no crossing in the unit.

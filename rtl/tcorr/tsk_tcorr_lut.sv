@@ -2,8 +2,9 @@
 //
 // A request is served in a cycle where none of the slices it touches has a datapath read,
 // which busy_i announces one cycle ahead. Writes go to every slice holding the entry, twice
-// for both banks, and reads come from one copy. The ack follows the last access by two
-// cycles and read data are registered with it.
+// for both banks, as the code word of the field. Reads come from one copy, decoded in the
+// slice's register, so the ack follows the last access by three cycles. A read of an
+// uncorrectable word answers with err and zero data.
 module tsk_tcorr_lut
   import tsk_pkg::*;
 #(
@@ -22,11 +23,12 @@ module tsk_tcorr_lut
     output logic                   we_o,
     output logic                   bank_o,
     output logic [LocalIndexW-1:0] index_o,
-    output logic [    OffsetW-1:0] wdata_o,
+    output logic [OffsetCodeW-1:0] code_o,
 
     input logic [NumSlices-1:0][OffsetW-1:0] offset_rdata_i,
     input logic [NumSlices-1:0][  WalkW-1:0] walk_rdata_i,
-    input logic [NumSlices-1:0][FlightW-1:0] path_rdata_i
+    input logic [NumSlices-1:0][FlightW-1:0] path_rdata_i,
+    input logic [NumSlices-1:0][        2:0] rdata_bad_i
 );
 
   `include "tsk_assert.svh"
@@ -82,6 +84,7 @@ module tsk_tcorr_lut
   logic go_q;
   logic last_q;
   logic done_q;
+  logic decoded_q;
   lut_rsp_t rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,10 +94,12 @@ module tsk_tcorr_lut
       go_q <= 1'b0;
       last_q <= 1'b0;
       done_q <= 1'b0;
+      decoded_q <= 1'b0;
     end else begin
-      go_q   <= go;
+      go_q <= go;
       last_q <= last;
       done_q <= go_q && last_q;
+      decoded_q <= done_q;
       if (go) second_q <= !last;
       if (go && last) served_q <= 1'b1;
       else if (rsp_q.ack) served_q <= 1'b0;
@@ -106,7 +111,26 @@ module tsk_tcorr_lut
   logic we_q;
   logic bank_q;
   logic [LocalIndexW-1:0] index_q;
-  logic [OffsetW-1:0] wdata_q;
+  logic [OffsetCodeW-1:0] code_q;
+  logic [OffsetCodeW-1:0] offset_code;
+  logic [WalkCodeW-1:0] walk_code;
+
+  // Walk and path fields share the width, so one encoder serves both
+  tsk_secded_enc #(
+      .DataW(OffsetW)
+  ) u_offset_enc (
+      .data_i(req_i.wdata[OffsetW-1:0]),
+      .code_o(offset_code)
+  );
+
+  tsk_secded_enc #(
+      .DataW(WalkW)
+  ) u_walk_enc (
+      .data_i(req_i.wdata[WalkW-1:0]),
+      .code_o(walk_code)
+  );
+
+  `TSK_ASSERT_INIT(a_path_width, FlightW == WalkW)
 
   always_ff @(posedge clk_i) begin
     if (go) begin
@@ -115,7 +139,7 @@ module tsk_tcorr_lut
       we_q <= req_i.write;
       bank_q <= second_q || (req_i.bank == BankSel1);
       index_q <= req_i.index[LocalIndexW-1:0];
-      wdata_q <= req_i.wdata[OffsetW-1:0];
+      code_q <= (req_i.id == LutOffset) ? offset_code : OffsetCodeW'(walk_code);
     end
   end
 
@@ -125,19 +149,30 @@ module tsk_tcorr_lut
   assign we_o = we_q;
   assign bank_o = bank_q;
   assign index_o = index_q;
-  assign wdata_o = wdata_q;
+  assign code_o = code_q;
 
   // Read data of the one slice read, zero-extended
   logic [31:0] rdata;
+  logic bad;
 
   always_comb begin
     rdata = '0;
+    bad   = 1'b0;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (mask_q[s]) begin
         case (id_q)
-          LutOffset: rdata |= 32'(offset_rdata_i[s]);
-          LutWalk:   rdata |= 32'(walk_rdata_i[s]);
-          default:   rdata |= 32'(path_rdata_i[s]);
+          LutOffset: begin
+            rdata |= 32'(offset_rdata_i[s]);
+            bad |= rdata_bad_i[s][0];
+          end
+          LutWalk: begin
+            rdata |= 32'(walk_rdata_i[s]);
+            bad |= rdata_bad_i[s][1];
+          end
+          default: begin
+            rdata |= 32'(path_rdata_i[s]);
+            bad |= rdata_bad_i[s][2];
+          end
         endcase
       end
     end
@@ -147,9 +182,9 @@ module tsk_tcorr_lut
     if (!rst_ni) begin
       rsp_q <= '0;
     end else begin
-      rsp_q.ack   <= done_q;
-      rsp_q.err   <= 1'b0;
-      rsp_q.rdata <= (done_q && !we_q) ? rdata : '0;
+      rsp_q.ack   <= decoded_q;
+      rsp_q.err   <= decoded_q && !we_q && bad;
+      rsp_q.rdata <= (decoded_q && !we_q && !bad) ? rdata : '0;
     end
   end
 
@@ -161,6 +196,8 @@ module tsk_tcorr_lut
   `TSK_ASSERT(a_ack_pulse, rsp_q.ack |=> !rsp_q.ack)
   `TSK_ASSERT(a_ack_time, req_i.valid && own_id |-> ##[0:MaxWait] rsp_q.ack)
   `TSK_ASSERT(a_read_one, go_q && !we_q |-> $onehot0(mask_q))
+  `TSK_ASSERT(a_read_held, go_q && !we_q |=> ##1 $stable(mask_q) && $stable(id_q))
+  `TSK_COVER(c_read_bad, rsp_q.err)
   `TSK_ASSERT(a_bank_legal,
               req_i.valid && own_id |-> req_i.bank inside {BankSel0, BankSel1, BankSelBoth})
 

@@ -1,8 +1,10 @@
 // LUT bus agent for the weight table copies
 //
 // Every slice holds the whole table, so a write waits for a cycle in which no slice reads
-// (busy_i looks one cycle ahead) and goes to all of them, twice for both banks. A read
-// waits for slice 0 only and comes back with the ack two cycles after the access.
+// (busy_i looks one cycle ahead) and goes to all of them as the code word of the field, twice
+// for both banks. A read waits for slice 0 only and comes back from the slice's decode
+// register with the ack three cycles after the access, with err and zero data when the word
+// is uncorrectable.
 module tsk_weight_lut
   import tsk_pkg::*;
 #(
@@ -19,8 +21,9 @@ module tsk_weight_lut
     output logic                   we_o,
     output logic                   bank_o,
     output logic [LocalIndexW-1:0] index_o,
-    output logic [    WeightW-1:0] wdata_o,
-    input  logic [    WeightW-1:0] rdata_i
+    output logic [WeightCodeW-1:0] code_o,
+    input  logic [    WeightW-1:0] rdata_i,
+    input  logic                   rdata_bad_i
 );
 
   `include "tsk_assert.svh"
@@ -52,6 +55,7 @@ module tsk_weight_lut
   logic go_q;
   logic last_q;
   logic done_q;
+  logic decoded_q;
   lut_rsp_t rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -61,10 +65,12 @@ module tsk_weight_lut
       go_q <= 1'b0;
       last_q <= 1'b0;
       done_q <= 1'b0;
+      decoded_q <= 1'b0;
     end else begin
-      go_q   <= go;
+      go_q <= go;
       last_q <= last;
       done_q <= go_q && last_q;
+      decoded_q <= done_q;
       if (go) second_q <= !last;
       if (go && last) served_q <= 1'b1;
       else if (rsp_q.ack) served_q <= 1'b0;
@@ -75,7 +81,15 @@ module tsk_weight_lut
   logic we_q;
   logic bank_q;
   logic [LocalIndexW-1:0] index_q;
-  logic [WeightW-1:0] wdata_q;
+  logic [WeightCodeW-1:0] code_q;
+  logic [WeightCodeW-1:0] code;
+
+  tsk_secded_enc #(
+      .DataW(WeightW)
+  ) u_enc (
+      .data_i(req_i.wdata[WeightW-1:0]),
+      .code_o(code)
+  );
 
   always_ff @(posedge clk_i) begin
     if (go) begin
@@ -83,7 +97,7 @@ module tsk_weight_lut
       we_q <= req_i.write;
       bank_q <= second_q || (req_i.bank == BankSel1);
       index_q <= req_i.index[LocalIndexW-1:0];
-      wdata_q <= req_i.wdata[WeightW-1:0];
+      code_q <= code;
     end
   end
 
@@ -91,16 +105,16 @@ module tsk_weight_lut
   assign we_o = we_q;
   assign bank_o = bank_q;
   assign index_o = index_q;
-  assign wdata_o = wdata_q;
+  assign code_o = code_q;
 
   // Response, read data from slice 0 unless the index was out of range
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_q <= '0;
     end else begin
-      rsp_q.ack   <= done_q;
-      rsp_q.err   <= 1'b0;
-      rsp_q.rdata <= (done_q && !we_q && mask_q[0]) ? 32'(rdata_i) : '0;
+      rsp_q.ack   <= decoded_q;
+      rsp_q.err   <= decoded_q && !we_q && mask_q[0] && rdata_bad_i;
+      rsp_q.rdata <= (decoded_q && !we_q && mask_q[0] && !rdata_bad_i) ? 32'(rdata_i) : '0;
     end
   end
 
@@ -111,6 +125,7 @@ module tsk_weight_lut
   `TSK_ASSERT(a_ack_own, rsp_q.ack |-> req_i.valid && own_id)
   `TSK_ASSERT(a_ack_pulse, rsp_q.ack |=> !rsp_q.ack)
   `TSK_ASSERT(a_ack_time, req_i.valid && own_id |-> ##[0:MaxWait] rsp_q.ack)
+  `TSK_COVER(c_read_bad, rsp_q.err)
   `TSK_ASSERT(a_bank_legal,
               req_i.valid && own_id |-> req_i.bank inside {BankSel0, BankSel1, BankSelBoth})
 

@@ -1,14 +1,17 @@
 // Weighting of one lane pair
 //
-// The weight comes from the slice's copy of the table at {bank, energy}. The energy cut
-// drops a cell, while a saturated or out-of-time cell keeps its energy with a zero weight.
+// The weight comes from the slice's copy of the table at {bank, energy}, stored as a code
+// word and decoded on its way into the weight registers. The energy cut drops a cell, while a
+// saturated or out-of-time cell, or one whose weight word is uncorrectable, keeps its energy
+// with a zero weight.
 // The products w*t and w*t*t are summed from their partial product rows. One stage reduces
 // them to two carry-save rows and adds the low half of those, and the next adds the high
 // half. The slice takes five cycles from corr_i to wcell_o.
 module tsk_weight_slice
   import tsk_pkg::*;
 #(
-    localparam int unsigned LocalIndexW = $clog2(WeightEntries)
+    localparam int unsigned LocalIndexW = $clog2(WeightEntries),
+    localparam int unsigned WeightAddrW = $clog2(2 * WeightEntries)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,10 +24,27 @@ module tsk_weight_slice
     input  logic                   lut_we_i,
     input  logic                   lut_bank_i,
     input  logic [LocalIndexW-1:0] lut_index_i,
-    input  logic [    WeightW-1:0] lut_wdata_i,
+    input  logic [WeightCodeW-1:0] lut_code_i,
     output logic [    WeightW-1:0] lut_rdata_o,
+    output logic                   lut_bad_o,
 
-    output wcell_t wcell_o
+    input mem_init_t mem_init_i,
+
+    input  logic                   scrub_read_i,
+    input  logic                   scrub_write_i,
+    input  logic                   scrub_drop_i,
+    input  logic [WeightAddrW-1:0] scrub_addr_i,
+    output logic                   scrub_held_o,
+
+    input  logic                  report_en_i,
+    output logic                  report_corrected_o,
+    output logic                  report_uncorrectable_o,
+    output logic                  report_found_o,
+    output logic [UpsetAddrW-1:0] report_addr_o,
+    output logic                  tmr_err_o,
+
+    output wcell_t wcell_o,
+    output logic   upset_o
 );
 
   `include "tsk_assert.svh"
@@ -52,7 +72,7 @@ module tsk_weight_slice
   // The depth is not needed past the time correction
   logic unused_depth;
 
-  assign unused_depth = ^{corr_i.depth, corr_i.upset};
+  assign unused_depth = ^corr_i.depth;
 
   // Stage 1: table read, cuts and t*t
   logic valid1_q;
@@ -63,10 +83,16 @@ module tsk_weight_slice
   tcorr_t time1_q;
   logic bank1_q;
   logic seq_par1_q;
+  logic upset1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) valid1_q <= 1'b0;
-    else valid1_q <= corr_i.valid;
+    if (!rst_ni) begin
+      valid1_q <= 1'b0;
+      upset1_q <= 1'b0;
+    end else begin
+      valid1_q <= corr_i.valid;
+      upset1_q <= corr_i.valid && corr_i.upset;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -79,21 +105,103 @@ module tsk_weight_slice
     seq_par1_q <= corr_i.seq_par;
   end
 
-  logic [WeightW-1:0] weight_rdata;
+  // Weight port: LUT bus, memory initialization, scrubber, then the cell
+  logic init;
+  logic write_back;
+  logic weight_req;
+  logic weight_we;
+  logic [WeightAddrW-1:0] weight_addr;
+  logic [WeightCodeW-1:0] weight_wdata;
+  logic [WeightCodeW-1:0] weight_rcode;
+  logic [WeightCodeW-1:0] held_code;
+
+  assign init = mem_init_i.valid && (32'(mem_init_i.addr) < WeightWords);
+  assign write_back = scrub_write_i && scrub_held_o;
+  assign weight_req = valid1_q || lut_en_i || init || scrub_read_i || write_back;
+
+  always_comb begin
+    if (lut_en_i) begin
+      weight_we = lut_we_i;
+      weight_addr = {lut_bank_i, lut_index_i};
+      weight_wdata = lut_code_i;
+    end else if (init) begin
+      weight_we = 1'b1;
+      weight_addr = mem_init_i.addr[WeightAddrW-1:0];
+      weight_wdata = '0;
+    end else if (scrub_read_i || write_back) begin
+      weight_we = write_back;
+      weight_addr = scrub_addr_i;
+      weight_wdata = held_code;
+    end else begin
+      weight_we = 1'b0;
+      weight_addr = {bank1_q, energy1_q};
+      weight_wdata = held_code;
+    end
+  end
 
   tsk_ram_sp #(
       .Words(WeightWords),
-      .Width(WeightW)
+      .Width(WeightCodeW)
   ) u_weight (
       .clk_i  (clk_i),
-      .req_i  (valid1_q || lut_en_i),
-      .we_i   (lut_en_i && lut_we_i),
-      .addr_i (lut_en_i ? {lut_bank_i, lut_index_i} : {bank1_q, energy1_q}),
-      .wdata_i(lut_wdata_i),
-      .rdata_o(weight_rdata)
+      .req_i  (weight_req),
+      .we_i   (weight_we),
+      .addr_i (weight_addr),
+      .wdata_i(weight_wdata),
+      .rdata_o(weight_rcode)
   );
 
-  assign lut_rdata_o = weight_rdata;
+  // Decode. The cell takes the direct decode, the bus and the scrubber its register.
+  logic [WeightW-1:0] weight_rdata;
+  logic weight_double;
+  logic [WeightW-1:0] data3;
+  logic single3;
+  logic double3;
+  logic [WeightAddrW-1:0] addr3;
+  logic scrubbed3;
+
+  tsk_scrub_copy #(
+      .DataW(WeightW),
+      .Words(WeightWords)
+  ) u_weight_copy (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (weight_req),
+      .we_i         (weight_we),
+      .addr_i       (weight_addr),
+      .scrub_read_i (scrub_read_i),
+      .scrub_write_i(write_back),
+      .rdata_i      (weight_rcode),
+      .scrub_addr_i (scrub_addr_i),
+      .drop_i       (scrub_drop_i),
+      .held_o       (scrub_held_o),
+      .held_code_o  (held_code),
+      .dec_data_o   (weight_rdata),
+      .dec_double_o (weight_double),
+      .data_o       (data3),
+      .single_o     (single3),
+      .double_o     (double3),
+      .addr_o       (addr3),
+      .scrubbed_o   (scrubbed3),
+      .tmr_err_o    (tmr_err_o)
+  );
+
+  assign lut_rdata_o = data3;
+  assign lut_bad_o   = double3;
+
+  // Bus reads, kept until the decode register
+  logic lut_read2_q;
+  logic lut_read3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lut_read2_q <= 1'b0;
+      lut_read3_q <= 1'b0;
+    end else begin
+      lut_read2_q <= lut_en_i && !lut_we_i;
+      lut_read3_q <= lut_read2_q;
+    end
+  end
 
   logic keep1;
   logic [TCorrW-1:0] magnitude1;
@@ -115,10 +223,16 @@ module tsk_weight_slice
   tcorr_t time2_q;
   logic [SquareW-1:0] square2_q;
   logic seq_par2_q;
+  logic upset2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) valid2_q <= 1'b0;
-    else valid2_q <= valid1_q && keep1;
+    if (!rst_ni) begin
+      valid2_q <= 1'b0;
+      upset2_q <= 1'b0;
+    end else begin
+      valid2_q <= valid1_q && keep1;
+      upset2_q <= upset1_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -131,8 +245,16 @@ module tsk_weight_slice
     seq_par2_q <= seq_par1_q;
   end
 
-  // Stage 3: weight
+  // Stage 3: weight. A kept cell in time and not saturated uses its word.
+  logic used2;
+  logic zero2;
+
+  assign used2 = valid2_q && !zero2_q;
+  assign zero2 = zero2_q || weight_double;
+
   logic valid3_q;
+  logic used3_q;
+  logic upset3_q;
   logic [WeightW-1:0] weight3_q;
 
   // Each group of partial product rows gets its own copy of the weight, kept apart in
@@ -146,13 +268,20 @@ module tsk_weight_slice
   logic seq_par3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) valid3_q <= 1'b0;
-    else valid3_q <= valid2_q;
+    if (!rst_ni) begin
+      valid3_q <= 1'b0;
+      used3_q  <= 1'b0;
+      upset3_q <= 1'b0;
+    end else begin
+      valid3_q <= valid2_q;
+      used3_q  <= used2;
+      upset3_q <= upset2_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    weight3_q <= zero2_q ? '0 : weight_rdata;
-    for (int f = 0; f < NumFactors; f++) factor3_q[f] <= zero2_q ? '0 : weight_rdata;
+    weight3_q <= zero2 ? '0 : weight_rdata;
+    for (int f = 0; f < NumFactors; f++) factor3_q[f] <= zero2 ? '0 : weight_rdata;
     lane_odd3_q <= lane_odd2_q;
     tower3_q <= tower2_q;
     energy3_q <= energy2_q;
@@ -160,6 +289,15 @@ module tsk_weight_slice
     square3_q <= square2_q;
     seq_par3_q <= seq_par2_q;
   end
+
+  // Reports of the reads decoded in this cycle. A cell's own upset joins that of its time.
+  logic bad3;
+
+  assign bad3 = used3_q && double3;
+  assign report_corrected_o = report_en_i && single3 && lut_read3_q;
+  assign report_uncorrectable_o = report_en_i && double3 && (used3_q || lut_read3_q);
+  assign report_found_o = report_en_i && double3 && (used3_q || lut_read3_q || scrubbed3);
+  assign report_addr_o = addr3;
 
   // Stage 4: partial product rows, reduced to carry-save rows, and the low half added. The
   // sign bit of t weighs -4096, so its row is w*4096 inverted with a one added in a row of
@@ -221,10 +359,16 @@ module tsk_weight_slice
   logic [TowerIdxW-1:0] tower4_q;
   logic [CellEW-1:0] energy4_q;
   logic seq_par4_q;
+  logic upset4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) valid4_q <= 1'b0;
-    else valid4_q <= valid3_q;
+    if (!rst_ni) begin
+      valid4_q <= 1'b0;
+      upset4_q <= 1'b0;
+    end else begin
+      valid4_q <= valid3_q;
+      upset4_q <= upset3_q || (bad3 && report_en_i);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -261,10 +405,16 @@ module tsk_weight_slice
   logic [TowerIdxW-1:0] tower5_q;
   logic [CellEW-1:0] energy5_q;
   logic seq_par5_q;
+  logic upset5_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) valid5_q <= 1'b0;
-    else valid5_q <= valid4_q;
+    if (!rst_ni) begin
+      valid5_q <= 1'b0;
+      upset5_q <= 1'b0;
+    end else begin
+      valid5_q <= valid4_q;
+      upset5_q <= upset4_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -290,7 +440,16 @@ module tsk_weight_slice
           seq_par: seq_par5_q
       };
 
+  assign upset_o = upset5_q;
+
   `TSK_ASSERT_NEVER(a_lut_collision, valid1_q && lut_en_i)
+  `TSK_ASSERT_NEVER(a_init_alone, mem_init_i.valid && (valid1_q || lut_en_i))
+  `TSK_ASSERT_NEVER(a_scrub_alone,
+                    (scrub_read_i || scrub_write_i) && (valid1_q || lut_en_i || init))
+  `TSK_ASSERT_NEVER(a_scrub_read_write, scrub_read_i && scrub_write_i)
+  `TSK_ASSERT(a_bad_zero, bad3 |-> weight3_q == '0)
+  `TSK_COVER(c_bad_cell, bad3)
+  `TSK_COVER(c_bad_unused, valid3_q && !used3_q && double3)
   `TSK_ASSERT(a_square_sign, valid1_q |-> !square1[ProductW-1])
   `TSK_ASSERT(a_weighted_range, valid4_q |-> weighted4[WtW] == weighted4[WtW-1])
 

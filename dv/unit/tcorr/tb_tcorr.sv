@@ -5,7 +5,7 @@ module tb_tcorr;
   localparam int unsigned Seed = 1;
   localparam int unsigned MaxCycles = 200000;
   localparam int unsigned MaxWait = 32;
-  localparam int unsigned IdleWait = 4;
+  localparam int unsigned IdleWait = 5;
   localparam int unsigned MaxCrossings = 1024;
   localparam int unsigned RecordsPerLane = CellsPerFrame;
   localparam int unsigned SlicesPerRow = LaneBlockCols / 2;
@@ -52,6 +52,11 @@ module tb_tcorr;
   logic [NumSlices-1:0] corr_mark;
   logic corr_start;
   ctx_t corr_ctx;
+  logic upset_en;
+  mem_init_t mem_init;
+  upset_report_t upset;
+  logic tmr_err;
+  logic [NumSlices-1:0] servo_bad;
 
   tsk_tcorr u_dut (
       .clk_i        (clk),
@@ -70,7 +75,12 @@ module tb_tcorr;
       .corr_o       (corr),
       .corr_mark_o  (corr_mark),
       .corr_start_o (corr_start),
-      .corr_ctx_o   (corr_ctx)
+      .corr_ctx_o   (corr_ctx),
+      .upset_en_i   (upset_en),
+      .mem_init_i   (mem_init),
+      .upset_o      (upset),
+      .tmr_err_o    (tmr_err),
+      .servo_bad_o  (servo_bad)
   );
 
   // Reference tables, fields as the specification gives them
@@ -533,10 +543,11 @@ module tb_tcorr;
   // ServoFreeSpacing cycles in free mode. In a pass and in free mode even strobes read channel
   // c of the servo's bank and odd strobes write the word read plus a step into the other bank,
   // as the servo does. Otherwise it reads random channels of the servo's bank. Every read word
-  // is checked one cycle after its RAM cycle.
+  // is checked two cycles after its RAM cycle.
   initial begin : servo_agent
     bit slot_seen;
     bit read_pending;
+    bit read_late;
     int unsigned free_wait;
     logic [OffsetW-1:0] read_want[NumSlices];
     int unsigned read_index[NumSlices];
@@ -544,6 +555,7 @@ module tb_tcorr;
 
     slot_seen = 1'b0;
     read_pending = 1'b0;
+    read_late = 1'b0;
     free_wait = 0;
     servo_req = '0;
     forever begin
@@ -551,9 +563,10 @@ module tb_tcorr;
 
       @(negedge clk);
 
-      // Word of the last RAM cycle
-      if (read_pending) begin
+      // Word of the RAM cycle before the last
+      if (read_late) begin
         for (int unsigned s = 0; s < NumSlices; s++) begin
+          check(!servo_bad[s], $sformatf("servo read of offset %0d flagged bad", read_index[s]));
           check(servo_rdata[s] == read_want[s], $sformatf(
                 "servo read of offset %0d gave %h, expected %h",
                 read_index[s],
@@ -564,6 +577,7 @@ module tb_tcorr;
         end
         count_servo_reads++;
       end
+      read_late = read_pending;
       read_pending = 1'b0;
 
       for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -657,6 +671,8 @@ module tb_tcorr;
     cell_servo = '0;
     event_time = '0;
     cfg = '0;
+    upset_en = 1'b0;
+    mem_init = '0;
     lut_req = '0;
     launched = 0;
     checked = 0;

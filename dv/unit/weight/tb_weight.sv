@@ -5,7 +5,7 @@ module tb_weight;
   localparam int unsigned Seed = 1;
   localparam int unsigned MaxCycles = 200000;
   localparam int unsigned MaxWait = 32;
-  localparam int unsigned IdleWait = 4;
+  localparam int unsigned IdleWait = 5;
   localparam int unsigned MaxCrossings = 256;
   localparam int unsigned RecordsPerLane = CellsPerFrame;
 
@@ -23,6 +23,11 @@ module tb_weight;
   wcell_t [NumSlices-1:0] wcells;
   logic wcells_start;
   ctx_t wcells_ctx;
+  logic upset_en;
+  mem_init_t mem_init;
+  upset_report_t upset;
+  logic tmr_err;
+  xing_upset_t xing_upset;
 
   tsk_weight u_dut (
       .clk_i        (clk),
@@ -35,7 +40,12 @@ module tb_weight;
       .lut_rsp_o    (lut_rsp),
       .wcell_o      (wcells),
       .wcell_start_o(wcells_start),
-      .wcell_ctx_o  (wcells_ctx)
+      .wcell_ctx_o  (wcells_ctx),
+      .upset_en_i   (upset_en),
+      .mem_init_i   (mem_init),
+      .upset_o      (upset),
+      .tmr_err_o    (tmr_err),
+      .xing_upset_o (xing_upset)
   );
 
   logic [WeightW-1:0] weight_table[2][WeightEntries];
@@ -339,6 +349,8 @@ module tb_weight;
     cells_start = 1'b0;
     cells_ctx = '0;
     cfg = '0;
+    upset_en = 1'b0;
+    mem_init = '0;
     lut_req = '0;
     launched = 0;
     checked = 0;
