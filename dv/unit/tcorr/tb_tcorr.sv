@@ -23,7 +23,8 @@ module tb_tcorr;
   typedef enum int unsigned {
     ServoReadOnly,
     ServoPassMode,
-    ServoFreeMode
+    ServoFreeMode,
+    ServoOff
   } servo_mode_e;
 
   typedef enum int unsigned {
@@ -247,6 +248,34 @@ module tb_tcorr;
   bit servo_bank;
   int unsigned servo_strobes;
   bit slot_expected[int unsigned];
+  bit crossing_upset_en[MaxCrossings];
+  int unsigned count_bad_cells;
+  int unsigned count_mem_init;
+
+  // Uncorrectable words of the model, by table, copy and word address
+  bit bad_word[int unsigned];
+
+  function automatic int unsigned word_key(input int unsigned table_index, input int unsigned copy,
+                                           input int unsigned addr);
+    return (table_index << 24) | (copy << 16) | addr;
+  endfunction
+
+  function automatic bit cell_bad(input int unsigned index, input int unsigned lane,
+                                  input cell_rec_t rec);
+    int unsigned bank;
+    int unsigned obank;
+    int unsigned copy;
+    bank  = 32'(crossing_ctx[index].bank);
+    obank = 32'(crossing_servo[index].obank);
+    copy  = lane / 2;
+    return bad_word.exists(
+        word_key(0, copy, offset_word(obank, lane, rec))
+    ) || bad_word.exists(
+        word_key(1, copy, walk_word(bank, rec))
+    ) || bad_word.exists(
+        word_key(2, copy, path_word(bank, rec, crossing_ctx[index].zbin))
+    );
+  endfunction
 
   // The offset is read at the crossing's offset bank, everything else at its bank
   function automatic tcorr_t reference(input int unsigned index, input int unsigned lane,
@@ -335,6 +364,7 @@ module tb_tcorr;
   task automatic drive_crossing(input int unsigned index);
     if (index >= MaxCrossings) $fatal(1, "tb_tcorr: more than %0d crossings", MaxCrossings);
     crossing_start[index] = cycle;
+    crossing_upset_en[index] = upset_en;
     launched++;
     if (crossing_servo[index].pass) slot_expected[cycle+ServoSlot] = 1'b1;
     for (int unsigned slot = 0; slot < CyclesPerCrossing; slot++) begin
@@ -503,11 +533,18 @@ module tb_tcorr;
           cell_rec_t r;
           tcorr_t want;
 
+          bit bad;
+
           r = record[index][lane][rec];
           want = reference(index, lane, r);
+          bad = !r.sat && cell_bad(index, lane, r);
+          if (bad) count_bad_cells++;
+          check(corr[s].upset == (bad && crossing_upset_en[index]), $sformatf(
+                "crossing %0d slot %0d slice %0d upset %0d", index, slot, s, corr[s].upset));
           check(
               (corr[s].lane_odd == lane[0]) && (corr[s].tower == r.tower)
-                && (corr[s].depth == r.depth) && (corr[s].energy == r.energy) && (corr[s].sat == r.sat)
+                && (corr[s].depth == r.depth) && (corr[s].energy == r.energy)
+                && (corr[s].sat == (r.sat || bad))
                 && (corr[s].bank == crossing_ctx[index].bank)
                 && (corr[s].seq_par == crossing_ctx[index].seq[0])
                 && (corr_mark[s] == crossing_servo[index].mark),
@@ -522,7 +559,7 @@ module tb_tcorr;
                   ));
             count_examples++;
           end
-          check(corr[s].tcorr == want, $sformatf(
+          check(cell_bad(index, lane, r) || (corr[s].tcorr == want), $sformatf(
                 "crossing %0d lane %0d record %0d: t %0d, expected %0d",
                 index,
                 lane,
@@ -562,6 +599,11 @@ module tb_tcorr;
       bit go;
 
       @(negedge clk);
+      if (servo_mode == ServoOff) begin
+        read_pending = 1'b0;
+        read_late = 1'b0;
+        continue;
+      end
 
       // Word of the RAM cycle before the last
       if (read_late) begin
@@ -657,6 +699,648 @@ module tb_tcorr;
       end
       repeat ($urandom_range(3)) @(negedge clk);
     end
+  endtask
+
+  // Word addresses of the specification's Location table
+  function automatic int unsigned offset_word(input int unsigned obank, input int unsigned lane,
+                                              input cell_rec_t rec);
+    return 256 * obank + 128 * (lane % 2) + 8 * 32'(rec.tower) + 32'(rec.depth);
+  endfunction
+
+  function automatic int unsigned walk_word(input int unsigned bank, input cell_rec_t rec);
+    return 1024 * bank + 32'(rec.energy) / 4;
+  endfunction
+
+  function automatic int unsigned path_word(input int unsigned bank, input cell_rec_t rec,
+                                            input zbin_t zbin);
+    return 512 * bank + 128 * (32'(rec.tower) / 4) + 16 * 32'(rec.depth) + 32'(zbin);
+  endfunction
+
+  // Code word of a field, from the specification's Code section
+  function automatic logic [31:0] code_word(input logic [25:0] data, input int unsigned width);
+    logic [4:0] check_bits;
+    logic [31:0] code;
+    int unsigned column;
+
+    check_bits = '0;
+    column = 2;
+    for (int unsigned i = 0; i < width; i++) begin
+      do column++; while ((column & (column - 1)) == 0);
+      if (data[i]) check_bits ^= 5'(column);
+    end
+    code = 32'(data) & ((32'd1 << width) - 1);
+    code |= 32'(check_bits) << width;
+    code |= 32'(^code) << (width + 5);
+    return code;
+  endfunction
+
+  function automatic int unsigned code_width(input int unsigned table_index);
+    return (table_index == 0) ? OffsetCodeW : WalkCodeW;
+  endfunction
+
+  function automatic int unsigned field_width(input int unsigned table_index);
+    return (table_index == 0) ? OffsetW : WalkW;
+  endfunction
+
+  // Backdoor of the RAM models of each slice: offset and path in 256-word macros, walk in one
+  // 2,048-word macro
+  for (genvar s = 0; s < NumSlices; s++) begin : g_backdoor
+    function automatic logic [38:0] peek(input int unsigned table_index, input int unsigned addr);
+      case (table_index)
+        0:
+        case (addr / 256)
+          0:
+          return 39'(u_dut.g_slice[s].u_slice.u_offset.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[addr%256]);
+          default:
+          return 39'(u_dut.g_slice[s].u_slice.u_offset.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[addr%256]);
+        endcase
+        1:
+        return u_dut.g_slice[s].u_slice.u_walk.g_macro.g_depth[0].g_width[0].g_2048x39.u_macro.mem[addr];
+        default:
+        case (addr / 256)
+          0:
+          return 39'(u_dut.g_slice[s].u_slice.u_path.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[addr%256]);
+          1:
+          return 39'(u_dut.g_slice[s].u_slice.u_path.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[addr%256]);
+          2:
+          return 39'(u_dut.g_slice[s].u_slice.u_path.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[addr%256]);
+          default:
+          return 39'(u_dut.g_slice[s].u_slice.u_path.g_macro.g_depth[3].g_width[0].g_256x34.u_macro.mem[addr%256]);
+        endcase
+      endcase
+    endfunction
+
+    function automatic void poke(input int unsigned table_index, input int unsigned addr,
+                                 input logic [38:0] value);
+      case (table_index)
+        0:
+        case (addr / 256)
+          0:
+          u_dut.g_slice[s].u_slice.u_offset.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[addr%256] = value[33:0];
+          default:
+          u_dut.g_slice[s].u_slice.u_offset.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[addr%256] = value[33:0];
+        endcase
+        1:
+        u_dut.g_slice[s].u_slice.u_walk.g_macro.g_depth[0].g_width[0].g_2048x39.u_macro.mem[addr] = value;
+        default:
+        case (addr / 256)
+          0:
+          u_dut.g_slice[s].u_slice.u_path.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[addr%256] = value[33:0];
+          1:
+          u_dut.g_slice[s].u_slice.u_path.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[addr%256] = value[33:0];
+          2:
+          u_dut.g_slice[s].u_slice.u_path.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[addr%256] = value[33:0];
+          default:
+          u_dut.g_slice[s].u_slice.u_path.g_macro.g_depth[3].g_width[0].g_256x34.u_macro.mem[addr%256] = value[33:0];
+        endcase
+      endcase
+    endfunction
+  end
+
+  function automatic logic [38:0] mem_peek(input int unsigned copy, input int unsigned table_index,
+                                           input int unsigned addr);
+    case (copy)
+      0: return g_backdoor[0].peek(table_index, addr);
+      1: return g_backdoor[1].peek(table_index, addr);
+      2: return g_backdoor[2].peek(table_index, addr);
+      3: return g_backdoor[3].peek(table_index, addr);
+      4: return g_backdoor[4].peek(table_index, addr);
+      5: return g_backdoor[5].peek(table_index, addr);
+      6: return g_backdoor[6].peek(table_index, addr);
+      7: return g_backdoor[7].peek(table_index, addr);
+      8: return g_backdoor[8].peek(table_index, addr);
+      9: return g_backdoor[9].peek(table_index, addr);
+      10: return g_backdoor[10].peek(table_index, addr);
+      11: return g_backdoor[11].peek(table_index, addr);
+      12: return g_backdoor[12].peek(table_index, addr);
+      13: return g_backdoor[13].peek(table_index, addr);
+      14: return g_backdoor[14].peek(table_index, addr);
+      15: return g_backdoor[15].peek(table_index, addr);
+      16: return g_backdoor[16].peek(table_index, addr);
+      default: return g_backdoor[17].peek(table_index, addr);
+    endcase
+  endfunction
+
+  function automatic void mem_poke(input int unsigned copy, input int unsigned table_index,
+                                   input int unsigned addr, input logic [38:0] value);
+    case (copy)
+      0: g_backdoor[0].poke(table_index, addr, value);
+      1: g_backdoor[1].poke(table_index, addr, value);
+      2: g_backdoor[2].poke(table_index, addr, value);
+      3: g_backdoor[3].poke(table_index, addr, value);
+      4: g_backdoor[4].poke(table_index, addr, value);
+      5: g_backdoor[5].poke(table_index, addr, value);
+      6: g_backdoor[6].poke(table_index, addr, value);
+      7: g_backdoor[7].poke(table_index, addr, value);
+      8: g_backdoor[8].poke(table_index, addr, value);
+      9: g_backdoor[9].poke(table_index, addr, value);
+      10: g_backdoor[10].poke(table_index, addr, value);
+      11: g_backdoor[11].poke(table_index, addr, value);
+      12: g_backdoor[12].poke(table_index, addr, value);
+      13: g_backdoor[13].poke(table_index, addr, value);
+      14: g_backdoor[14].poke(table_index, addr, value);
+      15: g_backdoor[15].poke(table_index, addr, value);
+      16: g_backdoor[16].poke(table_index, addr, value);
+      default: g_backdoor[17].poke(table_index, addr, value);
+    endcase
+  endfunction
+
+  // Stored bits of one word flipped. Two flips leave the word uncorrectable.
+  function automatic void flip(input int unsigned copy, input int unsigned table_index,
+                               input int unsigned addr, input int unsigned first,
+                               input int first_more = -1);
+    logic [38:0] word;
+    word = mem_peek(copy, table_index, addr);
+    word[first] = !word[first];
+    if (first_more >= 0) begin
+      word[first_more] = !word[first_more];
+      bad_word[word_key(table_index, copy, addr)] = 1'b1;
+    end
+    mem_poke(copy, table_index, addr, word);
+  endfunction
+
+  // Field held by a word in the model tables
+  function automatic logic [31:0] model_field(
+      input int unsigned copy, input int unsigned table_index, input int unsigned addr);
+    int unsigned bank;
+    int unsigned local_index;
+    case (table_index)
+      0: begin
+        bank = addr / 256;
+        local_index = addr % 256;
+        return 32'(unsigned'(offset_table[bank][256*copy+local_index]));
+      end
+      1: return 32'(unsigned'(walk_table[addr/1024][addr%1024]));
+      default: begin
+        bank = addr / 512;
+        local_index = addr % 512;
+        return 32'(path_table[bank][512*(copy/SlicesPerRow)+local_index]);
+      end
+    endcase
+  endfunction
+
+  function automatic bit word_clean(input int unsigned copy, input int unsigned table_index,
+                                    input int unsigned addr);
+    return mem_peek(copy, table_index, addr) ==
+        39'(code_word(26'(model_field(copy, table_index, addr)), field_width(table_index)));
+  endfunction
+
+  // Reports of the unit, summed from a clear
+  int unsigned   seen_corrected;
+  int unsigned   seen_uncorrectable;
+  int unsigned   seen_found;
+  upset_report_t first_found;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      seen_corrected += 32'(upset.corrected);
+      seen_uncorrectable += 32'(upset.uncorrectable);
+      if (upset.found) begin
+        if (seen_found == 0) first_found = upset;
+        seen_found++;
+      end
+      check(!tmr_err, "three-copy register error without an upset");
+    end
+  end
+
+  task automatic clear_reports();
+    seen_corrected = 0;
+    seen_uncorrectable = 0;
+    seen_found = 0;
+    first_found = '0;
+  endtask
+
+  task automatic check_reports(input string what, input int unsigned corrected,
+                               input int unsigned uncorrectable, input bit found,
+                               input upset_mem_e memory = MemOffset, input int unsigned copy = 0,
+                               input int unsigned addr = 0);
+    check(seen_corrected == corrected && seen_uncorrectable == uncorrectable, $sformatf(
+          "%s: %0d corrected and %0d uncorrectable reported, expected %0d and %0d",
+          what,
+          seen_corrected,
+          seen_uncorrectable,
+          corrected,
+          uncorrectable
+          ));
+    check((seen_found != 0) == found, $sformatf("%s: found %0d", what, seen_found));
+    if (found && seen_found != 0) begin
+      check(
+          first_found.memory == memory && 32'(first_found.copy) == copy
+            && 32'(first_found.addr) == addr,
+          $sformatf(
+          "%s: located table %0d copy %0d word %0d, expected %0d %0d %0d",
+          what,
+          first_found.memory,
+          first_found.copy,
+          first_found.addr,
+          memory,
+          copy,
+          addr
+          ));
+    end
+  endtask
+
+  // A crossing of bank and offset bank 1 with the given records of one lane, at T0 = 0
+  task automatic lane_crossing(input int unsigned lane, input cell_rec_t recs[$]);
+    int unsigned index;
+    index = launched;
+    crossing_ctx[index] = '0;
+    crossing_ctx[index].seq = seq_t'(index);
+    crossing_ctx[index].bank = 1'b1;
+    crossing_ctx[index].zbin = 3;
+    crossing_servo[index] = '0;
+    crossing_servo[index].obank = 1'b1;
+    crossing_event[index] = 0;
+    crossing_example[index] = 1'b0;
+    record_count[index] = '{default: 0};
+    record_count[index][lane] = recs.size();
+    foreach (recs[r]) record[index][lane][r] = recs[r];
+    cfg[1].t0 = '0;
+    drive_crossing(index);
+    repeat (12) @(negedge clk);
+  endtask
+
+  task automatic lut_read_status(input lut_id_e id, input bit bank, input int unsigned index,
+                                 output logic [31:0] rdata, output bit err);
+    int unsigned waited = 0;
+    lut_req = '{
+        valid: 1'b1,
+        write: 1'b0,
+        id: id,
+        bank: bank ? BankSel1 : BankSel0,
+        index: LutIndexW'(index),
+        wdata: '0
+    };
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!lut_rsp.ack && (waited <= MaxWait + 8));
+    check(lut_rsp.ack && waited <= IdleWait, $sformatf("read of LUT %0d acked after %0d", id, waited
+          ));
+    rdata = lut_rsp.rdata;
+    err   = lut_rsp.err;
+    @(negedge clk);
+    lut_req = '0;
+    @(negedge clk);
+  endtask
+
+  // One servo read of every slice's offset channel, checked two cycles after its RAM cycle
+  task automatic servo_read(input bit bank, input int unsigned channel, input int unsigned copy,
+                            input bit want_bad);
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      servo_req[s] = '0;
+      servo_req[s].en = 1'b1;
+      servo_req[s].bank = bank;
+      servo_req[s].channel = ServoChannelW'(channel);
+    end
+    @(negedge clk);
+    servo_req = '0;
+    @(negedge clk);
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      bit bad;
+      bad = (s == copy) && want_bad;
+      check(servo_bad[s] == bad, $sformatf(
+            "servo read of slice %0d channel %0d flagged %0d", s, channel, servo_bad[s]));
+      if (!bad) begin
+        check(servo_rdata[s] == offset_table[bank][ServoChannels*s+channel], $sformatf(
+              "servo read of slice %0d channel %0d gave %h", s, channel, servo_rdata[s]));
+      end
+    end
+    repeat (2) @(negedge clk);
+  endtask
+
+  // LUT index of a word, in the window of its table
+  function automatic int unsigned lut_index_of(
+      input int unsigned copy, input int unsigned table_index, input int unsigned addr);
+    case (table_index)
+      0: return 256 * copy + addr % 256;
+      1: return addr % 1024;
+      default: return 512 * (copy / SlicesPerRow) + addr % 512;
+    endcase
+  endfunction
+
+  function automatic int unsigned bank_of(input int unsigned table_index, input int unsigned addr);
+    case (table_index)
+      0: return addr / 256;
+      1: return addr / 1024;
+      default: return addr / 512;
+    endcase
+  endfunction
+
+  // Single and double upsets in the words of one cell, of each table in turn
+  task automatic run_cell_upsets();
+    for (int unsigned t = 0; t < 3; t++) begin
+      int unsigned lane;
+      int unsigned copy;
+      int unsigned addr;
+      int unsigned index;
+      cell_rec_t rec;
+      cell_rec_t sat_rec;
+      cell_rec_t recs[$];
+      logic [31:0] rdata;
+      bit err;
+
+      // A restart keeps the scrubber far below the bank 1 words used here
+      upset_en = 1'b0;
+      @(negedge clk);
+      upset_en = 1'b1;
+      // The bus reads walk words from slice 0 and path words from the first slice of a row
+      case (t)
+        0: lane = 7;
+        1: lane = 1;
+        default: lane = 12;
+      endcase
+      copy = lane / 2;
+      rec = '0;
+      rec.tower = 4'(5 + t);
+      rec.depth = 3'(2 + t);
+      rec.energy = 12'(400 + 40 * t);
+      rec.time_raw = 12'(900 + t);
+      sat_rec = rec;
+      sat_rec.sat = 1'b1;
+      case (t)
+        0: addr = offset_word(1, lane, rec);
+        1: addr = walk_word(1, rec);
+        default: addr = path_word(1, rec, 3);
+      endcase
+      index = lut_index_of(copy, t, addr);
+
+      // A corrected word gives the right time and no report
+      clear_reports();
+      flip(copy, t, addr, 4);
+      recs = '{rec};
+      lane_crossing(lane, recs);
+      check_reports($sformatf("table %0d single upset, cell", t), 0, 0, 1'b0);
+
+      // The bus read of it is counted as corrected
+      clear_reports();
+      lut_read_status(lut_id_e'(t), 1'b1, index, rdata, err);
+      check(!err && (rdata == model_field(copy, t, addr)), $sformatf(
+            "table %0d single upset: bus read %h err %0d", t, rdata, err));
+      check_reports($sformatf("table %0d single upset, bus read", t), 1, 0, 1'b0);
+
+      // A second bad bit saturates the cell that uses the word. The saturated record reads it
+      // too, but does not use it.
+      clear_reports();
+      flip(copy, t, addr, 9);
+      bad_word[word_key(t, copy, addr)] = 1'b1;
+      recs = '{rec, sat_rec};
+      lane_crossing(lane, recs);
+      check_reports($sformatf("table %0d double upset, cell", t), 0, 1, 1'b1, upset_mem_e'(t), copy,
+                    addr);
+
+      clear_reports();
+      lut_read_status(lut_id_e'(t), 1'b1, index, rdata, err);
+      check(err && rdata == '0, $sformatf(
+            "table %0d double upset: bus read %h err %0d", t, rdata, err));
+      check_reports($sformatf("table %0d double upset, bus read", t), 0, 1, 1'b1, upset_mem_e'(t),
+                    copy, addr);
+
+      // The servo's read of an active offset flags it and counts it
+      if (t == 0) begin
+        servo_mode = ServoOff;
+        repeat (2) @(negedge clk);
+        clear_reports();
+        servo_read(1'b1, addr % 256, copy, 1'b1);
+        check_reports("offset double upset, servo read", 0, 1, 1'b1, MemOffset, copy, addr);
+        clear_reports();
+        servo_read(1'b1, (addr + 1) % 256, copy, 1'b0);
+        check_reports("offset clean word, servo read", 0, 0, 1'b0);
+        servo_mode = ServoReadOnly;
+      end
+
+      // Without UPSET_EN the cell is still saturated, with no upset bit and no report
+      upset_en = 1'b0;
+      repeat (3) @(negedge clk);
+      clear_reports();
+      recs = '{rec};
+      lane_crossing(lane, recs);
+      lut_read_status(lut_id_e'(t), 1'b1, index, rdata, err);
+      check(err && rdata == '0, $sformatf("table %0d double upset without UPSET_EN: err %0d", t, err
+            ));
+      check_reports($sformatf("table %0d double upset without UPSET_EN", t), 0, 0, 1'b0);
+
+      // A write repairs the word
+      lut_write(lut_id_e'(t), BankSel1, index, random_field(lut_id_e'(t)), IdleWait);
+      bad_word.delete(word_key(t, copy, addr));
+      check(word_clean(copy, t, addr), $sformatf("table %0d word %0d not repaired", t, addr));
+      upset_en = 1'b1;
+      repeat (3) @(negedge clk);
+      clear_reports();
+      lane_crossing(lane, recs);
+      check_reports($sformatf("table %0d repaired word", t), 0, 0, 1'b0);
+    end
+    upset_en = 1'b0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Scrubber repairs, from the moment UPSET_EN rises. Word a is read within
+  // 11 (a + R + 1) + 16 cycles and repaired at most 11 cycles later.
+  task automatic run_scrub_repair();
+    typedef struct {
+      int unsigned copy;
+      int unsigned table_index;
+      int unsigned addr;
+      int unsigned repaired;
+    } repair_t;
+    repair_t repairs[$];
+    int unsigned start;
+    int unsigned bad_copy;
+    int unsigned bad_addr;
+    bit done;
+
+    upset_en = 1'b0;
+    repeat (3) @(negedge clk);
+    repairs = '{
+        '{copy: 0, table_index: 0, addr: 10, repaired: 0},
+        '{copy: 9, table_index: 0, addr: 10, repaired: 0},
+        '{copy: 7, table_index: 1, addr: 40, repaired: 0},
+        '{copy: 2, table_index: 2, addr: 30, repaired: 0}
+    };
+    foreach (repairs[i]) flip(repairs[i].copy, repairs[i].table_index, repairs[i].addr, 3 + i);
+
+    // An uncorrectable walk word after the repaired one is located and left alone
+    bad_copy = 1;
+    bad_addr = 45;
+    flip(bad_copy, 1, bad_addr, 0, 7);
+    clear_reports();
+    upset_en = 1'b1;
+    start = cycle;
+    done = 1'b0;
+    while (!done && (cycle - start) < 11 * (bad_addr + 1 + 1) + 16 + 40) begin
+      @(negedge clk);
+      done = 1'b1;
+      foreach (repairs[i]) begin
+        if (repairs[i].repaired == 0 && word_clean(
+                repairs[i].copy, repairs[i].table_index, repairs[i].addr
+            )) begin
+          repairs[i].repaired = cycle - start;
+        end
+        if (repairs[i].repaired == 0) done = 1'b0;
+      end
+    end
+    foreach (repairs[i]) begin
+      check(repairs[i].repaired != 0 && repairs[i].repaired <= 11 * (repairs[i].addr + 1) + 16 + 11,
+            $sformatf(
+            "table %0d copy %0d word %0d repaired after %0d cycles",
+            repairs[i].table_index,
+            repairs[i].copy,
+            repairs[i].addr,
+            repairs[i].repaired
+            ));
+    end
+    while ((cycle - start) < 11 * (bad_addr + 1 + 1) + 16) @(negedge clk);
+    check_reports("scrubber repairs", 4, 0, 1'b1, MemWalk, bad_copy, bad_addr);
+    check(!word_clean(bad_copy, 1, bad_addr), "uncorrectable word written by the scrubber");
+
+    // Clearing UPSET_EN stops the scrubber, and a write repairs the bad word
+    upset_en = 1'b0;
+    lut_write(LutWalk, BankSel0, bad_addr, random_field(LutWalk), IdleWait);
+    bad_word.delete(word_key(1, bad_copy, bad_addr));
+    repeat (3) @(negedge clk);
+  endtask
+
+  // A bus write to a word between the scrubber's read and its write-back stands, and the
+  // write-back of another copy of the same word still goes ahead
+  task automatic run_scrub_cancel();
+    localparam int unsigned Addr = 5;
+    logic [31:0] value;
+    int unsigned waited;
+
+    upset_en = 1'b0;
+    repeat (3) @(negedge clk);
+    flip(1, 0, Addr, 6);
+    flip(2, 0, Addr, 11);
+    clear_reports();
+    upset_en = 1'b1;
+
+    // The scrubber's read of the word is taken from inside the unit, only to time the write
+    waited   = 0;
+    while (!(u_dut.u_offset_scrub.read_o && u_dut.u_offset_scrub.addr_o == Addr)
+           && waited < 11 * (Addr + 2) + 16) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 11 * (Addr + 2) + 16, "scrubber never read the offset word");
+    value = random_field(LutOffset);
+    lut_write(LutOffset, BankSel0, lut_index_of(1, 0, Addr), value, IdleWait);
+    repeat (40) @(negedge clk);
+    check(word_clean(1, 0, Addr), "the bus write did not stand");
+    check(word_clean(2, 0, Addr), "the other copy was not repaired");
+    check_reports("write-back cancelled in one copy", 1, 0, 1'b0);
+
+    // A write-back cancelled in its only copy leaves the word as written
+    flip(4, 1, 6, 8);
+    upset_en = 1'b0;
+    @(negedge clk);
+    clear_reports();
+    upset_en = 1'b1;
+    waited   = 0;
+    while (!(u_dut.u_walk_scrub.read_o && u_dut.u_walk_scrub.addr_o == 11'd6)
+           && waited < 11 * 8 + 16) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 11 * 8 + 16, "scrubber never read the walk word");
+    lut_write(LutWalk, BankSel0, 6, random_field(LutWalk), IdleWait);
+    repeat (40) @(negedge clk);
+    check(word_clean(4, 1, 6), "the bus write to the walk word did not stand");
+    check_reports("write-back cancelled in its only copy", 0, 0, 1'b0);
+    upset_en = 1'b0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Memory initialization over random power-up contents, with a write-back pending
+  task automatic run_mem_init();
+    localparam int unsigned Late = 2100;
+    localparam int unsigned Marked = 5;
+    localparam logic [38:0] Pattern = 39'h15_5555;
+    int unsigned sizes[3] = '{512, 2048, 1024};
+    int unsigned waited;
+    int unsigned end_cycle;
+    int unsigned repaired;
+
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      for (int unsigned t = 0; t < 3; t++) begin
+        for (int unsigned a = 0; a < sizes[t]; a++) begin
+          mem_poke(s, t, a, 39'({$urandom(), $urandom()}) & ((39'd1 << code_width(t)) - 1));
+        end
+      end
+    end
+
+    // A corrected word is held for write-back when initialization starts
+    mem_poke(0, 1, 3, 39'(code_word(26'h0ABC, WalkW) ^ 32'h10));
+    upset_en = 1'b0;
+    @(negedge clk);
+    upset_en = 1'b1;
+    waited   = 0;
+    while (!(u_dut.u_walk_scrub.read_o && u_dut.u_walk_scrub.addr_o == 11'd3) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 200, "scrubber never read walk word 3");
+    repeat (5) @(negedge clk);
+    clear_reports();
+    for (int unsigned k = 0; k < MemInitWords; k++) begin
+      mem_init = '{valid: 1'b1, addr: MemInitAddrW'(k)};
+      @(negedge clk);
+
+      // Words marked after their own cycle show that nothing writes past a table's end
+      if (k == Late) begin
+        for (int unsigned t = 0; t < 3; t++) mem_poke(3, t, Marked, Pattern);
+      end
+    end
+    mem_init  = '0;
+    end_cycle = cycle;
+    for (int unsigned t = 0; t < 3; t++) begin
+      check(mem_peek(3, t, Marked) == Pattern, $sformatf(
+            "table %0d word %0d written after its cycle of initialization", t, Marked));
+      mem_poke(3, t, Marked, '0);
+    end
+
+    // The scrub address starts again at 0, so word 2 is repaired within the bound
+    flip(4, 2, 2, 5);
+    repaired = 0;
+    while (repaired == 0 && (cycle - end_cycle) < 11 * 3 + 16 + 11 + 20) begin
+      @(negedge clk);
+      if (mem_peek(4, 2, 2) == '0) repaired = cycle - end_cycle;
+    end
+    check(repaired != 0 && repaired <= 11 * 3 + 16 + 11, $sformatf(
+          "path word 2 repaired %0d cycles after initialization", repaired));
+    repeat (3) @(negedge clk);
+    check_reports("initialization and one repair", 1, 0, 1'b0);
+    upset_en = 1'b0;
+    repeat (3) @(negedge clk);
+
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      for (int unsigned t = 0; t < 3; t++) begin
+        for (int unsigned a = 0; a < sizes[t]; a++) begin
+          logic [38:0] want;
+          want = '0;
+          if (mem_peek(s, t, a) != want) begin
+            check(1'b0, $sformatf(
+                  "after initialization slice %0d table %0d word %0d is %h",
+                  s,
+                  t,
+                  a,
+                  mem_peek(
+                      s, t, a
+                  )
+                  ));
+          end
+        end
+      end
+    end
+    for (int unsigned t = 0; t < 3; t++) begin
+      for (int unsigned n = 0; n < 20; n++) begin
+        logic [31:0] rdata;
+        bit err;
+        lut_read_status(lut_id_e'(t), 1'($urandom()), $urandom_range(table_size(lut_id_e'(t)) - 1),
+                        rdata, err);
+        check(!err && rdata == '0, $sformatf("table %0d reads %h after initialization", t, rdata));
+      end
+    end
+    count_mem_init++;
   endtask
 
   initial begin
@@ -834,8 +1518,17 @@ module tb_tcorr;
       end
     end
 
+    // Upset protection
+    check(code_word(26'h1, OffsetW) == 32'h23_0001, "code word of the specification's example");
+    run_cell_upsets();
+    run_scrub_repair();
+    run_scrub_cancel();
+    run_mem_init();
+
     repeat (40) @(negedge clk);
     check(checked == launched, $sformatf("%0d crossings in, %0d out", launched, checked));
+    check(count_bad_cells != 0, "no cell on an uncorrectable word");
+    check(count_mem_init == 1, "no memory initialization");
     check(count_high != 0, "no cell saturated high");
     check(count_low != 0, "no cell saturated low");
     check(count_inside != 0, "no cell inside the range");
