@@ -28,6 +28,12 @@ module tsk_classify
     input  lut_req_t lut_req_i,
     output lut_rsp_t lut_rsp_o,
 
+    input  logic          upset_en_i,
+    input  mem_init_t     mem_init_i,
+    output upset_report_t upset_o,
+    output logic          tmr_err_o,
+    input  xing_upset_t   xing_upset_i,
+
     output logic                        fjet_valid_o,
     output logic     [             2:0] fjet_pair_o,
     output fjet_t    [JetsPerCycle-1:0] fjet_o,
@@ -507,6 +513,12 @@ module tsk_classify
 
   assign summary_valid_o = summary_valid_q;
   assign summary_o = summary_q;
+
+  // Upset protection, not yet built
+  logic unused_upset;
+  assign unused_upset = ^{upset_en_i, mem_init_i, xing_upset_i};
+  assign upset_o = '0;
+  assign tmr_err_o = 1'b0;
 
   // Stream shape and LUT bus. Verilator takes the disable condition of an assertion for a
   // synchronous use of the reset, so that warning is off for the checks.

@@ -31,7 +31,9 @@ module tsk_out
 
     output logic        flag_valid_o,
     output flag_event_t flag_o,
-    output ctx_t        flag_ctx_o
+    output ctx_t        flag_ctx_o,
+
+    output logic tmr_err_o
 );
 
   `include "tsk_assert.svh"
@@ -592,6 +594,8 @@ module tsk_out
   assign flag_valid_o = flag_valid_q;
   assign flag_o = flag_q;
   assign flag_ctx_o = flag_ctx_q;
+
+  assign tmr_err_o = 1'b0;
 
   // Stream shape, queue and frame timing. Verilator takes the disable condition of an
   // assertion for a synchronous use of the reset, so that warning is off for the checks.

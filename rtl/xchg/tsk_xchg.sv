@@ -58,7 +58,9 @@ module tsk_xchg
     output logic                  vtx_t_valid_o,
     output vtx_time_t             vtx_t_o,
 
-    output halo_src_t halo_src_o
+    output halo_src_t halo_src_o,
+
+    output logic tmr_err_o
 );
 
   `include "tsk_assert.svh"
@@ -192,6 +194,8 @@ module tsk_xchg
   end
 
   assign halo_src_o = sync_launch_i ? strap_q : src_q;
+
+  assign tmr_err_o  = 1'b0;
 
   // Source select. Each lane keeps its own copies of the strap in force, one per byte of its
   // word, because a single strap register fanned out to every lane's decode and each decoded
