@@ -1,15 +1,14 @@
 // Jet classifier
 //
 // Each beat brings the two timed jets of one rank pair. We bin the jet ET against the bank's
-// edges, read the delayed and early thresholds of (seed row, bin) from the jet lane's own copy
-// of the threshold tables, and flag the jet delayed, early or prompt. A late jet is vetoed
-// instead of delayed when its crossing had a previous map and E_prev passes both out-of-time
-// cuts, which are formed beside the timed fraction. The shape flags ride in the same stages:
-// narrow from the core fraction, and tau from narrow, the core energy and the isolation table,
-// which is read with the thresholds. All three fraction products are left as carry-save rows
-// and only resolved by their compares a stage later. LUT bus accesses use the table ports in
-// the cycles in which no pair is being looked up. The crossing summary leaves one cycle after
-// the beat of pair 5.
+// edges, read the delayed and early thresholds and the isolation limit of (seed row, bin) from
+// the jet lane's own copy of the tables, and flag the jet delayed, early or prompt, vetoed when
+// E_prev passes both out-of-time cuts, and narrow or tau. All three fraction products are left
+// as carry-save rows and only resolved by their compares a stage later. The table words are
+// SECDED code words, decoded and registered before the compares. A scrubber walks the six
+// table copies in free cycles, and the LUT bus uses the same ports when no pair is being looked
+// up. The crossing summary leaves one cycle after the beat of pair 5, with the upset bit of the
+// crossing's cells and jets.
 module tsk_classify
   import tsk_pkg::*;
 (
@@ -59,6 +58,9 @@ module tsk_classify
   localparam int unsigned IsoTable = NumTables;
   localparam int unsigned LastPair = PairsPerCrossing - 1;
   localparam int unsigned MaxIso = 2 ** IsoFieldW - 1;
+  localparam int unsigned ScrubCountW = $clog2(ScrubSpacing);
+  localparam int unsigned XingSlots = 16;
+  localparam int unsigned XingSlotW = $clog2(XingSlots);
 
   typedef logic [ThrAddrW-1:0] thr_addr_t;
   typedef logic [CompareW-1:0] compare_t;
@@ -263,7 +265,8 @@ module tsk_classify
     end
   end
 
-  // LUT bus
+  // LUT bus. A read returns its word three cycles after the table access, once it has passed
+  // the decoder and its register.
   logic lut_mine;
   logic lut_go;
   logic lut_in_range;
@@ -272,15 +275,20 @@ module tsk_classify
   logic lut_hold_q;
   logic lut_second_q;
   logic lut_read_q;
+  logic lut_check_q;
   lut_table_t lut_table_q;
+  lut_table_t lut_check_table_q;
   lut_table_t lut_table;
   logic lut_bank;
   thr_addr_t lut_addr;
+  thr_addr_t lut_addr_q;
+  thr_addr_t lut_check_addr_q;
   lut_rsp_t lut_rsp_q;
 
+  // A LUT request waits while memory initialization runs, though control sends none then
   assign lut_mine = lut_req_i.valid && !lut_hold_q &&
       (lut_req_i.id == LutThrDelayed || lut_req_i.id == LutThrEarly || lut_req_i.id == LutTauIso);
-  assign lut_go = lut_mine && !s2_valid_q;
+  assign lut_go = lut_mine && !s2_valid_q && !mem_init_i.valid;
   assign lut_in_range = 32'(lut_req_i.index) < ThrEntries;
   assign lut_access = lut_go && lut_in_range;
   always_comb begin
@@ -300,75 +308,278 @@ module tsk_classify
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lut_hold_q   <= 1'b0;
+      lut_hold_q <= 1'b0;
       lut_second_q <= 1'b0;
-      lut_read_q   <= 1'b0;
-      lut_table_q  <= '0;
+      lut_read_q <= 1'b0;
+      lut_check_q <= 1'b0;
+      lut_table_q <= '0;
+      lut_check_table_q <= '0;
+      lut_addr_q <= '0;
+      lut_check_addr_q <= '0;
     end else begin
       if (lut_go && lut_last) lut_hold_q <= 1'b1;
       else if (!lut_req_i.valid) lut_hold_q <= 1'b0;
       if (lut_go) lut_second_q <= !lut_last;
-      lut_read_q  <= lut_access && !lut_req_i.write;
+      lut_read_q <= lut_access && !lut_req_i.write;
+      lut_check_q <= lut_read_q;
       lut_table_q <= lut_table;
+      lut_check_table_q <= lut_table_q;
+      lut_addr_q <= lut_addr;
+      lut_check_addr_q <= lut_addr_q;
     end
   end
 
-  // Threshold and isolation tables, one copy per jet lane. The isolation table is an array of
-  // its own because the RAM wrapper has no write mask, and a word shared with a threshold table
-  // would cost a read-modify-write on every LUT write.
-  logic [JetsPerCycle-1:0][NumTables-1:0][ThrW-1:0] thr_rdata;
-  logic [JetsPerCycle-1:0][TauIsoW-1:0] iso_rdata;
+  // Memory initialization writes the zero code word into every word of all six arrays
+  logic init_write;
+  thr_addr_t init_addr;
+
+  assign init_write = mem_init_i.valid && 32'(mem_init_i.addr) < ThrWords;
+  assign init_addr  = thr_addr_t'(mem_init_i.addr);
+
+  // Decoded words of every table copy
+  logic [JetsPerCycle-1:0][LutTables-1:0][ThrW-1:0] field;
+  logic [JetsPerCycle-1:0][LutTables-1:0] corrected;
+  logic [JetsPerCycle-1:0][LutTables-1:0] uncorrectable;
+  logic [JetsPerCycle-1:0][LutTables-1:0][ThrW-1:0] field_q;
+  logic [JetsPerCycle-1:0][LutTables-1:0] corrected_q;
+  logic [JetsPerCycle-1:0][LutTables-1:0] uncorrectable_q;
+
+  // Scrubber. Its address and step count are three-copy registers. A step that falls on a jet
+  // lookup waits for the next cycle without one, at most six cycles, and the count runs on, so
+  // steps stay 11 cycles apart on average. A LUT access in the step's cycle takes the port and
+  // the step is lost.
+  typedef struct packed {
+    thr_addr_t addr;
+    logic [ScrubCountW-1:0] count;
+  } scrub_t;
+
+  scrub_t scrub_q;
+  scrub_t scrub_d;
+  logic scrub_err;
+  logic upset_en_seen_q;
+  logic init_seen_q;
+  logic scrub_restart;
+  logic scrub_flush;
+  logic step_wait_q;
+  logic step_want;
+  logic scrub_go;
+  logic scrub_read;
+  logic scrub_write;
+  logic [1:0] scrub_read_q;
+  logic scrub_check;
+  logic scrub_advance;
+  logic [JetsPerCycle-1:0][LutTables-1:0] wb_valid_q;
+  logic [JetsPerCycle-1:0][LutTables-1:0][ThrCodeW-1:0] wb_code_q;
+  logic [JetsPerCycle-1:0][LutTables-1:0] wb_keep;
+  logic [JetsPerCycle-1:0][LutTables-1:0][ThrCodeW-1:0] wb_code;
+  logic [JetsPerCycle-1:0][LutTables-1:0] scrub_hit;
+  logic [JetsPerCycle-1:0][LutTables-1:0] scrub_hit_q;
+
+  tsk_tmr_reg #(
+      .Width     ($bits(scrub_t)),
+      .ResetValue('0)
+  ) u_scrub (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (1'b1),
+      .d_i   (scrub_d),
+      .q_o   (scrub_q),
+      .err_o (scrub_err)
+  );
+
+  assign scrub_restart = (upset_en_i && !upset_en_seen_q) || (init_seen_q && !mem_init_i.valid);
+  assign scrub_flush = !upset_en_i || mem_init_i.valid || scrub_restart;
+  assign step_want = upset_en_i && (scrub_q.count == '0 || step_wait_q);
+  assign scrub_go = step_want && !s2_valid_q && !lut_access && !scrub_flush;
+  assign scrub_write = scrub_go && wb_valid_q != '0;
+  assign scrub_read = scrub_go && wb_valid_q == '0;
+  assign scrub_check = scrub_read_q[1] && !scrub_flush;
+  assign scrub_advance = scrub_write || (scrub_check && corrected_q == '0);
+
+  always_comb begin
+    scrub_d = scrub_q;
+    scrub_d.count = (scrub_q.count == '0) ? ScrubCountW'(ScrubSpacing - 1) : scrub_q.count - 1'b1;
+    if (scrub_restart) scrub_d.addr = '0;
+    else if (scrub_advance) begin
+      scrub_d.addr = (scrub_q.addr == thr_addr_t'(ThrWords - 1)) ? '0 : scrub_q.addr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_en_seen_q <= 1'b0;
+      init_seen_q <= 1'b0;
+      step_wait_q <= 1'b0;
+      scrub_read_q <= '0;
+      scrub_hit_q <= '0;
+      wb_valid_q <= '0;
+    end else begin
+      upset_en_seen_q <= upset_en_i;
+      init_seen_q <= mem_init_i.valid;
+      step_wait_q <= step_want && s2_valid_q && !scrub_flush;
+      scrub_read_q <= scrub_flush ? '0 : {scrub_read_q[0], scrub_read};
+      scrub_hit_q <= scrub_read ? '0 : scrub_hit_q | scrub_hit;
+      if (scrub_flush || scrub_write) wb_valid_q <= '0;
+      else if (scrub_check) wb_valid_q <= wb_keep;
+      else wb_valid_q <= wb_valid_q & ~scrub_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scrub_check) wb_code_q <= wb_code;
+  end
+
+  // Table ports, in order of precedence: jet lookup, initialization, LUT bus, scrubber
+  logic [JetsPerCycle-1:0][LutTables-1:0] port_req;
+  logic [JetsPerCycle-1:0][LutTables-1:0] port_we;
+  thr_addr_t [JetsPerCycle-1:0][LutTables-1:0] port_addr;
+  logic [JetsPerCycle-1:0][LutTables-1:0] other_write;
+  logic [ThrCodeW-1:0] lut_thr_code;
+  logic [TauIsoCodeW-1:0] lut_iso_code;
+
+  tsk_secded_enc #(
+      .DataW(ThrW)
+  ) u_lut_thr_code (
+      .data_i(lut_req_i.wdata[ThrW-1:0]),
+      .code_o(lut_thr_code)
+  );
+
+  tsk_secded_enc #(
+      .DataW(TauIsoW)
+  ) u_lut_iso_code (
+      .data_i(lut_req_i.wdata[TauIsoW-1:0]),
+      .code_o(lut_iso_code)
+  );
+
+  always_comb begin
+    for (int j = 0; j < JetsPerCycle; j++) begin
+      for (int t = 0; t < LutTables; t++) begin
+        logic lut_here;
+
+        lut_here = lut_access && (lut_table == lut_table_t'(t)) && (lut_req_i.write || j == 0);
+        port_req[j][t] = s2_valid_q || init_write || lut_here || scrub_read ||
+            (scrub_write && wb_valid_q[j][t]);
+        port_we[j][t] = !s2_valid_q && (init_write || (lut_here && lut_req_i.write) || scrub_write);
+        other_write[j][t] = !s2_valid_q && (init_write || (lut_here && lut_req_i.write));
+        if (s2_valid_q) port_addr[j][t] = s2_addr_q[j];
+        else if (init_write) port_addr[j][t] = init_addr;
+        else if (lut_here) port_addr[j][t] = lut_addr;
+        else port_addr[j][t] = scrub_q.addr;
+        scrub_hit[j][t] = other_write[j][t] && port_addr[j][t] == scrub_q.addr;
+      end
+    end
+  end
+
+  // Threshold and isolation tables, one copy per jet lane, each word a SECDED code word. The
+  // isolation table is an array of its own because the RAM wrapper has no write mask, and a
+  // word shared with a threshold table would cost a read-modify-write on every LUT write.
+  // Every copy has one decoder, whose result is registered for the jet lookup, the LUT bus and
+  // the scrubber alike, since a macro read, the decoder and the threshold compares do not fit
+  // in one cycle.
 
   for (genvar j = 0; j < JetsPerCycle; j++) begin : g_copy
-    logic iso_lut_here;
-
     for (genvar t = 0; t < NumTables; t++) begin : g_table
-      logic lut_here;
-      assign lut_here = lut_access && (lut_table == lut_table_t'(t)) && (lut_req_i.write || j == 0);
+      logic [ThrCodeW-1:0] wdata;
+      logic [ThrCodeW-1:0] rdata;
+
+      assign wdata = (init_write || s2_valid_q) ? '0 :
+          (scrub_write ? wb_code_q[j][t] : lut_thr_code);
 
       tsk_ram_sp #(
           .Words(ThrWords),
-          .Width(ThrW)
+          .Width(ThrCodeW)
       ) u_thr (
           .clk_i  (clk_i),
-          .req_i  (s2_valid_q || lut_here),
-          .we_i   (!s2_valid_q && lut_req_i.write),
-          .addr_i (s2_valid_q ? s2_addr_q[j] : lut_addr),
-          .wdata_i(lut_req_i.wdata[ThrW-1:0]),
-          .rdata_o(thr_rdata[j][t])
+          .req_i  (port_req[j][t]),
+          .we_i   (port_we[j][t]),
+          .addr_i (port_addr[j][t]),
+          .wdata_i(wdata),
+          .rdata_o(rdata)
+      );
+
+      tsk_secded_dec #(
+          .DataW(ThrW)
+      ) u_decode (
+          .code_i  (rdata),
+          .data_o  (field[j][t]),
+          .single_o(corrected[j][t]),
+          .double_o(uncorrectable[j][t])
+      );
+
+      tsk_secded_enc #(
+          .DataW(ThrW)
+      ) u_rewrite (
+          .data_i(field_q[j][t]),
+          .code_o(wb_code[j][t])
       );
     end
 
-    assign iso_lut_here = lut_access && (lut_table == lut_table_t'(IsoTable)) &&
-        (lut_req_i.write || j == 0);
+    logic [TauIsoCodeW-1:0] iso_wdata;
+    logic [TauIsoCodeW-1:0] iso_rdata;
+    logic [TauIsoCodeW-1:0] iso_rewrite;
+
+    assign iso_wdata = (init_write || s2_valid_q) ? '0 :
+        (scrub_write ? wb_code_q[j][IsoTable][TauIsoCodeW-1:0] : lut_iso_code);
 
     tsk_ram_sp #(
         .Words(ThrWords),
-        .Width(TauIsoW)
+        .Width(TauIsoCodeW)
     ) u_iso (
         .clk_i  (clk_i),
-        .req_i  (s2_valid_q || iso_lut_here),
-        .we_i   (!s2_valid_q && lut_req_i.write),
-        .addr_i (s2_valid_q ? s2_addr_q[j] : lut_addr),
-        .wdata_i(lut_req_i.wdata[TauIsoW-1:0]),
-        .rdata_o(iso_rdata[j])
+        .req_i  (port_req[j][IsoTable]),
+        .we_i   (port_we[j][IsoTable]),
+        .addr_i (port_addr[j][IsoTable]),
+        .wdata_i(iso_wdata),
+        .rdata_o(iso_rdata)
     );
+
+    logic [TauIsoW-1:0] iso_field;
+
+    tsk_secded_dec #(
+        .DataW(TauIsoW)
+    ) u_iso_decode (
+        .code_i  (iso_rdata),
+        .data_o  (iso_field),
+        .single_o(corrected[j][IsoTable]),
+        .double_o(uncorrectable[j][IsoTable])
+    );
+
+    assign field[j][IsoTable] = ThrW'(iso_field);
+
+    tsk_secded_enc #(
+        .DataW(TauIsoW)
+    ) u_iso_rewrite (
+        .data_i(field_q[j][IsoTable][TauIsoW-1:0]),
+        .code_o(iso_rewrite)
+    );
+
+    assign wb_code[j][IsoTable] = ThrCodeW'(iso_rewrite);
   end
 
-  logic [31:0] lut_rdata;
-
-  always_comb begin
-    if (lut_table_q == lut_table_t'(IsoTable)) lut_rdata = 32'(iso_rdata[0]);
-    else lut_rdata = 32'(thr_rdata[0][lut_table_q[0]]);
+  always_ff @(posedge clk_i) begin
+    field_q <= field;
+    corrected_q <= corrected;
+    uncorrectable_q <= uncorrectable;
   end
+
+  // Scrub decision, two cycles after the read. A copy written by the LUT bus or the
+  // initialization since the read keeps no write-back, and the address stays for a re-read.
+  assign wb_keep = corrected_q & ~(scrub_hit_q | scrub_hit);
+
+  // LUT read response
+  logic lut_bad;
+  logic [ThrW-1:0] lut_field;
+
+  assign lut_bad   = uncorrectable_q[0][lut_check_table_q];
+  assign lut_field = field_q[0][lut_check_table_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lut_rsp_q <= '0;
     end else begin
-      lut_rsp_q.ack   <= (lut_go && lut_last && !(lut_access && !lut_req_i.write)) || lut_read_q;
-      lut_rsp_q.err   <= lut_go && !lut_in_range;
-      lut_rsp_q.rdata <= lut_read_q ? lut_rdata : '0;
+      lut_rsp_q.ack   <= (lut_go && lut_last && !(lut_access && !lut_req_i.write)) || lut_check_q;
+      lut_rsp_q.err   <= (lut_go && !lut_in_range) || (lut_check_q && lut_bad);
+      lut_rsp_q.rdata <= (lut_check_q && !lut_bad) ? 32'(lut_field) : '0;
     end
   end
 
@@ -396,6 +607,40 @@ module tsk_classify
     end
   end
 
+  // Read stage: the table words pass the decoders
+  logic sr_valid_q;
+  logic [2:0] sr_pair_q;
+  ctx_t sr_ctx_q;
+  logic [SeedCountW-1:0] sr_seed_q;
+  fjet_t [JetsPerCycle-1:0] sr_jet_q;
+  logic [JetsPerCycle-1:0] sr_oot_cut_q;
+  logic [JetsPerCycle-1:0] sr_narrow_q;
+  logic [JetsPerCycle-1:0] sr_core_ok_q;
+  logic [JetsPerCycle-1:0][JetEtW-1:0] sr_e_iso_q;
+  thr_addr_t [JetsPerCycle-1:0] sr_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sr_valid_q <= 1'b0;
+    else sr_valid_q <= s2_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      sr_pair_q <= s2_pair_q;
+      sr_ctx_q  <= s2_ctx_q;
+      sr_seed_q <= s2_seed_q;
+      sr_jet_q  <= s2_jet_q;
+      sr_addr_q <= s2_addr_q;
+      for (int j = 0; j < JetsPerCycle; j++) begin
+        sr_jet_q[j].timed <= s2_may_time_q[j] && s2_frac_ok[j];
+        sr_oot_cut_q[j]   <= s2_may_veto_q[j] && s2_oot_frac_ok[j];
+        sr_narrow_q[j]    <= s2_may_narrow_q[j] && s2_narrow_ok[j];
+        sr_core_ok_q[j]   <= s2_core_ok_q[j];
+        sr_e_iso_q[j]     <= s2_e_iso_q[j];
+      end
+    end
+  end
+
   // Stage 3: thresholds and isolation limits arrive
   logic s3_valid_q;
   logic [2:0] s3_pair_q;
@@ -406,52 +651,70 @@ module tsk_classify
   logic [JetsPerCycle-1:0] s3_narrow_q;
   logic [JetsPerCycle-1:0] s3_core_ok_q;
   logic [JetsPerCycle-1:0][JetEtW-1:0] s3_e_iso_q;
+  thr_addr_t [JetsPerCycle-1:0] s3_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s3_valid_q <= 1'b0;
-    else s3_valid_q <= s2_valid_q;
+    else s3_valid_q <= sr_valid_q;
   end
 
   always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
-      s3_pair_q <= s2_pair_q;
-      s3_ctx_q  <= s2_ctx_q;
-      s3_seed_q <= s2_seed_q;
-      s3_jet_q  <= s2_jet_q;
-      for (int j = 0; j < JetsPerCycle; j++) begin
-        s3_jet_q[j].timed <= s2_may_time_q[j] && s2_frac_ok[j];
-        s3_oot_cut_q[j]   <= s2_may_veto_q[j] && s2_oot_frac_ok[j];
-        s3_narrow_q[j]    <= s2_may_narrow_q[j] && s2_narrow_ok[j];
-        s3_core_ok_q[j]   <= s2_core_ok_q[j];
-        s3_e_iso_q[j]     <= s2_e_iso_q[j];
-      end
+    if (sr_valid_q) begin
+      s3_pair_q    <= sr_pair_q;
+      s3_ctx_q     <= sr_ctx_q;
+      s3_seed_q    <= sr_seed_q;
+      s3_jet_q     <= sr_jet_q;
+      s3_oot_cut_q <= sr_oot_cut_q;
+      s3_narrow_q  <= sr_narrow_q;
+      s3_core_ok_q <= sr_core_ok_q;
+      s3_e_iso_q   <= sr_e_iso_q;
+      s3_addr_q    <= sr_addr_q;
     end
   end
 
+  // A timed jet uses both threshold words, and a narrow jet whose core passes uses its
+  // isolation word. An uncorrectable threshold word leaves the jet untimed, and an
+  // uncorrectable isolation word clears tau.
   fjet_t [JetsPerCycle-1:0] s3_fjet;
-  logic  [JetsPerCycle-1:0] s3_late;
-  logic  [JetsPerCycle-1:0] s3_iso_ok;
+  logic [JetsPerCycle-1:0] s3_late;
+  logic [JetsPerCycle-1:0] s3_iso_ok;
+  logic [JetsPerCycle-1:0][LutTables-1:0] s3_bad_used;
 
   always_comb begin
     for (int j = 0; j < JetsPerCycle; j++) begin
       logic signed [ThrW-1:0] thr_delayed;
       logic signed [ThrW-1:0] thr_early;
+      logic timed;
 
-      thr_delayed = thr_rdata[j][0];
-      thr_early = thr_rdata[j][1];
-      s3_late[j] = s3_jet_q[j].timed && (s3_jet_q[j].time_q > thr_delayed);
+      thr_delayed = field_q[j][0];
+      thr_early = field_q[j][1];
+      s3_bad_used[j][0] = s3_jet_q[j].timed && uncorrectable_q[j][0];
+      s3_bad_used[j][1] = s3_jet_q[j].timed && uncorrectable_q[j][1];
+      s3_bad_used[j][IsoTable] = s3_narrow_q[j] && s3_core_ok_q[j] && uncorrectable_q[j][IsoTable];
+      timed = s3_jet_q[j].timed && !uncorrectable_q[j][0] && !uncorrectable_q[j][1];
+      s3_late[j] = timed && (s3_jet_q[j].time_q > thr_delayed);
       s3_fjet[j] = s3_jet_q[j];
+      s3_fjet[j].timed = timed;
       s3_fjet[j].vetoed = s3_late[j] && s3_oot_cut_q[j];
       s3_fjet[j].delayed = s3_late[j] && !s3_oot_cut_q[j];
-      s3_fjet[j].early = s3_jet_q[j].timed && !s3_late[j] && (s3_jet_q[j].time_q < thr_early);
-      s3_fjet[j].prompt = s3_jet_q[j].timed && !s3_late[j] && !s3_fjet[j].early;
+      s3_fjet[j].early = timed && !s3_late[j] && (s3_jet_q[j].time_q < thr_early);
+      s3_fjet[j].prompt = timed && !s3_late[j] && !s3_fjet[j].early;
 
       // An isolation entry that was never loaded reads as x. A failing core compare masks it,
       // so keep the AND and do not turn it into a select.
-      s3_iso_ok[j] = s3_e_iso_q[j] <= iso_rdata[j];
+      s3_iso_ok[j] = s3_e_iso_q[j] <= JetEtW'(field_q[j][IsoTable]);
       s3_fjet[j].narrow = s3_narrow_q[j];
-      s3_fjet[j].tau = s3_narrow_q[j] & s3_core_ok_q[j] & s3_iso_ok[j];
+      s3_fjet[j].tau = s3_narrow_q[j] & s3_core_ok_q[j] & s3_iso_ok[j] &
+          ~uncorrectable_q[j][IsoTable];
     end
+  end
+
+  // UPSET_EN as it stood at each table read, two cycles before the decoded word is seen
+  logic [1:0] read_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) read_en_q <= '0;
+    else read_en_q <= {read_en_q[0], upset_en_i};
   end
 
   // Flagged jets
@@ -460,6 +723,7 @@ module tsk_classify
   ctx_t fjet_ctx_q;
   logic [SeedCountW-1:0] fjet_seed_q;
   fjet_t [JetsPerCycle-1:0] fjet_q;
+  logic fjet_upset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fjet_valid_q <= 1'b0;
@@ -468,10 +732,11 @@ module tsk_classify
 
   always_ff @(posedge clk_i) begin
     if (s3_valid_q) begin
-      fjet_pair_q <= s3_pair_q;
-      fjet_ctx_q  <= s3_ctx_q;
-      fjet_seed_q <= s3_seed_q;
-      fjet_q      <= s3_fjet;
+      fjet_pair_q  <= s3_pair_q;
+      fjet_ctx_q   <= s3_ctx_q;
+      fjet_seed_q  <= s3_seed_q;
+      fjet_q       <= s3_fjet;
+      fjet_upset_q <= read_en_q[1] && s3_bad_used != '0;
     end
   end
 
@@ -480,6 +745,33 @@ module tsk_classify
   assign fjet_o       = fjet_q;
   assign seed_count_o = fjet_seed_q;
   assign fjet_ctx_o   = fjet_ctx_q;
+
+  // Cell-side upset bits by sequence number. Weighting sends a crossing's bit after its last
+  // cell, about 90 cycles before its summary here, and the bits of the eight or nine crossings
+  // launched in between arrive meanwhile. Sixteen slots leave room for that and for stages
+  // added upstream.
+  logic [XingSlots-1:0] xing_written_q;
+  logic [XingSlots-1:0] xing_upset_q;
+  logic xing_take;
+  logic [XingSlotW-1:0] xing_slot;
+  logic [XingSlotW-1:0] xing_take_slot;
+
+  assign xing_slot = xing_upset_i.seq[XingSlotW-1:0];
+  assign xing_take = fjet_valid_q && (fjet_pair_q == 3'(LastPair));
+  assign xing_take_slot = fjet_ctx_q.seq[XingSlotW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xing_written_q <= '0;
+      xing_upset_q   <= '0;
+    end else begin
+      if (xing_take) xing_written_q[xing_take_slot] <= 1'b0;
+      if (xing_upset_i.valid) begin
+        xing_written_q[xing_slot] <= 1'b1;
+        xing_upset_q[xing_slot]   <= xing_upset_i.upset;
+      end
+    end
+  end
 
   // Summary over the six beats
   summary_t run_q;
@@ -499,26 +791,90 @@ module tsk_classify
       run_next.n_narrow_delayed += JetCountW'(fjet_q[j].narrow && fjet_q[j].delayed);
       if (fjet_q[j].delayed) run_next.ht_delayed += HtW'(fjet_q[j].et);
     end
+    run_next.upset = run_next.upset || fjet_upset_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) summary_valid_q <= 1'b0;
-    else summary_valid_q <= fjet_valid_q && (fjet_pair_q == 3'(LastPair));
+    else summary_valid_q <= xing_take;
   end
 
   always_ff @(posedge clk_i) begin
     if (fjet_valid_q) run_q <= run_next;
-    if (fjet_valid_q && (fjet_pair_q == 3'(LastPair))) summary_q <= run_next;
+    if (xing_take) begin
+      summary_q <= run_next;
+      summary_q.upset <= run_next.upset || xing_upset_q[xing_take_slot];
+    end
   end
 
   assign summary_valid_o = summary_valid_q;
   assign summary_o = summary_q;
 
-  // Upset protection, not yet built
-  logic unused_upset;
-  assign unused_upset = ^{upset_en_i, mem_init_i, xing_upset_i};
-  assign upset_o = '0;
-  assign tmr_err_o = 1'b0;
+  // Upset report of the cycle. The decoded words come from one kind of read at a time,
+  // because the lookup, the LUT bus and the scrubber share the table ports.
+  upset_report_t report;
+  upset_report_t upset_q;
+  logic tmr_err_q;
+
+  always_comb begin
+    logic [JetsPerCycle-1:0][LutTables-1:0] bad;
+    thr_addr_t [JetsPerCycle-1:0][LutTables-1:0] bad_addr;
+
+    report = '0;
+    bad = '0;
+    bad_addr = '0;
+    if (s3_valid_q && read_en_q[1]) begin
+      bad = s3_bad_used;
+      for (int j = 0; j < JetsPerCycle; j++) begin
+        for (int t = 0; t < LutTables; t++) bad_addr[j][t] = s3_addr_q[j];
+      end
+      for (int j = 0; j < JetsPerCycle; j++) begin
+        for (int t = 0; t < LutTables; t++) report.uncorrectable += UpsetCountW'(bad[j][t]);
+      end
+    end
+    if (lut_check_q && read_en_q[1]) begin
+      bad[0][lut_check_table_q] = lut_bad;
+      bad_addr[0][lut_check_table_q] = lut_check_addr_q;
+      report.uncorrectable += UpsetCountW'(lut_bad);
+      report.corrected += UpsetCountW'(corrected_q[0][lut_check_table_q]);
+    end
+    if (scrub_check) begin
+      bad = uncorrectable_q;
+      for (int j = 0; j < JetsPerCycle; j++) begin
+        for (int t = 0; t < LutTables; t++) bad_addr[j][t] = scrub_q.addr;
+      end
+    end
+    if (scrub_write) begin
+      for (int j = 0; j < JetsPerCycle; j++) begin
+        for (int t = 0; t < LutTables; t++) report.corrected += UpsetCountW'(wb_valid_q[j][t]);
+      end
+    end
+
+    // Lowest table, then copy
+    for (int t = LutTables - 1; t >= 0; t--) begin
+      for (int j = JetsPerCycle - 1; j >= 0; j--) begin
+        if (bad[j][t]) begin
+          report.found  = 1'b1;
+          report.memory = upset_mem_e'(MemThrDelayed + 4'(t));
+          report.copy   = UpsetCopyW'(j);
+          report.addr   = UpsetAddrW'(bad_addr[j][t]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q   <= '0;
+      tmr_err_q <= 1'b0;
+    end else begin
+      upset_q   <= report;
+      tmr_err_q <= scrub_err;
+    end
+  end
+
+  assign upset_o   = upset_q;
+  assign tmr_err_o = tmr_err_q;
 
   // Stream shape and LUT bus. Verilator takes the disable condition of an assertion for a
   // synchronous use of the reset, so that warning is off for the checks.
@@ -534,14 +890,34 @@ module tsk_classify
   `TSK_ASSERT(a_lut_table_range, lut_access |-> 32'(lut_table) < LutTables)
   `TSK_ASSERT(
       a_lut_iso_width,
-      lut_read_q && lut_table_q == lut_table_t'(IsoTable) |=> lut_rsp_q.rdata[31:TauIsoW] == '0)
+      lut_check_q && lut_check_table_q == lut_table_t'(IsoTable) |=> lut_rsp_q.rdata[31:TauIsoW] == '0)
+  `TSK_ASSERT(a_lut_bad_zero, lut_rsp_q.err |-> lut_rsp_q.rdata == '0)
   `TSK_ASSERT_KNOWN(a_fjet_valid_known, fjet_valid_o)
   `TSK_ASSERT_KNOWN(a_summary_valid_known, summary_valid_o)
+
+  // Initialization runs alone, one word per cycle from word 0
+  `TSK_ASSERT(a_init_alone, mem_init_i.valid |-> !s2_valid_q && !lut_req_i.valid)
+  `TSK_ASSERT(a_init_first, mem_init_i.valid && !init_seen_q |-> mem_init_i.addr == '0)
+  `TSK_ASSERT(a_init_next, mem_init_i.valid && init_seen_q |-> mem_init_i.addr == $past
+                           (mem_init_i.addr) + 1'b1)
+
+  // Scrub steps, the cell-side bits and the report
+  `TSK_ASSERT(a_scrub_port, scrub_go |-> !s2_valid_q && !lut_access && !init_write)
+  `TSK_ASSERT(a_step_wait_short, step_wait_q |-> scrub_q.count != '0)
+  `TSK_ASSERT(a_scrub_check_alone, scrub_check |-> !s3_valid_q && !lut_check_q)
+  `TSK_ASSERT(a_xing_slot_free, xing_upset_i.valid |-> !xing_written_q[xing_slot])
+  `TSK_ASSERT(a_xing_slot_written, xing_take |-> xing_written_q[xing_take_slot])
+  `TSK_ASSERT(
+      a_upset_location,
+      upset_q.found |-> upset_q.memory inside {MemThrDelayed, MemThrEarly, MemTauIso} && upset_q.copy < UpsetCopyW'(JetsPerCycle) && upset_q.addr < UpsetAddrW'(ThrWords))
+  `TSK_ASSERT_KNOWN(a_upset_known, upset_o)
+  `TSK_ASSERT_KNOWN(a_tmr_err_known, tmr_err_o)
+  `TSK_ASSERT_KNOWN(a_xing_valid_known, xing_upset_i.valid)
 
 `ifndef SYNTHESIS
   // E_prev of the jets that entered FlagStages cycles ago. Verilator shares the history of a
   // $past between the iterations of a generate loop, so the history is kept here instead.
-  localparam int unsigned FlagStages = 4;
+  localparam int unsigned FlagStages = 5;
 
   logic [FlagStages-1:0][JetsPerCycle-1:0][JetEtW-1:0] e_prev_in_q;
   logic [FlagStages-1:0][JetsPerCycle-1:0][CoreEW-1:0] e_core_in_q;
@@ -568,7 +944,7 @@ module tsk_classify
     logic signed [ThrW-1:0] thr_delayed;
 
     assign flags = {fjet_q[j].delayed, fjet_q[j].vetoed, fjet_q[j].early, fjet_q[j].prompt};
-    assign thr_delayed = thr_rdata[j][0];
+    assign thr_delayed = field_q[j][0];
 
     `TSK_ASSERT(a_class_one, fjet_valid_q && fjet_q[j].timed |-> $onehot(flags))
     `TSK_ASSERT(a_class_none, fjet_valid_q && !fjet_q[j].timed |-> flags == '0)
@@ -638,6 +1014,42 @@ module tsk_classify
 
     `TSK_ASSERT(a_oot_prod_rows, s1_valid_q |-> oot_prod_sum == oot_prod_exact)
     `TSK_ASSERT(a_narrow_prod_rows, s1_valid_q |-> narrow_prod_sum == narrow_prod_exact)
+  end
+
+  // Each slot of the cell-side bits is read for the crossing that wrote it
+  seq_t [XingSlots-1:0] xing_seq_q;
+
+  always_ff @(posedge clk_i) begin
+    if (xing_upset_i.valid) xing_seq_q[xing_slot] <= xing_upset_i.seq;
+  end
+
+  `TSK_ASSERT(a_xing_slot_crossing, xing_take |-> xing_seq_q[xing_take_slot] == fjet_ctx_q.seq)
+
+  // A write-back lands only on the word its read saw, untouched by any other write since
+  thr_addr_t scrub_read_addr_q;
+  logic [JetsPerCycle-1:0][LutTables-1:0] touched_q;
+
+  always_ff @(posedge clk_i) begin
+    if (scrub_read) begin
+      scrub_read_addr_q <= scrub_q.addr;
+      touched_q <= '0;
+    end else begin
+      for (int j = 0; j < JetsPerCycle; j++) begin
+        for (int t = 0; t < LutTables; t++) begin
+          if (port_req[j][t] && port_we[j][t] && !scrub_write &&
+              port_addr[j][t] == scrub_read_addr_q)
+            touched_q[j][t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < JetsPerCycle; j++) begin : g_check_scrub
+    for (genvar t = 0; t < LutTables; t++) begin : g_table
+      `TSK_ASSERT(
+          a_write_back_fresh,
+          scrub_write && wb_valid_q[j][t] |-> !touched_q[j][t] && scrub_q.addr == scrub_read_addr_q)
+    end
   end
 `endif
 
