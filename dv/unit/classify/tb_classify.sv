@@ -5,8 +5,8 @@ module tb_classify;
   localparam int unsigned Seed = 11;
   localparam int unsigned Crossings = 400;
   localparam int unsigned WatchdogCycles = 200_000;
-  localparam int unsigned FjetLatency = 4;
-  localparam int unsigned SummaryLatency = 10;
+  localparam int unsigned FjetLatency = 5;
+  localparam int unsigned SummaryLatency = 11;
   localparam int unsigned LutTimeout = 32;
   localparam int unsigned MaxCore = 25 * 1023;
   localparam int unsigned MaxIsoField = 63;
@@ -24,6 +24,11 @@ module tb_classify;
   shape_cfg_t [1:0] shape_cfg = '0;
   lut_req_t lut_req = '0;
   lut_rsp_t lut_rsp;
+  logic upset_en = 1'b0;
+  mem_init_t mem_init = '0;
+  upset_report_t upset;
+  logic tmr_err;
+  xing_upset_t xing_upset = '0;
   logic fjet_valid;
   logic [2:0] fjet_pair;
   fjet_t [JetsPerCycle-1:0] fjet;
@@ -44,6 +49,11 @@ module tb_classify;
       .shape_cfg_i    (shape_cfg),
       .lut_req_i      (lut_req),
       .lut_rsp_o      (lut_rsp),
+      .upset_en_i     (upset_en),
+      .mem_init_i     (mem_init),
+      .upset_o        (upset),
+      .tmr_err_o      (tmr_err),
+      .xing_upset_i   (xing_upset),
       .fjet_valid_o   (fjet_valid),
       .fjet_pair_o    (fjet_pair),
       .fjet_o         (fjet),
@@ -107,26 +117,40 @@ module tb_classify;
     return longint'(jet.et) - longint'(jet.e_core);
   endfunction
 
+  // Words given two bad bits by the test, [copy][table][word] with table 2 the isolation
+  // table and word 384 bank + index, until written again
+  bit bad_word[2][3][2*ThrEntries];
+
   // Reference classification. The table is only looked at once narrow and the core test
-  // pass, so an entry never loaded stays out of the flag.
-  function automatic fjet_t ref_jet(input tjet_t jet, input logic bank, input logic prev_used);
+  // pass, so an entry never loaded stays out of the flag. A timed jet uses both threshold
+  // words and a narrow jet whose core passes uses its isolation word. bad_used counts the used
+  // words that are uncorrectable.
+  function automatic fjet_t ref_jet(input tjet_t jet, input logic bank, input logic prev_used,
+                                    input int copy, output int bad_used);
     fjet_t f;
     int bin;
     longint lhs;
     longint rhs;
     int index;
+    int word;
     bit late;
     bit vetoed;
+    bit thr_bad;
     longint e_iso;
 
     f = '0;
+    bad_used = 0;
     if (!jet.valid) return f;
     bin = et_bin(bank, jet.et);
     lhs = 256 * longint'(jet.e_timed);
     rhs = longint'(cfg[bank].frac_min) * longint'(jet.e);
     index = 16 * int'(jet.eta) + bin;
+    word = int'(ThrEntries) * int'(bank) + index;
     f.valid = 1'b1;
     f.timed = jet.s0_pos && jet.e > 0 && lhs >= rhs;
+    thr_bad = bad_word[copy][0][word] || bad_word[copy][1][word];
+    if (f.timed) bad_used = int'(bad_word[copy][0][word]) + int'(bad_word[copy][1][word]);
+    f.timed = f.timed && !thr_bad;
     late = f.timed && jet.time_q > thr_model[0][bank][index];
     vetoed = late && cfg[bank].oot_en && prev_used && oot_cuts(bank, jet);
     f.vetoed = vetoed;
@@ -144,7 +168,10 @@ module tb_classify;
     f.narrow = ref_narrow(bank, jet);
     f.e_iso = IsoFieldW'(e_iso > MaxIsoField ? MaxIsoField : e_iso);
     f.tau = 1'b0;
-    if (f.narrow && ref_core_ok(bank, jet)) f.tau = e_iso <= longint'(iso_model[bank][index]);
+    if (f.narrow && ref_core_ok(bank, jet)) begin
+      if (bad_word[copy][2][word]) bad_used++;
+      else f.tau = e_iso <= longint'(iso_model[bank][index]);
+    end
     return f;
   endfunction
 
@@ -194,7 +221,10 @@ module tb_classify;
                14'($urandom()), value}, rdata, err);
     check(!err, "threshold write answered with an error");
     for (int b = 0; b < 2; b++) begin
-      if (bank == BankSelBoth || int'(bank) == b) thr_model[table_sel][b][index] = value;
+      if (bank == BankSelBoth || int'(bank) == b) begin
+        thr_model[table_sel][b][index] = value;
+        for (int c = 0; c < 2; c++) bad_word[c][table_sel][int'(ThrEntries)*b+int'(index)] = 1'b0;
+      end
     end
   endtask
 
@@ -205,7 +235,10 @@ module tb_classify;
     lut_access(1'b1, LutTauIso, bank, index, {15'($urandom()), value}, rdata, err);
     check(!err, "isolation write answered with an error");
     for (int b = 0; b < 2; b++) begin
-      if (bank == BankSelBoth || int'(bank) == b) iso_model[b][index] = value;
+      if (bank == BankSelBoth || int'(bank) == b) begin
+        iso_model[b][index] = value;
+        for (int c = 0; c < 2; c++) bad_word[c][2][int'(ThrEntries)*b+int'(index)] = 1'b0;
+      end
     end
   endtask
 
@@ -541,11 +574,23 @@ module tb_classify;
     if (f.delayed && e_prev > 65535) veto_seen[KeptWideEPrev]++;
   endfunction
 
+  // The cell-side upset bit of the next crossing, random when negative. Weighting has gated
+  // it with UPSET_EN already, so it reaches the summary whatever the classifier's UPSET_EN.
+  int cell_bit_next = -1;
+  int unsigned cell_bits_seen;
+  int unsigned jet_upsets_seen;
+
+  // Uncorrectable words that the jets used while UPSET_EN was set
+  longint unsigned expect_uncorr;
+
   // One crossing of given jets, with its expected beats and summary
   task automatic send_jets(input logic bank, input tjet_t jets[NumJets], input logic prev_used,
                            input logic [SeedCountW-1:0] seeds, output fjet_t refs[NumJets]);
     summary_t sum;
     ctx_t ctx;
+    int bad_used;
+    int bad_total;
+    bit cell_bit;
 
     ctx = '0;
     ctx.xing = XingW'(seq % 3564);
@@ -557,8 +602,11 @@ module tb_classify;
     ctx.zbin = ZBinW'($urandom());
     ctx.prev_used = prev_used;
     sum = '0;
+    bad_total = 0;
+    cell_bit = cell_bit_next < 0 ? $urandom_range(3) == 0 : cell_bit_next != 0;
     for (int r = 0; r < NumJets; r++) begin
-      refs[r] = ref_jet(jets[r], bank, prev_used);
+      refs[r] = ref_jet(jets[r], bank, prev_used, r % 2, bad_used);
+      bad_total += bad_used;
       if (refs[r].valid) begin
         bin_seen[r%2][refs[r].et_bin]++;
         if (refs[r].vetoed) flags_seen[4]++;
@@ -581,10 +629,16 @@ module tb_classify;
       sum.n_narrow_delayed += JetCountW'(refs[r].narrow && refs[r].delayed);
       if (refs[r].delayed) sum.ht_delayed += HtW'(jets[r].et);
     end
+    sum.upset = cell_bit || (upset_en && bad_total != 0);
+    if (upset_en) expect_uncorr += longint'(bad_total);
+    if (cell_bit) cell_bits_seen++;
+    if (upset_en && bad_total != 0) jet_upsets_seen++;
 
     for (int p = 0; p < PairsPerCrossing; p++) begin
       beat_t b;
       @(negedge clk);
+      xing_upset = '0;
+      if (p == 0) xing_upset = '{valid: 1'b1, seq: SeqW'(seq), upset: cell_bit};
       tjet_valid = 1'b1;
       tjet_pair = 3'(p);
       tjet[0] = jets[2*p];
@@ -663,6 +717,7 @@ module tb_classify;
   // LUT traffic on the bank that the crossings in flight do not use
   bit   stream_done;
   logic stream_bank;
+  bit   flips_on;
 
   task automatic shadow_traffic();
     while (!stream_done) begin
@@ -844,6 +899,526 @@ module tb_classify;
     check(refs[1].delayed && refs[1].narrow, "reference for a narrow delayed jet");
   endtask
 
+  // Stored words, through the macro models. Word w of a copy is row w % 256 of macro w / 256.
+  function automatic logic [33:0] peek(input int copy, input int table_sel, input int word);
+    int row;
+    logic [33:0] value;
+    row   = word % 256;
+    value = 'x;
+    case (6 * table_sel + 3 * copy + word / 256)
+      0:
+      value = u_dut.g_copy[0].g_table[0].u_thr.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[row];
+      1:
+      value = u_dut.g_copy[0].g_table[0].u_thr.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[row];
+      2:
+      value = u_dut.g_copy[0].g_table[0].u_thr.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[row];
+      3:
+      value = u_dut.g_copy[1].g_table[0].u_thr.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[row];
+      4:
+      value = u_dut.g_copy[1].g_table[0].u_thr.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[row];
+      5:
+      value = u_dut.g_copy[1].g_table[0].u_thr.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[row];
+      6:
+      value = u_dut.g_copy[0].g_table[1].u_thr.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[row];
+      7:
+      value = u_dut.g_copy[0].g_table[1].u_thr.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[row];
+      8:
+      value = u_dut.g_copy[0].g_table[1].u_thr.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[row];
+      9:
+      value = u_dut.g_copy[1].g_table[1].u_thr.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[row];
+      10:
+      value = u_dut.g_copy[1].g_table[1].u_thr.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[row];
+      11:
+      value = u_dut.g_copy[1].g_table[1].u_thr.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[row];
+      12: value = u_dut.g_copy[0].u_iso.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[row];
+      13: value = u_dut.g_copy[0].u_iso.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[row];
+      14: value = u_dut.g_copy[0].u_iso.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[row];
+      15: value = u_dut.g_copy[1].u_iso.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[row];
+      16: value = u_dut.g_copy[1].u_iso.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[row];
+      17: value = u_dut.g_copy[1].u_iso.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[row];
+      default: $fatal(1, "peek of copy %0d table %0d word %0d", copy, table_sel, word);
+    endcase
+    return value;
+  endfunction
+
+  task automatic poke(input int copy, input int table_sel, input int word,
+                      input logic [33:0] value);
+    int row;
+    row = word % 256;
+    case (6 * table_sel + 3 * copy + word / 256)
+      0:
+      u_dut.g_copy[0].g_table[0].u_thr.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[row] = value;
+      1:
+      u_dut.g_copy[0].g_table[0].u_thr.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[row] = value;
+      2:
+      u_dut.g_copy[0].g_table[0].u_thr.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[row] = value;
+      3:
+      u_dut.g_copy[1].g_table[0].u_thr.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[row] = value;
+      4:
+      u_dut.g_copy[1].g_table[0].u_thr.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[row] = value;
+      5:
+      u_dut.g_copy[1].g_table[0].u_thr.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[row] = value;
+      6:
+      u_dut.g_copy[0].g_table[1].u_thr.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[row] = value;
+      7:
+      u_dut.g_copy[0].g_table[1].u_thr.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[row] = value;
+      8:
+      u_dut.g_copy[0].g_table[1].u_thr.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[row] = value;
+      9:
+      u_dut.g_copy[1].g_table[1].u_thr.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[row] = value;
+      10:
+      u_dut.g_copy[1].g_table[1].u_thr.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[row] = value;
+      11:
+      u_dut.g_copy[1].g_table[1].u_thr.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[row] = value;
+      12: u_dut.g_copy[0].u_iso.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[row] = value;
+      13: u_dut.g_copy[0].u_iso.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[row] = value;
+      14: u_dut.g_copy[0].u_iso.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[row] = value;
+      15: u_dut.g_copy[1].u_iso.g_macro.g_depth[0].g_width[0].g_256x34.u_macro.mem[row] = value;
+      16: u_dut.g_copy[1].u_iso.g_macro.g_depth[1].g_width[0].g_256x34.u_macro.mem[row] = value;
+      17: u_dut.g_copy[1].u_iso.g_macro.g_depth[2].g_width[0].g_256x34.u_macro.mem[row] = value;
+      default: $fatal(1, "poke of copy %0d table %0d word %0d", copy, table_sel, word);
+    endcase
+  endtask
+
+  // The code of the specification: data bit i has the i-th integer from 3 up that is not a
+  // power of two as its column, five check bits above the field and even parity on top
+  function automatic int code_column(input int bit_index);
+    int value;
+    int seen;
+    value = 2;
+    seen  = -1;
+    while (seen < bit_index) begin
+      value++;
+      if ((value & (value - 1)) != 0) seen++;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [33:0] code_word(input logic [31:0] field, input int width);
+    logic [ 4:0] check_bits;
+    logic [33:0] word;
+    check_bits = '0;
+    word = '0;
+    for (int i = 0; i < width; i++) begin
+      if (field[i]) check_bits ^= 5'(code_column(i));
+      word[i] = field[i];
+    end
+    word[width+:5] = check_bits;
+    word[width+5]  = ^word;
+    return word;
+  endfunction
+
+  function automatic int field_width(input int table_sel);
+    return table_sel == 2 ? TauIsoW : ThrW;
+  endfunction
+
+  // The word that every copy of a table should hold, from the model
+  function automatic logic [33:0] model_word(input int table_sel, input int word);
+    logic [31:0] value;
+    int bank;
+    int index;
+    bank  = word / ThrEntries;
+    index = word % ThrEntries;
+    value = '0;
+    if (table_sel == 2) value[TauIsoW-1:0] = iso_model[bank][index];
+    else value[ThrW-1:0] = thr_model[table_sel][bank][index];
+    return code_word(value, field_width(table_sel));
+  endfunction
+
+  function automatic int jet_word(input logic bank, input tjet_t jet);
+    return int'(ThrEntries) * int'(bank) + 16 * int'(jet.eta) + et_bin(bank, jet.et);
+  endfunction
+
+  // One or two bits of a stored word inverted
+  task automatic flip(input int copy, input int table_sel, input int word, input int bits);
+    logic [33:0] value;
+    int width;
+    int first;
+    int second;
+    width = field_width(table_sel) + 6;
+    value = peek(copy, table_sel, word);
+    first = $urandom_range(width - 1);
+    value[first] = ~value[first];
+    if (bits == 2) begin
+      do second = $urandom_range(width - 1); while (second == first);
+      value[second] = ~value[second];
+      bad_word[copy][table_sel][word] = 1'b1;
+    end
+    poke(copy, table_sel, word, value);
+  endtask
+
+  // Every word of every copy back to its model value
+  task automatic restore_tables();
+    for (int c = 0; c < 2; c++) begin
+      for (int t = 0; t < 3; t++) begin
+        for (int w = 0; w < 2 * int'(ThrEntries); w++) begin
+          poke(c, t, w, model_word(t, w));
+          bad_word[c][t][w] = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  function automatic bit word_clean(input int copy, input int table_sel, input int word);
+    return peek(copy, table_sel, word) === model_word(table_sel, word);
+  endfunction
+
+  // Reports, summed over the test
+  typedef struct packed {
+    upset_mem_e memory;
+    logic [UpsetCopyW-1:0] copy;
+    logic [UpsetAddrW-1:0] addr;
+  } location_t;
+
+  longint unsigned seen_corr;
+  longint unsigned seen_uncorr;
+  location_t found_list[$];
+  logic [3:0] en_history;
+  int unsigned vote_upsets;
+  int unsigned vote_errors;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check(!$isunknown(upset) && !$isunknown(tmr_err), "unknown upset report");
+      if (en_history == '0 && !upset_en) check(upset == '0, "upset report while UPSET_EN is clear");
+      seen_corr += longint'(upset.corrected);
+      seen_uncorr += longint'(upset.uncorrectable);
+      if (upset.found) found_list.push_back('{upset.memory, upset.copy, upset.addr});
+      if (tmr_err) vote_errors++;
+    end
+    en_history <= {en_history[2:0], upset_en};
+  end
+
+  function automatic bit found_at(input upset_mem_e memory, input int copy, input int word);
+    foreach (found_list[i]) begin
+      if (found_list[i].memory == memory && int'(found_list[i].copy) == copy &&
+          int'(found_list[i].addr) == word)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic drain();
+    while (expect_beat.size() != 0 || expect_sum.size() != 0) @(negedge clk);
+    repeat (6) @(negedge clk);
+  endtask
+
+  // Random single upsets in words that hold their model value, while the stream runs
+  task automatic flip_traffic();
+    while (!stream_done) begin
+      int copy;
+      int table_sel;
+      int word;
+      repeat ($urandom_range(60, 10)) @(negedge clk);
+      copy = $urandom_range(1);
+      table_sel = $urandom_range(2);
+      word = $urandom_range(2 * ThrEntries - 1);
+
+      // Half of them just ahead of the scrubber, so that its write-backs meet the LUT traffic
+      if ($urandom_range(1) == 0) begin
+        word = (int'(u_dut.scrub_q.addr) + $urandom_range(1, 4)) % (2 * ThrEntries);
+      end
+      if (word_clean(copy, table_sel, word)) flip(copy, table_sel, word, 1);
+    end
+  endtask
+
+  // A timed jet of its own row, so that each has its own words
+  function automatic tjet_t upset_jet(input int row, input int et, input int e_core,
+                                      input bit timed);
+    tjet_t j;
+    j = shape_jet(row, et, e_core);
+    j.s0_pos = timed;
+    j.e = JetEW'(1000);
+    j.e_timed = JetEW'(1000);
+    j.time_q = JetTimeW'(100);
+    j.e_prev = JetEtW'($urandom_range(1000));
+    return j;
+  endfunction
+
+  // Jets that are delayed and tau on clean words
+  task automatic upset_jets(output tjet_t jets[NumJets]);
+    for (int r = 0; r < NumJets; r++) begin
+      jets[r] = upset_jet(4 + r, 200 + 7 * r, 150, 1'b1);
+      thr_write(0, bank_sel_e'(stream_bank), jet_word(stream_bank, jets[r]) % ThrEntries,
+                ThrW'(-5000));
+      thr_write(1, bank_sel_e'(stream_bank), jet_word(stream_bank, jets[r]) % ThrEntries,
+                ThrW'(-6000));
+      set_iso(jets[r], 1000);
+    end
+  endtask
+
+  task automatic lut_read_raw(input int table_sel, input int word, output logic [31:0] rdata,
+                              output logic err);
+    lut_id_e id;
+    id = table_sel == 0 ? LutThrDelayed : (table_sel == 1 ? LutThrEarly : LutTauIso);
+    lut_access(1'b0, id, bank_sel_e'(word / ThrEntries), word % ThrEntries, '0, rdata, err);
+  endtask
+
+  task automatic upset_cases();
+    tjet_t jets[NumJets];
+    fjet_t refs[NumJets];
+    longint unsigned uncorr_before;
+    longint unsigned corr_before;
+    logic [31:0] rdata;
+    logic err;
+    int word;
+
+    drain();
+    upset_en = 1'b0;
+    cell_bit_next = 0;
+    repeat (5) @(negedge clk);
+    restore_tables();
+    cfg[stream_bank].oot_en = 1'b0;
+    cfg[stream_bank].frac_min = FracW'(128);
+    shape_cfg[stream_bank].narrow_frac = '0;
+    shape_cfg[stream_bank].tau_et_min = TauEtMinW'(100);
+    upset_jets(jets);
+    upset_en = 1'b1;
+
+    // One bad bit in each of the three words of every jet changes nothing
+    for (int r = 0; r < NumJets; r++) begin
+      for (int t = 0; t < 3; t++) flip(r % 2, t, jet_word(stream_bank, jets[r]), 1);
+    end
+    uncorr_before = seen_uncorr;
+    send_jets(stream_bank, jets, 1'b0, SeedCountW'(NumJets), refs);
+    drain();
+    check(seen_uncorr == uncorr_before, "single upsets counted as uncorrectable");
+    for (int r = 0; r < NumJets; r++) begin
+      check(refs[r].delayed && refs[r].tau, $sformatf("reference jet %0d not delayed and tau", r));
+    end
+
+    // Two bad bits in each table and copy. A timed jet with a bad threshold word is untimed,
+    // a used isolation word gives tau 0, and words that are not used change nothing.
+    for (int pass = 0; pass < 2; pass++) begin
+      upset_en = pass == 0;
+      repeat (5) @(negedge clk);
+      restore_tables();
+      jets[7].s0_pos = 1'b0;
+      jets[6].e_core = CoreEW'(99);
+      flip(0, 0, jet_word(stream_bank, jets[0]), 2);
+      flip(1, 0, jet_word(stream_bank, jets[1]), 2);
+      flip(0, 1, jet_word(stream_bank, jets[2]), 2);
+      flip(1, 1, jet_word(stream_bank, jets[3]), 2);
+      flip(0, 2, jet_word(stream_bank, jets[4]), 2);
+      flip(1, 2, jet_word(stream_bank, jets[5]), 2);
+      flip(0, 2, jet_word(stream_bank, jets[6]), 2);
+      flip(1, 0, jet_word(stream_bank, jets[7]), 2);
+      flip(1, 1, jet_word(stream_bank, jets[7]), 2);
+      for (int t = 0; t < 3; t++) flip(0, t, jet_word(stream_bank, jets[8]), 2);
+      flip(1, 1, jet_word(stream_bank, jets[11]), 2);
+      uncorr_before = seen_uncorr;
+      found_list.delete();
+      send_jets(stream_bank, jets, 1'b0, SeedCountW'(NumJets), refs);
+      drain();
+      for (int r = 0; r < 4; r++) begin
+        check(!refs[r].timed && !refs[r].delayed && refs[r].tau, $sformatf(
+              "reference jet %0d with a bad threshold word", r));
+      end
+      check(refs[4].delayed && !refs[4].tau && refs[5].delayed && !refs[5].tau,
+            "reference jets with a bad isolation word");
+      check(refs[6].delayed && !refs[6].tau, "reference jet whose core fails");
+      check(!refs[7].timed && refs[7].tau, "reference untimed jet with bad threshold words");
+      check(!refs[8].timed && !refs[8].tau && refs[9].delayed && refs[9].tau,
+            "reference jet with three bad words");
+      check(!refs[11].timed && refs[11].tau, "reference jet with a bad early threshold word");
+
+      // A pair reports the lowest table, then the lowest copy
+      if (pass == 0) begin
+        check(seen_uncorr - uncorr_before == 10, $sformatf(
+              "%0d uncorrectable words counted, expected 10", seen_uncorr - uncorr_before));
+        check(found_at(MemThrDelayed, 0, jet_word(stream_bank, jets[0])) && found_at(
+              MemThrEarly, 0, jet_word(stream_bank, jets[2])) && found_at(
+              MemTauIso, 0, jet_word(stream_bank, jets[4])) && found_at(
+              MemThrDelayed, 0, jet_word(stream_bank, jets[8])) && found_at(
+              MemThrEarly, 1, jet_word(stream_bank, jets[11])),
+              "uncorrectable words used by jets not located");
+      end else begin
+        check(seen_uncorr == uncorr_before && found_list.size() == 0,
+              "uncorrectable words reported while UPSET_EN is clear");
+      end
+    end
+
+    // Only words that are not used are bad: no upset bit and no count
+    upset_en = 1'b1;
+    repeat (5) @(negedge clk);
+    restore_tables();
+    flip(0, 2, jet_word(stream_bank, jets[6]), 2);
+    flip(1, 0, jet_word(stream_bank, jets[7]), 2);
+    flip(1, 1, jet_word(stream_bank, jets[7]), 2);
+    uncorr_before = seen_uncorr;
+    send_jets(stream_bank, jets, 1'b0, SeedCountW'(NumJets), refs);
+    drain();
+    check(seen_uncorr == uncorr_before, "unused uncorrectable words counted");
+
+    // LUT reads: a corrected word reads right and counts once, an uncorrectable one ends with
+    // an error and reads 0. The words lie half a walk from the scrubber.
+    restore_tables();
+    word = (int'(u_dut.scrub_q.addr) + int'(ThrEntries)) % (2 * ThrEntries);
+    flip(0, 0, word, 1);
+    corr_before   = seen_corr;
+    uncorr_before = seen_uncorr;
+    lut_read_raw(0, word, rdata, err);
+    repeat (3) @(negedge clk);
+    check(!err && rdata == {14'b0, thr_model[0][word/ThrEntries][word%ThrEntries]},
+          "LUT read of a corrected word");
+    check(seen_corr - corr_before == 1 && seen_uncorr == uncorr_before,
+          "LUT read of a corrected word not counted once");
+    word = (word + 1) % (2 * ThrEntries);
+    flip(0, 2, word, 2);
+    lut_read_raw(2, word, rdata, err);
+    repeat (3) @(negedge clk);
+    check(err && rdata == '0, "LUT read of an uncorrectable word");
+    check(seen_uncorr - uncorr_before == 1 && found_at(MemTauIso, 0, word),
+          "LUT read of an uncorrectable word not counted and located");
+    upset_en = 1'b0;
+    repeat (5) @(negedge clk);
+    lut_read_raw(2, word, rdata, err);
+    check(err && rdata == '0, "LUT read of an uncorrectable word with UPSET_EN clear");
+    upset_en = 1'b1;
+
+    // A LUT write to a word whose write-back the scrubber holds stands
+    restore_tables();
+    word = (int'(u_dut.scrub_q.addr) + 3) % (2 * ThrEntries);
+    flip(0, 0, word, 1);
+    begin
+      int waited;
+      waited = 0;
+      while (!u_dut.wb_valid_q[0][0] && waited < 200) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(u_dut.wb_valid_q[0][0], "scrubber never held the write-back");
+    end
+    corr_before = seen_corr;
+    thr_write(0, bank_sel_e'(word / ThrEntries), word % ThrEntries, ThrW'($urandom()));
+    repeat (40) @(negedge clk);
+    check(word_clean(0, 0, word) && word_clean(1, 0, word),
+          "LUT write overwritten by a write-back");
+    check(seen_corr == corr_before, "cancelled write-back counted");
+    thr_read_check(0, word / ThrEntries, word % ThrEntries);
+    cell_bit_next = -1;
+  endtask
+
+  // The scrubber restarts at word 0 when UPSET_EN rises or an initialization ends, and repairs
+  // word a within 11 (a + R + 1) + 16 + 11 cycles, R the write-back steps before it
+  typedef struct {
+    int copy;
+    int table_sel;
+    int word;
+  } upset_at_t;
+
+  task automatic repair_check(input upset_at_t flips[$], input longint unsigned start,
+                              input bit vote_upset);
+    longint unsigned deadline[$];
+    bit repaired[$];
+    longint unsigned last;
+    longint unsigned corr_before;
+    int words[$];
+
+    corr_before = seen_corr;
+    last = 0;
+    foreach (flips[i]) begin
+      bit known;
+      known = 1'b0;
+      foreach (words[k]) if (words[k] == flips[i].word) known = 1'b1;
+      if (!known) words.push_back(flips[i].word);
+    end
+    foreach (flips[i]) begin
+      int steps_before;
+      steps_before = 0;
+      foreach (words[k]) if (words[k] < flips[i].word) steps_before++;
+      deadline.push_back(start + 11 * longint'(flips[i].word + steps_before + 1) + 16 + 11);
+      repaired.push_back(1'b0);
+      if (deadline[i] > last) last = deadline[i];
+    end
+    while (cycle <= last + 20) begin
+      @(negedge clk);
+      if (vote_upset && cycle == start + 3000) begin
+        u_dut.u_scrub.copy_q[1] = ~u_dut.u_scrub.copy_q[1];
+        vote_upsets++;
+      end
+      foreach (flips[i]) begin
+        if (!repaired[i] && word_clean(flips[i].copy, flips[i].table_sel, flips[i].word)) begin
+          repaired[i] = 1'b1;
+          check(cycle <= deadline[i], $sformatf(
+                "copy %0d table %0d word %0d repaired at %0d, bound %0d",
+                flips[i].copy,
+                flips[i].table_sel,
+                flips[i].word,
+                cycle - start,
+                deadline[i] - start
+                ));
+        end
+      end
+    end
+    foreach (flips[i]) begin
+      check(repaired[i], $sformatf(
+            "copy %0d table %0d word %0d never repaired",
+            flips[i].copy,
+            flips[i].table_sel,
+            flips[i].word
+            ));
+    end
+    check(seen_corr - corr_before == longint'(flips.size()), $sformatf(
+          "%0d write-backs counted, expected %0d", seen_corr - corr_before, flips.size()));
+  endtask
+
+  task automatic scrub_cases();
+    upset_at_t flips[$];
+    logic [31:0] rdata;
+    logic err;
+    longint unsigned start;
+
+    // From the rise of UPSET_EN, with a one-copy upset of the scrub address on the way
+    drain();
+    upset_en = 1'b0;
+    repeat (5) @(negedge clk);
+    restore_tables();
+    flips = '{'{0, 0, 3}, '{1, 2, 3}, '{1, 1, 200}, '{0, 2, 767}};
+    foreach (flips[i]) flip(flips[i].copy, flips[i].table_sel, flips[i].word, 1);
+    upset_en = 1'b1;
+    start = cycle;
+    repair_check(flips, start, 1'b1);
+
+    // Power-up contents, then memory initialization with the scrubber running
+    for (int c = 0; c < 2; c++) begin
+      for (int t = 0; t < 3; t++) begin
+        for (int w = 0; w < 2 * int'(ThrEntries); w++) poke(c, t, w, 34'({$urandom(), $urandom()}));
+      end
+    end
+    repeat (100) @(negedge clk);
+    for (int k = 0; k < int'(MemInitWords); k++) begin
+      mem_init = '{valid: 1'b1, addr: MemInitAddrW'(k)};
+      @(negedge clk);
+    end
+    mem_init = '0;
+    for (int c = 0; c < 2; c++) begin
+      for (int t = 0; t < 3; t++) begin
+        for (int w = 0; w < 2 * int'(ThrEntries); w++) begin
+          check(peek(c, t, w) == '0, $sformatf(
+                "copy %0d table %0d word %0d is %h after initialization", c, t, w, peek(c, t, w)));
+        end
+      end
+    end
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < int'(ThrEntries); i++) begin
+        thr_model[0][b][i] = '0;
+        thr_model[1][b][i] = '0;
+        iso_model[b][i] = '0;
+      end
+    end
+    flips = '{'{0, 1, 0}, '{1, 0, 50}, '{0, 2, 400}};
+    foreach (flips[i]) flip(flips[i].copy, flips[i].table_sel, flips[i].word, 1);
+    start = cycle;
+    repair_check(flips, start, 1'b0);
+    for (int k = 0; k < 20; k++) begin
+      lut_read_raw($urandom_range(2), $urandom_range(2 * ThrEntries - 1), rdata, err);
+      check(!err && rdata == '0, "LUT read after initialization");
+    end
+    send_crossing(stream_bank, 12, 0, 1'b1);
+    drain();
+  endtask
+
   initial begin
     logic [31:0] rdata;
     logic err;
@@ -915,13 +1490,20 @@ module tb_classify;
     fork
       shadow_traffic();
       begin
+        wait (flips_on);
+        flip_traffic();
+      end
+      begin
         for (int n = 0; n < int'(Crossings); n++) begin
           int gap;
           if (n == Crossings / 2) begin
-            // Swap the bank the stream uses once the traffic has let go of it
+            // Swap the bank the stream uses once the traffic has let go of it, and from then on
+            // scrub and put single upsets into the tables
             while (expect_beat.size() != 0) @(negedge clk);
             lut_lock.get(1);
             stream_bank = !stream_bank;
+            upset_en = 1'b1;
+            flips_on = 1'b1;
             lut_lock.put(1);
           end
           send_crossing(stream_bank, n % 13 == 0 ? 0 : (n % 3 == 0 ? $urandom_range(11) : 12),
@@ -932,6 +1514,10 @@ module tb_classify;
         stream_done = 1'b1;
       end
     join
+    check(seen_uncorr == 0 && found_list.size() == 0,
+          "single upsets reported as uncorrectable words");
+    check(seen_corr != 0, "no corrected word counted under single upsets");
+    upset_en = 1'b0;
 
     // Out-of-time settings at their limits, each changed while no crossing is in flight
     oot_phase(1'b1, 0, 0, 1'b1);
@@ -948,6 +1534,12 @@ module tb_classify;
     end
     spec_example();
     shape_cases();
+    check(code_word(32'h0001, 16) == 34'h230001, "code of the specification's example");
+    upset_cases();
+    scrub_cases();
+    check(vote_errors == vote_upsets, $sformatf(
+          "%0d cycles of copies that differ, %0d upsets of one copy", vote_errors, vote_upsets));
+    check(cell_bits_seen != 0 && jet_upsets_seen != 0, "upset bits of the summary not covered");
 
     repeat (20) @(negedge clk);
     check(expect_beat.size() == 0 && expect_sum.size() == 0,
