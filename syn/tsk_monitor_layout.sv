@@ -81,7 +81,12 @@ module tsk_monitor_layout
     output logic spy_done_o,
 
     input  lut_req_t lut_req_i,
-    output lut_rsp_t lut_rsp_o
+    output lut_rsp_t lut_rsp_o,
+
+    input  logic                            upset_en_i,
+    input  mem_init_t                       mem_init_i,
+    output upset_report_t                   upset_o,
+    output logic          [BuiltSlices-1:0] servo_count_bad_o
 );
 
   `include "tsk_assert.svh"
@@ -124,6 +129,8 @@ module tsk_monitor_layout
   logic spy_arm_q;
   logic spy_play_q;
   lut_req_t lut_req_q;
+  logic upset_en_q;
+  mem_init_t mem_init_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,6 +150,8 @@ module tsk_monitor_layout
       lut_req_q <= '0;
       corr_mark_q <= '0;
       servo_count_q <= '0;
+      upset_en_q <= 1'b0;
+      mem_init_q <= '0;
     end else begin
       lane_valid_q <= lane_valid_i;
       lane_sof_q <= lane_sof_i;
@@ -160,6 +169,8 @@ module tsk_monitor_layout
       lut_req_q <= lut_req_i;
       corr_mark_q <= corr_mark_i;
       servo_count_q <= servo_count_i;
+      upset_en_q <= upset_en_i;
+      mem_init_q <= mem_init_i;
     end
   end
 
@@ -198,6 +209,7 @@ module tsk_monitor_layout
   logic [NumSlices-1:0] corr_mark;
   servo_count_req_t [NumSlices-1:0] servo_count;
   servo_count_t [NumSlices-1:0] servo_count_out;
+  logic [NumSlices-1:0] servo_count_bad_out;
   lane_err_t [NumLanes-1:0] err;
 
   always_comb begin
@@ -275,7 +287,11 @@ module tsk_monitor_layout
       .spy_playing_o      (spy_playing_o),
       .spy_done_o         (spy_done_o),
       .lut_req_i          (lut_req_q),
-      .lut_rsp_o          (lut_rsp_o)
+      .lut_rsp_o          (lut_rsp_o),
+      .upset_en_i         (upset_en_q),
+      .mem_init_i         (mem_init_q),
+      .upset_o            (upset_o),
+      .servo_count_bad_o  (servo_count_bad_out)
   );
 
   assign lane_valid_o = lane_valid_out[BuiltLanes-1:0];
@@ -284,6 +300,7 @@ module tsk_monitor_layout
   assign health_sticky_o = health_out.sticky[BuiltLanes-1:0];
   assign health_count_o = health_out.count[BuiltLanes-1:0];
   assign servo_count_o = servo_count_out[BuiltSlices-1:0];
+  assign servo_count_bad_o = servo_count_bad_out[BuiltSlices-1:0];
 
   logic unused_outputs;
   assign unused_outputs = ^{
@@ -292,7 +309,8 @@ module tsk_monitor_layout
     lane_data_out[NumLanes-1:BuiltLanes],
     health_out.sticky[NumLanes-1:BuiltLanes],
     health_out.count[NumLanes-1:BuiltLanes],
-    servo_count_out[NumSlices-1:BuiltSlices]
+    servo_count_out[NumSlices-1:BuiltSlices],
+    servo_count_bad_out[NumSlices-1:BuiltSlices]
   };
 
 endmodule

@@ -45,7 +45,7 @@ module tsk_mon_servo_count
   channel_t cell_channel;
 
   logic unused_cell;
-  assign unused_cell = ^{cell_i.bank, cell_i.seq_par};
+  assign unused_cell = ^{cell_i.bank, cell_i.seq_par, cell_i.upset};
 
   assign cell_time = TimeW'(cell_i.tcorr);
   assign win = $signed(TimeW'(filter_q.win));

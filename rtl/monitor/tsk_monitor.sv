@@ -78,7 +78,12 @@ module tsk_monitor
     output logic spy_done_o,
 
     input  lut_req_t lut_req_i,
-    output lut_rsp_t lut_rsp_o
+    output lut_rsp_t lut_rsp_o,
+
+    input  logic                          upset_en_i,
+    input  mem_init_t                     mem_init_i,
+    output upset_report_t                 upset_o,
+    output logic          [NumSlices-1:0] servo_count_bad_o
 );
 
   `include "tsk_assert.svh"
@@ -352,6 +357,13 @@ module tsk_monitor
   end
 
   assign lut_rsp_o = lut_rsp_q | lut_rsp_spy;
+
+  // Upset protection
+  assign upset_o = '0;
+  assign servo_count_bad_o = '0;
+
+  logic unused_upset;
+  assign unused_upset = ^{upset_en_i, mem_init_i, flag_i.upset};
 
   // The receiver fills only these fields of the launch context the spy needs
   logic unused_inputs;
