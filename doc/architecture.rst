@@ -178,26 +178,29 @@ cycle before its first read, a crossing compares the tag with its own sequence n
 first-of-orbit mark, at least two cycles after the crossing before it wrote the tag. When
 the previous map does not count, the read register takes zeros, as it does for the towers of
 lanes masked in the current crossing, so the unreset data never leaves the store. A second
-plane has its own strip sums and eta sums without the maxima and the seed test, and lines its
-strip sums up through the same group shift register module as the current plane,
-``tsk_jetfind_shift``. The strip sums, the eta sums and both stages of the second plane are
-instances of one pair-sum module, ``tsk_jetfind_pair_sum``, which adds the middle term and
-the pairs inside the window into three registered partial sums and adds those into a
-registered sum in the next cycle. The second plane takes its window sizes from the current
-plane's beats and hands ``E_prev`` to the compaction next to the jet ET, so the candidates
-still leave 15 cycles after the first beat. The store, its read register and the second
-plane add about 15,400 flops. The store is built from flops and not from RAM macros, because
-it is read and written 720 bits wide at every beat.
+plane, ``tsk_jetfind_plane``, has its own strip sums and eta sums without the maxima and the
+seed test, and lines its strip sums up through the same group shift register module as the
+current plane, ``tsk_jetfind_shift``. The strip sums, the eta sums and both stages of the
+second plane are instances of one pair-sum module, ``tsk_jetfind_pair_sum``, which adds the
+middle term and the pairs inside the window into three registered partial sums and adds those
+into a registered sum in the next cycle. The second plane takes its half widths (1 to 4) from
+the windows of the current plane's beats and hands ``E_prev`` to the compaction next to the
+jet ET, so the candidates still leave 15 cycles after the first beat. The store, its read
+register and the second plane add about 15,400 flops. The store is built from flops and not
+from RAM macros, because it is read and written 720 bits wide at every beat.
 
 A third plane, the core plane, gives every seed its ``E_core``. It takes the same corrected
-rows as the current plane, with no store in front, and is built like the second plane from
-the pair-sum module and the shared group shift register, with the eta sums but without the
-maxima and the seed test. Its half width is the crossing's ``TAU_CORE`` clipped to the
-window, so it needs pairs up to distance 2 only and is about half the size of the second
-plane. With the shorter reach its eta sums could be ready a beat before the current plane's
-seed test. We keep its strip sums one group position longer in its shift register instead
-(624 flops of 13-bit sums), so the core sums come out in the same cycle as the jet ET and go
-to the compaction with it and ``E_prev``. That costs 96 flops fewer than holding the 15-bit
+rows as the current plane, with no store in front, and is a second instance of
+``tsk_jetfind_plane``, so it too has the eta sums but not the maxima and the seed test. The
+module's parameters are the largest half width (``Half``) and the width of the sums
+(``SumW``), and the strip sum width and the rows of the shift register follow from the half
+width. Its half width is the crossing's ``TAU_CORE`` clipped to the window, so the core plane
+is built with ``Half`` of 2 and 15-bit sums and is about half the size of the second plane.
+With the shorter reach its eta sums could be ready a beat before the current plane's seed
+test. Every plane takes its center group at the current plane's shift position instead, so
+the core plane keeps its strip sums one group position longer in its shift register (624
+flops of 13-bit sums), and the core sums come out in the same cycle as the jet ET and go to
+the compaction with it and ``E_prev``. That costs 96 flops fewer than holding the 15-bit
 core sums after the eta stage. From there ``E_core`` rides in the candidate, in every rank entry
 through the sorter and in the record beside the jet-timing dividers, as ``E_prev`` does, and
 it never enters a sort key.

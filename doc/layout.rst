@@ -195,7 +195,7 @@ it is laid out whole under a limit of 48,000. Every other top keeps the limit of
      - the second window-sum plane, which repeats the strip sums, the group shift register
        and the eta sums over the stored map to give ``E_prev``
    * - ``jetfind_core``
-     - ``tsk_jetfind_core``
+     - ``tsk_jetfind_plane``, ``Half=2``, ``SumW=15``
      - the core plane, whose strip sums, group shift register and eta sums over the current
        map give ``E_core``
    * - ``jetfind_small``
@@ -1242,7 +1242,7 @@ synthesis and after layout are those of the Results table.
      - 39,132
      - proved, 64 s
    * - ``jetfind_core``
-     - ``tsk_jetfind_core``
+     - ``tsk_jetfind_plane``, ``Half=2``, ``SumW=15``
      - 17,951
      - 28,011
      - proved, 10 s

@@ -262,6 +262,9 @@ finder's window sums moved into one shared module, and a further draw for the ve
 54 and 55. Rows 56 to 62 are the calibration servo's draw, of which row 60 left with its line, and
 rows 63 to 68 the narrow-jet and τ classifier's. Rows 4 and 7 now name the shared increment
 pipeline of the monitor, ``tsk_mon_increment.sv``, where their statements moved unchanged.
+Row 64 now names the plane module ``tsk_jetfind_plane.sv``, because the core plane became an
+instance of it. Its strip window compare moved there with the signal renamed, so the mutant
+changes both planes. It was run again on its own after that change and is killed.
 The classifier joined ``dv/mutants/units.txt`` with its first rows, and the servo with its
 own. Release 1.3 had 48 rows, with 43 killed, 3 proved equivalent and 2 waived. Release 1.4 had 54 rows, with 49 killed. Of the 60 rows
 now 55 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 and 28).
@@ -665,9 +668,9 @@ now 55 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 a
    * - 64
      - control
      - unit/jetfind
-     - ``jetfind/tsk_jetfind_core.sv:35``
-     - ``strip_in_core[d] = d <= int'(strip_half_i);``
-     - ``strip_in_core[d] = d < int'(strip_half_i);``
+     - ``jetfind/tsk_jetfind_plane.sv:40``
+     - ``strip_in_window[d] = d <= int'(strip_half_i);``
+     - ``strip_in_window[d] = d < int'(strip_half_i);``
      - killed
    * - 65
      - control

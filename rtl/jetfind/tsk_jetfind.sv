@@ -180,25 +180,33 @@ module tsk_jetfind
   );
 
   // Window sums of the previous map
+  logic [WindowHalfW-1:0] strip_window_half;
+  logic [WindowHalfW-1:0] center_window_half;
   jet_et_t e_prev;
 
+  assign strip_window_half  = WindowHalfW'(win_half(pileup_beat.window));
+  assign center_window_half = WindowHalfW'(win_half(shift_beat_q[CenterDelay].window));
+
   tsk_jetfind_plane u_plane (
-      .clk_i          (clk_i),
-      .strip_window_i (pileup_beat.window),
-      .et_rows_i      (prev_rows),
-      .center_window_i(shift_beat_q[CenterDelay].window),
-      .window_sum_o   (e_prev)
+      .clk_i        (clk_i),
+      .strip_half_i (strip_window_half),
+      .et_rows_i    (prev_rows),
+      .center_half_i(center_window_half),
+      .window_sum_o (e_prev)
   );
 
   // Core sums of the current map
   core_et_t e_core;
 
-  tsk_jetfind_core u_core (
+  tsk_jetfind_plane #(
+      .Half(CoreMaxHalf),
+      .SumW(CoreEW)
+  ) u_core (
       .clk_i        (clk_i),
       .strip_half_i (pileup_beat.core_half),
       .et_rows_i    (corrected_rows),
       .center_half_i(shift_beat_q[CenterDelay].core_half),
-      .core_sum_o   (e_core)
+      .window_sum_o (e_core)
   );
 
   // Candidate slots

@@ -6,6 +6,7 @@ package tsk_jetfind_pkg;
   // Datapath widths
   localparam int unsigned GroupW = $clog2(NumRowGroups);
   localparam int unsigned MaxHalf = 4;
+  localparam int unsigned WindowHalfW = $clog2(MaxHalf + 1);
   localparam int unsigned RingCountW = $clog2(NumCols + 1);
   localparam int unsigned RingSumW = RowSumW;
   localparam int unsigned ReciprocalW = RingSumW + 1;
@@ -17,9 +18,7 @@ package tsk_jetfind_pkg;
 
   // Core plane, C = 1, 3 or 5
   localparam int unsigned CoreMaxHalf = 2;
-  localparam int unsigned CoreHalfW = 2;
-  localparam int unsigned CoreStripW = $clog2((2 * CoreMaxHalf + 1) * ((1 << TowerEtW) - 1) + 1);
-  localparam int unsigned CoreWindowRows = RowsPerGroup + 2 * CoreMaxHalf;
+  localparam int unsigned CoreHalfW = $clog2(CoreMaxHalf + 1);
 
   // Rows 3g-4 to 3g+6 around a center group g
   localparam int unsigned WindowRows = RowsPerGroup + 2 * MaxHalf;

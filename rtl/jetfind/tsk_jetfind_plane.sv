@@ -1,36 +1,43 @@
-// Window sums of the previous crossing's map
+// Window sums of one plane beside the current plane
 //
-// This is the sum half of the window engine, built once more for the rows from the store.
-// It has the same phi strip stages, group shift register and eta stages as the current
-// plane and takes its windows from there, so every sum leaves with the jet ET of the same
-// tower and the window size of the current crossing.
+// A plane sums a map over the (2h+1) x (2h+1) towers around every tower of the center group,
+// with a half width h of at most Half that each beat brings. It has the phi strip stages,
+// group shift register and eta stages of the current plane, and takes its center group at the
+// same shift position, so every sum leaves with the jet ET of the same tower. We build it
+// twice: over the previous crossing's map for E_prev, and over the current map with pairs up
+// to distance 2 for E_core.
 module tsk_jetfind_plane
   import tsk_pkg::*;
   import tsk_jetfind_pkg::*;
-(
+#(
+    parameter int unsigned Half = MaxHalf,
+    parameter int unsigned SumW = JetEtW
+) (
     input logic clk_i,
 
-    input win_e     strip_window_i,
-    input et_rows_t et_rows_i,
-    input win_e     center_window_i,
+    input logic     [$clog2(Half+1)-1:0] strip_half_i,
+    input et_rows_t                      et_rows_i,
+    input logic     [$clog2(Half+1)-1:0] center_half_i,
 
-    output jet_et_t window_sum_o
+    output logic [RowsPerGroup-1:0][CoreSize-1:0][SumW-1:0] window_sum_o
 );
 
   `include "tsk_assert.svh"
 
-  localparam int unsigned MaxStripSum = (2 * MaxHalf + 1) * ((1 << TowerEtW) - 1);
-  localparam int unsigned MaxWindowSum = (2 * MaxHalf + 1) ** 2 * ((1 << TowerEtW) - 1);
+  localparam int unsigned MaxStripSum = (2 * Half + 1) * ((1 << TowerEtW) - 1);
+  localparam int unsigned MaxWindowSum = (2 * Half + 1) ** 2 * ((1 << TowerEtW) - 1);
+  localparam int unsigned StripW = $clog2(MaxStripSum + 1);
 
-  `TSK_ASSERT_INIT(a_sum_fits, MaxWindowSum < 2 ** JetEtW)
+  `TSK_ASSERT_INIT(a_sum_fits, MaxWindowSum < 2 ** SumW)
+  `TSK_ASSERT_INIT(a_inside_window, Half >= 1 && Half <= MaxHalf)
 
   // Phi strips
-  logic [MaxHalf:1] strip_in_window;
-  strip_sum_t strip_sum;
+  logic [Half:1] strip_in_window;
+  logic [RowsPerGroup-1:0][CoreSize-1:0][StripW-1:0] strip_sum;
 
   always_comb begin
-    for (int d = 1; d <= MaxHalf; d++) begin
-      strip_in_window[d] = d <= int'(win_half(strip_window_i));
+    for (int d = 1; d <= Half; d++) begin
+      strip_in_window[d] = d <= int'(strip_half_i);
     end
   end
 
@@ -38,17 +45,18 @@ module tsk_jetfind_plane
     for (genvar i = 0; i < CoreSize; i++) begin : g_col
       localparam int unsigned Col = CoreLo + i;
 
-      logic [MaxHalf:1][TowerEtW-1:0] left;
-      logic [MaxHalf:1][TowerEtW-1:0] right;
+      logic [Half:1][TowerEtW-1:0] left;
+      logic [Half:1][TowerEtW-1:0] right;
 
-      for (genvar d = 1; d <= MaxHalf; d++) begin : g_pair
+      for (genvar d = 1; d <= Half; d++) begin : g_pair
         assign left[d]  = et_rows_i[k][Col-d];
         assign right[d] = et_rows_i[k][Col+d];
       end
 
       tsk_jetfind_pair_sum #(
           .TermW(TowerEtW),
-          .SumW (StripSumW)
+          .SumW (StripW),
+          .Pairs(Half)
       ) u_sum (
           .clk_i      (clk_i),
           .in_window_i(strip_in_window),
@@ -60,11 +68,15 @@ module tsk_jetfind_plane
     end
   end
 
-  // Rows 3g-4 to 3g+6 around the center group g
-  logic [WindowRows-1:0][CoreSize-1:0][StripSumW-1:0] window_sum;
+  // Rows 3g-Half to 3g+2+Half around the center group g. A plane of a shorter reach could
+  // take its window a group earlier, but it waits for the current plane's center position,
+  // so its sums need no delay after the eta stage.
+  logic [RowsPerGroup+2*Half-1:0][CoreSize-1:0][StripW-1:0] window_sum;
 
   tsk_jetfind_shift #(
-      .TermW(StripSumW)
+      .TermW(StripW),
+      .Half (Half),
+      .Lead (CenterDelay)
   ) u_shift (
       .clk_i   (clk_i),
       .group_i (strip_sum),
@@ -72,30 +84,31 @@ module tsk_jetfind_plane
   );
 
   // Eta sums around the center group
-  logic [MaxHalf:1] eta_in_window;
+  logic [Half:1] eta_in_window;
 
   always_comb begin
-    for (int d = 1; d <= MaxHalf; d++) begin
-      eta_in_window[d] = d <= int'(win_half(center_window_i));
+    for (int d = 1; d <= Half; d++) begin
+      eta_in_window[d] = d <= int'(center_half_i);
     end
   end
 
   for (genvar k = 0; k < RowsPerGroup; k++) begin : g_eta_row
-    localparam int unsigned Center = MaxHalf + k;
+    localparam int unsigned Center = Half + k;
 
     for (genvar i = 0; i < CoreSize; i++) begin : g_col
-      logic [MaxHalf:1][StripSumW-1:0] above;
-      logic [MaxHalf:1][StripSumW-1:0] below;
+      logic [Half:1][StripW-1:0] above;
+      logic [Half:1][StripW-1:0] below;
 
-      for (genvar d = 1; d <= MaxHalf; d++) begin : g_pair
+      for (genvar d = 1; d <= Half; d++) begin : g_pair
         assign above[d] = window_sum[Center-d][i];
         assign below[d] = window_sum[Center+d][i];
       end
 
       tsk_jetfind_pair_sum #(
-          .TermW  (StripSumW),
-          .SumW   (JetEtW),
-          .TermMax(MaxStripSum)
+          .TermW  (StripW),
+          .SumW   (SumW),
+          .TermMax(MaxStripSum),
+          .Pairs  (Half)
       ) u_sum (
           .clk_i      (clk_i),
           .in_window_i(eta_in_window),
