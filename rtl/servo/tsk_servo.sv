@@ -32,11 +32,16 @@ module tsk_servo
     input  logic                                           slot_i,
     output servo_offset_req_t [NumSlices-1:0]              offset_req_o,
     input  logic              [NumSlices-1:0][OffsetW-1:0] offset_rdata_i,
+    input  logic              [NumSlices-1:0]              offset_bad_i,
 
     // Count RAMs of the monitor
     output servo_filter_t                    filter_o,
     output servo_count_req_t [NumSlices-1:0] count_req_o,
-    input  servo_count_t     [NumSlices-1:0] count_i
+    input  servo_count_t     [NumSlices-1:0] count_i,
+    input  logic             [NumSlices-1:0] count_bad_i,
+
+    // Upset protection
+    output logic tmr_err_o
 );
 
   `include "tsk_assert.svh"
@@ -86,7 +91,12 @@ module tsk_servo
       .tally_clear_o    (tally_clear)
   );
 
-  assign filter_o = '{win: step_cfg.win, emin: step_cfg.emin};
+  logic unused_bad;
+  assign unused_bad = ^{offset_bad_i, count_bad_i};
+  assign tmr_err_o  = 1'b0;
+
+  // Count filter
+  assign filter_o   = '{win: step_cfg.win, emin: step_cfg.emin};
 
   // Pass engines
   logic strobe;
