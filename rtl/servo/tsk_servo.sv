@@ -91,12 +91,10 @@ module tsk_servo
       .tally_clear_o    (tally_clear)
   );
 
-  logic unused_bad;
-  assign unused_bad = ^{offset_bad_i, count_bad_i};
-  assign tmr_err_o  = 1'b0;
+  assign tmr_err_o = 1'b0;
 
   // Count filter
-  assign filter_o   = '{win: step_cfg.win, emin: step_cfg.emin};
+  assign filter_o  = '{win: step_cfg.win, emin: step_cfg.emin};
 
   // Pass engines
   logic strobe;
@@ -118,8 +116,10 @@ module tsk_servo
         .cfg_i         (step_cfg),
         .offset_req_o  (offset_req_o[s]),
         .offset_rdata_i(offset_rdata_i[s]),
+        .offset_bad_i  (offset_bad_i[s]),
         .count_req_o   (count_req_o[s]),
         .count_i       (count_i[s]),
+        .count_bad_i   (count_bad_i[s]),
         .flags_o       (flags[s])
     );
   end

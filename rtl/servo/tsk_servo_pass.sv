@@ -26,8 +26,10 @@ module tsk_servo_pass
 
     output servo_offset_req_t               offset_req_o,
     input  logic              [OffsetW-1:0] offset_rdata_i,
+    input  logic                            offset_bad_i,
     output servo_count_req_t                count_req_o,
     input  servo_count_t                    count_i,
+    input  logic                            count_bad_i,
 
     output servo_flags_t flags_o
 );
@@ -49,58 +51,51 @@ module tsk_servo_pass
   assign unused_cfg = ^{cfg_i.orbits, cfg_i.win, cfg_i.emin};
 
   // Sequencer
-  logic run_q;
+  servo_seq_t seq_q, seq_d;
   logic copy_q;
-  logic odd_q;
-  channel_t channel_q;
-  logic [StrobeW-1:0] strobes_q;
-  logic clearing_q;
-  channel_t clear_channel_q;
   logic take;
 
-  assign take = run_q && strobe_i && !stop_i;
+  assign take   = seq_q.run && strobe_i && !stop_i;
+  assign copy_q = seq_q.copy;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q <= 1'b0;
-      copy_q <= 1'b0;
-      odd_q <= 1'b0;
-      channel_q <= '0;
-      strobes_q <= '0;
-      clearing_q <= 1'b0;
-      clear_channel_q <= '0;
-    end else begin
-      if (stop_i) begin
-        run_q <= 1'b0;
-      end else if (start_i) begin
-        run_q <= 1'b1;
-        copy_q <= copy_i;
-        odd_q <= 1'b0;
-        channel_q <= '0;
-        strobes_q <= '0;
-      end else if (take) begin
-        odd_q <= !odd_q;
-        strobes_q <= strobes_q + 1'b1;
-        if (odd_q) begin
-          channel_q <= channel_q + 1'b1;
-          if (channel_q == '1) run_q <= 1'b0;
-        end
-      end
+  always_comb begin
+    seq_d = seq_q;
 
-      if (stop_i) begin
-        clearing_q <= 1'b0;
-      end else if (clear_i) begin
-        clearing_q <= 1'b1;
-        clear_channel_q <= '0;
-      end else if (clearing_q) begin
-        clear_channel_q <= clear_channel_q + 1'b1;
-        if (clear_channel_q == '1) clearing_q <= 1'b0;
+    if (stop_i) begin
+      seq_d.run = 1'b0;
+    end else if (start_i) begin
+      seq_d.run = 1'b1;
+      seq_d.copy = copy_i;
+      seq_d.odd = 1'b0;
+      seq_d.channel = '0;
+    end else if (take) begin
+      seq_d.odd = !seq_q.odd;
+      if (seq_q.odd) begin
+        seq_d.channel = seq_q.channel + 1'b1;
+        if (seq_q.channel == '1) seq_d.run = 1'b0;
       end
+    end
+
+    if (stop_i) begin
+      seq_d.clearing = 1'b0;
+    end else if (clear_i) begin
+      seq_d.clearing = 1'b1;
+      seq_d.clear_channel = '0;
+    end else if (seq_q.clearing) begin
+      seq_d.clear_channel = seq_q.clear_channel + 1'b1;
+      if (seq_q.clear_channel == '1) seq_d.clearing = 1'b0;
     end
   end
 
-  // Requests, presented in the RAM cycle after the strobe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) seq_q <= '0;
+    else seq_q <= seq_d;
+  end
+
+  // Requests, presented in the RAM cycle after the strobe. The write of a channel whose
+  // active offset was uncorrectable is dropped, so its word in the other bank stays as it is.
   offset_t new_q;
+  logic offset_bad_q;
   logic offset_en_q;
   logic offset_we_q;
   logic offset_bank_q;
@@ -115,17 +110,17 @@ module tsk_servo_pass
       offset_we_q  <= 1'b0;
       count_read_q <= 1'b0;
     end else begin
-      offset_en_q  <= take;
-      offset_we_q  <= take && odd_q;
-      count_read_q <= (take && !odd_q) || clearing_q;
+      offset_en_q  <= take && !(seq_q.odd && offset_bad_q);
+      offset_we_q  <= take && seq_q.odd && !offset_bad_q;
+      count_read_q <= (take && !seq_q.odd) || seq_q.clearing;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    offset_bank_q <= odd_q ? !bank_i : bank_i;
-    offset_channel_q <= channel_q;
+    offset_bank_q <= seq_q.odd ? !bank_i : bank_i;
+    offset_channel_q <= seq_q.channel;
     offset_wdata_q <= new_q;
-    count_channel_q <= clearing_q ? clear_channel_q : channel_q;
+    count_channel_q <= seq_q.clearing ? seq_q.clear_channel : seq_q.channel;
   end
 
   assign offset_req_o = '{
@@ -137,28 +132,40 @@ module tsk_servo_pass
       };
   assign count_req_o = '{read: count_read_q, channel: count_channel_q};
 
-  // Decision pipeline. The offset word arrives in stage 0, the cycle after the RAM cycle, and
-  // the count word in stage 1.
+  // Decision pipeline. The offset word arrives in stage 0, two cycles after the RAM cycle,
+  // and the count word in stage 1.
+  logic read_wait_q;
   logic [Stages-1:0] stage_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) stage_q <= '0;
-    else stage_q <= {stage_q[Stages-2:0], offset_en_q && !offset_we_q};
+    if (!rst_ni) begin
+      read_wait_q <= 1'b0;
+      stage_q <= '0;
+    end else begin
+      read_wait_q <= offset_en_q && !offset_we_q;
+      stage_q <= {stage_q[Stages-2:0], read_wait_q};
+    end
   end
 
-  // Offset and counts
+  // Offset and counts. An uncorrectable count word is taken as zero.
   offset_t offset_q;
+  servo_count_t count;
   logic [SumW-1:0] total_q;
   logic [ServoCountW-1:0] diff_q;
   logic late_q;
   logic early_q;
 
+  assign count = count_bad_i ? '0 : count_i;
+
   always_ff @(posedge clk_i) begin
-    if (stage_q[0]) offset_q <= offset_t'(offset_rdata_i);
-    total_q <= SumW'(count_i.low) + SumW'(count_i.high);
-    diff_q  <= count_i.high > count_i.low ? count_i.high - count_i.low : count_i.low - count_i.high;
-    late_q  <= count_i.high > count_i.low;
-    early_q <= count_i.low > count_i.high;
+    if (stage_q[0]) begin
+      offset_q <= offset_t'(offset_rdata_i);
+      offset_bad_q <= offset_bad_i;
+    end
+    total_q <= SumW'(count.low) + SumW'(count.high);
+    diff_q  <= count.high > count.low ? count.high - count.low : count.low - count.high;
+    late_q  <= count.high > count.low;
+    early_q <= count.low > count.high;
   end
 
   // Dead-band product and the SERVO_MIN test
@@ -224,16 +231,18 @@ module tsk_servo_pass
     end
   end
 
+  // A channel whose active offset was uncorrectable moves nothing, and only its low flag
+  // counts
   servo_flags_t flags_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flags_q <= '0;
     end else begin
-      flags_q.up <= stage_q[5] && up_s_q;
-      flags_q.down <= stage_q[5] && down_s_q;
+      flags_q.up <= stage_q[5] && !offset_bad_q && up_s_q;
+      flags_q.down <= stage_q[5] && !offset_bad_q && down_s_q;
       flags_q.low <= stage_q[5] && !copy_q && low_s_q;
-      flags_q.clamped <= stage_q[5] && overflow;
+      flags_q.clamped <= stage_q[5] && !offset_bad_q && overflow;
     end
   end
 
@@ -241,23 +250,36 @@ module tsk_servo_pass
 
   // Handshake history
   logic strobe_q;
+  logic [StrobeW-1:0] strobes_q;
   logic clearing_prev_q;
   logic last_read_q;
   channel_t last_channel_q;
+  logic [1:0] offset_read_q;
+  logic [2:0] count_read_hist_q;
+  logic last_bad_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       strobe_q <= 1'b0;
+      strobes_q <= '0;
       clearing_prev_q <= 1'b0;
       last_read_q <= 1'b0;
       last_channel_q <= '0;
+      offset_read_q <= '0;
+      count_read_hist_q <= '0;
+      last_bad_q <= 1'b0;
     end else begin
       strobe_q <= strobe_i;
-      clearing_prev_q <= clearing_q;
+      if (start_i && !stop_i) strobes_q <= '0;
+      else if (take) strobes_q <= strobes_q + 1'b1;
+      clearing_prev_q <= seq_q.clearing;
       if (offset_req_o.en) begin
         last_read_q <= !offset_req_o.we;
         last_channel_q <= offset_req_o.channel;
       end
+      offset_read_q <= {offset_read_q[0], offset_req_o.en && !offset_req_o.we};
+      count_read_hist_q <= {count_read_hist_q[1:0], count_req_o.read};
+      if (offset_read_q[1]) last_bad_q <= offset_bad_i;
     end
   end
 
@@ -270,10 +292,26 @@ module tsk_servo_pass
               count_req_o.read |-> (offset_req_o.en && !offset_req_o.we) || clearing_prev_q)
   `TSK_ASSERT(a_count_channel,
               count_req_o.read && offset_req_o.en |-> count_req_o.channel == offset_req_o.channel)
-  `TSK_ASSERT(a_pass_covers, end_i |-> strobes_q == StrobeW'(ServoPassSlots) && !run_q)
-  `TSK_ASSERT_NEVER(a_clear_in_pass, clearing_q && run_q)
-  `TSK_ASSERT_NEVER(a_start_in_pass, start_i && run_q)
+  `TSK_ASSERT(a_pass_covers, end_i |-> strobes_q == StrobeW'(ServoPassSlots) && !seq_q.run)
+  `TSK_ASSERT_NEVER(a_clear_in_pass, seq_q.clearing && seq_q.run)
+  `TSK_ASSERT_NEVER(a_start_in_pass, start_i && seq_q.run)
   `TSK_ASSERT_KNOWN(a_known, {offset_req_o.en, offset_req_o.we, count_req_o.read, flags_o})
+
+  // The flags come only with the data of a read, offsets two cycles and counts three cycles
+  // after the request
+  `TSK_ASSERT(a_offset_bad_read, offset_bad_i |-> offset_read_q[1])
+  `TSK_ASSERT(a_count_bad_read, count_bad_i |-> count_read_hist_q[2])
+  `TSK_ASSERT(a_offset_bad_known, offset_read_q[1] |-> !$isunknown(offset_bad_i))
+  `TSK_ASSERT(a_count_bad_known, count_read_hist_q[2] |-> !$isunknown(count_bad_i))
+
+  // Results of an uncorrectable word
+  `TSK_ASSERT(a_no_write_bad, offset_req_o.en && offset_req_o.we |-> !last_bad_q)
+  `TSK_ASSERT(a_bad_offset_flags,
+              stage_q[0] && offset_bad_i |-> ##6 !flags_o.up && !flags_o.down && !flags_o.clamped)
+  `TSK_ASSERT(a_bad_count_still,
+              stage_q[1] && count_bad_i |-> ##5 !flags_o.up && !flags_o.down && new_q == offset_q)
+  `TSK_ASSERT(a_bad_count_low,
+              stage_q[1] && count_bad_i |-> ##5 flags_o.low == (!copy_q && cfg_i.min_count != '0))
 
   `TSK_COVER(c_up, flags_o.up)
   `TSK_COVER(c_down, flags_o.down)
@@ -281,5 +319,7 @@ module tsk_servo_pass
   `TSK_COVER(c_below_min, flags_o.low)
   `TSK_COVER(c_clamp_high, flags_o.clamped && flags_o.up)
   `TSK_COVER(c_clamp_low, flags_o.clamped && flags_o.down)
+  `TSK_COVER(c_bad_offset, stage_q[0] && offset_bad_i)
+  `TSK_COVER(c_bad_count, stage_q[1] && count_bad_i)
 
 endmodule

@@ -37,6 +37,16 @@ package tsk_servo_pkg;
     logic [LaunchW-1:0] launch;
   } servo_ctrl_t;
 
+  // Sequencer of one pass engine
+  typedef struct packed {
+    logic run;
+    logic copy;
+    logic odd;
+    logic [ServoChannelW-1:0] channel;
+    logic clearing;
+    logic [ServoChannelW-1:0] clear_channel;
+  } servo_seq_t;
+
   // Move flags of one decided channel, and their sums over a pass
   typedef struct packed {
     logic up;

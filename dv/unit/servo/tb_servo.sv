@@ -10,6 +10,13 @@ module tb_servo;
   localparam int unsigned Patterns = 12;
   localparam longint unsigned WatchdogCycles = 400_000;
 
+  // Channels whose words read as uncorrectable while injection is on
+  localparam int unsigned BadOffsetEvery = 11;
+  localparam int unsigned BadOffsetAt = 3;
+  localparam int unsigned BadCountEvery = 13;
+  localparam int unsigned BadCountAt = 5;
+  localparam servo_count_t BadCountWord = '{high: 12'd3000, low: 12'd17};
+
   // Reference modes
   localparam int unsigned ModeIdle = 0;
   localparam int unsigned ModeClear = 1;
@@ -37,7 +44,9 @@ module tb_servo;
   logic spy_playing = 1'b0;
   logic slot = 1'b0;
   logic [NumSlices-1:0][OffsetW-1:0] offset_rdata;
+  logic [NumSlices-1:0] offset_bad = '0;
   servo_count_t [NumSlices-1:0] count_word;
+  logic [NumSlices-1:0] count_bad = '0;
 
   servo_ctx_t rx_servo;
   logic giveback_change;
@@ -71,9 +80,12 @@ module tb_servo;
       .slot_i           (slot),
       .offset_req_o     (offset_req),
       .offset_rdata_i   (offset_rdata),
+      .offset_bad_i     (offset_bad),
       .filter_o         (filter),
       .count_req_o      (count_req),
-      .count_i          (count_word)
+      .count_i          (count_word),
+      .count_bad_i      (count_bad),
+      .tmr_err_o        ()
   );
 
   int unsigned passed;
@@ -102,14 +114,23 @@ module tb_servo;
   int p_dead;
   int p_min;
   bit p_seen[NumSlices][Channels];
+  bit p_skipped[NumSlices][Channels];
   int p_reads[NumSlices];
   int p_writes[NumSlices];
+  int p_skips[NumSlices];
   int p_next[NumSlices];
+  int p_current[NumSlices];
+  bit p_write_due[NumSlices];
   int p_new[NumSlices];
   longint p_last_access[NumSlices];
+  bit p_last_skipped[NumSlices];
   longint p_free_start;
   int tally_up, tally_down, tally_low, tally_clamped;
   int seen_equal, seen_below, seen_at_min, seen_clamp_up, seen_clamp_down;
+  bit inject_bad;
+  int seen_bad_offset[2];
+  int seen_bad_count [2];
+  int seen_bad_clear;
   bit slot_last;
   bit fill_due;
   int clear_reads;
@@ -150,17 +171,35 @@ module tb_servo;
     end
   endtask
 
-  // The RAMs answer in the tick of each cycle: an offset word one cycle after its read and a
-  // count word two cycles after
-  logic [NumSlices-1:0][OffsetW-1:0] rdata_next;
-  servo_count_t [NumSlices-1:0] count_next;
-  servo_count_t [NumSlices-1:0] count_next2;
+  // The RAMs answer in the tick of each cycle: an offset word and its flag two cycles after
+  // its read, and a count word and its flag three cycles after
+  logic [NumSlices-1:0][OffsetW-1:0] rdata_next, rdata_next2;
+  logic [NumSlices-1:0] offset_bad_next, offset_bad_next2;
+  servo_count_t [NumSlices-1:0] count_next, count_next2, count_next3;
+  logic [NumSlices-1:0] count_bad_next, count_bad_next2, count_bad_next3;
+
+  function automatic bit bad_offset_of(input int slice, input int channel);
+    return inject_bad && (slice * Channels + channel) % BadOffsetEvery == BadOffsetAt;
+  endfunction
+
+  function automatic bit bad_count_of(input int slice, input int channel);
+    return inject_bad && (slice * Channels + channel) % BadCountEvery == BadCountAt;
+  endfunction
 
   task automatic ram_cycle();
-    offset_rdata = rdata_next;
-    count_word   = count_next2;
-    count_next2  = count_next;
-    count_next   = '0;
+    offset_rdata = rdata_next2;
+    offset_bad = offset_bad_next2;
+    rdata_next2 = rdata_next;
+    offset_bad_next2 = offset_bad_next;
+    offset_bad_next = '0;
+    count_word = count_next3;
+    count_bad = count_bad_next3;
+    count_next3 = count_next2;
+    count_bad_next3 = count_bad_next2;
+    count_next2 = count_next;
+    count_bad_next2 = count_bad_next;
+    count_next = '0;
+    count_bad_next = '0;
     for (int s = 0; s < NumSlices; s++) begin
       servo_offset_req_t req;
       servo_count_req_t  creq;
@@ -169,34 +208,60 @@ module tb_servo;
       if (rst_n && req.en) begin
         check(p_run, $sformatf("slice %0d offset access outside a pass", s));
         if (p_free) begin
+          // A write that an uncorrectable offset dropped leaves its strobe unused
           if (p_reads[s] + p_writes[s] > 0)
-            check(cyc - p_last_access[s] == ServoFreeSpacing, $sformatf(
+            check(cyc - p_last_access[s] == ServoFreeSpacing * (p_last_skipped[s] ? 2 : 1),
+                  $sformatf(
                   "slice %0d free access %0d cycles after the last", s, cyc - p_last_access[s]));
           check(cyc > p_free_start && cyc < p_free_start + FreeCycles, $sformatf(
                 "slice %0d free access outside the copy pass", s));
         end else begin
           check(slot_last, $sformatf("slice %0d offset access not after a slot strobe", s));
         end
-        p_last_access[s] = cyc;
+        p_last_access[s]  = cyc;
+        p_last_skipped[s] = !req.we && bad_offset_of(s, int'(req.channel));
         if (!req.we) begin
-          int value;
-          bit up, down, below, clamped;
-          check(req.bank == p_active && int'(req.channel) == p_next[s] && !p_seen[s][req.channel],
-                $sformatf(
-                "slice %0d read bank %0d channel %0d, expected bank %0d channel %0d",
-                s,
-                req.bank,
-                req.channel,
-                p_active,
-                p_next[s]
-                ));
+          int value, low, high;
+          bit up, down, below, clamped, bad_offset, bad_count;
+          check(
+              req.bank == p_active && int'(req.channel) == p_next[s] && !p_seen[s][req.channel]
+                && !p_write_due[s],
+              $sformatf(
+              "slice %0d read bank %0d channel %0d, expected bank %0d channel %0d",
+              s,
+              req.bank,
+              req.channel,
+              p_active,
+              p_next[s]
+              ));
           check(creq.read && creq.channel == req.channel, $sformatf(
                 "slice %0d count read missing with offset read", s));
           p_seen[s][req.channel] = 1'b1;
           p_reads[s]++;
-          decide(offset_mem[s][req.bank][req.channel], low_mem[s][req.channel],
-                 high_mem[s][req.channel], p_copy, value, up, down, below, clamped);
+          p_current[s] = int'(req.channel);
+          p_next[s]++;
+
+          // An uncorrectable count word is taken as zero, and an uncorrectable active offset
+          // leaves the other bank unwritten and moves nothing
+          bad_offset = bad_offset_of(s, int'(req.channel));
+          bad_count = bad_count_of(s, int'(req.channel));
+          low = bad_count ? 0 : low_mem[s][req.channel];
+          high = bad_count ? 0 : high_mem[s][req.channel];
+          decide(offset_mem[s][req.bank][req.channel], low, high, p_copy, value, up, down, below,
+                 clamped);
+          if (bad_offset) begin
+            up = 1'b0;
+            down = 1'b0;
+            clamped = 1'b0;
+          end
+          seen_bad_offset[p_copy] += int'(bad_offset);
+          seen_bad_count[p_copy] += int'(bad_count);
           p_new[s] = value;
+          p_write_due[s] = !bad_offset;
+          if (bad_offset) begin
+            p_skipped[s][req.channel] = 1'b1;
+            p_skips[s]++;
+          end
           if (!p_copy) begin
             tally_up += int'(up);
             tally_down += int'(down);
@@ -204,32 +269,42 @@ module tb_servo;
             tally_clamped += int'(clamped);
           end
           rdata_next[s] = OffsetW'(offset_mem[s][req.bank][req.channel]);
+          if (bad_offset) rdata_next[s] = rdata_next[s] ^ 16'h4001;
+          offset_bad_next[s] = bad_offset;
+          count_bad_next[s]  = bad_count;
         end else begin
-          check(req.bank == !p_active && int'(req.channel) == p_next[s] && $signed(req.wdata
-                ) == OffsetW'(p_new[s]), $sformatf(
-                "slice %0d write bank %0d channel %0d data %0d, expected %0d %0d %0d",
-                s,
-                req.bank,
-                req.channel,
+          check(
+              p_write_due[s] && req.bank == !p_active && int'(req.channel) == p_current[s] &&
                 $signed(
-                    req.wdata
-                ),
-                !p_active,
-                p_next[s],
-                p_new[s]
-                ));
+              req.wdata) == OffsetW'(p_new[s]), $sformatf(
+              "slice %0d write bank %0d channel %0d data %0d, expected %0d %0d %0d",
+              s,
+              req.bank,
+              req.channel,
+              $signed(
+                  req.wdata
+              ),
+              !p_active,
+              p_current[s],
+              p_new[s]
+              ));
           offset_mem[s][req.bank][req.channel] = int'($signed(req.wdata));
           p_writes[s]++;
-          p_next[s]++;
+          p_write_due[s] = 1'b0;
         end
       end
       if (rst_n && creq.read) begin
-        if (!req.en) clear_reads++;
+        if (!req.en) begin
+          clear_reads++;
+          count_bad_next[s] = bad_count_of(s, int'(creq.channel));
+          seen_bad_clear += int'(count_bad_next[s]);
+        end
         count_next[s] = '{
             high: ServoCountW'(high_mem[s][creq.channel]),
             low: ServoCountW'(low_mem[s][creq.channel])
         };
-        low_mem[s][creq.channel] = 0;
+        if (count_bad_next[s]) count_next[s] = BadCountWord;
+        low_mem[s][creq.channel]  = 0;
         high_mem[s][creq.channel] = 0;
       end
     end
@@ -358,10 +433,15 @@ module tb_servo;
       tally_clamped = 0;
     end
     for (int s = 0; s < NumSlices; s++) begin
-      p_reads[s]  = 0;
+      p_reads[s] = 0;
       p_writes[s] = 0;
-      p_next[s]   = 0;
-      for (int c = 0; c < Channels; c++) p_seen[s][c] = 1'b0;
+      p_skips[s] = 0;
+      p_next[s] = 0;
+      p_write_due[s] = 1'b0;
+      for (int c = 0; c < Channels; c++) begin
+        p_seen[s][c] = 1'b0;
+        p_skipped[s][c] = 1'b0;
+      end
     end
   endtask
 
@@ -369,14 +449,15 @@ module tb_servo;
     bit whole;
     whole = 1'b1;
     for (int s = 0; s < NumSlices; s++)
-      if (p_reads[s] != Channels || p_writes[s] != Channels) whole = 1'b0;
-    check(whole, "a pass did not read and write every channel exactly once");
+      if (p_reads[s] != Channels || p_writes[s] + p_skips[s] != Channels || p_write_due[s])
+        whole = 1'b0;
+    check(whole, "a pass did not read every channel once and write every good one once");
     if (p_copy) begin
       bit same;
       same = 1'b1;
       for (int s = 0; s < NumSlices; s++)
       for (int c = 0; c < Channels; c++)
-      if (offset_mem[s][0][c] != offset_mem[s][1][c]) same = 1'b0;
+      if (!p_skipped[s][c] && offset_mem[s][0][c] != offset_mem[s][1][c]) same = 1'b0;
       check(same, "the copy pass left the two offset banks different");
     end
     check(counts_clear(), "a pass left counts behind");
@@ -765,6 +846,9 @@ module tb_servo;
           ));
     check(step_launches.size() == 3 && r_cfg.orbits == 1, "K = 1 again after the commit");
 
+    // Uncorrectable offsets and count words from here on, in passes and copy passes
+    inject_bad = 1'b1;
+
     // Freeze by a capture in accumulation, held past the pass, ended by the playback's end
     to_boundary();
     run(2);
@@ -916,6 +1000,17 @@ module tb_servo;
         seen_at_min,
         seen_clamp_up,
         seen_clamp_down
+        ));
+    check(
+        seen_bad_offset[0] > 0 && seen_bad_count[0] > 0 && seen_bad_offset[1] > 0 &&
+              seen_bad_count[1] > 0 && seen_bad_clear > 0,
+        $sformatf(
+        "uncorrectable words seen: offsets %0d, counts %0d in passes, %0d, %0d in copy passes, %0d in clearing orbits",
+        seen_bad_offset[0],
+        seen_bad_count[0],
+        seen_bad_offset[1],
+        seen_bad_count[1],
+        seen_bad_clear
         ));
     $display("tb_servo: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_servo: %0d checks failed", failed);
