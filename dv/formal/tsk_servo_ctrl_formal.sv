@@ -60,7 +60,8 @@ module tsk_servo_ctrl_formal
       .free_strobe_o    (),
       .bank_o           (bank),
       .cfg_o            (),
-      .tally_clear_o    ()
+      .tally_clear_o    (),
+      .tmr_err_o        ()
   );
 
   // Reset in the first cycle only

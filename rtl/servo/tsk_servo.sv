@@ -58,6 +58,7 @@ module tsk_servo
   servo_cfg_t step_cfg;
   logic tally_clear;
   servo_tally_t tally_q;
+  logic ctrl_err;
 
   tsk_servo_ctrl u_ctrl (
       .clk_i            (clk_i),
@@ -88,17 +89,17 @@ module tsk_servo
       .free_strobe_o    (free_strobe),
       .bank_o           (bank),
       .cfg_o            (step_cfg),
-      .tally_clear_o    (tally_clear)
+      .tally_clear_o    (tally_clear),
+      .tmr_err_o        (ctrl_err)
   );
 
-  assign tmr_err_o = 1'b0;
-
   // Count filter
-  assign filter_o  = '{win: step_cfg.win, emin: step_cfg.emin};
+  assign filter_o = '{win: step_cfg.win, emin: step_cfg.emin};
 
   // Pass engines
   logic strobe;
   servo_flags_t [NumSlices-1:0] flags;
+  logic [NumSlices-1:0] pass_err;
 
   assign strobe = slot_i || free_strobe;
 
@@ -120,13 +121,17 @@ module tsk_servo
         .count_req_o   (count_req_o[s]),
         .count_i       (count_i[s]),
         .count_bad_i   (count_bad_i[s]),
-        .flags_o       (flags[s])
+        .flags_o       (flags[s]),
+        .tmr_err_o     (pass_err[s])
     );
   end
 
-  // Step counts. The flag sums are registered before the add.
+  // Step counts. The flag sums are registered before the add, and the counts of the step
+  // are kept in three copies until the swap publishes them.
   logic [FlagSumW-1:0] up_sum, down_sum, low_sum, clamped_sum;
   logic [FlagSumW-1:0] up_sum_q, down_sum_q, low_sum_q, clamped_sum_q;
+  servo_tally_t tally_d;
+  logic tally_err;
 
   always_comb begin
     up_sum = '0;
@@ -147,22 +152,45 @@ module tsk_servo
       down_sum_q <= '0;
       low_sum_q <= '0;
       clamped_sum_q <= '0;
-      tally_q <= '0;
     end else begin
       up_sum_q <= up_sum;
       down_sum_q <= down_sum;
       low_sum_q <= low_sum;
       clamped_sum_q <= clamped_sum;
-      if (tally_clear) begin
-        tally_q <= '0;
-      end else begin
-        tally_q.up <= tally_q.up + ServoStatW'(up_sum_q);
-        tally_q.down <= tally_q.down + ServoStatW'(down_sum_q);
-        tally_q.low <= tally_q.low + ServoStatW'(low_sum_q);
-        tally_q.clamped <= tally_q.clamped + ServoStatW'(clamped_sum_q);
-      end
     end
   end
+
+  always_comb begin
+    if (tally_clear) begin
+      tally_d = '0;
+    end else begin
+      tally_d.up = tally_q.up + ServoStatW'(up_sum_q);
+      tally_d.down = tally_q.down + ServoStatW'(down_sum_q);
+      tally_d.low = tally_q.low + ServoStatW'(low_sum_q);
+      tally_d.clamped = tally_q.clamped + ServoStatW'(clamped_sum_q);
+    end
+  end
+
+  tsk_tmr_reg #(
+      .Width($bits(servo_tally_t))
+  ) u_tally (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (1'b1),
+      .d_i   (tally_d),
+      .q_o   (tally_q),
+      .err_o (tally_err)
+  );
+
+  // Vote errors of every three-copy register
+  logic tmr_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tmr_err_q <= 1'b0;
+    else tmr_err_q <= ctrl_err || tally_err || |pass_err;
+  end
+
+  assign tmr_err_o = tmr_err_q;
 
   // No pass write lands in the bank that the launched crossings read
   for (genvar s = 0; s < NumSlices; s++) begin : g_check

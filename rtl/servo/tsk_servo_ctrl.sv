@@ -43,12 +43,15 @@ module tsk_servo_ctrl
     output logic       free_strobe_o,
     output logic       bank_o,
     output servo_cfg_t cfg_o,
-    output logic       tally_clear_o
+    output logic       tally_clear_o,
+    output logic       tmr_err_o
 );
 
   `include "tsk_assert.svh"
 
-  // State, after the stamp and next
+  // State, after the stamp and next. Everything but the published counts is kept in three
+  // copies.
+  servo_keep_t keep_q, keep_d;
   servo_ctrl_t ctrl_q, ctrl_s, ctrl_d;
   servo_cfg_t cfg_q, cfg_d;
   servo_tally_t published_q, published_s;
@@ -57,6 +60,15 @@ module tsk_servo_ctrl
   logic capturing_q, playing_q;
   logic [FreeSubW-1:0] free_sub_q, free_sub_d;
   logic [FreeIndexW-1:0] free_index_q, free_index_d;
+
+  assign ctrl_q = keep_q.ctrl;
+  assign cfg_q = keep_q.cfg;
+  assign swap_ready_q = keep_q.swap_ready;
+  assign giveback_ready_q = keep_q.giveback_ready;
+  assign capturing_q = keep_q.capturing;
+  assign playing_q = keep_q.playing;
+  assign free_sub_q = keep_q.free_sub;
+  assign free_index_q = keep_q.free_index;
 
   // Stamp
   logic boundary;
@@ -249,33 +261,46 @@ module tsk_servo_ctrl
     if (en_set_i || playback_end) ctrl_d.frozen = 1'b0;
   end
 
+  // What the next boundary will do, with a pass that ends on it included
+  logic pass_over_d;
+  logic swap_ready_d;
+  logic giveback_ready_d;
+
+  assign pass_over_d = ctrl_d.state == StatePass && ctrl_d.launch == LaunchW'(ServoPassEnd);
+  assign swap_ready_d = !ctrl_d.copy && (pass_over_d ||
+      (ctrl_d.state == StateWait && ctrl_d.swap_due));
+  assign giveback_ready_d = ctrl_d.copy && (pass_over_d || ctrl_d.state == StateWait);
+
+  assign keep_d = '{
+          ctrl: ctrl_d,
+          cfg: cfg_d,
+          swap_ready: swap_ready_d,
+          giveback_ready: giveback_ready_d,
+          capturing: spy_capturing_i,
+          playing: spy_playing_i,
+          free_sub: free_sub_d,
+          free_index: free_index_d
+      };
+
+  tsk_tmr_reg #(
+      .Width($bits(servo_keep_t))
+  ) u_keep (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (1'b1),
+      .d_i   (keep_d),
+      .q_o   (keep_q),
+      .err_o (tmr_err_o)
+  );
+
+  // Reports, single
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_q <= '0;
-      cfg_q <= '0;
       published_q <= '0;
       steps_q <= '0;
-      swap_ready_q <= 1'b0;
-      giveback_ready_q <= 1'b0;
-      capturing_q <= 1'b0;
-      playing_q <= 1'b0;
-      free_sub_q <= '0;
-      free_index_q <= '0;
     end else begin
-      ctrl_q <= ctrl_d;
-      cfg_q <= cfg_d;
       published_q <= published_s;
       steps_q <= steps_s;
-      capturing_q <= spy_capturing_i;
-      playing_q <= spy_playing_i;
-      free_sub_q <= free_sub_d;
-      free_index_q <= free_index_d;
-
-      // What the next boundary will do, with a pass that ends on it included
-      swap_ready_q <= !ctrl_d.copy && ((ctrl_d.state == StateWait && ctrl_d.swap_due) ||
-          (ctrl_d.state == StatePass && ctrl_d.launch == LaunchW'(ServoPassEnd)));
-      giveback_ready_q <= ctrl_d.copy && (ctrl_d.state == StateWait ||
-          (ctrl_d.state == StatePass && ctrl_d.launch == LaunchW'(ServoPassEnd)));
     end
   end
 

@@ -31,7 +31,8 @@ module tsk_servo_pass
     input  servo_count_t                    count_i,
     input  logic                            count_bad_i,
 
-    output servo_flags_t flags_o
+    output servo_flags_t flags_o,
+    output logic         tmr_err_o
 );
 
   `include "tsk_assert.svh"
@@ -50,7 +51,7 @@ module tsk_servo_pass
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.orbits, cfg_i.win, cfg_i.emin};
 
-  // Sequencer
+  // Sequencer, in three copies
   servo_seq_t seq_q, seq_d;
   logic copy_q;
   logic take;
@@ -87,10 +88,16 @@ module tsk_servo_pass
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) seq_q <= '0;
-    else seq_q <= seq_d;
-  end
+  tsk_tmr_reg #(
+      .Width($bits(servo_seq_t))
+  ) u_seq (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (1'b1),
+      .d_i   (seq_d),
+      .q_o   (seq_q),
+      .err_o (tmr_err_o)
+  );
 
   // Requests, presented in the RAM cycle after the strobe. The write of a channel whose
   // active offset was uncorrectable is dropped, so its word in the other bank stays as it is.

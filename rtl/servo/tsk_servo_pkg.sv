@@ -37,6 +37,19 @@ package tsk_servo_pkg;
     logic [LaunchW-1:0] launch;
   } servo_ctrl_t;
 
+  // Controller state kept in three copies, the schedule with the step latch and the counters
+  // of the unsynchronized copy pass
+  typedef struct packed {
+    servo_ctrl_t ctrl;
+    servo_cfg_t cfg;
+    logic swap_ready;
+    logic giveback_ready;
+    logic capturing;
+    logic playing;
+    logic [FreeSubW-1:0] free_sub;
+    logic [FreeIndexW-1:0] free_index;
+  } servo_keep_t;
+
   // Sequencer of one pass engine
   typedef struct packed {
     logic run;

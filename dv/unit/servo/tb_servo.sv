@@ -1,6 +1,7 @@
 // Calibration servo against a reference of the schedule, the ownership rules and the decision
 module tb_servo;
   import tsk_pkg::*;
+  import tsk_servo_pkg::*;
 
   localparam int unsigned OrbitLen = 32;
   localparam int unsigned SlotDelay = 33;
@@ -16,6 +17,11 @@ module tb_servo;
   localparam int unsigned BadCountEvery = 13;
   localparam int unsigned BadCountAt = 5;
   localparam servo_count_t BadCountWord = '{high: 12'd3000, low: 12'd17};
+
+  // Three-copy registers: the 18 pass engines, then the controller and the step counts
+  localparam int unsigned UpsetCtrl = NumSlices;
+  localparam int unsigned UpsetTally = NumSlices + 1;
+  localparam int unsigned UpsetTargets = NumSlices + 2;
 
   // Reference modes
   localparam int unsigned ModeIdle = 0;
@@ -56,6 +62,7 @@ module tb_servo;
   servo_offset_req_t [NumSlices-1:0] offset_req;
   servo_filter_t filter;
   servo_count_req_t [NumSlices-1:0] count_req;
+  logic tmr_err;
 
   tsk_servo u_dut (
       .clk_i            (clk),
@@ -85,7 +92,7 @@ module tb_servo;
       .count_req_o      (count_req),
       .count_i          (count_word),
       .count_bad_i      (count_bad),
-      .tmr_err_o        ()
+      .tmr_err_o        (tmr_err)
   );
 
   int unsigned passed;
@@ -309,6 +316,90 @@ module tb_servo;
       end
     end
   endtask
+
+  // Upsets of one copy of a three-copy register, forced between two edges so that they last
+  // one cycle
+  bit upset_on;
+  bit upset_due;
+  bit upset_last;
+  int upset_target;
+  int upset_copy;
+  int upset_bit;
+  int upset_gap = 40;
+  int upsets[UpsetTargets];
+
+  task automatic plan_upset(input int target);
+    int width;
+    width = target < NumSlices ? $bits(servo_seq_t) :
+        target == UpsetCtrl ? $bits(servo_keep_t) : $bits(servo_tally_t);
+    upset_due = 1'b1;
+    upset_target = target;
+    upset_copy = $urandom_range(0, 2);
+    upset_bit = $urandom_range(0, width - 1);
+    upsets[target]++;
+  endtask
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_upset_pass
+    servo_seq_t value;
+
+    always @(negedge clk) begin
+      #2;
+      if (rst_n && upset_due && upset_target == s) begin
+        value = u_dut.g_pass[s].u_pass.u_seq.copy_q[upset_copy] ^ (servo_seq_t'(1) << upset_bit);
+        case (upset_copy)
+          0: force u_dut.g_pass[s].u_pass.u_seq.copy_q[0] = value;
+          1: force u_dut.g_pass[s].u_pass.u_seq.copy_q[1] = value;
+          default: force u_dut.g_pass[s].u_pass.u_seq.copy_q[2] = value;
+        endcase
+        #2;
+        case (upset_copy)
+          0: release u_dut.g_pass[s].u_pass.u_seq.copy_q[0];
+          1: release u_dut.g_pass[s].u_pass.u_seq.copy_q[1];
+          default: release u_dut.g_pass[s].u_pass.u_seq.copy_q[2];
+        endcase
+      end
+    end
+  end
+
+  servo_keep_t upset_keep;
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n && upset_due && upset_target == UpsetCtrl) begin
+      upset_keep = u_dut.u_ctrl.u_keep.copy_q[upset_copy] ^ (servo_keep_t'(1) << upset_bit);
+      case (upset_copy)
+        0: force u_dut.u_ctrl.u_keep.copy_q[0] = upset_keep;
+        1: force u_dut.u_ctrl.u_keep.copy_q[1] = upset_keep;
+        default: force u_dut.u_ctrl.u_keep.copy_q[2] = upset_keep;
+      endcase
+      #2;
+      case (upset_copy)
+        0: release u_dut.u_ctrl.u_keep.copy_q[0];
+        1: release u_dut.u_ctrl.u_keep.copy_q[1];
+        default: release u_dut.u_ctrl.u_keep.copy_q[2];
+      endcase
+    end
+  end
+
+  servo_tally_t upset_tally;
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n && upset_due && upset_target == UpsetTally) begin
+      upset_tally = u_dut.u_tally.copy_q[upset_copy] ^ (servo_tally_t'(1) << upset_bit);
+      case (upset_copy)
+        0: force u_dut.u_tally.copy_q[0] = upset_tally;
+        1: force u_dut.u_tally.copy_q[1] = upset_tally;
+        default: force u_dut.u_tally.copy_q[2] = upset_tally;
+      endcase
+      #2;
+      case (upset_copy)
+        0: release u_dut.u_tally.copy_q[0];
+        1: release u_dut.u_tally.copy_q[1];
+        default: release u_dut.u_tally.copy_q[2];
+      endcase
+    end
+  end
 
   // Timer of the block, as the servo sees it
   bit t_synced;
@@ -680,6 +771,20 @@ module tb_servo;
       if (!stamp && (r_mode == ModeAccum || r_mode == ModePassOrbit))
         check(filter.win == r_cfg.win && filter.emin == r_cfg.emin, "filter not the step's");
 
+      // A vote error shows in the cycle after an upset, and never without one. Upsets come one
+      // at a time, at most one cycle in two.
+      check(tmr_err == upset_due, $sformatf("vote error %0d, expected %0d", tmr_err, upset_due));
+      upset_last = upset_due;
+      upset_due  = 1'b0;
+      if (upset_on && !upset_last) begin
+        if (boundary) plan_upset(UpsetCtrl);
+        else if (slot && $urandom_range(0, 3) == 0) plan_upset($urandom_range(0, NumSlices - 1));
+        else if (--upset_gap == 0) begin
+          plan_upset($urandom_range(0, UpsetTargets - 1));
+          upset_gap = $urandom_range(10, 80);
+        end
+      end
+
       if (rx_due.size() > 0 && rx_due[0] == cyc) begin
         servo_ctx_t bits;
         void'(rx_due.pop_front());
@@ -813,6 +918,7 @@ module tb_servo;
     end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    upset_on = 1'b1;
 
     // Unowned, the offset bank follows the configuration bank through commits
     sync_block();
@@ -962,8 +1068,10 @@ module tb_servo;
     write_en(1'b1);
     to_pass_launch(150);
     rst_n = 1'b0;
+    upset_due = 1'b0;
     tick();
-    check(view == '0 && !unsynced_busy && rx_servo == '0, "reset clears the servo state");
+    check(view == '0 && !unsynced_busy && rx_servo == '0 && !tmr_err,
+          "reset clears the servo state");
     rst_n = 1'b1;
     t_synced = 1'b0;
     en_next = 1'b0;
@@ -1012,6 +1120,10 @@ module tb_servo;
         seen_bad_count[1],
         seen_bad_clear
         ));
+    for (int t = 0; t < UpsetTargets; t++)
+    check(upsets[t] > 0, $sformatf("no upset of three-copy register %0d", t));
+    $display("tb_servo: %0d upsets, first register %0d, controller %0d, step counts %0d",
+             upsets.sum(), upsets[0], upsets[UpsetCtrl], upsets[UpsetTally]);
     $display("tb_servo: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_servo: %0d checks failed", failed);
     $finish;
