@@ -109,6 +109,7 @@ module tsk_servo_pass
   channel_t offset_channel_q;
   offset_t offset_wdata_q;
   logic count_read_q;
+  logic count_clear_q;
   channel_t count_channel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,6 +129,7 @@ module tsk_servo_pass
     offset_channel_q <= seq_q.channel;
     offset_wdata_q <= new_q;
     count_channel_q <= seq_q.clearing ? seq_q.clear_channel : seq_q.channel;
+    count_clear_q <= seq_q.clearing;
   end
 
   assign offset_req_o = '{
@@ -137,7 +139,7 @@ module tsk_servo_pass
           channel: offset_channel_q,
           wdata: offset_wdata_q
       };
-  assign count_req_o = '{read: count_read_q, channel: count_channel_q};
+  assign count_req_o = '{read: count_read_q, clear: count_clear_q, channel: count_channel_q};
 
   // Decision pipeline. The offset word arrives in stage 0, two cycles after the RAM cycle,
   // and the count word in stage 1.

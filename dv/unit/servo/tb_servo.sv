@@ -301,6 +301,8 @@ module tb_servo;
         end
       end
       if (rst_n && creq.read) begin
+        check(creq.clear == !(req.en && !req.we), $sformatf(
+              "slice %0d count read marked clear %0d", s, creq.clear));
         if (!req.en) begin
           clear_reads++;
           count_bad_next[s] = bad_count_of(s, int'(creq.channel));
