@@ -67,7 +67,13 @@ module tsk_ctrl
     input logic servo_giveback_change_i,
     input logic servo_unsynced_busy_i,
     input servo_view_t servo_view_i,
-    input logic servo_step_done_i
+    input logic servo_step_done_i,
+
+    // Upset protection
+    output logic upset_en_o,
+    output mem_init_t mem_init_o,
+    input upset_report_t [UpsetSources-1:0] upset_i,
+    input logic [TmrUnits-1:0] tmr_err_i
 );
 
   `include "tsk_assert.svh"
@@ -226,6 +232,13 @@ module tsk_ctrl
       .cfg_read_data_i  (cfg_read_data),
       .read_data_o      (read_data)
   );
+
+  // Upset protection, idle until its registers are in
+  assign upset_en_o = 1'b0;
+  assign mem_init_o = '0;
+
+  logic upset_unused;
+  assign upset_unused = ^{upset_i, tmr_err_i};
 
   // A pass runs only on an owned table, so the offset read checks can rest on both bits
   `TSK_ASSERT(a_pass_owned, servo_view_i.pass_busy |-> servo_view_i.owned)
