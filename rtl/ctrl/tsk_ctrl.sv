@@ -5,7 +5,9 @@
 // calibration servo adds the offset bank and its own two bits to each context and may hold
 // writes after a give-back. Software writes the shadow bank, and writes that would touch a bank
 // still read by crossings in flight are held until their frames are out. LUT, monitor and spy
-// windows are forwarded as single requests on the LUT bus.
+// windows are forwarded as single requests on the LUT bus. The unit also counts and locates the
+// upsets that the other units report, runs the memory initialization, and holds every register
+// of its own that lives longer than a crossing in three copies.
 module tsk_ctrl
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -101,37 +103,66 @@ module tsk_ctrl
   logic bc0_err;
   logic [XingW-1:0] orbit_len;
 
+  // Upset protection
+  logic init_busy;
+  logic bc0_block;
+  logic upset_found;
+  logic [UpsetStatW-1:0] upset_corr;
+  logic [UpsetStatW-1:0] upset_uncorr;
+  logic [31:0] upset_loc;
+  logic [UpsetStatW-1:0] upset_vote;
+  logic clear_corr;
+  logic clear_uncorr;
+  logic clear_loc;
+  logic clear_vote;
+
+  // Copies that differ, per module
+  typedef enum int unsigned {
+    OwnApb,
+    OwnTimer,
+    OwnSnap,
+    OwnCfg,
+    OwnRegs,
+    OwnUnits
+  } own_e;
+
+  logic [OwnUnits-1:0] own_err;
+
   // APB slave and LUT master
   tsk_ctrl_apb u_apb (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .psel_i           (psel_i),
-      .penable_i        (penable_i),
-      .pwrite_i         (pwrite_i),
-      .paddr_i          (paddr_i),
-      .pwdata_i         (pwdata_i),
-      .pstrb_i          (pstrb_i),
-      .pprot_i          (pprot_i),
-      .prdata_o         (prdata_o),
-      .pready_o         (pready_o),
-      .pslverr_o        (pslverr_o),
-      .synced_i         (timer_view.synced),
-      .bank_i           (timer_view.bank),
-      .hold_i           (timer_view.hold),
-      .hold_next_i      (hold_next),
-      .hold_start_i     (hold_start),
-      .snap_held_i      (snap_view.held),
-      .spy_busy_i       (spy_capturing_i || spy_playing_i),
-      .servo_owned_i    (servo_view_i.locked),
-      .servo_pass_busy_i(servo_view_i.pass_busy),
-      .servo_obank_i    (servo_view_i.obank),
-      .read_sel_o       (read_sel),
-      .read_edge_o      (read_edge),
-      .read_data_i      (read_data),
-      .write_o          (reg_write),
-      .error_o          (apb_error),
-      .lut_req_o        (lut_req_o),
-      .lut_rsp_i        (lut_rsp_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .prdata_o          (prdata_o),
+      .pready_o          (pready_o),
+      .pslverr_o         (pslverr_o),
+      .synced_i          (timer_view.synced),
+      .resync_i          (timer_view.resync),
+      .bank_i            (timer_view.bank),
+      .hold_i            (timer_view.hold),
+      .hold_next_i       (hold_next),
+      .hold_start_i      (hold_start),
+      .snap_held_i       (snap_view.held),
+      .spy_busy_i        (spy_capturing_i || spy_playing_i),
+      .servo_owned_i     (servo_view_i.locked),
+      .servo_pass_busy_i (servo_view_i.pass_busy),
+      .servo_obank_i     (servo_view_i.obank),
+      .servo_view_owned_i(servo_view_i.owned),
+      .init_busy_i       (init_busy),
+      .read_sel_o        (read_sel),
+      .read_edge_o       (read_edge),
+      .read_data_i       (read_data),
+      .write_o           (reg_write),
+      .error_o           (apb_error),
+      .lut_req_o         (lut_req_o),
+      .lut_rsp_i         (lut_rsp_i),
+      .tmr_err_o         (own_err[OwnApb])
   );
 
   // Crossing timer
@@ -140,7 +171,7 @@ module tsk_ctrl
   ) u_timer (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .bc0_i                  (bc0_i),
+      .bc0_i                  (bc0_i && !bc0_block),
       .orbit_len_i            (orbit_len),
       .commit_i               (commit),
       .resync_i               (resync),
@@ -162,7 +193,8 @@ module tsk_ctrl
       .bc0_err_o              (bc0_err),
       .view_o                 (timer_view),
       .hold_next_o            (hold_next),
-      .hold_start_o           (hold_start)
+      .hold_start_o           (hold_start),
+      .tmr_err_o              (own_err[OwnTimer])
   );
 
   assign sync_launch_o = sync_launch;
@@ -181,7 +213,8 @@ module tsk_ctrl
       .take_o       (snap_take),
       .ready_o      (snap_ready),
       .release_o    (snap_release_o),
-      .view_o       (snap_view)
+      .view_o       (snap_view),
+      .tmr_err_o    (own_err[OwnSnap])
   );
 
   // Configuration banks
@@ -195,7 +228,8 @@ module tsk_ctrl
       .read_sel_i (read_sel),
       .read_edge_i(read_edge),
       .read_bank_i(!timer_view.bank),
-      .read_data_o(cfg_read_data)
+      .read_data_o(cfg_read_data),
+      .tmr_err_o  (own_err[OwnCfg])
   );
 
   // Other registers
@@ -228,17 +262,46 @@ module tsk_ctrl
       .servo_en_set_o   (servo_en_set_o),
       .servo_view_i     (servo_view_i),
       .servo_step_done_i(servo_step_done_i),
+      .upset_en_o       (upset_en_o),
+      .mem_init_o       (mem_init_o),
+      .init_busy_o      (init_busy),
+      .bc0_block_o      (bc0_block),
+      .upset_found_i    (upset_found),
+      .upset_corr_i     (upset_corr),
+      .upset_uncorr_i   (upset_uncorr),
+      .upset_loc_i      (upset_loc),
+      .upset_vote_i     (upset_vote),
+      .clear_corr_o     (clear_corr),
+      .clear_uncorr_o   (clear_uncorr),
+      .clear_loc_o      (clear_loc),
+      .clear_vote_o     (clear_vote),
+      .tmr_err_o        (own_err[OwnRegs]),
       .read_sel_i       (read_sel),
       .cfg_read_data_i  (cfg_read_data),
       .read_data_o      (read_data)
   );
 
-  // Upset protection, idle until its registers are in
-  assign upset_en_o = 1'b0;
-  assign mem_init_o = '0;
+  // Upset counts, location and vote count
+  tsk_ctrl_upset u_upset (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .upset_i       (upset_i),
+      .tmr_err_i     (tmr_err_i),
+      .own_err_i     (|own_err),
+      .clear_corr_i  (clear_corr),
+      .clear_uncorr_i(clear_uncorr),
+      .clear_loc_i   (clear_loc),
+      .clear_vote_i  (clear_vote),
+      .found_o       (upset_found),
+      .corr_o        (upset_corr),
+      .uncorr_o      (upset_uncorr),
+      .loc_o         (upset_loc),
+      .vote_o        (upset_vote)
+  );
 
-  logic upset_unused;
-  assign upset_unused = ^{upset_i, tmr_err_i};
+  `TSK_ASSERT(a_init_unsynced, mem_init_o.valid |-> !timer_view.synced && !launch_o)
+  `TSK_ASSERT_NEVER(a_init_no_lut, mem_init_o.valid && lut_req_o.valid)
+  `TSK_ASSERT(a_init_no_sync, mem_init_o.valid |=> !sync_launch)
 
   // A pass runs only on an owned table, so the offset read checks can rest on both bits
   `TSK_ASSERT(a_pass_owned, servo_view_i.pass_busy |-> servo_view_i.owned)

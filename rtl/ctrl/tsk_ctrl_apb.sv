@@ -5,7 +5,8 @@
 // checks the registered address. A register write, or any write that is refused, completes there,
 // while a read registers its data and answers one cycle later. A LUT window becomes one request
 // on the LUT bus, issued at the end of the first access cycle, and a write to a banked register or
-// LUT during a hold waits with pready low until the hold has ended.
+// LUT during a hold waits with pready low until the hold has ended. Every register of the slave is
+// held in three copies.
 module tsk_ctrl_apb
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -25,6 +26,7 @@ module tsk_ctrl_apb
     output logic             pslverr_o,
 
     input logic synced_i,
+    input logic resync_i,
     input logic bank_i,
     input logic hold_i,
     input logic hold_next_i,
@@ -34,6 +36,8 @@ module tsk_ctrl_apb
     input logic servo_owned_i,
     input logic servo_pass_busy_i,
     input logic servo_obank_i,
+    input logic servo_view_owned_i,
+    input logic init_busy_i,
 
     output reg_sel_t read_sel_o,
     output logic [EdgeW-1:0] read_edge_o,
@@ -42,7 +46,9 @@ module tsk_ctrl_apb
     output logic error_o,
 
     output lut_req_t lut_req_o,
-    input  lut_rsp_t lut_rsp_i
+    input  lut_rsp_t lut_rsp_i,
+
+    output logic tmr_err_o
 );
 
   `include "tsk_assert.svh"
@@ -55,6 +61,16 @@ module tsk_ctrl_apb
     StLut
   } state_e;
 
+  // Access sequence and response, held in three copies with the access and the LUT request
+  typedef struct packed {
+    state_e state;
+    logic setup;
+    logic [TimeoutW-1:0] wait_count;
+    logic pready;
+    logic pslverr;
+    logic [31:0] prdata;
+  } slave_t;
+
   state_e state_q, state_d;
   state_e state;
   logic   setup_q;
@@ -64,6 +80,8 @@ module tsk_ctrl_apb
   logic pready_q, pready_d;
   logic pslverr_q, pslverr_d;
   logic [31:0] prdata_q, prdata_d;
+  slave_t slave_q, slave_d;
+  logic [2:0] copies_err;
   logic local_read;
   logic lut_read_done;
 
@@ -116,6 +134,11 @@ module tsk_ctrl_apb
 
   // Value checks on the field bits, selected by the shallow read select rather than the decode
   logic [ServoOrbitsW-1:0] servo_orbits;
+  logic init_refused;
+
+  // A RESYNC in the same write would leave a resync waiting while the memories are written
+  assign init_refused = access_q.wdata[CtrlMemInit] && (synced_i || resync_i ||
+      access_q.wdata[CtrlResync] || servo_view_owned_i || init_busy_i);
 
   assign servo_orbits = access_q.wdata[ServoOrbitsW-1:0];
 
@@ -132,7 +155,8 @@ module tsk_ctrl_apb
           (read_sel_o[RegServoOrbits] &&
            (servo_orbits == '0 || servo_orbits > ServoOrbitsW'(MaxServoOrbits))) ||
           (read_sel_o[RegServoWin] && access_q.wdata[ServoWinW-1:0] == '0) ||
-          (read_sel_o[RegServoStep] && access_q.wdata[ServoStepW-1:0] == '0);
+          (read_sel_o[RegServoStep] && access_q.wdata[ServoStepW-1:0] == '0) ||
+          (read_sel_o[RegCtrl] && init_refused);
     end
   end
 
@@ -143,7 +167,9 @@ module tsk_ctrl_apb
   assign offset_access = in_window(access_q.addr, BaseOffset, OffsetEntries);
   assign servo_denied = offset_access && servo_owned_i && (access_q.write || servo_pass_busy_i);
 
-  assign access_error = unmapped || denied || value_error || servo_denied;
+  // While the memories are initialized, nothing is served on the LUT bus
+  assign access_error = unmapped || denied || value_error || servo_denied ||
+      (addr_decode.lut && init_busy_i);
 
   // A write accepted in the swap cycle goes to the old shadow bank and is not held
   assign held = access_q.write && addr_decode.banked && access_q.hold;
@@ -230,27 +256,55 @@ module tsk_ctrl_apb
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= StIdle;
-      setup_q <= 1'b0;
-      access_q <= '0;
-      lut_req_q <= '0;
-      wait_q <= '0;
-      pready_q <= 1'b0;
-      pslverr_q <= 1'b0;
-      prdata_q <= '0;
-    end else begin
-      state_q <= state_d;
-      setup_q <= start;
-      access_q <= access_d;
-      lut_req_q <= lut_req_d;
-      wait_q <= wait_d;
-      pready_q <= pready_d;
-      pslverr_q <= pslverr_d;
-      prdata_q <= prdata_d;
-    end
-  end
+  assign slave_d = '{
+          state: state_d,
+          setup: start,
+          wait_count: wait_d,
+          pready: pready_d,
+          pslverr: pslverr_d,
+          prdata: prdata_d
+      };
+
+  tsk_tmr_reg #(
+      .Width($bits(slave_t))
+  ) u_slave (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (1'b1),
+      .d_i   (slave_d),
+      .q_o   (slave_q),
+      .err_o (copies_err[0])
+  );
+
+  tsk_tmr_reg #(
+      .Width($bits(apb_access_t))
+  ) u_access (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (start),
+      .d_i   (access_d),
+      .q_o   (access_q),
+      .err_o (copies_err[1])
+  );
+
+  tsk_tmr_reg #(
+      .Width($bits(lut_req_t))
+  ) u_lut_req (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (1'b1),
+      .d_i   (lut_req_d),
+      .q_o   (lut_req_q),
+      .err_o (copies_err[2])
+  );
+
+  assign state_q = slave_q.state;
+  assign setup_q = slave_q.setup;
+  assign wait_q = slave_q.wait_count;
+  assign pready_q = slave_q.pready;
+  assign pslverr_q = slave_q.pslverr;
+  assign prdata_q = slave_q.prdata;
+  assign tmr_err_o = |copies_err;
 
   // A write with no wait state completes in its first access cycle, with pready and pslverr
   // taken through the decode. Everything else answers from the registers.
@@ -362,6 +416,13 @@ module tsk_ctrl_apb
   `TSK_COVER(c_owned_offset_read, lut_issue && lut_req_o.id == LutOffset && $past(servo_owned_i))
   `TSK_COVER(c_held_at_giveback, start && hold_start_i && pwrite_i)
 `endif
+
+  // Memory initialization
+  `TSK_ASSERT_NEVER(a_no_lut_in_init, init_busy_i && lut_req_o.valid)
+  `TSK_ASSERT(
+      a_init_refused,
+      setup_q && access_q.write && read_sel_o[RegCtrl] && access_q.wdata[CtrlMemInit] && (synced_i || resync_i || init_busy_i) |-> pready_o && pslverr_o)
+  `TSK_ASSERT(a_lut_refused_in_init, setup_q && addr_decode.lut && init_busy_i |-> !lut_go)
 
   `TSK_COVER(c_lut_timeout, state == StLut && wait_q == TimeoutW'(LutTimeout - 1) && !lut_rsp_i.ack)
 

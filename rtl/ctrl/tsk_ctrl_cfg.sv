@@ -1,4 +1,5 @@
-// Both banks of the physics parameters, the servo parameters and the shape parameters
+// Both banks of the physics parameters, the servo parameters and the shape parameters, each bank
+// held in three copies
 module tsk_ctrl_cfg
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -14,7 +15,9 @@ module tsk_ctrl_cfg
     input reg_sel_t read_sel_i,
     input logic [EdgeW-1:0] read_edge_i,
     input logic read_bank_i,
-    output logic [31:0] read_data_o
+    output logic [31:0] read_data_o,
+
+    output logic tmr_err_o
 );
 
   `include "tsk_assert.svh"
@@ -134,20 +137,37 @@ module tsk_ctrl_cfg
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int bank = 0; bank < 2; bank++) begin
-        cfg_q[bank] <= '0;
-        cfg_q[bank].t_max <= TCorrW'(DefaultTMax);
-        servo_cfg_q[bank] <= ServoCfgReset;
-        shape_cfg_q[bank] <= ShapeCfgReset;
-      end
-    end else begin
-      cfg_q <= cfg_d;
-      servo_cfg_q <= servo_cfg_d;
-      shape_cfg_q <= shape_cfg_d;
-    end
+  localparam bank_cfg_t BankReset = '{
+      cfg: '{window: Win3, t_max: TCorrW'(DefaultTMax), default: '0},
+      servo: ServoCfgReset,
+      shape: ShapeCfgReset
+  };
+
+  logic [1:0] bank_err;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    bank_cfg_t bank_q, bank_d;
+
+    assign bank_d = '{cfg: cfg_d[bank], servo: servo_cfg_d[bank], shape: shape_cfg_d[bank]};
+
+    tsk_tmr_reg #(
+        .Width     ($bits(bank_cfg_t)),
+        .ResetValue(BankReset)
+    ) u_bank (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .we_i  (write_i.valid),
+        .d_i   (bank_d),
+        .q_o   (bank_q),
+        .err_o (bank_err[bank])
+    );
+
+    assign cfg_q[bank] = bank_q.cfg;
+    assign servo_cfg_q[bank] = bank_q.servo;
+    assign shape_cfg_q[bank] = bank_q.shape;
   end
+
+  assign tmr_err_o = |bank_err;
 
   assign cfg_o = cfg_q;
   assign servo_cfg_o = servo_cfg_q;

@@ -3,10 +3,11 @@ package tsk_ctrl_pkg;
 
   import tsk_pkg::*;
 
-  localparam logic [31:0] VersionValue = 32'h0001_0005;
+  localparam logic [31:0] VersionValue = 32'h0001_0006;
   localparam int unsigned AddrW = 20;
-  localparam int unsigned ErrBits = 7;
+  localparam int unsigned ErrBits = 8;
   localparam int unsigned StatusSpyPlaying = 8;
+  localparam int unsigned StatusInit = 9;
   localparam int unsigned StatusHaloLsb = 16;
   localparam int unsigned StatusBits = StatusHaloLsb + NumXchgDirs;
 
@@ -18,6 +19,12 @@ package tsk_ctrl_pkg;
   localparam int unsigned ErrApb = 4;
   localparam int unsigned ErrSpyDone = 5;
   localparam int unsigned ErrServoStep = 6;
+  localparam int unsigned ErrUpset = 7;
+
+  // CTRL bits
+  localparam int unsigned CtrlCommit = 0;
+  localparam int unsigned CtrlResync = 1;
+  localparam int unsigned CtrlMemInit = 2;
 
   // Two crossing-0 launches are at least this far apart
   localparam int unsigned MinOrbitCycles = MinOrbitLen * CyclesPerCrossing;
@@ -46,6 +53,11 @@ package tsk_ctrl_pkg;
   localparam logic [AddrW-1:0] AddrServoSteps = 20'h0003C;
   localparam logic [AddrW-1:0] AddrServoMoves = 20'h00040;
   localparam logic [AddrW-1:0] AddrServoSkips = 20'h00044;
+  localparam logic [AddrW-1:0] AddrUpsetCtrl = 20'h00048;
+  localparam logic [AddrW-1:0] AddrUpsetCorr = 20'h0004C;
+  localparam logic [AddrW-1:0] AddrUpsetUncorr = 20'h00050;
+  localparam logic [AddrW-1:0] AddrUpsetLoc = 20'h00054;
+  localparam logic [AddrW-1:0] AddrUpsetVote = 20'h00058;
   localparam logic [AddrW-1:0] AddrWindow = 20'h00100;
   localparam logic [AddrW-1:0] AddrSeedThr = 20'h00104;
   localparam logic [AddrW-1:0] AddrPuEn = 20'h00108;
@@ -91,7 +103,8 @@ package tsk_ctrl_pkg;
   localparam logic [AddrW-1:0] BaseSpy = 20'h80000;
   localparam logic [AddrW-1:0] BaseSpyVtx = 20'hB0000;
 
-  localparam int unsigned SnapCountRegs = 10;
+  // SNAP_CROSSINGS to SNAP_UPSET
+  localparam int unsigned SnapCountRegs = 11;
   localparam int unsigned LaneErrStride = 8;
   localparam int unsigned HistEntries = NumRows * HistBins;
   localparam int unsigned SpyWords = NumLanes * SpyLaneStride * 2;
@@ -117,6 +130,11 @@ package tsk_ctrl_pkg;
     RegServoSteps,
     RegServoMoves,
     RegServoSkips,
+    RegUpsetCtrl,
+    RegUpsetCorr,
+    RegUpsetUncorr,
+    RegUpsetLoc,
+    RegUpsetVote,
     RegWindow,
     RegSeedThr,
     RegPuEn,
@@ -187,6 +205,16 @@ package tsk_ctrl_pkg;
       RegServoSteps: '{AddrServoSteps, 1, ReadOnly},
       RegServoMoves: '{AddrServoMoves, 1, ReadOnly},
       RegServoSkips: '{AddrServoSkips, 1, ReadOnly},
+      RegUpsetCtrl: '{AddrUpsetCtrl, 1, Plain},
+      // The upset reports are read-only, but a write of any value clears them
+      RegUpsetCorr: '{
+          AddrUpsetCorr,
+          1,
+          Plain
+      },
+      RegUpsetUncorr: '{AddrUpsetUncorr, 1, Plain},
+      RegUpsetLoc: '{AddrUpsetLoc, 1, Plain},
+      RegUpsetVote: '{AddrUpsetVote, 1, Plain},
       RegWindow: '{AddrWindow, 1, Banked},
       RegSeedThr: '{AddrSeedThr, 1, Banked},
       RegPuEn: '{AddrPuEn, 1, Banked},
@@ -264,6 +292,34 @@ package tsk_ctrl_pkg;
     logic [31:0] orbit;
     logic [XingW-1:0] orbit_len_active;
   } timer_view_t;
+
+  // One bank of every banked parameter
+  typedef struct packed {
+    cfg_t cfg;
+    servo_cfg_t servo;
+    shape_cfg_t shape;
+  } bank_cfg_t;
+
+  // Registers that software writes in Control and status, held in three copies
+  typedef struct packed {
+    logic [ErrBits-1:0] err;
+    logic [ErrBits-1:0] irq_en;
+    logic [XingW-1:0] orbit_len;
+    logic [RecoverW-1:0] recover_count;
+    logic spy_arm;
+    logic spy_play;
+    logic play_hold;
+    logic servo_en;
+    logic servo_en_set;
+    logic upset_en;
+  } reg_state_t;
+
+  // Memory initialization, held in three copies. tail repeats running one cycle late.
+  typedef struct packed {
+    logic running;
+    logic tail;
+    logic [MemInitAddrW-1:0] addr;
+  } mem_init_state_t;
 
   typedef struct packed {
     logic pending;

@@ -1,4 +1,9 @@
-// Control, status, error and spy registers, and the read side of every local register
+// Control, status, error, spy and upset registers, and the read side of every local register
+//
+// Every register that software writes here is held in three copies, and so is the word count of
+// a memory initialization. The initialization runs for MemInitWords cycles from the cycle after
+// its write, one word address per cycle, and the bc0 of each of those port cycles and of the
+// write's own cycle is kept from the timer.
 module tsk_ctrl_regs
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -39,6 +44,22 @@ module tsk_ctrl_regs
     input servo_view_t servo_view_i,
     input logic servo_step_done_i,
 
+    // Upset protection
+    output logic upset_en_o,
+    output mem_init_t mem_init_o,
+    output logic init_busy_o,
+    output logic bc0_block_o,
+    input logic upset_found_i,
+    input logic [UpsetStatW-1:0] upset_corr_i,
+    input logic [UpsetStatW-1:0] upset_uncorr_i,
+    input logic [31:0] upset_loc_i,
+    input logic [UpsetStatW-1:0] upset_vote_i,
+    output logic clear_corr_o,
+    output logic clear_uncorr_o,
+    output logic clear_loc_o,
+    output logic clear_vote_o,
+    output logic tmr_err_o,
+
     input reg_sel_t read_sel_i,
     input logic [31:0] cfg_read_data_i,
     output logic [31:0] read_data_o
@@ -46,23 +67,23 @@ module tsk_ctrl_regs
 
   `include "tsk_assert.svh"
 
-  logic [ErrBits-1:0] err_q, err_d;
-  logic [ErrBits-1:0] err_set;
-  logic [ErrBits-1:0] irq_en_q;
-  logic [XingW-1:0] orbit_len_q;
-  logic [RecoverW-1:0] recover_count_q;
-  logic spy_arm_q, spy_arm_d;
-  logic spy_play_q, spy_play_d;
-  logic play_hold_q;
-  logic servo_en_q;
-  logic servo_en_set_q;
+  localparam reg_state_t StateReset = '{
+      orbit_len: XingW'(DefaultOrbitLen),
+      recover_count: RecoverW'(DefaultRecoverCount),
+      default: '0
+  };
+
+  reg_state_t state_q, state_d;
+  mem_init_state_t init_q, init_d;
+  logic state_err;
+  logic init_err;
 
   logic unused_write;
   assign unused_write = ^{write_i.edge_index, write_i.bank};
 
-  // The pass state is taken by the offset checks
+  // The pass state is taken by the offset checks, and ownership by the MEM_INIT check
   logic unused_view;
-  assign unused_view = servo_view_i.pass_busy;
+  assign unused_view = ^{servo_view_i.pass_busy, servo_view_i.locked};
 
   // The banked registers are read in the configuration banks
   logic unused_sel;
@@ -77,6 +98,7 @@ module tsk_ctrl_regs
   logic write_mon_ctrl;
   logic write_spy_ctrl;
   logic write_servo_ctrl;
+  logic write_upset_ctrl;
 
   assign write_ctrl = write_i.valid && write_i.regsel == RegCtrl;
   assign write_err = write_i.valid && write_i.regsel == RegErr;
@@ -86,14 +108,26 @@ module tsk_ctrl_regs
   assign write_mon_ctrl = write_i.valid && write_i.regsel == RegMonCtrl;
   assign write_spy_ctrl = write_i.valid && write_i.regsel == RegSpyCtrl;
   assign write_servo_ctrl = write_i.valid && write_i.regsel == RegServoCtrl;
+  assign write_upset_ctrl = write_i.valid && write_i.regsel == RegUpsetCtrl;
 
   // Commands
-  assign commit_o = write_ctrl && write_i.data[0];
-  assign resync_o = write_ctrl && write_i.data[1];
+  logic mem_init_start;
+
+  assign commit_o = write_ctrl && write_i.data[CtrlCommit];
+  assign resync_o = write_ctrl && write_i.data[CtrlResync];
+  assign mem_init_start = write_ctrl && write_i.data[CtrlMemInit];
   assign snap_request_o = write_mon_ctrl && write_i.data[0];
   assign snap_release_o = write_mon_ctrl && write_i.data[1];
 
+  // A write of any value clears an upset report
+  assign clear_corr_o = write_i.valid && write_i.regsel == RegUpsetCorr;
+  assign clear_uncorr_o = write_i.valid && write_i.regsel == RegUpsetUncorr;
+  assign clear_loc_o = write_i.valid && write_i.regsel == RegUpsetLoc;
+  assign clear_vote_o = write_i.valid && write_i.regsel == RegUpsetVote;
+
   // Sticky errors, a new event wins over its clear
+  logic [ErrBits-1:0] err_set;
+
   always_comb begin
     err_set = '0;
     err_set[ErrBc0] = bc0_err_i;
@@ -103,63 +137,96 @@ module tsk_ctrl_regs
     err_set[ErrApb] = apb_error_i;
     err_set[ErrSpyDone] = spy_done_i;
     err_set[ErrServoStep] = servo_step_done_i;
-
-    err_d = err_q;
-    if (write_err) err_d = err_q & ~write_i.data[ErrBits-1:0];
-    err_d = err_d | err_set;
+    err_set[ErrUpset] = upset_found_i;
   end
 
-  // Spy commands drop when the monitor reports the run done
   always_comb begin
-    spy_arm_d  = spy_arm_q;
-    spy_play_d = spy_play_q;
+    state_d = state_q;
+
+    state_d.err = state_q.err;
+    if (write_err) state_d.err = state_q.err & ~write_i.data[ErrBits-1:0];
+    state_d.err = state_d.err | err_set;
+
+    // Spy commands drop when the monitor reports the run done
     if (spy_done_i) begin
-      spy_arm_d  = 1'b0;
-      spy_play_d = 1'b0;
+      state_d.spy_arm  = 1'b0;
+      state_d.spy_play = 1'b0;
     end
     if (write_spy_ctrl) begin
-      spy_arm_d  = write_i.data[0];
-      spy_play_d = write_i.data[1];
+      state_d.spy_arm  = write_i.data[0];
+      state_d.spy_play = write_i.data[1];
+    end
+    if (write_spy_ctrl) state_d.play_hold = 1'b0;
+    else if (spy_done_i && state_q.spy_play) state_d.play_hold = 1'b1;
+
+    if (write_irq_en) state_d.irq_en = write_i.data[ErrBits-1:0];
+    if (write_orbit_len) state_d.orbit_len = write_i.data[XingW-1:0];
+    if (write_recover_count) state_d.recover_count = write_i.data[RecoverW-1:0];
+    if (write_servo_ctrl) state_d.servo_en = write_i.data[0];
+    state_d.servo_en_set = write_servo_ctrl && write_i.data[0];
+    if (write_upset_ctrl) state_d.upset_en = write_i.data[0];
+  end
+
+  tsk_tmr_reg #(
+      .Width     ($bits(reg_state_t)),
+      .ResetValue(StateReset)
+  ) u_state (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (1'b1),
+      .d_i   (state_d),
+      .q_o   (state_q),
+      .err_o (state_err)
+  );
+
+  // Memory initialization
+  always_comb begin
+    init_d = init_q;
+    init_d.tail = init_q.running;
+    if (init_q.running) begin
+      init_d.addr = init_q.addr + 1'b1;
+      if (&init_q.addr) init_d.running = 1'b0;
+    end
+    if (mem_init_start) begin
+      init_d.running = 1'b1;
+      init_d.addr = '0;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-      irq_en_q <= '0;
-      orbit_len_q <= XingW'(DefaultOrbitLen);
-      recover_count_q <= RecoverW'(DefaultRecoverCount);
-      spy_arm_q <= 1'b0;
-      spy_play_q <= 1'b0;
-      play_hold_q <= 1'b0;
-      servo_en_q <= 1'b0;
-      servo_en_set_q <= 1'b0;
-    end else begin
-      err_q <= err_d;
-      spy_arm_q <= spy_arm_d;
-      spy_play_q <= spy_play_d;
-      if (write_spy_ctrl) play_hold_q <= 1'b0;
-      else if (spy_done_i && spy_play_q) play_hold_q <= 1'b1;
-      if (write_irq_en) irq_en_q <= write_i.data[ErrBits-1:0];
-      if (write_orbit_len) orbit_len_q <= write_i.data[XingW-1:0];
-      if (write_recover_count) recover_count_q <= write_i.data[RecoverW-1:0];
-      if (write_servo_ctrl) servo_en_q <= write_i.data[0];
-      servo_en_set_q <= write_servo_ctrl && write_i.data[0];
-    end
-  end
+  tsk_tmr_reg #(
+      .Width($bits(mem_init_state_t))
+  ) u_mem_init (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (1'b1),
+      .d_i   (init_d),
+      .q_o   (init_q),
+      .err_o (init_err)
+  );
 
-  assign orbit_len_o = orbit_len_q;
-  assign recover_count_o = recover_count_q;
-  assign irq_o = |(err_q & irq_en_q);
-  assign spy_arm_o = spy_arm_q;
+  assign mem_init_o.valid = init_q.running;
+  assign mem_init_o.addr = init_q.addr;
+  assign init_busy_o = init_q.running;
+
+  // The timer sees the bc0 of port cycle T in T + 1. It must not see one from the cycle of the
+  // MEM_INIT write or from a cycle of the run, so the run is stretched by a cycle on each side.
+  assign bc0_block_o = init_q.running || init_q.tail;
+
+  assign tmr_err_o = state_err || init_err;
+
+  assign orbit_len_o = state_q.orbit_len;
+  assign recover_count_o = state_q.recover_count;
+  assign irq_o = |(state_q.err & state_q.irq_en);
+  assign spy_arm_o = state_q.spy_arm;
   // The lanes stay idle after a playback until software writes SPY_CTRL, although PLAY
   // already reads 0, so the monitor sees PLAY held until that write
-  assign spy_play_o = spy_play_q || play_hold_q;
+  assign spy_play_o = state_q.spy_play || state_q.play_hold;
 
   // The servo sees EN and its set pulse together, from the cycle after the write, so a write
   // that completes with a launch acts from the next launch on
-  assign servo_en_o = servo_en_q;
-  assign servo_en_set_o = servo_en_set_q;
+  assign servo_en_o = state_q.servo_en;
+  assign servo_en_set_o = state_q.servo_en_set;
+  assign upset_en_o = state_q.upset_en;
 
   // Read side
   logic [StatusBits-1:0] status;
@@ -167,7 +234,8 @@ module tsk_ctrl_regs
 
   assign status = {
     halo_src_i,
-    (StatusHaloLsb - StatusSpyPlaying - 1)'(0),
+    (StatusHaloLsb - StatusInit - 1)'(0),
+    init_q.running,
     spy_playing_i,
     spy_capturing_i,
     snap_i.held,
@@ -194,36 +262,59 @@ module tsk_ctrl_regs
     read_data_o = cfg_read_data_i;
     if (read_sel_i[RegId]) read_data_o |= BlockId;
     if (read_sel_i[RegVersion]) read_data_o |= VersionValue;
-    if (read_sel_i[RegCtrl]) read_data_o |= 32'({timer_i.resync, timer_i.commit});
+    if (read_sel_i[RegCtrl]) begin
+      read_data_o |= 32'({init_q.running, timer_i.resync, timer_i.commit});
+    end
     if (read_sel_i[RegStatus]) read_data_o |= 32'(status);
-    if (read_sel_i[RegErr]) read_data_o |= 32'(err_q);
-    if (read_sel_i[RegIrqEn]) read_data_o |= 32'(irq_en_q);
-    if (read_sel_i[RegOrbitLen]) read_data_o |= 32'(orbit_len_q);
-    if (read_sel_i[RegRecoverCount]) read_data_o |= 32'(recover_count_q);
+    if (read_sel_i[RegErr]) read_data_o |= 32'(state_q.err);
+    if (read_sel_i[RegIrqEn]) read_data_o |= 32'(state_q.irq_en);
+    if (read_sel_i[RegOrbitLen]) read_data_o |= 32'(state_q.orbit_len);
+    if (read_sel_i[RegRecoverCount]) read_data_o |= 32'(state_q.recover_count);
     if (read_sel_i[RegCrossing]) read_data_o |= {12'd0, timer_i.phase, 4'd0, timer_i.xing};
     if (read_sel_i[RegOrbit]) read_data_o |= timer_i.orbit;
     if (read_sel_i[RegLaneSticky0]) read_data_o |= lane_sticky_i[31:0];
     if (read_sel_i[RegLaneSticky1]) read_data_o |= 32'(lane_sticky_i[NumLanes-1:32]);
     if (read_sel_i[RegOrbitLenActive]) read_data_o |= 32'(timer_i.orbit_len_active);
-    if (read_sel_i[RegServoCtrl]) read_data_o |= 32'(servo_en_q);
+    if (read_sel_i[RegServoCtrl]) read_data_o |= 32'(state_q.servo_en);
     if (read_sel_i[RegServoStatus]) read_data_o |= 32'(servo_status);
     if (read_sel_i[RegServoSteps]) read_data_o |= servo_view_i.steps;
     if (read_sel_i[RegServoMoves]) read_data_o |= {3'd0, servo_view_i.down, 3'd0, servo_view_i.up};
     if (read_sel_i[RegServoSkips]) begin
       read_data_o |= {3'd0, servo_view_i.clamped, 3'd0, servo_view_i.low};
     end
+    if (read_sel_i[RegUpsetCtrl]) read_data_o |= 32'(state_q.upset_en);
+    if (read_sel_i[RegUpsetCorr]) read_data_o |= upset_corr_i;
+    if (read_sel_i[RegUpsetUncorr]) read_data_o |= upset_uncorr_i;
+    if (read_sel_i[RegUpsetLoc]) read_data_o |= upset_loc_i;
+    if (read_sel_i[RegUpsetVote]) read_data_o |= upset_vote_i;
     if (read_sel_i[RegMonCtrl]) read_data_o |= 32'(snap_i.pending);
     if (read_sel_i[RegSnapOrbit]) read_data_o |= snap_i.orbit;
     if (read_sel_i[RegSnapSkipped]) read_data_o |= snap_i.skipped;
-    if (read_sel_i[RegSpyCtrl]) read_data_o |= 32'({spy_play_q, spy_arm_q});
+    if (read_sel_i[RegSpyCtrl]) read_data_o |= 32'({state_q.spy_play, state_q.spy_arm});
   end
 
-  `TSK_ASSERT_NEVER(a_orbit_len_min, orbit_len_q < XingW'(MinOrbitLen))
-  `TSK_ASSERT_NEVER(a_recover_zero, recover_count_q == '0)
-  `TSK_ASSERT_NEVER(a_spy_both, spy_arm_q && spy_play_q)
+  `TSK_ASSERT_NEVER(a_orbit_len_min, state_q.orbit_len < XingW'(MinOrbitLen))
+  `TSK_ASSERT_NEVER(a_recover_zero, state_q.recover_count == '0)
+  `TSK_ASSERT_NEVER(a_spy_both, state_q.spy_arm && state_q.spy_play)
   `TSK_ASSERT_KNOWN(a_irq_known, irq_o)
-  `TSK_ASSERT(a_servo_step_err, servo_step_done_i |=> err_q[ErrServoStep])
+  `TSK_ASSERT(a_servo_step_err, servo_step_done_i |=> state_q.err[ErrServoStep])
+  `TSK_ASSERT(a_upset_err, upset_found_i |=> state_q.err[ErrUpset])
   `TSK_ASSERT(a_servo_en_set, servo_en_set_o |-> servo_en_o)
   `TSK_ASSERT_KNOWN(a_servo_view_known, {servo_view_i, servo_step_done_i})
+
+  // Memory initialization: accepted only while unsynchronized with no resync waiting, and run
+  // over every word address once
+  `TSK_ASSERT(
+      a_init_start_unsynced,
+      mem_init_start |-> !init_q.running && !timer_i.synced && !timer_i.resync && !servo_view_i.owned)
+  `TSK_ASSERT(a_init_not_synced, init_q.running |-> !timer_i.synced && !timer_i.resync)
+  `TSK_ASSERT(a_init_first_word, mem_init_start |=> mem_init_o.valid && mem_init_o.addr == '0)
+  `TSK_ASSERT(
+      a_init_steps,
+      mem_init_o.valid && !(&mem_init_o.addr) |=> mem_init_o.valid && mem_init_o.addr == $past
+      (mem_init_o.addr) + 1'b1)
+  `TSK_ASSERT(a_init_ends, mem_init_o.valid && &mem_init_o.addr |=> !mem_init_o.valid)
+  `TSK_ASSERT_KNOWN(a_mem_init_known, mem_init_o)
+  `TSK_ASSERT_KNOWN(a_upset_en_known, upset_en_o)
 
 endmodule

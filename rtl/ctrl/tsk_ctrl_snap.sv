@@ -4,6 +4,8 @@
 // The monitor's last count of that orbit lands within OutLatency + 11 cycles of the launch,
 // so the snapshot is declared held then. Like the timer, this runs in port time, and a
 // synchronizing launch is handled one cycle late with the request state of the cycle before.
+// The armed request is a software command and is held in three copies. The freeze and hold
+// state are monitor state and stay single.
 module tsk_ctrl_snap
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -22,7 +24,8 @@ module tsk_ctrl_snap
     output logic take_o,
     output logic ready_o,
     output logic release_o,
-    output snap_view_t view_o
+    output snap_view_t view_o,
+    output logic tmr_err_o
 );
 
   `include "tsk_assert.svh"
@@ -34,6 +37,7 @@ module tsk_ctrl_snap
 
   logic armed_q, armed_d;
   logic armed_prev_q;
+  logic [1:0] request_q;
   logic freezing_q, freezing_d;
   logic [FreezeW-1:0] freeze_left_q, freeze_left_d;
   logic held_q, held_d;
@@ -86,8 +90,6 @@ module tsk_ctrl_snap
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_q <= 1'b0;
-      armed_prev_q <= 1'b0;
       freezing_q <= 1'b0;
       freeze_left_q <= '0;
       held_q <= 1'b0;
@@ -95,8 +97,6 @@ module tsk_ctrl_snap
       skipped_q <= '0;
       release_q <= 1'b0;
     end else begin
-      armed_q <= armed_d;
-      armed_prev_q <= armed_q;
       freezing_q <= freezing_d;
       freeze_left_q <= freeze_left_d;
       held_q <= held_d;
@@ -105,6 +105,20 @@ module tsk_ctrl_snap
       release_q <= release_now;
     end
   end
+
+  // Armed request and its value in the cycle before
+  tsk_tmr_reg #(
+      .Width(2)
+  ) u_request (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (1'b1),
+      .d_i   ({armed_d, armed_q}),
+      .q_o   (request_q),
+      .err_o (tmr_err_o)
+  );
+
+  assign {armed_q, armed_prev_q} = request_q;
 
   assign take_o = take_steady || take_sync;
   assign ready_o = freeze_done;

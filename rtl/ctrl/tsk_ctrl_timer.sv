@@ -4,7 +4,8 @@
 // every event of earlier port cycles. A steady launch at port cycle T is decided in cycle T and
 // leaves as launch_o in T + 1, the cycle in which the top's registered bc0 of T arrives. The bc0
 // that synchronizes the timer is only seen in T + 1, so that launch comes straight from bc0_i,
-// uses the state saved in cycle T and is folded into the view that software reads.
+// uses the state saved in cycle T and is folded into the view that software reads. Every
+// register of the timer is held in three copies, and the rest of the unit sees their vote.
 module tsk_ctrl_timer
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -40,7 +41,8 @@ module tsk_ctrl_timer
 
     output timer_view_t view_o,
     output logic hold_next_o,
-    output logic hold_start_o
+    output logic hold_start_o,
+    output logic tmr_err_o
 );
 
   `include "tsk_assert.svh"
@@ -55,45 +57,124 @@ module tsk_ctrl_timer
 
   `TSK_ASSERT_INIT(a_latency_range, OutLatency > CyclesPerCrossing && OutLatency <= MaxOutLatency)
 
-  logic synced_q, synced_d;
-  logic [PhaseW-1:0] phase_q, phase_d;
-  xing_t xing_q, xing_d;
-  logic [31:0] orbit_q, orbit_d;
-  logic launched_q, launched_d;
-  seq_t seq_q, seq_d;
-  logic [1:0] seq_mod3_q, seq_mod3_d;
-  logic bank_q, bank_d;
-  logic commit_q, commit_d;
-  logic resync_q, resync_d;
-  logic [XingW-1:0] orbit_len_active_q, orbit_len_active_d;
-  logic [FlightCountW-1:0] flight_q, flight_d;
-  logic [FlightCountW-1:0] hold_left_q, hold_left_d;
-  logic [AgeW-1:0] age_q, age_d;
-  logic ready_q, ready_d;
-  logic launch_q;
-  ctx_t ctx_q, ctx_d;
+  // Launch context as the timer stamps it. The receiver fills in the rest of ctx_t.
+  typedef struct packed {
+    xing_t xing;
+    seq_t seq;
+    logic [1:0] seq_mod3;
+    logic bank;
+    logic first;
+    logic snap;
+  } stamp_t;
 
-  // State of the previous cycle, for a synchronizing bc0
+  // Every register of the timer, held in three copies
+  typedef struct packed {
+    logic synced;
+    logic [PhaseW-1:0] phase;
+    xing_t xing;
+    logic [31:0] orbit;
+    logic launched;
+    seq_t seq;
+    logic [1:0] seq_mod3;
+    logic bank;
+    logic commit;
+    logic resync;
+    logic [XingW-1:0] orbit_len_active;
+    logic [FlightCountW-1:0] flight;
+    logic [FlightCountW-1:0] hold_left;
+    logic [AgeW-1:0] age;
+    logic ready;
+    logic wrap;
+    logic launch;
+    stamp_t stamp;
+    // State of the previous cycle, for a synchronizing bc0
+    logic synced_prev;
+    logic commit_prev;
+    logic commit_cmd_prev;
+    logic resync_cmd_prev;
+    logic [XingW-1:0] orbit_len_prev;
+  } state_t;
+
+  localparam state_t StateReset = '{
+      orbit_len_active: XingW'(DefaultOrbitLen),
+      age: AgeFull,
+      orbit_len_prev: XingW'(DefaultOrbitLen),
+      default: '0
+  };
+
+  state_t state_q, state_d;
+
+  tsk_tmr_reg #(
+      .Width     ($bits(state_t)),
+      .ResetValue(StateReset)
+  ) u_state (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (1'b1),
+      .d_i   (state_d),
+      .q_o   (state_q),
+      .err_o (tmr_err_o)
+  );
+
+  // Voted state under the names the proofs use
+  logic synced_q;
+  logic [PhaseW-1:0] phase_q;
+  xing_t xing_q;
+  logic [31:0] orbit_q;
+  logic launched_q;
+  seq_t seq_q;
+  logic [1:0] seq_mod3_q;
+  logic bank_q;
+  logic commit_q;
+  logic resync_q;
+  logic [XingW-1:0] orbit_len_active_q;
+  logic [FlightCountW-1:0] flight_q;
+  logic [FlightCountW-1:0] hold_left_q;
+  logic [AgeW-1:0] age_q;
+  logic ready_q;
+  logic launch_q;
+  stamp_t stamp_q;
   logic synced_prev_q;
   logic commit_prev_q;
   logic commit_cmd_prev_q;
   logic resync_cmd_prev_q;
   logic [XingW-1:0] orbit_len_prev_q;
 
+  assign synced_q = state_q.synced;
+  assign phase_q = state_q.phase;
+  assign xing_q = state_q.xing;
+  assign orbit_q = state_q.orbit;
+  assign launched_q = state_q.launched;
+  assign seq_q = state_q.seq;
+  assign seq_mod3_q = state_q.seq_mod3;
+  assign bank_q = state_q.bank;
+  assign commit_q = state_q.commit;
+  assign resync_q = state_q.resync;
+  assign orbit_len_active_q = state_q.orbit_len_active;
+  assign flight_q = state_q.flight;
+  assign hold_left_q = state_q.hold_left;
+  assign age_q = state_q.age;
+  assign ready_q = state_q.ready;
+  assign launch_q = state_q.launch;
+  assign stamp_q = state_q.stamp;
+  assign synced_prev_q = state_q.synced_prev;
+  assign commit_prev_q = state_q.commit_prev;
+  assign commit_cmd_prev_q = state_q.commit_cmd_prev;
+  assign resync_cmd_prev_q = state_q.resync_cmd_prev;
+  assign orbit_len_prev_q = state_q.orbit_len_prev;
+
   // Steady launch
-  logic launch_now;
-  logic wrap;
+  logic  launch_now;
+  logic  wrap;
   xing_t next_xing;
-  logic boundary;
-  logic flip_steady;
-  logic giveback_hold;
+  logic  boundary;
+  logic  flip_steady;
+  logic  giveback_hold;
 
   assign launch_now = synced_q && phase_q == '0;
   // The last crossing of the orbit is known a cycle ahead, so the compare sits behind a flop and
   // not in front of the launch decision, which the servo view and the APB read data follow
-  logic wrap_q;
-
-  assign wrap = wrap_q;
+  assign wrap = state_q.wrap;
   assign next_xing = wrap ? '0 : xing_q + 1'b1;
   assign boundary = launch_now && wrap;
   assign flip_steady = boundary && commit_q;
@@ -112,144 +193,93 @@ module tsk_ctrl_timer
   assign seq_mod3_next = seq_mod3_q == 2'd2 ? 2'd0 : seq_mod3_q + 1'b1;
 
   always_comb begin
-    synced_d = synced_q;
-    phase_d = phase_q == LastPhase ? '0 : phase_q + 1'b1;
-    xing_d = xing_q;
-    orbit_d = orbit_q;
-    launched_d = launched_q;
-    seq_d = seq_q;
-    seq_mod3_d = seq_mod3_q;
-    bank_d = bank_q;
-    commit_d = commit_q;
-    resync_d = resync_q;
-    orbit_len_active_d = orbit_len_active_q;
-    flight_d = flight_q != '0 ? flight_q - 1'b1 : '0;
-    hold_left_d = hold_left_q != '0 ? hold_left_q - 1'b1 : '0;
-    age_d = age_q < AgeFull ? age_q + 1'b1 : age_q;
-    ctx_d = ctx_q;
+    state_d = state_q;
+    state_d.phase = phase_q == LastPhase ? '0 : phase_q + 1'b1;
+    state_d.flight = flight_q != '0 ? flight_q - 1'b1 : '0;
+    state_d.hold_left = hold_left_q != '0 ? hold_left_q - 1'b1 : '0;
+    state_d.age = age_q < AgeFull ? age_q + 1'b1 : age_q;
 
     // Synchronization, one cycle after its port cycle
     if (sync_launch) begin
-      synced_d = 1'b1;
-      phase_d = PhaseW'(2);
-      xing_d = '0;
-      orbit_d = orbit_next;
-      launched_d = 1'b1;
-      seq_d = seq_q + 1'b1;
-      seq_mod3_d = seq_mod3_next;
-      bank_d = bank_q ^ commit_prev_q;
-      resync_d = 1'b0;
+      state_d.synced = 1'b1;
+      state_d.phase = PhaseW'(2);
+      state_d.xing = '0;
+      state_d.orbit = orbit_next;
+      state_d.launched = 1'b1;
+      state_d.seq = seq_q + 1'b1;
+      state_d.seq_mod3 = seq_mod3_next;
+      state_d.bank = bank_q ^ commit_prev_q;
+      state_d.resync = 1'b0;
 
       // A resync written in the port cycle of this bc0 lets crossing 0 go and no later one
       if (resync_cmd_prev_q) begin
-        synced_d = 1'b0;
-        resync_d = 1'b1;
+        state_d.synced = 1'b0;
+        state_d.resync = 1'b1;
       end
-      orbit_len_active_d = orbit_len_prev_q;
-      flight_d = FlightStart - 1'b1;
-      age_d = AgeW'(2);
+      state_d.orbit_len_active = orbit_len_prev_q;
+      state_d.flight = FlightStart - 1'b1;
+      state_d.age = AgeW'(2);
     end
 
     // Steady launch
     if (launch_now) begin
-      xing_d = next_xing;
-      seq_d = seq_q + 1'b1;
-      seq_mod3_d = seq_mod3_next;
-      flight_d = FlightStart;
-      ctx_d = '0;
-      ctx_d.xing = next_xing;
-      ctx_d.seq = seq_q;
-      ctx_d.seq_mod3 = seq_mod3_q;
-      ctx_d.bank = bank_q ^ flip_steady;
-      ctx_d.first = boundary;
-      ctx_d.snap = snap_take_i;
+      state_d.xing = next_xing;
+      state_d.seq = seq_q + 1'b1;
+      state_d.seq_mod3 = seq_mod3_next;
+      state_d.flight = FlightStart;
+      state_d.stamp = '{
+          xing: next_xing,
+          seq: seq_q,
+          seq_mod3: seq_mod3_q,
+          bank: bank_q ^ flip_steady,
+          first: boundary,
+          snap: snap_take_i
+      };
     end
 
     // Orbit boundary and swap
     if (boundary) begin
-      orbit_d = orbit_q + 1'b1;
-      age_d   = AgeW'(1);
+      state_d.orbit = orbit_q + 1'b1;
+      state_d.age   = AgeW'(1);
     end
     // The old bank stays in use until the frame of the launch before this one is out
     if (flip_steady) begin
-      bank_d = ~bank_q;
-      hold_left_d = flight_q - 1'b1;
+      state_d.bank = ~bank_q;
+      state_d.hold_left = flight_q - 1'b1;
     end
-    if (giveback_hold) hold_left_d = flight_q - 1'b1;
+    if (giveback_hold) state_d.hold_left = flight_q - 1'b1;
     // A commit written in the port cycle of a synchronizing bc0 is armed for the next crossing 0
-    if (flip_steady || (flip_sync && !commit_cmd_prev_q)) commit_d = 1'b0;
+    if (flip_steady || (flip_sync && !commit_cmd_prev_q)) state_d.commit = 1'b0;
 
     // Software commands act after this cycle's launch
-    if (commit_i) commit_d = 1'b1;
+    if (commit_i) state_d.commit = 1'b1;
     if (resync_i) begin
-      synced_d = 1'b0;
-      resync_d = 1'b1;
+      state_d.synced = 1'b0;
+      state_d.resync = 1'b1;
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) wrap_q <= 1'b0;
-    else wrap_q <= xing_d == orbit_len_active_d - 1'b1;
-  end
-
-  // A bc0 is taken once the last frame is out, 352 cycles have passed since crossing 0 and no
-  // copy pass of the servo runs
-  assign ready_d = !(synced_q || sync_launch) && flight_q == '0 && age_q == AgeFull &&
-      !servo_unsynced_busy_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      synced_q <= 1'b0;
-      phase_q <= '0;
-      xing_q <= '0;
-      orbit_q <= '0;
-      launched_q <= 1'b0;
-      seq_q <= '0;
-      seq_mod3_q <= '0;
-      bank_q <= 1'b0;
-      commit_q <= 1'b0;
-      resync_q <= 1'b0;
-      orbit_len_active_q <= XingW'(DefaultOrbitLen);
-      flight_q <= '0;
-      hold_left_q <= '0;
-      age_q <= AgeFull;
-      ready_q <= 1'b0;
-      launch_q <= 1'b0;
-      ctx_q <= '0;
-      synced_prev_q <= 1'b0;
-      commit_prev_q <= 1'b0;
-      commit_cmd_prev_q <= 1'b0;
-      resync_cmd_prev_q <= 1'b0;
-      orbit_len_prev_q <= XingW'(DefaultOrbitLen);
-    end else begin
-      synced_q <= synced_d;
-      phase_q <= phase_d;
-      xing_q <= xing_d;
-      orbit_q <= orbit_d;
-      launched_q <= launched_d;
-      seq_q <= seq_d;
-      seq_mod3_q <= seq_mod3_d;
-      bank_q <= bank_d;
-      commit_q <= commit_d;
-      resync_q <= resync_d;
-      orbit_len_active_q <= orbit_len_active_d;
-      flight_q <= flight_d;
-      hold_left_q <= hold_left_d;
-      age_q <= age_d;
-      ready_q <= ready_d;
-      launch_q <= launch_now;
-      ctx_q <= ctx_d;
-      synced_prev_q <= synced_q || sync_launch;
-      commit_prev_q <= commit_q;
-      commit_cmd_prev_q <= commit_i;
-      resync_cmd_prev_q <= resync_i;
-      orbit_len_prev_q <= orbit_len_i;
-    end
+    // A bc0 is taken once the last frame is out, 352 cycles have passed since crossing 0 and no
+    // copy pass of the servo runs
+    state_d.ready = !(synced_q || sync_launch) && flight_q == '0 && age_q == AgeFull &&
+        !servo_unsynced_busy_i;
+    state_d.wrap = state_d.xing == state_d.orbit_len_active - 1'b1;
+    state_d.launch = launch_now;
+    state_d.synced_prev = synced_q || sync_launch;
+    state_d.commit_prev = commit_q;
+    state_d.commit_cmd_prev = commit_i;
+    state_d.resync_cmd_prev = resync_i;
+    state_d.orbit_len_prev = orbit_len_i;
   end
 
   // Launch
   always_comb begin
-    ctx_o = ctx_q;
+    ctx_o = '0;
+    ctx_o.xing = stamp_q.xing;
+    ctx_o.seq = stamp_q.seq;
+    ctx_o.seq_mod3 = stamp_q.seq_mod3;
+    ctx_o.bank = stamp_q.bank;
+    ctx_o.first = stamp_q.first;
+    ctx_o.snap = stamp_q.snap;
     if (sync_launch) begin
       ctx_o = '0;
       ctx_o.seq = seq_q;
@@ -295,7 +325,7 @@ module tsk_ctrl_timer
     else view_o.phase = PhaseUnsynced;
   end
 
-  assign hold_next_o  = hold_left_d != '0 || (resync_d && flight_d != '0);
+  assign hold_next_o  = state_d.hold_left != '0 || (state_d.resync && state_d.flight != '0);
 
   // Unlike a commit swap, a give-back that changes the offset bank also holds the writes
   // accepted in its own launch cycle, which would land in the offset bank still being read
