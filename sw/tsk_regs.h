@@ -4,7 +4,7 @@
 
 /* Identification */
 #define TSK_ID_VALUE 0x54534B31u
-#define TSK_VERSION_VALUE 0x00010005u
+#define TSK_VERSION_VALUE 0x00010006u
 #define TSK_VERSION_MAJOR_SHIFT 16u
 #define TSK_VERSION_MAJOR_MASK 0xFFFF0000u
 #define TSK_VERSION_MINOR_SHIFT 0u
@@ -29,11 +29,18 @@
 #define TSK_REG_SERVO_STEPS 0x0003Cu
 #define TSK_REG_SERVO_MOVES 0x00040u
 #define TSK_REG_SERVO_SKIPS 0x00044u
+#define TSK_REG_UPSET_CTRL 0x00048u
+#define TSK_REG_UPSET_CORR 0x0004Cu
+#define TSK_REG_UPSET_UNCORR 0x00050u
+#define TSK_REG_UPSET_LOC 0x00054u
+#define TSK_REG_UPSET_VOTE 0x00058u
 
 #define TSK_CTRL_COMMIT_SHIFT 0u
 #define TSK_CTRL_COMMIT_MASK 0x00000001u
 #define TSK_CTRL_RESYNC_SHIFT 1u
 #define TSK_CTRL_RESYNC_MASK 0x00000002u
+#define TSK_CTRL_MEM_INIT_SHIFT 2u
+#define TSK_CTRL_MEM_INIT_MASK 0x00000004u
 
 #define TSK_STATUS_SYNC_SHIFT 0u
 #define TSK_STATUS_SYNC_MASK 0x00000001u
@@ -53,6 +60,8 @@
 #define TSK_STATUS_SPY_CAPTURING_MASK 0x00000080u
 #define TSK_STATUS_SPY_PLAYING_SHIFT 8u
 #define TSK_STATUS_SPY_PLAYING_MASK 0x00000100u
+#define TSK_STATUS_INIT_SHIFT 9u
+#define TSK_STATUS_INIT_MASK 0x00000200u
 #define TSK_STATUS_HALO_SRC_SHIFT 16u
 #define TSK_STATUS_HALO_SRC_MASK 0x00FF0000u
 
@@ -71,7 +80,9 @@
 #define TSK_ERR_SPY_DONE_MASK 0x00000020u
 #define TSK_ERR_SERVO_STEP_SHIFT 6u
 #define TSK_ERR_SERVO_STEP_MASK 0x00000040u
-#define TSK_ERR_ALL_MASK 0x0000007Fu
+#define TSK_ERR_UPSET_SHIFT 7u
+#define TSK_ERR_UPSET_MASK 0x00000080u
+#define TSK_ERR_ALL_MASK 0x000000FFu
 
 #define TSK_ORBIT_LEN_SHIFT 0u
 #define TSK_ORBIT_LEN_MASK 0x00000FFFu
@@ -92,6 +103,32 @@
 #define TSK_CROSSING_PHASE_UNSYNCED 15u
 
 #define TSK_LANE_STICKY1_MASK 0x0000000Fu
+
+/* Upset protection. MEM_INIT writes every table and count RAM word in 8,192 cycles and is
+   refused while synchronized, while a resync waits or while the servo owns the offset table.
+   A write of any value clears UPSET_CORR, UPSET_UNCORR, UPSET_LOC or UPSET_VOTE. */
+#define TSK_MEM_INIT_CYCLES 8192u
+#define TSK_UPSET_CTRL_EN_SHIFT 0u
+#define TSK_UPSET_CTRL_EN_MASK 0x00000001u
+#define TSK_UPSET_LOC_ADDR_SHIFT 0u
+#define TSK_UPSET_LOC_ADDR_MASK 0x00001FFFu
+#define TSK_UPSET_LOC_COPY_SHIFT 13u
+#define TSK_UPSET_LOC_COPY_MASK 0x0007E000u
+#define TSK_UPSET_LOC_TABLE_SHIFT 19u
+#define TSK_UPSET_LOC_TABLE_MASK 0x00780000u
+#define TSK_UPSET_LOC_VALID_SHIFT 31u
+#define TSK_UPSET_LOC_VALID_MASK 0x80000000u
+
+/* Table numbers of UPSET_LOC */
+#define TSK_UPSET_TABLE_OFFSET 0u
+#define TSK_UPSET_TABLE_WALK 1u
+#define TSK_UPSET_TABLE_PATH 2u
+#define TSK_UPSET_TABLE_WEIGHT 3u
+#define TSK_UPSET_TABLE_THR_DELAYED 4u
+#define TSK_UPSET_TABLE_THR_EARLY 5u
+#define TSK_UPSET_TABLE_TAU_ISO 6u
+#define TSK_UPSET_TABLE_HIST 7u
+#define TSK_UPSET_TABLE_SERVO_COUNT 8u
 
 /* Calibration servo. While EN is set the servo owns the offset table: offset writes end with
    PSLVERR, and offset reads return the active offset bank, or end with PSLVERR during a pass. */
@@ -273,6 +310,7 @@
 #define TSK_REG_SNAP_NARROW 0x30028u
 #define TSK_REG_SNAP_TAU 0x3002Cu
 #define TSK_REG_SNAP_NARROWDLY 0x30030u
+#define TSK_REG_SNAP_UPSET 0x30034u
 #define TSK_REG_SNAP_LANEERR(lane, kind) \
   (0x30100u + 4u * (8u * (unsigned)(lane) + (unsigned)(kind)))
 #define TSK_SNAP_LANEERR_MASK 0x0000FFFFu
