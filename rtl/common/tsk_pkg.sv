@@ -269,17 +269,17 @@ package tsk_pkg;
 
   // Check column of data bit i: the i-th integer from 3 up that is not a power of two
   function automatic logic [SecdedHammingW-1:0] secded_column(input int unsigned index);
-    int unsigned column;
+    logic [SecdedHammingW-1:0] column;
     int unsigned seen;
-    column = 0;
+    column = '0;
     seen   = 0;
     for (int unsigned value = 3; value < (1 << SecdedHammingW); value++) begin
       if ((value & (value - 1)) != 0) begin
-        if (seen == index) column = value;
+        if (seen == index) column = SecdedHammingW'(value);
         seen++;
       end
     end
-    return SecdedHammingW'(column);
+    return column;
   endfunction
 
   // Crossing context, stamped by the timer at launch and completed by the receiver

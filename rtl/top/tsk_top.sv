@@ -119,6 +119,12 @@ module tsk_top
 
   assign lut_rsp = lut_rsp_tcorr | lut_rsp_weight | lut_rsp_classify | lut_rsp_monitor;
 
+  // Upset protection
+  logic upset_en;
+  mem_init_t mem_init;
+  upset_report_t [UpsetSources-1:0] upset_report;
+  logic [TmrUnits-1:0] tmr_err;
+
   tsk_ctrl #(
       .OutLatency(OUT_LATENCY)
   ) u_ctrl (
@@ -166,7 +172,11 @@ module tsk_top
       .servo_giveback_change_i(servo_giveback_change),
       .servo_unsynced_busy_i  (servo_unsynced_busy),
       .servo_view_i           (servo_view),
-      .servo_step_done_i      (servo_step_done)
+      .servo_step_done_i      (servo_step_done),
+      .upset_en_o             (upset_en),
+      .mem_init_o             (mem_init),
+      .upset_i                (upset_report),
+      .tmr_err_i              (tmr_err)
   );
 
   // Halo exchange and input stage
@@ -218,7 +228,8 @@ module tsk_top
       .vtx_z_o       (vtx_z),
       .vtx_t_valid_o (vtx_t_valid),
       .vtx_t_o       (vtx_t),
-      .halo_src_o    (halo_src)
+      .halo_src_o    (halo_src),
+      .tmr_err_o     (tmr_err[TmrXchg])
   );
 
   // Input spy and playback sit in front of the receiver
@@ -302,6 +313,7 @@ module tsk_top
   logic servo_slot;
   servo_offset_req_t [NumSlices-1:0] servo_offset_req;
   logic [NumSlices-1:0][OffsetW-1:0] servo_offset_rdata;
+  logic [NumSlices-1:0] servo_offset_bad;
   corr_cell_t [NumSlices-1:0] corr_cell;
   logic [NumSlices-1:0] corr_mark;
   logic corr_start;
@@ -321,6 +333,11 @@ module tsk_top
       .servo_slot_o (servo_slot),
       .servo_req_i  (servo_offset_req),
       .servo_rdata_o(servo_offset_rdata),
+      .servo_bad_o  (servo_offset_bad),
+      .upset_en_i   (upset_en),
+      .mem_init_i   (mem_init),
+      .upset_o      (upset_report[UpsetSrcTcorr]),
+      .tmr_err_o    (tmr_err[TmrTcorr]),
       .corr_o       (corr_cell),
       .corr_mark_o  (corr_mark),
       .corr_start_o (corr_start),
@@ -331,6 +348,7 @@ module tsk_top
   wcell_t [NumSlices-1:0] wcell;
   logic wcell_start;
   ctx_t wcell_ctx;
+  xing_upset_t xing_upset;
 
   tsk_weight u_weight (
       .clk_i        (clk_i),
@@ -341,6 +359,11 @@ module tsk_top
       .cfg_i        (cfg),
       .lut_req_i    (lut_req),
       .lut_rsp_o    (lut_rsp_weight),
+      .upset_en_i   (upset_en),
+      .mem_init_i   (mem_init),
+      .upset_o      (upset_report[UpsetSrcWeight]),
+      .tmr_err_o    (tmr_err[TmrWeight]),
+      .xing_upset_o (xing_upset),
       .wcell_o      (wcell),
       .wcell_start_o(wcell_start),
       .wcell_ctx_o  (wcell_ctx)
@@ -455,6 +478,11 @@ module tsk_top
       .shape_cfg_i    (shape_cfg),
       .lut_req_i      (lut_req),
       .lut_rsp_o      (lut_rsp_classify),
+      .upset_en_i     (upset_en),
+      .mem_init_i     (mem_init),
+      .upset_o        (upset_report[UpsetSrcClassify]),
+      .tmr_err_o      (tmr_err[TmrClassify]),
+      .xing_upset_i   (xing_upset),
       .fjet_valid_o   (fjet_valid),
       .fjet_pair_o    (fjet_pair),
       .fjet_o         (fjet),
@@ -491,13 +519,15 @@ module tsk_top
       .out_data_o     (out_data),
       .flag_valid_o   (flag_valid),
       .flag_o         (flag_event),
-      .flag_ctx_o     (flag_ctx)
+      .flag_ctx_o     (flag_ctx),
+      .tmr_err_o      (tmr_err[TmrOut])
   );
 
   // Monitor, spy and playback
   servo_filter_t servo_filter;
   servo_count_req_t [NumSlices-1:0] servo_count_req;
   servo_count_t [NumSlices-1:0] servo_count;
+  logic [NumSlices-1:0] servo_count_bad;
 
   tsk_monitor #(
       .SpyDepth  (SPY_DEPTH),
@@ -554,7 +584,11 @@ module tsk_top
       .lut_rsp_o          (lut_rsp_monitor),
       .servo_filter_i     (servo_filter),
       .servo_count_i      (servo_count_req),
-      .servo_count_o      (servo_count)
+      .servo_count_o      (servo_count),
+      .servo_count_bad_o  (servo_count_bad),
+      .upset_en_i         (upset_en),
+      .mem_init_i         (mem_init),
+      .upset_o            (upset_report[UpsetSrcMonitor])
   );
 
   // Calibration servo
@@ -581,9 +615,12 @@ module tsk_top
       .slot_i           (servo_slot),
       .offset_req_o     (servo_offset_req),
       .offset_rdata_i   (servo_offset_rdata),
+      .offset_bad_i     (servo_offset_bad),
       .filter_o         (servo_filter),
       .count_req_o      (servo_count_req),
-      .count_i          (servo_count)
+      .count_i          (servo_count),
+      .count_bad_i      (servo_count_bad),
+      .tmr_err_o        (tmr_err[TmrServo])
   );
 
   // Output registers
