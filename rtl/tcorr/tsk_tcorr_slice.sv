@@ -350,7 +350,7 @@ module tsk_tcorr_slice
   assign walk_rdata_o = walk3;
   assign path_rdata_o = flight3;
   assign rdata_bad_o = double3;
-  assign servo_bad_o = double3[0];
+  assign servo_bad_o = servo_read3_q && double3[0];
 
   // Readers of each RAM, kept until the decode register
   logic [2:0] lut_read;
