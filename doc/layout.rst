@@ -454,6 +454,18 @@ table number, but ``tsk_tcorr_lut`` compares it with its own three tables only. 
 tops, ``jettime_strip`` and ``jettime_eta`` come from the run of release 1.3 with ``make -j3
 pnr PNR_CORES=2``.
 
+After release 1.5 the previous-crossing plane and the core plane became two instances of one
+module, ``tsk_jetfind_plane`` (Torsk-L1T architecture, section Jet finder and sorter). The
+eight jet-finder rows below come from the layouts of that merged plane, made with ``make -j2
+pnr LAYOUT_TOPS=...`` and ``PNR_CORES=2``, two tops at a time on two cores each, in a build
+folder of their own. All eight passed at their first attempt. ``jetfind_strip``,
+``jetfind_seed``, ``jetfind_pileup``, ``jetfind_compact``, ``jetfind_store`` and
+``jetfind_small`` came out with the same figures as before, apart from their times. ``jetfind_core`` now builds the plane module at ``MinHalf=0``,
+``Half=2`` and ``SumW=15``. Its synthesis still has 17,951 cells, and its layout has 48 cells
+more and 19.3 ps less setup slack at WC than that of the former core module. ``jetfind_plane``
+takes half widths at its ports instead of window codes, and synthesis gives it 28,695 cells,
+697 fewer than before.
+
 Cells after layout include the buffers, clock tree and hold buffers that the flow adds, and
 leave out fillers, decaps and taps. The area counts the RAM macros, and the utilization is
 that area over the core area. Area, die edge, utilization and slacks are given as the
@@ -671,7 +683,7 @@ on three cores and most of those of release 1.3 on two, so their times do not co
      - 728.2
      - 18.6
      - 0
-     - 285
+     - 280
      - passed
    * - ``jetfind_seed``
      - 23,737
@@ -684,7 +696,7 @@ on three cores and most of those of release 1.3 on two, so their times do not co
      - 774.8
      - 8.9
      - 0
-     - 177
+     - 230
      - passed
    * - ``jetfind_pileup``
      - 17,316
@@ -710,7 +722,7 @@ on three cores and most of those of release 1.3 on two, so their times do not co
      - 1034.0
      - 20.0
      - 0
-     - 492
+     - 388
      - passed
    * - ``jetfind_store``
      - 22,028
@@ -723,33 +735,33 @@ on three cores and most of those of release 1.3 on two, so their times do not co
      - 1054.9
      - 19.4
      - 0
-     - 181
+     - 205
      - passed
    * - ``jetfind_plane``
-     - 29,392
-     - 39,132
-     - 5,625.5
-     - 47.2 %
-     - 113.45
-     - 284.3
-     - 45.8
-     - 791.9
-     - 13.4
+     - 28,695
+     - 38,214
+     - 5,567.7
+     - 47.0 %
+     - 113.08
+     - 339.7
+     - 30.9
+     - 805.5
+     - 15.2
      - 0
-     - 211
+     - 185
      - passed
    * - ``jetfind_core``
      - 17,951
-     - 28,011
-     - 3,827.9
-     - 51.7 %
+     - 28,059
+     - 3,834.8
+     - 51.8 %
      - 90.26
-     - 396.6
-     - 32.6
-     - 837.8
-     - 15.5
+     - 377.3
+     - 39.4
+     - 826.5
+     - 15.8
      - 0
-     - 96
+     - 148
      - passed
    * - ``jetfind_small``
      - 35,855
@@ -762,7 +774,7 @@ on three cores and most of those of release 1.3 on two, so their times do not co
      - 974.6
      - 13.2
      - 0
-     - 228
+     - 300
      - passed
    * - ``jettime_strip``
      - 30,082
@@ -1123,6 +1135,14 @@ was proved with no physical-only cell dropped. The result of these rows gives th
 proof, and the check's own synthesis took 1 to 43 s per top. The longest proof was that of
 ``jettime_lane``, 115 s on 183,410 cells.
 
+The eight jet-finder rows were checked again on the layouts of the merged plane, with ``make
+equiv LAYOUT_TOPS=...`` in the build folder of those layouts. Seven ran two at a time on one
+thread each (``SIGNOFF_JOBS=2``), and ``jetfind_compact`` ran alone once its layout had ended.
+Every one was proved with no physical-only cell dropped, and the check's own synthesis took 3
+to 24 s per top. The merge itself was proved in the same way as a surviving mutant: the whole
+jet finder (``tsk_jetfind`` at full size) of the merged RTL, synthesized to 168,698 cells, is
+equivalent to the RTL of the two separate plane modules.
+
 The other rows keep the checks of the release whose layouts they keep, and were not run
 again. Those of release 1.4 give the time of the proof. Those of release 1.3 ran on its final
 RTL, three tops at a time on one thread each, and every one was proved. The machine was shut
@@ -1215,42 +1235,42 @@ synthesis and after layout are those of the Results table.
      - ``tsk_jetfind_strip``
      - 26,790
      - 41,457
-     - proved, 84 s
+     - proved, 56 s
    * - ``jetfind_seed``
      - ``tsk_jetfind_seed``
      - 23,737
      - 35,050
-     - proved, 22 s
+     - proved, 23 s
    * - ``jetfind_pileup``
      - ``tsk_jetfind_pileup``
      - 17,316
      - 29,992
-     - proved, 22 s
+     - proved, 11 s
    * - ``jetfind_compact``
      - ``tsk_jetfind_compact``
      - 26,063
      - 50,583
-     - proved, 27 s
+     - proved, 26 s
    * - ``jetfind_store``
      - ``tsk_jetfind_store``
      - 22,028
      - 37,690
-     - proved, 36 s
+     - proved, 14 s
    * - ``jetfind_plane``
      - ``tsk_jetfind_plane``
-     - 29,392
-     - 39,132
-     - proved, 64 s
+     - 28,695
+     - 38,214
+     - proved, 42 s
    * - ``jetfind_core``
      - ``tsk_jetfind_plane``, ``MinHalf=0``, ``Half=2``, ``SumW=15``
      - 17,951
-     - 28,011
-     - proved, 10 s
+     - 28,059
+     - proved, 24 s
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=7``
      - 35,855
      - 51,845
-     - proved, 80 s
+     - proved, 91 s
    * - ``jettime_strip``
      - ``tsk_jettime_strip``, ``Cols=1``
      - 30,082
