@@ -463,3 +463,109 @@ reserved bits of word 10; that the depth of 138 cycles plus a classifier stage s
 ``OUT_LATENCY`` 240; that the new register and table addresses are free; that the isolation
 table, a macro with one read per jet lane per cycle, leaves free cycles for the LUT bus; and
 that masked lanes, playback and reset need no new state.
+
+Upset protection
+----------------
+
+The upset protection plan was reviewed the same way, with the requirements, the whole plan
+and the interface specification of release 1.5, by a reviewer who had no part in it, hunting
+faults in ordinary operation, at limits, errors, resets and mode changes, and against the
+budgets. Five serious faults and five lesser points were found, and all were fixed in the plan
+before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 27 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - U1
+     - After power-up software loads every table but the τ isolation table, which τ leaves
+       unused at reset. The scrubber walks the random words of that table, most decode as
+       uncorrectable, ``ERR.7`` and the interrupt fire, the count saturates and the location
+       holds a word that no crossing uses. Jets that read the unloaded word mark their
+       frames, and the random count RAMs do the same.
+     - serious
+     - ``MEM_INIT``, accepted only while unsynchronized, writes the zero code word everywhere,
+       and ``UPSET_EN`` (reset 0) turns on the scrubber and every report. A τ isolation word
+       counts as used only when the core compare passes.
+     - ``top/upset_mem_init``, ``top/upset_disabled``, ``top/upset_tau_masked``
+   * - U2
+     - Bit 7 of the output unit's own cycle counter flips. Every queued frame looks due,
+       launches overrun the queue and the frame slots, and tens of frames are lost or sent at
+       the wrong cycle. The timer's end-of-orbit flag, the straps and ``ORBIT_LEN`` in force,
+       the servo's step latch and its pass counters are of the same kind, and all were single.
+     - serious
+     - Every register that lives longer than one crossing is held in three copies, apart from
+       the lane health and the monitor and spy state, which the specification lists with the
+       reason.
+     - ``top/upset_registers``, ``top/chip_upset``, the proof ``tsk_tmr_reg``
+   * - U3
+     - A scrub write-back waits in its register through a servo pass of about 5,600 cycles. A
+       flip there is encoded at the write port into a clean but wrong word, with no count and
+       no frame bit. The APB slave's held write data, held through a write hold, has the same
+       hole for tables and registers.
+     - serious
+     - The write-back holds the corrected code word, and every register that holds write data
+       or a write address on its way to a table or register is held in three copies.
+     - ``top/upset_registers`` (the held write and the LUT request), the unit testbenches of
+       time correction and the classifier (a write-back under a newer write)
+   * - U4
+     - The servo skips a channel whose count word is uncorrectable, leaving in the shadow bank
+       the word of two steps or two software loads before. At the swap the channel jumps to
+       an old calibration, and a copy pass leaves the banks different.
+     - serious
+     - An uncorrectable count word is taken as zero, so the move is 0 and the decoded active
+       offset is written. Only an uncorrectable active offset leaves the shadow word as it was.
+     - ``top/upset_servo``, the servo unit testbench
+   * - U5
+     - The monitor takes a cell in the cycle in which weighting reads its weight, and decodes
+       later in another unit, so a rule that an uncorrectable weight keeps the cell out of the
+       histograms cannot be met without delaying every monitor input.
+     - serious
+     - An uncorrectable weight gives w = 0 only. The cell's time is right and it is counted as
+       usual.
+     - ``top/upset_double``
+   * - U6
+     - A copy that writes back in the next free slot misses the next scrub address, and a
+       steady LUT load starves the scrubber.
+     - minor
+     - The walk waits for every write-back, and the bound holds with the LUT bus idle.
+     - ``top/upset_single``, which reads the repaired word back within the bound
+   * - U7
+     - An uncorrectable threshold that leaves a timed jet with no class breaks the rule that a
+       timed jet is exactly one of delayed, early, prompt or vetoed.
+     - minor
+     - The jet is reported untimed.
+     - ``top/upset_double``
+   * - U8
+     - The corrected and uncorrectable counts depend on timing, through forwarded count reads
+       and repeated reads of one word.
+     - minor
+     - The specification defines which reads count, and the tests compare the counts exactly.
+     - every upset test reads the counts
+   * - U9
+     - "A LUT write repairs it" works only in the shadow bank, and offset writes are refused
+       while the servo owns the table.
+     - minor
+     - The specification gives the repair sequence for either bank and for the owned offset
+       table.
+     - ``top/upset_double`` repairs a word in each bank
+   * - U10
+     - One strike on adjacent flip-flops or bit cells defeats the vote or the code.
+     - minor
+     - Spacing the three copies and a word's bits apart is a layout rule that this flow does
+       not check.
+     - the README's known issues
+
+The reviewer also checked these and found that they hold: the code words of 22, 19, 24, 23
+and 30 bits fit the 256 × 34, 2,048 × 39 and 64 × 64 macros as they are tiled today, so no
+macro is added; the all-zero word is a code word, so clears still work; the walk of the 8,192
+weight words takes about 2.3 orbits at the default ``ORBIT_LEN``; the depth with the decode
+stages stays well under ``OUT_LATENCY``; about 150 decoders are needed; a servo decision with
+a decode still fits between its strobes; the frame store and the spy words are covered by the
+lane CRCs and the length checks; APB writes are whole words, so no partial write meets a code
+word; and ``ERR.7`` was free.
