@@ -1381,16 +1381,18 @@ count word is 0.
 ``SERVO_STATUS.OWNED`` are all clear and no initialization is running. Otherwise the write
 ends with PSLVERR and nothing in it acts. While it runs, every access that the LUT bus serves
 (the LUT windows, ``HIST``, the spy memory and the registers that the monitor holds) ends with
-PSLVERR, and ``bc0_i`` is ignored with no error, so the block synchronizes at the first
-``bc0_i`` after it. A reset stops it and leaves the tables partly written. Software
+PSLVERR, and ``bc0_i`` is ignored with no error from the cycle in which the write completes
+to the last cycle of the run, so the block synchronizes at the first ``bc0_i`` after it. A write
+of ``RESYNC`` with ``MEM_INIT`` acts as both, and the resync then waits for that ``bc0_i``. A reset stops it and leaves the tables partly written. Software
 initializes once after power-up, loads its tables and then sets ``UPSET_EN``. A reset keeps the
 tables, so after one software only sets ``UPSET_EN`` again.
 
 Reports
 ~~~~~~~
 
-``UPSET_CTRL.EN`` (reset 0) turns on the scrubbers and every report: the upset bit of the
-frame, the counts, the location, ``ERR.7`` and the monitor's upset count. A read is reported
+``UPSET_CTRL.EN`` (reset 0) turns on the scrubbers and every report of a word: the upset bit
+of the frame, the corrected and uncorrectable counts, the location, ``ERR.7`` and the
+monitor's upset count. ``UPSET_VOTE`` counts whatever ``UPSET_EN`` says. A read is reported
 when ``UPSET_EN`` is set in its cycle. A write of ``UPSET_EN`` therefore applies to reads from
 the cycle after it completes, and a crossing launched within ``OUT_LATENCY`` cycles before the
 write may have the upset bit either way.
@@ -2030,7 +2032,7 @@ register holds in that cycle. ``pready_o`` is low while the block is in reset.
    * - a read of a register, or any read that ends with PSLVERR
      - the second access cycle (one wait state)
    * - a LUT, histogram or spy access, or a read of a register that the monitor holds
-       (``SNAP_CROSSINGS`` to ``SNAP_NARROWDLY``, ``SNAP_LANEERR``, ``SPY_STICKY0`` and
+       (``SNAP_CROSSINGS`` to ``SNAP_UPSET``, ``SNAP_LANEERR``, ``SPY_STICKY0`` and
        ``SPY_STICKY1``)
      - the cycle after the owning unit has served it. The request leaves at the end of the
        first access cycle, so such an access takes at least two wait states
