@@ -136,9 +136,8 @@ module tsk_ctrl_apb
   logic [ServoOrbitsW-1:0] servo_orbits;
   logic init_refused;
 
-  // A RESYNC in the same write would leave a resync waiting while the memories are written
-  assign init_refused = access_q.wdata[CtrlMemInit] && (synced_i || resync_i ||
-      access_q.wdata[CtrlResync] || servo_view_owned_i || init_busy_i);
+  assign init_refused = access_q.wdata[CtrlMemInit] &&
+      (synced_i || resync_i || servo_view_owned_i || init_busy_i);
 
   assign servo_orbits = access_q.wdata[ServoOrbitsW-1:0];
 

@@ -303,11 +303,12 @@ module tsk_ctrl_regs
   `TSK_ASSERT_KNOWN(a_servo_view_known, {servo_view_i, servo_step_done_i})
 
   // Memory initialization: accepted only while unsynchronized with no resync waiting, and run
-  // over every word address once
+  // over every word address once. A RESYNC in the MEM_INIT write itself starts a wait, which the
+  // first bc0 after the run ends.
   `TSK_ASSERT(
       a_init_start_unsynced,
       mem_init_start |-> !init_q.running && !timer_i.synced && !timer_i.resync && !servo_view_i.owned)
-  `TSK_ASSERT(a_init_not_synced, init_q.running |-> !timer_i.synced && !timer_i.resync)
+  `TSK_ASSERT(a_init_not_synced, init_q.running |-> !timer_i.synced)
   `TSK_ASSERT(a_init_first_word, mem_init_start |=> mem_init_o.valid && mem_init_o.addr == '0)
   `TSK_ASSERT(
       a_init_steps,
