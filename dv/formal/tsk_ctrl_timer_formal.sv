@@ -27,6 +27,7 @@ module tsk_ctrl_timer_formal
   logic bc0_err;
   timer_view_t view;
   logic hold_next;
+  logic copies_differ;
 
   tsk_ctrl_timer #(
       .OutLatency(OutLatency)
@@ -56,7 +57,8 @@ module tsk_ctrl_timer_formal
       .bc0_err_o              (bc0_err),
       .view_o                 (view),
       .hold_next_o            (hold_next),
-      .hold_start_o           ()
+      .hold_start_o           (),
+      .tmr_err_o              (copies_differ)
   );
 
   // Reset in the first cycle only
@@ -176,6 +178,9 @@ module tsk_ctrl_timer_formal
 `ifdef NO_COMMAND_AT_SYNC
       assert (resync_seen_q == u_dut.resync_q);
 `endif
+
+      // With no upset the three copies of the timer never differ, so the vote is every copy
+      assert (!copies_differ);
 
       // Held writes
       if (swap_left != '0) assert (view.hold);
