@@ -19,6 +19,9 @@ module tb_ctrl_bench
   localparam int Never = -1_000_000;
   localparam int FrameDone = OutLatency + 11;
   localparam int MaxAckDelay = 12;
+  // The specification gives no latency from a report at the port to the counts, so a count read
+  // is checked only when no report came in this many cycles before its first access cycle
+  localparam int ReportSettle = 8;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -49,6 +52,8 @@ module tb_ctrl_bench
     halo_src_t halo_src;
     servo_view_t servo_view;
     logic servo_step_done;
+    upset_report_t [UpsetSources-1:0] upset;
+    logic [TmrUnits-1:0] tmr_err;
   } drive_t;
 
   drive_t drv = '0;
@@ -102,7 +107,13 @@ module tb_ctrl_bench
   logic servo_unsynced_busy;
   servo_view_t servo_view;
   logic servo_step_done;
+  logic upset_en;
+  mem_init_t mem_init;
+  upset_report_t [UpsetSources-1:0] upset;
+  logic [TmrUnits-1:0] tmr_err;
 
+  assign upset = in.upset;
+  assign tmr_err = in.tmr_err;
   assign rst_n = in.rst_n;
   assign psel = in.psel;
   assign penable = in.penable;
@@ -189,7 +200,11 @@ module tb_ctrl_bench
       .servo_giveback_change_i(servo_giveback_change),
       .servo_unsynced_busy_i  (servo_unsynced_busy),
       .servo_view_i           (servo_view),
-      .servo_step_done_i      (servo_step_done)
+      .servo_step_done_i      (servo_step_done),
+      .upset_en_o             (upset_en),
+      .mem_init_o             (mem_init),
+      .upset_i                (upset),
+      .tmr_err_i              (tmr_err)
   );
 
   // Results
@@ -245,6 +260,13 @@ module tb_ctrl_bench
   int unsigned m_snap_skipped;
   int unsigned m_cfg[2][NumParams];
   bit m_servo_en;
+  bit m_upset_en;
+  int unsigned m_corr;
+  int unsigned m_uncorr;
+  int unsigned m_loc;
+  int unsigned m_vote;
+  int m_init_write;
+  int m_report_last;
 
   // ERR bits from a bc0 of port cycle T show from T + 2, as the top registers bc0 once
   bit [ErrBits-1:0] m_err_late[int];
@@ -294,6 +316,13 @@ module tb_ctrl_bench
     m_snap_orbit = 0;
     m_snap_skipped = 0;
     m_servo_en = 1'b0;
+    m_upset_en = 1'b0;
+    m_corr = 0;
+    m_uncorr = 0;
+    m_loc = 0;
+    m_vote = 0;
+    m_init_write = Never;
+    m_report_last = Never;
     for (int bank = 0; bank < 2; bank++) begin
       for (int param = 0; param < NumParams; param++) m_cfg[bank][param] = param_reset(param);
     end
@@ -305,10 +334,54 @@ module tb_ctrl_bench
     resync_done_prev = 1'b0;
   endfunction
 
+  // MEM_INIT runs in the 8,192 cycles after the cycle in which its write completes
+  function automatic bit init_running(input int at);
+    return at > m_init_write && at <= m_init_write + MemInitCycles;
+  endfunction
+
+  // A bc0 in the cycle of the MEM_INIT write would synchronize the block while it runs, so the
+  // testbench expects it ignored together with those of the run
+  function automatic bit init_blocks_bc0(input int at);
+    return at >= m_init_write && at <= m_init_write + MemInitCycles;
+  endfunction
+
   // The timer takes its bc0 one cycle after the port, and neither cycle may see a copy pass
   function automatic bit sync_ready(input int at);
     return !m_synced && at >= m_last_launch + FrameDone && at >= m_last_zero + SyncGap &&
-        !busy_at(at) && !busy_at(at + 1);
+        !busy_at(at) && !busy_at(at + 1) && !init_blocks_bc0(at);
+  endfunction
+
+  function automatic int unsigned saturate(input int unsigned count, input int unsigned step);
+    longint unsigned total;
+    total = longint'(count) + longint'(step);
+    return total > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : int'(total);
+  endfunction
+
+  // Reports of one cycle at the port, after any clearing write of the same cycle
+  function automatic void count_reports();
+    int unsigned corrected;
+    int unsigned uncorrectable;
+    bit found;
+    int unsigned key;
+    corrected = 0;
+    uncorrectable = 0;
+    found = 1'b0;
+    key = 0;
+    for (int unit = 0; unit < UpsetSources; unit++) begin
+      int unsigned unit_key;
+      corrected += 32'(upset[unit].corrected);
+      uncorrectable += 32'(upset[unit].uncorrectable);
+      unit_key = {9'd0, 4'(upset[unit].memory), upset[unit].copy, upset[unit].addr};
+      if (upset[unit].found && (!found || unit_key < key)) begin
+        found = 1'b1;
+        key   = unit_key;
+      end
+    end
+    m_corr   = saturate(m_corr, corrected);
+    m_uncorr = saturate(m_uncorr, uncorrectable);
+    if (found && m_loc[31] == 1'b0) m_loc = 32'h8000_0000 | key;
+    if (|tmr_err) m_vote = saturate(m_vote, 1);
+    if (upset != '0 || tmr_err != '0) m_report_last = now();
   endfunction
 
   // A give-back that changes the offset bank at the steady crossing-0 launch of `at`
@@ -335,12 +408,13 @@ module tb_ctrl_bench
     case (target.name)
       RegId: return IdValue;
       RegVersion: return VersionValue;
-      RegCtrl: return {30'd0, m_resync, m_commit};
+      RegCtrl: return {29'd0, init_running(at), m_resync, m_commit};
       RegStatus: begin
         return {
           8'd0,
           halo_src,
-          7'd0,
+          6'd0,
+          init_running(at),
           spy_playing,
           spy_capturing,
           m_snap == SnapHeld,
@@ -377,6 +451,11 @@ module tb_ctrl_bench
       RegServoSteps: return servo_view.steps;
       RegServoMoves: return {3'd0, servo_view.down, 3'd0, servo_view.up};
       RegServoSkips: return {3'd0, servo_view.clamped, 3'd0, servo_view.low};
+      RegUpsetCtrl: return 32'(m_upset_en);
+      RegUpsetCorr: return m_corr;
+      RegUpsetUncorr: return m_uncorr;
+      RegUpsetLoc: return m_loc;
+      RegUpsetVote: return m_vote;
       RegBanked: return m_cfg[!m_bank][target.param];
       RegMonCtrl: return 32'(snap_pending());
       RegSnapOrbit: return m_snap_orbit;
@@ -458,6 +537,7 @@ module tb_ctrl_bench
     bit error;
     int release_at;
     int unsigned rdata;
+    bit rdata_free;
     int bank_sel;
     bit issued;
     int issue_cycle;
@@ -514,6 +594,15 @@ module tb_ctrl_bench
         (acc.strb != 4'hF || acc.map.read_only || value_refused(acc.map, acc.data))) ||
         (acc.map.snapshot && m_snap != SnapHeld) || (acc.map.spy && (spy_capturing || spy_playing));
 
+    // MEM_INIT refused, and the LUT bus closed while it runs
+    if (acc.write && acc.map.name == RegCtrl && acc.data[CtrlMemInit] &&
+        (m_synced || m_resync || servo_view.owned || init_running(
+            at
+        ))) begin
+      acc.error = 1'b1;
+    end
+    if (acc.map.kind == KindLut && init_running(at)) acc.error = 1'b1;
+
     // The offset table while the servo owns it
     offset = acc.map.kind == KindLut && acc.map.lut_id == LutOffset;
     servo_refused = offset && servo_view.owned && (acc.write || servo_view.pass_busy);
@@ -527,6 +616,8 @@ module tb_ctrl_bench
       acc.release_at = acc.write && acc.map.kind == KindReg ? at : at + 1;
     end
     acc.rdata = acc.write || acc.error ? 0 : read_value(acc.map, at);
+    acc.rdata_free = !acc.write && !acc.error && at - m_report_last < ReportSettle &&
+        acc.map.name inside {RegUpsetCorr, RegUpsetUncorr, RegUpsetLoc, RegUpsetVote};
     if (!acc.write && acc.map.banked) acc.bank_sel = m_bank ? int'(BankSel0) : int'(BankSel1);
     if (!acc.write && offset && servo_view.owned) begin
       acc.bank_sel = servo_view.obank ? int'(BankSel1) : int'(BankSel0);
@@ -673,6 +764,11 @@ module tb_ctrl_bench
         m_servo_en = data[0];
         exp_en_set = data[0];
       end
+      RegUpsetCtrl: m_upset_en = data[0];
+      RegUpsetCorr: m_corr = 0;
+      RegUpsetUncorr: m_uncorr = 0;
+      RegUpsetLoc: m_loc = 0;
+      RegUpsetVote: m_vote = 0;
       RegOrbitLen: m_orbit_len = int'(data[11:0]);
       RegRecover: m_recover = int'(data[11:0]);
       RegBanked: begin
@@ -741,6 +837,14 @@ module tb_ctrl_bench
             "shape_cfg_o differs from the banks");
       check(irq === |(m_err & m_irq_en), "irq_o");
       check(recover_count == RecoverW'(m_recover), "recover_count_o");
+      check(upset_en === m_upset_en, "upset_en_o");
+      if (mem_init.valid === init_running(
+              cycle
+          ) && (!init_running(
+              cycle
+          ) || int'(mem_init.addr) == cycle - m_init_write - 1))
+        passed++;
+      else fail($sformatf("mem_init_o %p, MEM_INIT written at %0d", mem_init, m_init_write));
       // PLAY reads 0 once the playback is done, but stays high to the monitor until the
       // next SPY_CTRL write, so the lanes stay idle
       check(spy_arm === m_spy_arm && spy_play === (m_spy_play || m_play_hold),
@@ -775,7 +879,7 @@ module tb_ctrl_bench
           end else begin
             if (pslverr === acc.error) passed++;
             else fail($sformatf("pslverr_o %b for %h, expected %b", pslverr, acc.addr, acc.error));
-            if (prdata == acc.rdata) passed++;
+            if (prdata == acc.rdata || acc.rdata_free) passed++;
             else fail($sformatf("prdata_o %h for %h, expected %h", prdata, acc.addr, acc.rdata));
           end
           model_result = '{acc.setup, cycle, pslverr, prdata};
@@ -787,7 +891,9 @@ module tb_ctrl_bench
         else fail($sformatf("access to %h not done at %0d", acc.addr, done_at()));
       end
 
-      // Events of this cycle: release first, then the launch, then the write
+      // Events of this cycle: release first, then the launch, then the write. A MEM_INIT written
+      // in this cycle already keeps its bc0 from the timer.
+      if (write_done && acc.map.name == RegCtrl && acc.data[CtrlMemInit]) m_init_write = cycle;
       if (write_done && acc.map.name == RegMonCtrl && acc.data[1] && m_snap == SnapHeld) begin
         m_snap = SnapIdle;
         exp_release = 1'b1;
@@ -826,12 +932,14 @@ module tb_ctrl_bench
       if (spy_done && m_spy_play) m_play_hold = 1'b1;
       if (spy_done) {m_spy_play, m_spy_arm} = 2'b00;
       if (write_done) write_step();
+      count_reports();
 
       err_set = '0;
       err_set[1] = lane_bad;
       err_set[4] = completing && pslverr;
       err_set[5] = spy_done;
       err_set[6] = servo_step_done;
+      for (int unit = 0; unit < UpsetSources; unit++) err_set[ErrUpset] |= upset[unit].found;
       if (m_err_late.exists(cycle)) begin
         err_set |= m_err_late[cycle];
         m_err_late.delete(cycle);
@@ -857,7 +965,8 @@ module tb_ctrl_bench
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      check(!pready && !launch && !lut_req.valid && !snap_release, "outputs active in reset");
+      check(!pready && !launch && !lut_req.valid && !snap_release && !mem_init.valid && !upset_en,
+            "outputs active in reset");
     end else begin
       if (launch) launch_log.push_back('{cycle, ctx});
       if (snap_release) release_pulses++;
@@ -1039,7 +1148,7 @@ module tb_ctrl_bench
   endtask
 
   task automatic clear_err();
-    write_reg(20'h00010, 32'h7F);
+    write_reg(20'h00010, 32'hFF);
   endtask
 
   task automatic idle(input int cycles);

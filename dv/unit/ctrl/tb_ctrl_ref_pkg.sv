@@ -4,7 +4,7 @@ package tb_ctrl_ref_pkg;
   import tsk_pkg::*;
 
   localparam int unsigned IdValue = 32'h5453_4B31;
-  localparam int unsigned VersionValue = 32'h0001_0005;
+  localparam int unsigned VersionValue = 32'h0001_0006;
   localparam int ResetOrbitLen = 3564;
   localparam int ResetRecoverCount = 16;
   localparam int OrbitLenMin = 32;
@@ -15,7 +15,11 @@ package tb_ctrl_ref_pkg;
   localparam int SyncGap = 352;
   localparam int TestSpyDepth = 32;
   localparam int LutTimeout = 1024;
-  localparam int ErrBits = 7;
+  localparam int ErrBits = 8;
+  localparam int ErrUpset = 7;
+  localparam int MemInitCycles = 8192;
+  localparam int CtrlMemInit = 2;
+  localparam int StatusInit = 9;
   localparam int ServoOrbitsMax = 16;
 
   typedef enum int {
@@ -38,6 +42,11 @@ package tb_ctrl_ref_pkg;
     RegServoSteps,
     RegServoMoves,
     RegServoSkips,
+    RegUpsetCtrl,
+    RegUpsetCorr,
+    RegUpsetUncorr,
+    RegUpsetLoc,
+    RegUpsetVote,
     RegBanked,
     RegMonCtrl,
     RegSnapOrbit,
@@ -170,6 +179,11 @@ package tb_ctrl_ref_pkg;
       32'h0003C: m.name = RegServoSteps;
       32'h00040: m.name = RegServoMoves;
       32'h00044: m.name = RegServoSkips;
+      32'h00048: m.name = RegUpsetCtrl;
+      32'h0004C: m.name = RegUpsetCorr;
+      32'h00050: m.name = RegUpsetUncorr;
+      32'h00054: m.name = RegUpsetLoc;
+      32'h00058: m.name = RegUpsetVote;
       32'h30000: m.name = RegMonCtrl;
       32'h30004: m.name = RegSnapOrbit;
       32'h30008: m.name = RegSnapSkipped;
@@ -207,8 +221,8 @@ package tb_ctrl_ref_pkg;
     if (word >= 32'h25000 && word < 32'h25000 + 4 * 384)
       return lut_window(LutTauIso, word, 32'h25000);
 
-    // Snapshot counters: SNAP_CROSSINGS to SNAP_NARROWDLY, then 36 lanes of 6 error kinds
-    if ((word >= 32'h3000C && word <= 32'h30030) ||
+    // Snapshot counters: SNAP_CROSSINGS to SNAP_UPSET, then 36 lanes of 6 error kinds
+    if ((word >= 32'h3000C && word <= 32'h30034) ||
         (word >= 32'h30100 && word < 32'h30100 + 4 * 8 * 36 && ((word - 32'h30100) / 4) % 8 < 6)) begin
       m = lut_window(LutMon, word, 32'h30000);
       m.read_only = 1'b1;
@@ -253,7 +267,7 @@ package tb_ctrl_ref_pkg;
   endfunction
 
   // Register header values, as the specification gives them, in the order of tb_ctrl_regs.c
-  localparam int HeaderItems = 136;
+  localparam int HeaderItems = 153;
   localparam int unsigned HeaderExpected[HeaderItems] = '{
       32'h00000,
       32'h00004,
@@ -316,7 +330,7 @@ package tb_ctrl_ref_pkg;
       383,
       1023,
       32'h5453_4B31,
-      32'h0001_0005,
+      32'h0001_0006,
       3564,
       16,
       4096,
@@ -370,7 +384,7 @@ package tb_ctrl_ref_pkg;
       32'h001D0,
       32'h001D4,
       32'h40,
-      32'h7F,
+      32'hFF,
       32'h1,
       32'hF05,
       32'h7A,
@@ -390,7 +404,24 @@ package tb_ctrl_ref_pkg;
       32'h0001_0001,
       32'hFF,
       32'h1FFF,
-      1
+      1,
+      32'h00048,
+      32'h0004C,
+      32'h00050,
+      32'h00054,
+      32'h00058,
+      32'h30034,
+      32'h4,
+      32'h200,
+      32'h80,
+      32'h1,
+      32'h807F_FFFF,
+      13,
+      19,
+      31,
+      6,
+      8,
+      8192
   };
 
 endpackage

@@ -18,7 +18,12 @@ localparam logic [19:0] AddrServoStatus = 20'h00038;
 localparam logic [19:0] AddrServoSteps = 20'h0003C;
 localparam logic [19:0] AddrServoMoves = 20'h00040;
 localparam logic [19:0] AddrServoSkips = 20'h00044;
-localparam logic [19:0] AddrUnmapped = 20'h00048;
+localparam logic [19:0] AddrUpsetCtrl = 20'h00048;
+localparam logic [19:0] AddrUpsetCorr = 20'h0004C;
+localparam logic [19:0] AddrUpsetUncorr = 20'h00050;
+localparam logic [19:0] AddrUpsetLoc = 20'h00054;
+localparam logic [19:0] AddrUpsetVote = 20'h00058;
+localparam logic [19:0] AddrUnmapped = 20'h0005C;
 localparam logic [19:0] AddrSeedThr = 20'h00104;
 localparam logic [19:0] AddrT0 = 20'h0010C;
 localparam logic [19:0] AddrEMin = 20'h00110;
@@ -47,10 +52,12 @@ localparam logic [19:0] AddrSnapVetoed = 20'h30024;
 localparam logic [19:0] AddrSnapNarrow = 20'h30028;
 localparam logic [19:0] AddrSnapTau = 20'h3002C;
 localparam logic [19:0] AddrSnapNarrowDly = 20'h30030;
+localparam logic [19:0] AddrSnapUpset = 20'h30034;
 localparam logic [19:0] AddrSpyCtrl = 20'h50000;
 localparam logic [19:0] BaseWeight = 20'h20000;
 localparam logic [19:0] BaseOffset = 20'h10000;
 localparam logic [19:0] BaseTauIso = 20'h25000;
+localparam logic [19:0] AddrWindow = 20'h00100;
 
 localparam int StatusSync = 0;
 localparam int StatusCommit = 1;
@@ -165,7 +172,7 @@ task automatic test_reset_in_traffic();
   bit aborted;
 
   section("reset in the middle of traffic");
-  write_reg(AddrIrqEn, 32'h7F);
+  write_reg(AddrIrqEn, 32'hFF);
   write_reg(AddrSeedThr, 32'h123);
   rsp_silent = 1'b1;
   apb_through_reset = 1'b1;
@@ -334,7 +341,7 @@ task automatic test_register_kinds();
 
   // Read-write, reserved bits ignored
   write_reg(AddrIrqEn, 32'hFFFF_FFFF);
-  expect_read(AddrIrqEn, 32'h7F, "IRQ_EN keeps bits 6:0");
+  expect_read(AddrIrqEn, 32'hFF, "IRQ_EN keeps bits 7:0");
   write_reg(AddrIrqEn, 32'h0000_0012);
   expect_read(AddrIrqEn, 32'h12, "IRQ_EN");
   write_reg(AddrOrbitLen, 32'hFFFF_F040);
@@ -351,7 +358,7 @@ task automatic test_register_kinds();
   expect_read(AddrRecover, 1, "RECOVER_COUNT at its minimum");
 
   // Write-1-to-set with zeros is no command
-  write_reg(AddrCtrl, 32'hFFFF_FFFC);
+  write_reg(AddrCtrl, 32'hFFFF_FFF8);
   expect_read(AddrCtrl, 0, "CTRL ignores reserved bits");
   write_reg(AddrMonCtrl, 32'hFFFF_FFFC);
   expect_read(AddrMonCtrl, 0, "MON_CTRL ignores reserved bits");
@@ -431,7 +438,7 @@ task automatic test_errors();
       20'h24600,
       20'h24E00,
       20'h25FFC,
-      20'h30034,
+      20'h30038,
       20'h300FC,
       20'h30118,
       20'h3011C,
@@ -478,6 +485,7 @@ task automatic test_errors();
       AddrSnapNarrow,
       AddrSnapTau,
       AddrSnapNarrowDly,
+      AddrSnapUpset,
       20'h30100,
       20'h40000
   };
@@ -625,7 +633,7 @@ task automatic test_back_to_back();
   check_follows(done, NoWait, "refused ID write");
   expect_read(AddrErr, 32'h10, "ERR.4 read at once after the refused accesses");
   check_follows(done, OneWait, "ERR read");
-  write_reg(AddrErr, 32'h7F);
+  write_reg(AddrErr, 32'hFF);
   check_follows(done, NoWait, "ERR clear");
   expect_read(AddrErr, 0, "ERR read at once after its clear");
   check_follows(done, OneWait, "ERR read after the clear");
@@ -1108,7 +1116,7 @@ task automatic test_snapshot();
   expect_error(1'b0, 20'h30118, 0, 4'h0, "SNAP_LANEERR error kind 6");
   expect_error(1'b0, 20'h3011C, 0, 4'h0, "SNAP_LANEERR error kind 7");
   expect_error(1'b0, 20'h30580, 0, 4'h0, "SNAP_LANEERR lane 36");
-  expect_error(1'b0, 20'h30034, 0, 4'h0, "past SNAP_NARROWDLY");
+  expect_error(1'b0, 20'h30038, 0, 4'h0, "past SNAP_UPSET");
   expect_error(1'b0, 20'h41800, 0, 4'h0, "HIST ring 24");
   clear_err();
 
@@ -1215,7 +1223,7 @@ task automatic test_spy_and_lanes();
   done_cycle = now() + 3;
   setup_at(done_cycle - 1);
   fork
-    write_reg(AddrErr, 32'h7F);
+    write_reg(AddrErr, 32'hFF);
     begin
       @(negedge clk);
       drv.lane_bad = 1'b1;
@@ -1228,14 +1236,14 @@ task automatic test_spy_and_lanes();
 
   // Every ERR bit through IRQ_EN
   clear_err();
-  write_reg(AddrIrqEn, 32'h7F);
+  write_reg(AddrIrqEn, 32'hFF);
   drv.lane_bad = 1'b1;
   @(negedge clk);
   drv.lane_bad = 1'b0;
   settle();
   settle();
   check(irq, "irq_o on a lane error");
-  write_reg(AddrIrqEn, 32'h7D);
+  write_reg(AddrIrqEn, 32'hFD);
   settle();
   check(!irq, "irq_o masked by IRQ_EN");
   write_reg(AddrIrqEn, 0);
@@ -1858,6 +1866,411 @@ task automatic test_lut_refusals();
 endtask
 
 // ---------------------------------------------------------------------------------------------
+// Upset protection
+// ---------------------------------------------------------------------------------------------
+
+function automatic upset_report_t report(input int corrected, input int uncorrectable,
+                                         input bit found, input upset_mem_e memory, input int copy,
+                                         input int addr);
+  upset_report_t r;
+  r.corrected = UpsetCountW'(corrected);
+  r.uncorrectable = UpsetCountW'(uncorrectable);
+  r.found = found;
+  r.memory = memory;
+  r.copy = UpsetCopyW'(copy);
+  r.addr = UpsetAddrW'(addr);
+  return r;
+endfunction
+
+// Drives the reports and copy errors of one cycle at the port, the next one
+task automatic send_reports(input upset_report_t reports[UpsetSources],
+                            input logic [TmrUnits-1:0] errors);
+  for (int unit = 0; unit < UpsetSources; unit++) drv.upset[unit] = reports[unit];
+  drv.tmr_err = errors;
+  @(negedge clk);
+  drv.upset   = '0;
+  drv.tmr_err = '0;
+endtask
+
+task automatic settle_reports();
+  idle(ReportSettle);
+endtask
+
+task automatic test_upset_registers();
+  upset_report_t none[UpsetSources];
+  upset_report_t reports[UpsetSources];
+  int done_cycle;
+
+  section("upset registers");
+  none = '{default: '0};
+  expect_read(AddrUpsetCtrl, 0, "UPSET_CTRL after reset");
+  expect_read(AddrUpsetCorr, 0, "UPSET_CORR after reset");
+  expect_read(AddrUpsetUncorr, 0, "UPSET_UNCORR after reset");
+  expect_read(AddrUpsetLoc, 0, "UPSET_LOC after reset");
+  expect_read(AddrUpsetVote, 0, "UPSET_VOTE after reset");
+
+  // EN alone is kept, and drives upset_en_o from the cycle after the write
+  write_reg(AddrUpsetCtrl, 32'hFFFF_FFFF);
+  check(!last_result.error, "UPSET_CTRL write accepted");
+  expect_read(AddrUpsetCtrl, 1, "UPSET_CTRL keeps bit 0");
+  check(upset_en, "upset_en_o follows UPSET_CTRL.EN");
+  write_reg(AddrUpsetCtrl, 0);
+  settle();
+  check(!upset_en, "upset_en_o cleared with UPSET_CTRL.EN");
+
+  // Counts of every unit are added, and each count clears alone on a write of any value
+  reports = '{
+      report(3, 1, 0, MemOffset, 0, 0),
+      report(5, 2, 0, MemOffset, 0, 0),
+      report(0, 3, 0, MemOffset, 0, 0),
+      report(127, 4, 0, MemOffset, 0, 0)
+  };
+  send_reports(reports, '0);
+  send_reports(reports, '0);
+  settle_reports();
+  expect_read(AddrUpsetCorr, 270, "UPSET_CORR adds the corrected words of every unit");
+  expect_read(AddrUpsetUncorr, 20, "UPSET_UNCORR adds the uncorrectable words of every unit");
+  expect_read(AddrUpsetLoc, 0, "UPSET_LOC holds nothing without a word found");
+  expect_read(AddrErr, 0, "no ERR.7 without a word found");
+  write_reg(AddrUpsetCorr, 32'hDEAD_BEEF);
+  check(!last_result.error, "a write to UPSET_CORR is not refused");
+  expect_read(AddrUpsetCorr, 0, "UPSET_CORR cleared by a write");
+  expect_read(AddrUpsetUncorr, 20, "UPSET_UNCORR kept by a write of UPSET_CORR");
+  write_reg(AddrUpsetUncorr, 0);
+  check(!last_result.error, "a write of 0 to UPSET_UNCORR is not refused");
+  expect_read(AddrUpsetUncorr, 0, "UPSET_UNCORR cleared by a write of 0");
+
+  // A report in the cycle of the clearing write counts after the clear, one a cycle earlier
+  // does not
+  done_cycle = now() + 2;
+  fork
+    write_reg(AddrUpsetCorr, 32'h1);
+    begin
+      drv.upset[0] = report(7, 0, 0, MemOffset, 0, 0);
+      @(negedge clk);
+      drv.upset[0] = report(11, 0, 0, MemOffset, 0, 0);
+      @(negedge clk);
+      drv.upset[0] = '0;
+    end
+  join
+  check(last_result.done == done_cycle, "UPSET_CORR clear completes with the second report");
+  settle_reports();
+  expect_read(AddrUpsetCorr, 11, "report of the clearing cycle counted after the clear");
+
+  // Saturation at 2^32 - 1
+  u_dut.u_upset.corr_q = 32'hFFFF_FFF0;
+  u_dut.u_upset.uncorr_q = 32'hFFFF_FFFE;
+  m_corr = 32'hFFFF_FFF0;
+  m_uncorr = 32'hFFFF_FFFE;
+  m_report_last = now();
+  reports = '{report(10, 1, 0, MemOffset, 0, 0), report(10, 0, 0, MemOffset, 0, 0), '0, '0};
+  send_reports(reports, '0);
+  settle_reports();
+  expect_read(AddrUpsetCorr, 32'hFFFF_FFFF, "UPSET_CORR saturates");
+  expect_read(AddrUpsetUncorr, 32'hFFFF_FFFF, "UPSET_UNCORR reaches 2^32 - 1");
+  send_reports(reports, '0);
+  settle_reports();
+  expect_read(AddrUpsetCorr, 32'hFFFF_FFFF, "UPSET_CORR stays saturated");
+  expect_read(AddrUpsetUncorr, 32'hFFFF_FFFF, "UPSET_UNCORR stays saturated");
+  write_reg(AddrUpsetCorr, 0);
+  write_reg(AddrUpsetUncorr, 0);
+  expect_read(AddrUpsetCorr, 0, "saturated UPSET_CORR cleared");
+
+  // Copy errors of the units count one per cycle, however many units report
+  send_reports(none, 6'b000001);
+  send_reports(none, 6'b110100);
+  send_reports(none, 6'b111111);
+  settle_reports();
+  expect_read(AddrUpsetVote, 3, "UPSET_VOTE counts cycles with differing copies");
+  u_dut.u_upset.vote_q = 32'hFFFF_FFFE;
+  m_vote = 32'hFFFF_FFFE;
+  m_report_last = now();
+  send_reports(none, 6'b000010);
+  send_reports(none, 6'b100000);
+  send_reports(none, 6'b001000);
+  settle_reports();
+  expect_read(AddrUpsetVote, 32'hFFFF_FFFF, "UPSET_VOTE saturates");
+  write_reg(AddrUpsetVote, 32'hFFFF_FFFF);
+  expect_read(AddrUpsetVote, 0, "UPSET_VOTE cleared by a write");
+
+  // ERR.7 and irq_o
+  clear_err();
+  write_reg(AddrIrqEn, 32'h80);
+  settle();
+  check(!irq, "irq_o low before a word is found");
+  drv.upset[2] = report(0, 1, 1, MemTauIso, 1, 383);
+  @(negedge clk);
+  drv.upset[2] = '0;
+  settle();
+  check(irq, "irq_o on ERR.7 with IRQ_EN.7");
+  expect_read(AddrErr, 32'h80, "ERR.7 on an uncorrectable word found");
+  write_reg(AddrIrqEn, 32'h7F);
+  settle();
+  check(!irq, "irq_o masked with IRQ_EN.7 clear");
+  write_reg(AddrErr, 32'h80);
+  expect_read(AddrErr, 0, "ERR.7 cleared");
+  write_reg(AddrIrqEn, 0);
+  settle_reports();
+  expect_read(AddrUpsetLoc, 32'h8000_0000 | (6 << 19) | (1 << 13) | 383,
+              "UPSET_LOC of a TAU_ISO word");
+  write_reg(AddrUpsetLoc, 0);
+  expect_read(AddrUpsetLoc, 0, "UPSET_LOC cleared by a write");
+
+  // Several found in one cycle: lowest table, then copy, then address
+  reports = '{
+      report(0, 1, 1, MemWeight, 2, 100),
+      report(0, 1, 1, MemWalk, 5, 7),
+      report(0, 1, 1, MemWalk, 5, 3),
+      report(0, 1, 1, MemWalk, 4, 4000)
+  };
+  send_reports(reports, '0);
+  // A lower word found later does not replace the first
+  send_reports('{report(0, 1, 1, MemOffset, 0, 0), '0, '0, '0}, '0);
+  settle_reports();
+  expect_read(AddrUpsetLoc, 32'h8000_0000 | (1 << 19) | (4 << 13) | 4000,
+              "UPSET_LOC takes the lowest table, copy and address of the first cycle");
+  write_reg(AddrUpsetLoc, 1);
+  send_reports('{'0, report(0, 0, 1, MemWalk, 5, 7), report(0, 0, 1, MemWalk, 5, 3), '0}, '0);
+  settle_reports();
+  expect_read(AddrUpsetLoc, 32'h8000_0000 | (1 << 19) | (5 << 13) | 3,
+              "UPSET_LOC takes the lowest address of one table and copy");
+  write_reg(AddrUpsetLoc, 1);
+  send_reports('{'0, '0, '0, report(0, 0, 1, MemServoCount, 17, 255)}, '0);
+  send_reports('{report(0, 0, 1, MemOffset, 0, 1), '0, '0, '0}, '0);
+  settle_reports();
+  expect_read(AddrUpsetLoc, 32'h8000_0000 | (8 << 19) | (17 << 13) | 255,
+              "UPSET_LOC of a servo count word");
+
+  // A clearing write and a word found in its cycle: the word is located after the clear
+  done_cycle = now() + 2;
+  fork
+    write_reg(AddrUpsetLoc, 0);
+    begin
+      @(negedge clk);
+      drv.upset[1] = report(0, 0, 1, MemHist, 3, 700);
+      @(negedge clk);
+      drv.upset[1] = '0;
+    end
+  join
+  check(last_result.done == done_cycle, "UPSET_LOC clear completes with the word found");
+  settle_reports();
+  expect_read(AddrUpsetLoc, 32'h8000_0000 | (7 << 19) | (3 << 13) | 700,
+              "word found in the cycle of the clear is located");
+  write_reg(AddrUpsetLoc, 0);
+  write_reg(AddrUpsetUncorr, 0);
+  clear_err();
+endtask
+
+// MEM_INIT is accepted only while unsynchronized and not owned, and runs for 8,192 cycles
+task automatic test_mem_init();
+  int first;
+  int written;
+  int log_size;
+  logic [31:0] status;
+  logic [31:0] data;
+  bit error;
+  bit aborted;
+  ctx_t sync_ctx;
+
+  section("memory initialization");
+  reset_block(first);
+
+  // Refused while the servo owns the offset table
+  drv.servo_view.owned = 1'b1;
+  expect_error(1'b1, AddrCtrl, 32'h4, 4'hF, "MEM_INIT while the servo owns the offset table");
+  drv.servo_view.owned = 1'b0;
+  expect_read(AddrCtrl, 0, "refused MEM_INIT does not run");
+  expect_read(AddrErr, 32'h10, "ERR.4 on a refused MEM_INIT");
+  clear_err();
+
+  // Accepted, with CTRL.MEM_INIT and STATUS.INIT high from the cycle after the write
+  written = now() + 2;
+  write_reg(AddrCtrl, 32'h4);
+  check(!last_result.error && last_result.done == written,
+        "MEM_INIT accepted while unsynchronized");
+  expect_read(AddrCtrl, 32'h4, "CTRL.MEM_INIT reads 1 while running");
+  read_status(status);
+  check(status[StatusInit] && !status[StatusSync], "STATUS.INIT while running");
+  settle();
+  check(mem_init.valid && int'(mem_init.addr) == now() - written - 1,
+        "mem_init_o gives word k in cycle k after the write");
+  expect_error(1'b1, AddrCtrl, 32'h4, 4'hF, "MEM_INIT while one runs");
+
+  // The LUT bus serves nothing while it runs, and a register write still acts
+  expect_error(1'b0, BaseWeight + 8, 0, 4'h0, "WEIGHT read while MEM_INIT runs");
+  expect_error(1'b1, BaseOffset + 4, 32'h1234, 4'hF, "OFFSET write while MEM_INIT runs");
+  expect_error(1'b1, BaseTauIso, 32'h1, 4'hF, "TAU_ISO write while MEM_INIT runs");
+  expect_error(1'b0, 20'h40000, 0, 4'h0, "HIST read while MEM_INIT runs");
+  expect_error(1'b0, 20'h80000, 0, 4'h0, "spy data read while MEM_INIT runs");
+  expect_error(1'b1, 20'hB0004, 32'h1, 4'hF, "spy vertex write while MEM_INIT runs");
+  expect_error(1'b0, 20'h50004, 0, 4'h0, "SPY_STICKY0 read while MEM_INIT runs");
+  write_reg(AddrSeedThr, 32'h155);
+  check(!last_result.error, "register write while MEM_INIT runs");
+  expect_read(AddrSeedThr, 32'h155, "register read while MEM_INIT runs");
+  check(lut_log.size() == 0 || lut_log[$].cycle < written, "no LUT request while MEM_INIT runs");
+
+  // bc0 ignored with no error, up to the last cycle of the run
+  log_size = launch_log.size();
+  bc0_pulses.push_back(written + 100);
+  bc0_pulses.push_back(written + 101);
+  bc0_pulses.push_back(written + 4000);
+  bc0_pulses.push_back(written + MemInitCycles);
+  bc0_pulses.push_back(written + MemInitCycles + 1);
+  wait_until(written + MemInitCycles - 2);
+  check(launch_log.size() == log_size, "no launch from a bc0 while MEM_INIT runs");
+  setup_at(written + MemInitCycles - 1);
+  expect_read(AddrCtrl, 32'h4, "CTRL.MEM_INIT in the last cycle of the run");
+  expect_read(AddrCtrl, 32'h0, "CTRL.MEM_INIT after the run");
+  check(launched(written + MemInitCycles + 1, sync_ctx) && sync_ctx.first && sync_ctx.seq == 0,
+        "the first bc0 after the run synchronizes");
+  check(launches_after(written + MemInitCycles) >= 1 && !launched(written + MemInitCycles, sync_ctx
+        ), "bc0 of the last cycle of the run ignored");
+  expect_read(AddrErr, 32'h18, "ERR.3 from the sync after the run and no ERR.0");
+  expect_error(1'b1, AddrCtrl, 32'h4, 4'hF, "MEM_INIT while synchronized");
+  bc0_pulses.delete();
+
+  // Refused while a resync waits
+  write_reg(AddrCtrl, 32'h2);
+  expect_error(1'b1, AddrCtrl, 32'h4, 4'hF, "MEM_INIT while a resync waits");
+  expect_read(AddrCtrl, 32'h2, "CTRL after a refused MEM_INIT");
+
+  // A reset stops a run
+  reset_block(first);
+  write_reg(AddrCtrl, 32'h4);
+  idle(200);
+  check(mem_init.valid, "MEM_INIT running before the reset");
+  reset_block(first);
+  idle(2);
+  check(!mem_init.valid, "reset stops MEM_INIT");
+  expect_read(AddrCtrl, 0, "CTRL.MEM_INIT clear after a reset");
+  expect_read(AddrWindow, 0, "banked read after a reset that stopped MEM_INIT");
+  apb(1'b0, BaseWeight + 8, 32'h0, 4'h0, data, error, aborted);
+  check(!error, "LUT read served after a reset that stopped MEM_INIT");
+endtask
+
+// One copy of a three-copy register flipped by hierarchical reference, in the timer, both
+// configuration banks, the APB slave's held access and LUT request, the software registers,
+// the MEM_INIT count and the snapshot request
+localparam int NumTmrTargets = 9;
+
+function automatic int tmr_width(input int target);
+  case (target)
+    0: return $bits(u_dut.u_timer.u_state.copy_q[0]);
+    1: return $bits(u_dut.u_cfg.g_bank[0].u_bank.copy_q[0]);
+    2: return $bits(u_dut.u_cfg.g_bank[1].u_bank.copy_q[0]);
+    3: return $bits(u_dut.u_apb.u_access.copy_q[0]);
+    4: return $bits(u_dut.u_apb.u_lut_req.copy_q[0]);
+    5: return $bits(u_dut.u_apb.u_slave.copy_q[0]);
+    6: return $bits(u_dut.u_regs.u_state.copy_q[0]);
+    7: return $bits(u_dut.u_regs.u_mem_init.copy_q[0]);
+    8: return $bits(u_dut.u_snap.u_request.copy_q[0]);
+    default: return $bits(u_dut.u_timer.u_state.copy_q[0]);
+  endcase
+endfunction
+
+task automatic flip_copy(input int target, input int copy, input int index);
+  case (target)
+    0: u_dut.u_timer.u_state.copy_q[copy][index] ^= 1'b1;
+    1: u_dut.u_cfg.g_bank[0].u_bank.copy_q[copy][index] ^= 1'b1;
+    2: u_dut.u_cfg.g_bank[1].u_bank.copy_q[copy][index] ^= 1'b1;
+    3: u_dut.u_apb.u_access.copy_q[copy][index] ^= 1'b1;
+    4: u_dut.u_apb.u_lut_req.copy_q[copy][index] ^= 1'b1;
+    5: u_dut.u_apb.u_slave.copy_q[copy][index] ^= 1'b1;
+    6: u_dut.u_regs.u_state.copy_q[copy][index] ^= 1'b1;
+    7: u_dut.u_regs.u_mem_init.copy_q[copy][index] ^= 1'b1;
+    8: u_dut.u_snap.u_request.copy_q[copy][index] ^= 1'b1;
+    default: u_dut.u_timer.u_state.copy_q[copy][index] ^= 1'b1;
+  endcase
+endtask
+
+int unsigned upsets_injected = 0;
+
+// At a falling edge: the copy differs until the next rising edge reloads it from the vote
+task automatic inject_upset(input int target);
+  flip_copy(target, $urandom_range(2, 0), $urandom_range(tmr_width(target) - 1, 0));
+  upsets_injected++;
+  m_vote = saturate(m_vote, 1);
+  m_report_last = now();
+endtask
+
+task automatic test_upset_copies();
+  int unsigned vote_before;
+  logic [31:0] data;
+  bit error;
+  bit aborted;
+  upset_report_t none[UpsetSources];
+
+  section("one-copy upsets in the three-copy registers");
+  none = '{default: '0};
+  write_reg(AddrUpsetVote, 0);
+  upsets_injected = 0;
+  @(negedge clk);
+
+  // Every target, every copy, while the timer runs, and an upset in each of the cycles of a
+  // register write and read
+  for (int round = 0; round < 12; round++) begin
+    for (int target = 0; target < NumTmrTargets; target++) begin
+      inject_upset(target);
+      @(negedge clk);
+      idle($urandom_range(3, 0));
+    end
+    fork
+      write_reg(AddrSeedThr, 32'($urandom_range(1023, 0)));
+      begin
+        inject_upset(3);
+        @(negedge clk);
+        inject_upset(5);
+        @(negedge clk);
+        inject_upset(1 + round % 2);
+      end
+    join
+    @(negedge clk);
+    fork
+      read_reg(AddrSeedThr, data);
+      begin
+        @(negedge clk);
+        inject_upset(3);
+        @(negedge clk);
+        inject_upset(5);
+      end
+    join
+    @(negedge clk);
+  end
+
+  // The held access and LUT request while a LUT read waits for its answer
+  rsp_min_delay = 20;
+  rsp_max_delay = 30;
+  fork
+    apb(1'b0, 20'h18000 + 20'(4 * $urandom_range(1023, 0)), 32'h0, 4'h0, data, error, aborted);
+    begin
+      idle(3);
+      for (int i = 0; i < 15; i++) begin
+        inject_upset(3 + i % 3);
+        @(negedge clk);
+      end
+    end
+  join
+  check(!error, "LUT read with upsets in the held access");
+  rsp_min_delay = 0;
+  rsp_max_delay = MaxAckDelay;
+
+  // Long enough for launches and a crossing-0 launch under upsets in the timer
+  for (int i = 0; i < 2 * OrbitCycles; i += 7) begin
+    inject_upset(0);
+    @(negedge clk);
+    idle(6);
+  end
+
+  settle_reports();
+  expect_read(AddrUpsetVote, upsets_injected,
+              "UPSET_VOTE counts one cycle per one-copy upset with UPSET_EN clear");
+  vote_before = upsets_injected;
+  check(vote_before > 250, "upsets injected");
+  write_reg(AddrUpsetVote, 0);
+  expect_read(AddrUpsetVote, 0, "UPSET_VOTE cleared after the upsets");
+endtask
+
+// ---------------------------------------------------------------------------------------------
 // Random traffic against the model
 // ---------------------------------------------------------------------------------------------
 
@@ -1879,7 +2292,7 @@ task automatic random_access();
   param = $urandom_range(NumParams - 1, 0);
 
   if (pick < 25) begin
-    addr = 20'(4 * $urandom_range(17, 0));
+    addr = 20'(4 * $urandom_range(22, 0));
     if (addr == AddrCtrl) data &= 32'h1;
     if (addr == AddrOrbitLen) data = $urandom_range(48, 30);
     if (addr == AddrRecover) data = $urandom_range(2, 0);
@@ -1913,6 +2326,7 @@ task automatic random_access();
     addr  = AddrCtrl;
     write = 1'b1;
     data  = $urandom_range(9, 0) == 0 ? 32'h2 : 32'h1;
+    if ($urandom_range(29, 0) == 0) data = 32'h4;
   end else if (pick < 92) begin
     drv.lane_bad = 1'($urandom_range(1, 0));
     drv.spy_done = $urandom_range(3, 0) == 0;
@@ -1922,6 +2336,14 @@ task automatic random_access();
     drv.servo_view = servo_view_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     drv.servo_view.pass_busy &= drv.servo_view.owned;
     drv.servo_step_done = $urandom_range(3, 0) == 0;
+    if ($urandom_range(2, 0) == 0) begin
+      for (int unit = 0; unit < UpsetSources; unit++) begin
+        drv.upset[unit] = upset_report_t'({$urandom(), $urandom()});
+        drv.upset[unit].memory = upset_mem_e'($urandom_range(int'(MemServoCount), 0));
+        drv.upset[unit].found &= $urandom_range(3, 0) == 0;
+      end
+      drv.tmr_err = TmrUnits'($urandom_range(3, 0) == 0 ? $urandom() : 0);
+    end
     if ($urandom_range(9, 0) == 0) begin
       busy_from  = now() + 5;
       busy_until = busy_from + $urandom_range(100, 0);
@@ -1930,6 +2352,8 @@ task automatic random_access();
     drv.lane_bad = 1'b0;
     drv.spy_done = 1'b0;
     drv.servo_step_done = 1'b0;
+    drv.upset = '0;
+    drv.tmr_err = '0;
     return;
   end else begin
     idle($urandom_range(40, 0));
@@ -1962,6 +2386,8 @@ initial begin
   test_reset_after_setup();
   test_reset_in_traffic();
   test_reset_values();
+  test_upset_registers();
+  test_mem_init();
   test_register_kinds();
   test_errors();
   test_servo_registers();
@@ -1983,6 +2409,7 @@ initial begin
   test_sync_corners();
   test_servo_busy();
   test_lut_refusals();
+  test_upset_copies();
   test_random();
   if (LongRun) test_long();
   $display(
