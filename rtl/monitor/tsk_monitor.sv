@@ -89,7 +89,7 @@ module tsk_monitor
   `include "tsk_assert.svh"
 
   localparam int unsigned CountW = 16;
-  localparam int unsigned FlagCounts = 10;
+  localparam int unsigned FlagCounts = 11;
   localparam int unsigned FlagSelW = $clog2(FlagCounts);
   localparam int unsigned FirstFlagIndex = 3;
   localparam int unsigned FirstLaneIndex = 64;
@@ -113,7 +113,8 @@ module tsk_monitor
     CntVetoed,
     CntNarrow,
     CntTau,
-    CntNarrowDelayed
+    CntNarrowDelayed,
+    CntUpset
   } flag_count_e;
 
   // Flag event counters
@@ -140,6 +141,7 @@ module tsk_monitor
       flag_live_q[CntTau] <= flag_base[CntTau] + count_t'(flag_i.n_tau);
       flag_live_q[CntNarrowDelayed] <=
           flag_base[CntNarrowDelayed] + count_t'(flag_i.n_narrow_delayed);
+      flag_live_q[CntUpset] <= flag_base[CntUpset] + count_t'(flag_i.upset);
     end
   end
 
