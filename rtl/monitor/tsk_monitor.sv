@@ -102,7 +102,7 @@ module tsk_monitor
 
   typedef logic [CountW-1:0] count_t;
 
-  // Index order of SNAP_CROSSINGS to SNAP_NARROWDLY
+  // Index order of SNAP_CROSSINGS to SNAP_UPSET
   typedef enum logic [FlagSelW-1:0] {
     CntCrossings,
     CntPrompt,
@@ -168,28 +168,34 @@ module tsk_monitor
   // Histograms
   logic hist_read;
   logic hist_done;
+  logic hist_err;
   logic [HistCountW-1:0] hist_data;
 
   tsk_mon_hist #(
       .BuiltSlices(BuiltLanes / 2)
   ) u_hist (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .corr_i        (corr_i),
-      .corr_mark_i   (corr_mark_i),
-      .corr_start_i  (corr_start_i),
-      .corr_first_i  (corr_ctx_i.first),
-      .corr_snap_i   (corr_ctx_i.snap),
-      .cfg_i         (cfg_i),
-      .snap_release_i(snap_release_i),
-      .read_i        (hist_read),
-      .read_ring_i   (lut_req_i.index[BinW+:RowW]),
-      .read_bin_i    (lut_req_i.index[BinW-1:0]),
-      .read_done_o   (hist_done),
-      .read_data_o   (hist_data),
-      .servo_filter_i(servo_filter_i),
-      .servo_count_i (servo_count_i),
-      .servo_count_o (servo_count_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .corr_i           (corr_i),
+      .corr_mark_i      (corr_mark_i),
+      .corr_start_i     (corr_start_i),
+      .corr_first_i     (corr_ctx_i.first),
+      .corr_snap_i      (corr_ctx_i.snap),
+      .cfg_i            (cfg_i),
+      .snap_release_i   (snap_release_i),
+      .read_i           (hist_read),
+      .read_ring_i      (lut_req_i.index[BinW+:RowW]),
+      .read_bin_i       (lut_req_i.index[BinW-1:0]),
+      .read_done_o      (hist_done),
+      .read_err_o       (hist_err),
+      .read_data_o      (hist_data),
+      .servo_filter_i   (servo_filter_i),
+      .servo_count_i    (servo_count_i),
+      .servo_count_o    (servo_count_o),
+      .servo_count_bad_o(servo_count_bad_o),
+      .upset_en_i       (upset_en_i),
+      .mem_init_i       (mem_init_i),
+      .upset_o          (upset_o)
   );
 
   // Spy and playback
@@ -348,6 +354,7 @@ module tsk_monitor
           if (hist_done) begin
             lut_state_q <= MonHold;
             lut_rsp_q.ack <= 1'b1;
+            lut_rsp_q.err <= hist_err;
             lut_rsp_q.rdata <= 32'(hist_data);
           end
         end
@@ -359,13 +366,6 @@ module tsk_monitor
   end
 
   assign lut_rsp_o = lut_rsp_q | lut_rsp_spy;
-
-  // Upset protection
-  assign upset_o = '0;
-  assign servo_count_bad_o = '0;
-
-  logic unused_upset;
-  assign unused_upset = ^{upset_en_i, mem_init_i, flag_i.upset};
 
   // The receiver fills only these fields of the launch context the spy needs
   logic unused_inputs;
