@@ -192,16 +192,18 @@ from RAM macros, because it is read and written 720 bits wide at every beat.
 A third plane, the core plane, gives every seed its ``E_core``. It takes the same corrected
 rows as the current plane, with no store in front, and is a second instance of
 ``tsk_jetfind_plane``, so it too has the eta sums but not the maxima and the seed test. The
-module's parameters are the largest half width (``Half``) and the width of the sums
-(``SumW``), and the strip sum width and the rows of the shift register follow from the half
-width. Its half width is the crossing's ``TAU_CORE`` clipped to the window, so the core plane
-is built with ``Half`` of 2 and 15-bit sums and is about half the size of the second plane.
-With the shorter reach its eta sums could be ready a beat before the current plane's seed
-test. Every plane takes its center group at the current plane's shift position instead, so
-the core plane keeps its strip sums one group position longer in its shift register (624
+module's parameters are the smallest and largest half widths it is given (``MinHalf`` and
+``Half``) and the width of the sums (``SumW``). The strip sum width and the rows of the shift
+register follow from ``Half``, and the pairs up to ``MinHalf`` are summed without an enable.
+The second plane keeps the defaults of 1, 4 and 17 bits, since a window is at least 3 × 3.
+The core plane's half width is the crossing's ``TAU_CORE`` clipped to the window, so it is
+built with half widths of 0 to 2 and 15-bit sums and is about half the size of the second
+plane. With the shorter reach its eta sums could be ready a beat before the current plane's
+seed test. Every plane takes its center group at the current plane's shift position instead,
+so the core plane keeps its strip sums one group position longer in its shift register (624
 flops of 13-bit sums), and the core sums come out in the same cycle as the jet ET and go to
-the compaction with it and ``E_prev``. That costs 96 flops fewer than holding the 15-bit
-core sums after the eta stage. From there ``E_core`` rides in the candidate, in every rank entry
+the compaction with it and ``E_prev``. That costs 96 flops fewer than holding the 15-bit core
+sums after the eta stage. From there ``E_core`` rides in the candidate, in every rank entry
 through the sorter and in the record beside the jet-timing dividers, as ``E_prev`` does, and
 it never enters a sort key.
 

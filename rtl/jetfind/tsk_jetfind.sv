@@ -199,8 +199,9 @@ module tsk_jetfind
   core_et_t e_core;
 
   tsk_jetfind_plane #(
-      .Half(CoreMaxHalf),
-      .SumW(CoreEW)
+      .MinHalf(0),
+      .Half   (CoreMaxHalf),
+      .SumW   (CoreEW)
   ) u_core (
       .clk_i        (clk_i),
       .strip_half_i (pileup_beat.core_half),

@@ -1,7 +1,7 @@
 // Window sums of one plane beside the current plane
 //
 // A plane sums a map over the (2h+1) x (2h+1) towers around every tower of the center group,
-// with a half width h of at most Half that each beat brings. It has the phi strip stages,
+// with a half width h from MinHalf to Half that each beat brings. It has the phi strip stages,
 // group shift register and eta stages of the current plane, and takes its center group at the
 // same shift position, so every sum leaves with the jet ET of the same tower. We build it
 // twice: over the previous crossing's map for E_prev, and over the current map with pairs up
@@ -10,8 +10,9 @@ module tsk_jetfind_plane
   import tsk_pkg::*;
   import tsk_jetfind_pkg::*;
 #(
-    parameter int unsigned Half = MaxHalf,
-    parameter int unsigned SumW = JetEtW
+    parameter int unsigned MinHalf = 1,
+    parameter int unsigned Half    = MaxHalf,
+    parameter int unsigned SumW    = JetEtW
 ) (
     input logic clk_i,
 
@@ -30,6 +31,10 @@ module tsk_jetfind_plane
 
   `TSK_ASSERT_INIT(a_sum_fits, MaxWindowSum < 2 ** SumW)
   `TSK_ASSERT_INIT(a_inside_window, Half >= 1 && Half <= MaxHalf)
+  `TSK_ASSERT_INIT(a_min_half, MinHalf <= Half)
+
+  // Pairs up to MinHalf are summed at every half width the plane is given, so their enables
+  // are constant. The previous plane's windows are at least 3 x 3.
 
   // Phi strips
   logic [Half:1] strip_in_window;
@@ -37,7 +42,7 @@ module tsk_jetfind_plane
 
   always_comb begin
     for (int d = 1; d <= Half; d++) begin
-      strip_in_window[d] = d <= int'(strip_half_i);
+      strip_in_window[d] = d <= int'(MinHalf) || d <= int'(strip_half_i);
     end
   end
 
@@ -88,7 +93,7 @@ module tsk_jetfind_plane
 
   always_comb begin
     for (int d = 1; d <= Half; d++) begin
-      eta_in_window[d] = d <= int'(center_half_i);
+      eta_in_window[d] = d <= int'(MinHalf) || d <= int'(center_half_i);
     end
   end
 
