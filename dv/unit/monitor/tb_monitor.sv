@@ -1,5 +1,5 @@
-// Monitor counters, snapshots, histograms, servo counts and spy against references from the
-// specification
+// Monitor counters, snapshots, histograms, servo counts, upset protection and spy against
+// references from the specification
 module tb_monitor;
   import tsk_pkg::*;
 
@@ -73,6 +73,10 @@ module tb_monitor;
   servo_filter_t servo_filter = '0;
   servo_count_req_t [NumSlices-1:0] servo_count = '0;
   servo_count_t [NumSlices-1:0] servo_count_out;
+  logic [NumSlices-1:0] servo_count_bad;
+  logic upset_en = 1'b0;
+  mem_init_t mem_init = '0;
+  upset_report_t upset;
 
   tsk_monitor #(
       .SpyDepth  (SpyDepth),
@@ -129,7 +133,11 @@ module tb_monitor;
       .spy_playing_o      (spy_playing),
       .spy_done_o         (spy_done),
       .lut_req_i          (lut_req),
-      .lut_rsp_o          (lut_rsp)
+      .lut_rsp_o          (lut_rsp),
+      .upset_en_i         (upset_en),
+      .mem_init_i         (mem_init),
+      .upset_o            (upset),
+      .servo_count_bad_o  (servo_count_bad)
   );
 
   int unsigned passed;
@@ -156,9 +164,9 @@ module tb_monitor;
   // Histogram memories hold old contents after reset
   for (genvar s = 0; s < NumSlices; s++) begin : g_fill_slice
     for (genvar b = 0; b < 3; b++) begin : g_fill_bank
-      for (genvar d = 0; d < 2; d++) begin : g_fill_tile
+      for (genvar d = 0; d < 4; d++) begin : g_fill_tile
         initial begin
-          for (int i = 0; i < 128; i++) begin
+          for (int i = 0; i < 64; i++) begin
             u_dut.u_hist.g_slice[s].u_slice.g_bank[b].u_bank.g_macro.g_depth[d].g_width[0]
                 .u_macro.mem[i] = {
               $urandom(), $urandom()
@@ -195,6 +203,7 @@ module tb_monitor;
     int unsigned narrow;
     int unsigned tau;
     int unsigned narrow_delayed;
+    int unsigned upset;
     int unsigned lane_err[NumLanes][NumErrKinds];
     int unsigned hist[NumRows][HistBins];
   } orbit_t;
@@ -449,6 +458,7 @@ module tb_monitor;
     f.flag.n_tau = JetCountW'(shape_draw(32'(f.flag.n_narrow)));
     f.flag.n_narrow_delayed = JetCountW'(shape_draw(f.flag.n_narrow < f.flag.n_delayed ?
                                                     32'(f.flag.n_narrow) : 32'(f.flag.n_delayed)));
+    f.flag.upset = shape_draw(3) == 0;
     flag_items.push_back(f);
     orbits[orbit].crossings++;
     orbits[orbit].prompt += 32'(f.flag.n_prompt);
@@ -460,6 +470,7 @@ module tb_monitor;
     orbits[orbit].narrow += 32'(f.flag.n_narrow);
     orbits[orbit].tau += 32'(f.flag.n_tau);
     orbits[orbit].narrow_delayed += 32'(f.flag.n_narrow_delayed);
+    orbits[orbit].upset += 32'(f.flag.upset);
 
     // Error event
     e.due = cycle + longint'(ErrDelay);
@@ -511,7 +522,7 @@ module tb_monitor;
           entry.sat = $urandom_range(9) == 0;
         end
         if (mark) entry = servo_cell(entry, s, k, focus[s], focus_tower[s], focus_depth[s]);
-        if (mark && entry.valid) servo_marked_until = c.due + 4;
+        if (mark && entry.valid) servo_marked_until = c.due + 5;
         if (entry.valid && !entry.sat) begin
           int lane;
           int ring;
@@ -673,6 +684,8 @@ module tb_monitor;
     read_expect(LutMon, 11, ref_orbit.tau, $sformatf("orbit %0d tau jets", o));
     read_expect(LutMon, 12, ref_orbit.narrow_delayed, $sformatf(
                 "orbit %0d narrow and delayed jets", o));
+    read_expect(LutMon, 13, ref_orbit.upset, $sformatf("orbit %0d crossings with the upset bit", o
+                ));
   endtask
 
   task automatic check_snapshot(input int o, input orbit_t ref_orbit, input depth_e depth);
@@ -714,7 +727,7 @@ module tb_monitor;
                 "orbit %0d lane 35 kind 5 at the end", o));
 
     // Unmapped entries and writes are refused
-    lut_access(1'b0, LutMon, 13, '0, rdata, err);
+    lut_access(1'b0, LutMon, 14, '0, rdata, err);
     check(err, "read of an unmapped monitor entry not refused");
     lut_access(1'b0, LutMon, 64 + 8 * 3 + 6, '0, rdata, err);
     check(err, "read of error kind 6 not refused");
@@ -928,21 +941,22 @@ module tb_monitor;
 
     while (cycle < servo_marked_until) @(negedge clk);
     foreach (first[s]) first[s] = $urandom_range(ServoChannels - 1);
-    for (int i = 0; i < int'(ServoChannels) + 2; i++) begin
-      if (i >= 2) begin
+    for (int i = 0; i < int'(ServoChannels) + 3; i++) begin
+      if (i >= 3) begin
         for (int s = 0; s < int'(NumSlices); s++) begin
           int channel;
           servo_count_t expected;
-          channel = (i - 2 + int'(first[s])) % int'(ServoChannels);
+          channel = (i - 3 + int'(first[s])) % int'(ServoChannels);
           expected.low = 12'(servo_low[s][channel]);
           expected.high = 12'(servo_high[s][channel]);
           if (compare) begin
-            check(servo_count_out[s] == expected, $sformatf(
-                  "%s: slice %0d channel %0d read %h, expected %h",
+            check(servo_count_out[s] == expected && !servo_count_bad[s], $sformatf(
+                  "%s: slice %0d channel %0d read %h (bad %b), expected %h",
                   what,
                   s,
                   channel,
                   servo_count_out[s],
+                  servo_count_bad[s],
                   expected
                   ));
           end
@@ -952,6 +966,7 @@ module tb_monitor;
       end
       for (int s = 0; s < int'(NumSlices); s++) begin
         servo_count[s].read = i < int'(ServoChannels);
+        servo_count[s].clear = 1'b0;
         servo_count[s].channel = ServoChannelW'(i + int'(first[s]));
       end
       @(negedge clk);
@@ -1021,6 +1036,509 @@ module tb_monitor;
     servo_done = 1'b1;
   endtask
 
+  // Code of the specification: data bit i has the i-th column from 3 up that is not a power of
+  // two, the five check bits sit above the field and the parity bit on top
+  function automatic int spec_column(input int i);
+    int value;
+    int seen;
+    value = 2;
+    seen  = -1;
+    while (seen < i) begin
+      value++;
+      if ((value & (value - 1)) != 0) seen++;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [29:0] spec_code(input logic [23:0] data);
+    logic [4:0] c;
+    c = '0;
+    for (int i = 0; i < 24; i++) if (data[i]) c ^= 5'(spec_column(i));
+    return {^{c, data}, c, data};
+  endfunction
+
+  // 0 clean, 1 corrected, 2 uncorrectable, with the field as used
+  function automatic int spec_decode(input logic [29:0] code, output logic [23:0] data);
+    logic [4:0] s;
+    bit odd;
+    s = code[28:24];
+    for (int i = 0; i < 24; i++) if (code[i]) s ^= 5'(spec_column(i));
+    odd  = ^code;
+    data = code[23:0];
+    if (s == 0 && !odd) return 0;
+    if (odd && (s & (s - 1)) == 0) return 1;
+    for (int i = 0; i < 24; i++) begin
+      if (odd && int'(s) == spec_column(i)) begin
+        data[i] = ~data[i];
+        return 1;
+      end
+    end
+    return 2;
+  endfunction
+
+  // Reports, added up as they come
+  typedef struct {
+    upset_mem_e memory;
+    int copy;
+    int addr;
+  } location_t;
+
+  function automatic location_t loc(input upset_mem_e memory, input int copy, input int addr);
+    location_t l;
+    l.memory = memory;
+    l.copy   = copy;
+    l.addr   = addr;
+    return l;
+  endfunction
+
+  int unsigned rep_corrected;
+  int unsigned rep_uncorrectable;
+  location_t rep_found[$];
+  int unsigned upset_en_low;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      rep_corrected += 32'(upset.corrected);
+      rep_uncorrectable += 32'(upset.uncorrectable);
+      if (upset.found) rep_found.push_back(loc(upset.memory, int'(upset.copy), int'(upset.addr)));
+      if (upset_en_low > 4) check(upset == '0, "report while upsets are not enabled");
+      upset_en_low = upset_en ? 0 : upset_en_low + 1;
+    end
+  end
+
+  // Backdoor to the RAM models: a copy of every word on request, bit flips at the next falling
+  // edge, and a corrupter that flips one bit of a word whenever that word is clean
+  typedef struct {
+    bit valid;
+    bit servo;
+    int slice;
+    int ram;
+    int word;
+    logic [29:0] mask;
+  } flip_t;
+
+  bit backdoor_peek;
+  flip_t flip_req;
+  flip_t corrupt;
+  logic [29:0] hist_view[NumSlices][3][256];
+  logic [29:0] count_view[NumSlices][256];
+
+  function automatic bit flip_hits(input flip_t f, input bit servo, input int s, input int b,
+                                   input int d);
+    return f.valid && f.servo == servo && f.slice == s && f.ram == b && f.word / 64 == d;
+  endfunction
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_backdoor_slice
+    for (genvar d = 0; d < 4; d++) begin : g_tile
+      for (genvar b = 0; b < 3; b++) begin : g_bank
+        always @(negedge clk) begin
+          logic [23:0] unused_data;
+          if (backdoor_peek) begin
+            for (int i = 0; i < 64; i++) begin
+              hist_view[s][b][64*d+i] = u_dut.u_hist.g_slice[s].u_slice.g_bank[b].u_bank.g_macro
+                  .g_depth[d].g_width[0].u_macro.mem[i][29:0];
+            end
+          end
+          if (flip_hits(flip_req, 1'b0, s, b, d)) begin
+            u_dut.u_hist.g_slice[s].u_slice.g_bank[b].u_bank.g_macro.g_depth[d].g_width[0].u_macro
+                .mem[flip_req.word%64][29:0] ^= flip_req.mask;
+          end
+          if (flip_hits(
+                  corrupt, 1'b0, s, b, d
+              ) && spec_decode(
+                  u_dut.u_hist.g_slice[s].u_slice.g_bank[b].u_bank.g_macro.g_depth[d].g_width[0]
+                      .u_macro.mem[corrupt.word%64][29:0],
+                  unused_data
+              ) == 0) begin
+            u_dut.u_hist.g_slice[s].u_slice.g_bank[b].u_bank.g_macro.g_depth[d].g_width[0].u_macro
+                .mem[corrupt.word%64][29:0] ^= corrupt.mask;
+          end
+        end
+      end
+
+      always @(negedge clk) begin
+        if (backdoor_peek) begin
+          for (int i = 0; i < 64; i++) begin
+            count_view[s][64*d+i] = u_dut.u_hist.g_slice[s].u_slice.u_servo_count.u_counts.g_macro
+                .g_depth[d].g_width[0].u_macro.mem[i][29:0];
+          end
+        end
+        if (flip_hits(flip_req, 1'b1, s, 0, d)) begin
+          u_dut.u_hist.g_slice[s].u_slice.u_servo_count.u_counts.g_macro.g_depth[d].g_width[0]
+              .u_macro.mem[flip_req.word%64][29:0] ^= flip_req.mask;
+        end
+      end
+    end
+  end
+
+  task automatic peek();
+    @(posedge clk);
+    backdoor_peek = 1'b1;
+    @(negedge clk);
+    #1;
+    backdoor_peek = 1'b0;
+  endtask
+
+  task automatic flip(input bit servo, input int s, input int ram, input int word,
+                      input logic [29:0] mask);
+    @(posedge clk);
+    flip_req.servo = servo;
+    flip_req.slice = s;
+    flip_req.ram   = ram;
+    flip_req.word  = word;
+    flip_req.mask  = mask;
+    flip_req.valid = 1'b1;
+    @(negedge clk);
+    #1;
+    flip_req.valid = 1'b0;
+  endtask
+
+  // Directed cells: bank 0 shifts by 0, so bin b takes the time b - 32
+  function automatic corr_cell_t hist_cell(input int word);
+    corr_cell_t entry;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.tower = {2'(word / 64), 2'b01};
+    entry.energy = 12'd500;
+    entry.tcorr = tcorr_t'(word % 64 - 32);
+    return entry;
+  endfunction
+
+  function automatic corr_cell_t servo_cell_at(input int channel, input int t);
+    corr_cell_t entry;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.lane_odd = 1'(channel / 128);
+    entry.tower = 4'((channel / 8) % 16);
+    entry.depth = 3'(channel % 8);
+    entry.energy = 12'd500;
+    entry.tcorr = tcorr_t'(t);
+    return entry;
+  endfunction
+
+  // One cell per listed cycle into one slice, then time for the last to be written
+  task automatic send_cells(input int s, input corr_cell_t cells[$], input int at[$],
+                            input bit mark);
+    longint unsigned base;
+    @(negedge clk);
+    base = cycle + 2;
+    foreach (cells[k]) begin
+      corr_item_t c;
+      c.due = base + longint'(at[k]);
+      c.start = 1'b0;
+      c.ctx = '0;
+      c.cells = '0;
+      c.cells[s] = cells[k];
+      c.marks = '0;
+      c.marks[s] = mark;
+      corr_items.push_back(c);
+    end
+    while (corr_items.size() != 0) @(negedge clk);
+    repeat (12) @(negedge clk);
+  endtask
+
+  // The first cell slot of a crossing 0, which turns the bank roles
+  task automatic rotate(input bit snap);
+    corr_item_t c;
+    @(negedge clk);
+    c.due = cycle + 2;
+    c.start = 1'b1;
+    c.ctx = '0;
+    c.ctx.first = 1'b1;
+    c.ctx.snap = snap;
+    c.cells = '0;
+    c.marks = '0;
+    corr_items.push_back(c);
+    while (corr_items.size() != 0) @(negedge clk);
+    repeat (300) @(negedge clk);
+  endtask
+
+  task automatic servo_read(input int s, input int channel, input bit clear,
+                            output servo_count_t data, output logic bad);
+    @(negedge clk);
+    servo_count[s] = '{read: 1'b1, clear: clear, channel: ServoChannelW'(channel)};
+    @(negedge clk);
+    servo_count[s] = '0;
+    repeat (2) @(negedge clk);
+    data = servo_count_out[s];
+    bad  = servo_count_bad[s];
+    @(negedge clk);
+    check(!servo_count_bad[s], "servo count flag longer than one cycle");
+  endtask
+
+  task automatic expect_reports(input int unsigned corrected, input int unsigned uncorrectable,
+                                input location_t found[$], input string what);
+    repeat (6) @(negedge clk);
+    check(rep_corrected == corrected && rep_uncorrectable == uncorrectable, $sformatf(
+          "%s: %0d corrected and %0d uncorrectable reported, expected %0d and %0d",
+          what,
+          rep_corrected,
+          rep_uncorrectable,
+          corrected,
+          uncorrectable
+          ));
+    check(rep_found.size() == found.size(), $sformatf(
+          "%s: %0d words found, expected %0d", what, rep_found.size(), found.size()));
+    foreach (found[i]) begin
+      if (i < rep_found.size()) begin
+        check(
+            rep_found[i].memory == found[i].memory && rep_found[i].copy == found[i].copy &&
+                rep_found[i].addr == found[i].addr,
+            $sformatf(
+            "%s: found table %0d copy %0d address %0d, expected %0d %0d %0d",
+            what,
+            rep_found[i].memory,
+            rep_found[i].copy,
+            rep_found[i].addr,
+            found[i].memory,
+            found[i].copy,
+            found[i].addr
+            ));
+      end
+    end
+    rep_corrected = 0;
+    rep_uncorrectable = 0;
+    rep_found.delete();
+  endtask
+
+  task automatic expect_word(input bit servo, input int s, input int ram, input int word,
+                             input logic [23:0] value, input string what);
+    logic [29:0] stored;
+    peek();
+    stored = servo ? count_view[s][word] : hist_view[s][ram][word];
+    check(stored == spec_code(value), $sformatf(
+          "%s: stored %h, expected the code word %h of %0d", what, stored, spec_code(value), value
+          ));
+  endtask
+
+  // Slices, words and channels of the upset cases
+  localparam int HistSlice = 4;
+  localparam int NextSlice = 5;
+  localparam int ServoSlice = 9;
+  localparam int First = 64 * 1 + 10;
+  localparam int Window = 64 * 2 + 40;
+  localparam int Other = 64 * 2 + 41;
+  localparam int Channel = 128 + 8 * 5 + 3;
+  localparam int Clearing = 17;
+
+  // Single and double upsets in histogram and servo count words, the forwarding window,
+  // snapshot reads and memory initialization, with the block otherwise idle
+  task automatic upset_test();
+    logic [29:0] previous[3];
+    int ram;
+    int changed;
+    location_t none[$];
+    location_t found[$];
+    corr_cell_t cells[$];
+    int at[$];
+    servo_count_t count;
+    logic bad;
+    logic [31:0] rdata;
+    logic err;
+    int ring;
+
+    stop_launches = 1'b1;
+    while (corr_items.size() != 0 || flag_items.size() != 0 || err_items.size() != 0) begin
+      @(negedge clk);
+    end
+    repeat (300) @(negedge clk);
+    upset_en = 1'b1;
+    servo_filter = '{win: 12'd100, emin: 12'd0};
+    repeat (8) @(negedge clk);
+    expect_reports(0, 0, none, "idle");
+
+    // A fresh live bank, and the RAM that holds it found by the first increment
+    rotate(1'b0);
+    peek();
+    for (int b = 0; b < 3; b++) previous[b] = hist_view[HistSlice][b][First];
+    cells = {hist_cell(First)};
+    at = {0};
+    send_cells(HistSlice, cells, at, 1'b0);
+    peek();
+    ram = -1;
+    changed = 0;
+    for (int b = 0; b < 3; b++) begin
+      if (hist_view[HistSlice][b][First] != previous[b]) begin
+        changed++;
+        ram = b;
+      end
+    end
+    check(changed == 1 && ram >= 0, $sformatf("%0d histogram RAMs changed by one cell", changed));
+    if (ram < 0) ram = 0;
+    expect_word(1'b0, HistSlice, ram, First, 1, "histogram word after one cell");
+    expect_reports(0, 0, none, "clean increment");
+
+    // Single upset in a data bit and in the parity bit: corrected and counted on
+    flip(1'b0, HistSlice, ram, First, 30'h10);
+    cells = {hist_cell(First)};
+    at = {0};
+    send_cells(HistSlice, cells, at, 1'b0);
+    expect_word(1'b0, HistSlice, ram, First, 2, "histogram word after a corrected increment");
+    expect_reports(1, 0, none, "single upset in a histogram word");
+    flip(1'b0, HistSlice, ram, First, 30'h2000_0000);
+    cells = {hist_cell(First)};
+    at = {0};
+    send_cells(HistSlice, cells, at, 1'b0);
+    expect_word(1'b0, HistSlice, ram, First, 3, "histogram word after a parity upset");
+    expect_reports(1, 0, none, "parity upset in a histogram word");
+
+    // Double upset: the word restarts from zero before the increment
+    flip(1'b0, HistSlice, ram, First, 30'h201);
+    cells = {hist_cell(First)};
+    at = {0};
+    send_cells(HistSlice, cells, at, 1'b0);
+    expect_word(1'b0, HistSlice, ram, First, 1, "histogram word restarted");
+    found = {loc(MemHist, HistSlice, 256 * ram + First)};
+    expect_reports(0, 1, found, "double upset in a histogram word");
+
+    // The restart applies without UPSET_EN too, and is not reported
+    upset_en = 1'b0;
+    repeat (2) @(negedge clk);
+    flip(1'b0, HistSlice, ram, First, 30'h0300_0000);
+    cells = {hist_cell(First), hist_cell(First)};
+    at = {0, 5};
+    send_cells(HistSlice, cells, at, 1'b0);
+    expect_word(1'b0, HistSlice, ram, First, 2, "histogram word restarted without UPSET_EN");
+    expect_reports(0, 0, none, "double upset without UPSET_EN");
+    upset_en = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // Forwarding window. Every read of the word that the RAM serves sees one bad bit, and a
+    // cell whose word a cell of the three cycles before it incremented uses no RAM word. Of
+    // the cells at 0, 3, 7, 8 and 12 only those at 0, 7 and 12 use one. A cell of another
+    // word sits in between.
+    corrupt.valid = 1'b1;
+    corrupt.servo = 1'b0;
+    corrupt.slice = HistSlice;
+    corrupt.ram = ram;
+    corrupt.word = Window;
+    corrupt.mask = 30'h4;
+    cells = {
+      hist_cell(Window),
+      hist_cell(Other),
+      hist_cell(Window),
+      hist_cell(Window),
+      hist_cell(Window),
+      hist_cell(Window)
+    };
+    at = {0, 1, 3, 7, 8, 12};
+    send_cells(HistSlice, cells, at, 1'b0);
+    corrupt.valid = 1'b0;
+    expect_reports(3, 0, none, "forwarding window");
+    peek();
+    begin
+      logic [23:0] value;
+      int verdict;
+      verdict = spec_decode(hist_view[HistSlice][ram][Window], value);
+      check(verdict == 1 && value == 5, $sformatf(
+            "forwarded word holds %0d (verdict %0d), expected 5 with one bad bit", value, verdict));
+    end
+    flip(1'b0, HistSlice, ram, Window, 30'h4);
+    expect_word(1'b0, HistSlice, ram, Window, 5, "forwarded word");
+    expect_word(1'b0, HistSlice, ram, Other, 1, "word of the cell in between");
+
+    // Cells in every cycle on one word never read it, so even a bad word is counted on
+    flip(1'b0, HistSlice, ram, Window, 30'h0c0);
+    cells = {hist_cell(Window), hist_cell(Window), hist_cell(Window), hist_cell(Window)};
+    at = {0, 1, 2, 3};
+    send_cells(HistSlice, cells, at, 1'b0);
+    expect_word(1'b0, HistSlice, ram, Window, 4, "restart and three forwarded cells");
+    found = {loc(MemHist, HistSlice, 256 * ram + Window)};
+    expect_reports(0, 1, found, "forwarded cells after a restart");
+
+    // Servo count word: cleared by a clearing read, then counted
+    servo_read(ServoSlice, Channel, 1'b1, count, bad);
+    cells = {servo_cell_at(Channel, 5), servo_cell_at(Channel, 7), servo_cell_at(Channel, 0)};
+    at = {0, 1, 6};
+    send_cells(ServoSlice, cells, at, 1'b1);
+    expect_word(1'b1, ServoSlice, 0, Channel, {12'd3, 12'd0}, "servo count word");
+    expect_reports(0, 0, none, "clean servo counts");
+
+    flip(1'b1, ServoSlice, 0, Channel, 30'h4000);
+    cells = {servo_cell_at(Channel, -3)};
+    at = {0};
+    send_cells(ServoSlice, cells, at, 1'b1);
+    expect_word(1'b1, ServoSlice, 0, Channel, {12'd3, 12'd1}, "servo count after a correction");
+    expect_reports(1, 0, none, "single upset in a servo count word");
+
+    flip(1'b1, ServoSlice, 0, Channel, 30'h0800_0000);
+    servo_read(ServoSlice, Channel, 1'b0, count, bad);
+    check(count == '{high: 12'd3, low: 12'd1} && !bad, $sformatf(
+          "pass read of a corrected word gave %h (bad %b)", count, bad));
+    expect_word(1'b1, ServoSlice, 0, Channel, 0, "servo count after the pass read");
+    expect_reports(1, 0, none, "pass read of a corrected word");
+
+    cells = {servo_cell_at(Channel, 1), servo_cell_at(Channel, 2)};
+    at = {0, 4};
+    send_cells(ServoSlice, cells, at, 1'b1);
+    flip(1'b1, ServoSlice, 0, Channel, 30'h0000_5000);
+    cells = {servo_cell_at(Channel, -1)};
+    at = {0};
+    send_cells(ServoSlice, cells, at, 1'b1);
+    expect_word(1'b1, ServoSlice, 0, Channel, {12'd0, 12'd1}, "servo count restarted");
+    found = {loc(MemServoCount, ServoSlice, Channel)};
+    expect_reports(0, 1, found, "double upset in a servo count word");
+
+    flip(1'b1, ServoSlice, 0, Channel, 30'h0000_0003);
+    servo_read(ServoSlice, Channel, 1'b0, count, bad);
+    check(count == '0 && bad, $sformatf(
+          "pass read of an uncorrectable word gave %h (bad %b)", count, bad));
+    expect_reports(0, 1, found, "pass read of an uncorrectable word");
+
+    flip(1'b1, ServoSlice, 0, Clearing, 30'h0000_0021);
+    servo_read(ServoSlice, Clearing, 1'b1, count, bad);
+    check(count == '0 && bad, $sformatf(
+          "clearing read of an uncorrectable word gave %h (bad %b)", count, bad));
+    expect_reports(0, 0, none, "clearing read of an uncorrectable word");
+    expect_word(1'b1, ServoSlice, 0, Clearing, 0, "servo count after the clearing read");
+
+    // Held snapshot: the three words of a ring are decoded and added
+    rotate(1'b1);
+    ring = 4 * (HistSlice / 3) + First / 64;
+    read_expect(LutHist, 64 * ring + First % 64, 2, "snapshot word");
+    expect_reports(0, 0, none, "clean snapshot read");
+    flip(1'b0, HistSlice, ram, First, 30'h0040_0000);
+    flip(1'b0, NextSlice, ram, First, 30'h1);
+    read_expect(LutHist, 64 * ring + First % 64, 2, "snapshot word with two corrected words");
+    expect_reports(2, 0, none, "snapshot read of corrected words");
+    flip(1'b0, NextSlice, ram, Window, 30'h3);
+    lut_access(1'b0, LutHist, 64 * (4 * (NextSlice / 3) + Window / 64) + Window % 64, '0, rdata,
+               err);
+    check(err && rdata == '0, $sformatf(
+          "snapshot read of an uncorrectable word gave %0d (err %b)", rdata, err));
+    found = {loc(MemHist, NextSlice, 256 * ram + Window)};
+    expect_reports(0, 1, found, "snapshot read of an uncorrectable word");
+    release_request = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // Memory initialization: zero code words everywhere, whatever was there
+    flip(1'b1, ServoSlice, 0, 200, 30'h3fff_ffff);
+    flip(1'b0, 17, 2, 255, 30'h1234_5678);
+    @(negedge clk);
+    for (int k = 0; k < int'(MemInitWords); k++) begin
+      mem_init = '{valid: 1'b1, addr: MemInitAddrW'(k)};
+      @(negedge clk);
+    end
+    mem_init = '0;
+    repeat (4) @(negedge clk);
+    peek();
+    begin
+      int bad_words;
+      bad_words = 0;
+      for (int s = 0; s < int'(NumSlices); s++) begin
+        for (int w = 0; w < 256; w++) begin
+          for (int b = 0; b < 3; b++) if (hist_view[s][b][w] != '0) bad_words++;
+          if (count_view[s][w] != '0) bad_words++;
+        end
+      end
+      check(bad_words == 0, $sformatf("%0d words not zero after memory initialization", bad_words));
+    end
+    expect_reports(0, 0, none, "memory initialization");
+
+    upset_en = 1'b0;
+    $display("tb_monitor: upset cases checked at cycle %0d", cycle);
+  endtask
+
   initial begin
     void'($urandom(Seed));
     cfg[0].hist_shift = 3'd0;
@@ -1078,6 +1596,7 @@ module tb_monitor;
           "%0d lane resets, expected one at the switch into playback", lane_resets));
 
     while (!servo_done) @(negedge clk);
+    upset_test();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_monitor: %0d checks failed", failed);
