@@ -1283,7 +1283,8 @@ An increment's read is replaced by forwarding when one of the cells counted by t
 histogram slice in the three cycles before it incremented the same word. Cells of a slice come
 one per cycle in slot order, so the cells of records ``k`` and ``k + 3`` of one lane are three
 cycles apart. A read of a word that the slice still treats as zero (the first live bank after
-reset, before its clear pass has reached the word) uses no RAM word either.
+reset, before its clear pass has reached the word) uses no RAM word either, and an APB read of
+such a word reads 0.
 
 Results of an uncorrectable word
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
