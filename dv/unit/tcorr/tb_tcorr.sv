@@ -1134,15 +1134,17 @@ module tb_tcorr;
     repeat (3) @(negedge clk);
   endtask
 
+  // A word for the scrubber to repair and the cycles it took
+  typedef struct {
+    int unsigned copy;
+    int unsigned table_index;
+    int unsigned addr;
+    int unsigned repaired;
+  } repair_t;
+
   // Scrubber repairs, from the moment UPSET_EN rises. Word a is read within
   // 11 (a + R + 1) + 16 cycles and repaired at most 11 cycles later.
   task automatic run_scrub_repair();
-    typedef struct {
-      int unsigned copy;
-      int unsigned table_index;
-      int unsigned addr;
-      int unsigned repaired;
-    } repair_t;
     repair_t repairs[$];
     int unsigned start;
     int unsigned bad_copy;
@@ -1216,7 +1218,7 @@ module tb_tcorr;
 
     // The scrubber's read of the word is taken from inside the unit, only to time the write
     waited   = 0;
-    while (!(u_dut.u_offset_scrub.read_o && u_dut.u_offset_scrub.addr_o == Addr)
+    while (!(u_dut.u_offset_scrub.read_o && u_dut.u_offset_scrub.addr_o == 9'(Addr))
            && waited < 11 * (Addr + 2) + 16) begin
       @(negedge clk);
       waited++;
