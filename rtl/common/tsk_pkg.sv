@@ -34,7 +34,7 @@ package tsk_pkg;
 
   // Pipeline depth from a launch to the first output word, in cycles at the ports. The
   // top refuses an OUT_LATENCY below it.
-  localparam int unsigned PipelineDepth = 139;
+  localparam int unsigned PipelineDepth = 140;
 
   // Top-level I/O register stages, counted in the port latency
   localparam int unsigned InputRegStages = 1;
