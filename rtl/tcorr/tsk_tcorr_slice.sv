@@ -350,7 +350,6 @@ module tsk_tcorr_slice
   assign walk_rdata_o = walk3;
   assign path_rdata_o = flight3;
   assign rdata_bad_o = double3;
-  assign servo_bad_o = servo_read3_q && double3[0];
 
   // Readers of each RAM, kept until the decode register
   logic [2:0] lut_read;
@@ -376,6 +375,8 @@ module tsk_tcorr_slice
       servo_read3_q <= servo_read2_q;
     end
   end
+
+  assign servo_bad_o = servo_read3_q && double3[0];
 
   // Every partial sum lies between -79,867 and 75,775, so the 18 bits never wrap
   logic signed [TSumW-1:0] base1;
