@@ -96,6 +96,22 @@ module tsk_servo
   // Count filter
   assign filter_o = '{win: step_cfg.win, emin: step_cfg.emin};
 
+  // The engines start a cycle after the controller, which keeps the stamp off their
+  // sequencers. Their first strobe comes at least four cycles after the start, and a stop in
+  // the cycle of the start cancels it.
+  logic start_q;
+  logic start_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+      start_copy_q <= 1'b0;
+    end else begin
+      start_q <= pass_start && !pass_stop;
+      start_copy_q <= pass_copy;
+    end
+  end
+
   // Pass engines
   logic strobe;
   servo_flags_t [NumSlices-1:0] flags;
@@ -107,10 +123,10 @@ module tsk_servo
     tsk_servo_pass u_pass (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .start_i       (pass_start),
+        .start_i       (start_q),
         .stop_i        (pass_stop),
         .end_i         (pass_end),
-        .copy_i        (pass_copy),
+        .copy_i        (start_copy_q),
         .clear_i       (clear_start),
         .strobe_i      (strobe),
         .bank_i        (bank),

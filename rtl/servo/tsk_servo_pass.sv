@@ -54,22 +54,22 @@ module tsk_servo_pass
   // Sequencer, in three copies
   servo_seq_t seq_q, seq_d;
   logic copy_q;
+  logic advance;
   logic take;
 
-  assign take   = seq_q.run && strobe_i && !stop_i;
-  assign copy_q = seq_q.copy;
+  assign advance = seq_q.run && strobe_i;
+  assign take    = advance && !stop_i;
+  assign copy_q  = seq_q.copy;
 
   always_comb begin
     seq_d = seq_q;
 
-    if (stop_i) begin
-      seq_d.run = 1'b0;
-    end else if (start_i) begin
+    if (start_i) begin
       seq_d.run = 1'b1;
       seq_d.copy = copy_i;
       seq_d.odd = 1'b0;
       seq_d.channel = '0;
-    end else if (take) begin
+    end else if (advance) begin
       seq_d.odd = !seq_q.odd;
       if (seq_q.odd) begin
         seq_d.channel = seq_q.channel + 1'b1;
@@ -77,14 +77,19 @@ module tsk_servo_pass
       end
     end
 
-    if (stop_i) begin
-      seq_d.clearing = 1'b0;
-    end else if (clear_i) begin
+    if (clear_i) begin
       seq_d.clearing = 1'b1;
       seq_d.clear_channel = '0;
     end else if (seq_q.clearing) begin
       seq_d.clear_channel = seq_q.clear_channel + 1'b1;
       if (seq_q.clear_channel == '1) seq_d.clearing = 1'b0;
+    end
+
+    // A stop comes from a resync in a stamp cycle, late, so it only ends both runs. The
+    // counters it leaves behind are never used, because a start or a clear sets them again.
+    if (stop_i) begin
+      seq_d.run = 1'b0;
+      seq_d.clearing = 1'b0;
     end
   end
 
@@ -156,28 +161,28 @@ module tsk_servo_pass
     end
   end
 
-  // Offset and counts. An uncorrectable count word is taken as zero.
+  // Offset and counts
   offset_t offset_q;
-  servo_count_t count;
   logic [SumW-1:0] total_q;
   logic [ServoCountW-1:0] diff_q;
   logic late_q;
   logic early_q;
-
-  assign count = count_bad_i ? '0 : count_i;
+  logic count_bad_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_q[0]) begin
       offset_q <= offset_t'(offset_rdata_i);
       offset_bad_q <= offset_bad_i;
     end
-    total_q <= SumW'(count.low) + SumW'(count.high);
-    diff_q  <= count.high > count.low ? count.high - count.low : count.low - count.high;
-    late_q  <= count.high > count.low;
-    early_q <= count.low > count.high;
+    total_q <= SumW'(count_i.low) + SumW'(count_i.high);
+    diff_q <= count_i.high > count_i.low ? count_i.high - count_i.low : count_i.low - count_i.high;
+    late_q <= count_i.high > count_i.low;
+    early_q <= count_i.low > count_i.high;
+    count_bad_q <= count_bad_i;
   end
 
-  // Dead-band product and the SERVO_MIN test
+  // Dead-band product and the SERVO_MIN test. An uncorrectable count word is taken as zero,
+  // N = D = 0, which is applied after the product to keep the flag off its path.
   logic [ProductW-1:0] product_q;
   logic [ServoCountW-1:0] diff_p_q;
   logic late_p_q;
@@ -187,9 +192,9 @@ module tsk_servo_pass
   always_ff @(posedge clk_i) begin
     product_q <= ProductW'(cfg_i.dead) * ProductW'(total_q);
     diff_p_q  <= diff_q;
-    late_p_q  <= late_q;
-    early_p_q <= early_q;
-    low_p_q   <= total_q < cfg_i.min_count;
+    late_p_q  <= late_q && !count_bad_q;
+    early_p_q <= early_q && !count_bad_q;
+    low_p_q   <= (count_bad_q ? '0 : total_q) < cfg_i.min_count;
   end
 
   // Move
