@@ -136,7 +136,8 @@ module tb_servo;
   int seen_equal, seen_below, seen_at_min, seen_clamp_up, seen_clamp_down;
   bit inject_bad;
   int seen_bad_offset[2];
-  int seen_bad_count [2];
+  int seen_bad_count[2];
+  int seen_bad_count_min_zero;
   int seen_bad_clear;
   bit slot_last;
   bit fill_due;
@@ -263,6 +264,7 @@ module tb_servo;
           end
           seen_bad_offset[p_copy] += int'(bad_offset);
           seen_bad_count[p_copy] += int'(bad_count);
+          seen_bad_count_min_zero += int'(bad_count && !p_copy && p_min == 0);
           p_new[s] = value;
           p_write_due[s] = !bad_offset;
           if (bad_offset) begin
@@ -907,6 +909,7 @@ module tb_servo;
     longint first_step, second_step;
     int changes_before;
     longint released_at;
+    int swaps_before;
 
     cfg[0] = make_cfg(1, 64, 0, 255, 32, 20);
     cfg[1] = make_cfg(16, 200, 30, 4, 0, 1);
@@ -1100,6 +1103,12 @@ module tb_servo;
     check(clear_reads == NumSlices * Channels, "the clearing orbit reads every count once");
     run(100);
 
+    // SERVO_MIN of 0, where only the zero taken for an uncorrectable count word keeps its
+    // channel from moving
+    cfg[cfg_bank].min_count = '0;
+    swaps_before = swap_launches.size();
+    while (swap_launches.size() < swaps_before + 2) tick();
+
     check(
         seen_equal > 0 && seen_below > 0 && seen_at_min > 0 && seen_clamp_up > 0 &&
               seen_clamp_down > 0,
@@ -1113,11 +1122,12 @@ module tb_servo;
         ));
     check(
         seen_bad_offset[0] > 0 && seen_bad_count[0] > 0 && seen_bad_offset[1] > 0 &&
-              seen_bad_count[1] > 0 && seen_bad_clear > 0,
+              seen_bad_count[1] > 0 && seen_bad_clear > 0 && seen_bad_count_min_zero > 0,
         $sformatf(
-        "uncorrectable words seen: offsets %0d, counts %0d in passes, %0d, %0d in copy passes, %0d in clearing orbits",
+        "uncorrectable words seen: offsets %0d, counts %0d (%0d at SERVO_MIN 0) in passes, %0d, %0d in copy passes, %0d in clearing orbits",
         seen_bad_offset[0],
         seen_bad_count[0],
+        seen_bad_count_min_zero,
         seen_bad_offset[1],
         seen_bad_count[1],
         seen_bad_clear
