@@ -215,6 +215,7 @@ module tsk_servo
         offset_req_o[s].en && offset_req_o[s].we && offset_req_o[s].bank == view_o.obank)
   end
 
+  `TSK_ASSERT_KNOWN(a_tmr_err_known, tmr_err_o)
   `TSK_ASSERT_NEVER(a_tally_flags_at_clear, tally_clear && (up_sum_q != '0 || low_sum_q != '0))
 
 endmodule

@@ -304,6 +304,8 @@ module tsk_servo_pass
   `TSK_ASSERT(a_read_other, offset_req_o.en && offset_req_o.we |-> offset_req_o.bank != bank_i)
   `TSK_ASSERT(a_count_read,
               count_req_o.read |-> (offset_req_o.en && !offset_req_o.we) || clearing_prev_q)
+  `TSK_ASSERT(a_count_clear_mark,
+              count_req_o.read |-> count_req_o.clear == !(offset_req_o.en && !offset_req_o.we))
   `TSK_ASSERT(a_count_channel,
               count_req_o.read && offset_req_o.en |-> count_req_o.channel == offset_req_o.channel)
   `TSK_ASSERT(a_pass_covers, end_i |-> strobes_q == StrobeW'(ServoPassSlots) && !seq_q.run)
