@@ -34,7 +34,7 @@ package tsk_pkg;
 
   // Pipeline depth from a launch to the first output word, in cycles at the ports. The
   // top refuses an OUT_LATENCY below it.
-  localparam int unsigned PipelineDepth = 138;
+  localparam int unsigned PipelineDepth = 139;
 
   // Top-level I/O register stages, counted in the port latency
   localparam int unsigned InputRegStages = 1;
@@ -269,15 +269,17 @@ package tsk_pkg;
 
   // Check column of data bit i: the i-th integer from 3 up that is not a power of two
   function automatic logic [SecdedHammingW-1:0] secded_column(input int unsigned index);
-    int unsigned value;
+    logic [SecdedHammingW-1:0] column;
     int unsigned seen;
-    value = 2;
-    seen  = 0;
-    do begin
-      value++;
-      if ((value & (value - 1)) != 0) seen++;
-    end while (seen <= index);
-    return SecdedHammingW'(value);
+    column = '0;
+    seen   = 0;
+    for (int unsigned value = 3; value < (1 << SecdedHammingW); value++) begin
+      if ((value & (value - 1)) != 0) begin
+        if (seen == index) column = SecdedHammingW'(value);
+        seen++;
+      end
+    end
+    return column;
   endfunction
 
   // Crossing context, stamped by the timer at launch and completed by the receiver
