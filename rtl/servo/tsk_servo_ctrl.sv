@@ -350,7 +350,9 @@ module tsk_servo_ctrl
 
   assign view_o.owned = ctrl_s.owned;
   assign view_o.obank = ctrl_s.obank;
-  assign view_o.frozen = ctrl_s.frozen;
+  // The freeze ends in the cycle in which the playback ends, as STATUS shows it, a cycle
+  // before the state register takes it
+  assign view_o.frozen = ctrl_s.frozen && !playback_end;
   assign view_o.release_run = ctrl_s.owned && view_released;
   assign view_o.phase = phase;
   assign view_o.orbit = phase == ServoAccumulating ? ctrl_s.orbit : '0;
