@@ -1067,7 +1067,9 @@ Configuration banks): banked writes whose setup phase is in that launch cycle or
 held with ``pready_o`` low until the frame of the last crossing launched before it has been
 sent. An offset write whose first access cycle is the launch cycle of the give-back still ends
 with PSLVERR, so no offset write lands in the old offset bank while a crossing still reads it. Since both banks
-hold the same values, a ``COMMIT`` after the release leaves every offset unchanged.
+hold the same values, a ``COMMIT`` after the release leaves every offset unchanged. The
+exception is a channel whose active offset was uncorrectable in the copy pass, whose word in
+the other bank was left as it was (see Upset protection).
 
 ``SERVO_CTRL.EN`` written with 1 while a release is under way does not stop it. The table is
 given back first and taken again at the boundary after the give-back. ``SERVO_CTRL.EN``

@@ -370,7 +370,8 @@ package tsk_pkg;
   } lut_rsp_t;
 
   // Calibration servo ports. An offset access is presented in the offset RAM's cycle and its
-  // word returns a cycle later. A count read clears the word and returns it two cycles later.
+  // decoded word returns two cycles later. A count read clears the word and returns it decoded
+  // three cycles later.
   // Banked servo parameters, kept out of cfg_t because only the servo reads them
   typedef struct packed {
     logic [ServoOrbitsW-1:0] orbits;
