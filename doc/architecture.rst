@@ -67,18 +67,18 @@ Cycle numbers below count from the timer's launch of crossing N inside the block
      - cell slot 0, ET row group 0 and the error event leave the receiver
    * - 37
      - first candidate beat from the jet finder
-   * - 44
+   * - 45
      - first moment beat from the accumulator
    * - 49
      - rank beat from the sorter
-   * - 124
+   * - 125
      - first timed-jet pair from jet timing
-   * - 128, 134
+   * - 130, 136
      - first flagged pair and the summary from the classifier
    * - ``OUT_LATENCY − 2``
      - first word of the frame leaves the output unit
 
-The pipeline depth at the ports is therefore 138 cycles, and the output unit needs its data
+The pipeline depth at the ports is therefore 140 cycles, and the output unit needs its data
 two cycles before the frame starts. ``OUT_LATENCY`` is 240 by default, which leaves room for
 more pipelining without a change in the frame timing.
 
@@ -267,8 +267,9 @@ dividend's sign then selects its magnitude in a stage of its own, because it dri
 so the time divider starts three cycles after the read.
 
 A moment beat reaches the capture banks five cycles after it enters the unit, so a
-crossing's last capture is written 12 cycles after its first moment beat. The ranks come 5
-cycles after that first beat and wait for the last capture, the lane starts its winner reads
+crossing's last capture is written 12 cycles after its first moment beat. The ranks come 4
+cycles after that first beat, since the decode stage of time correction delays the moments
+by one cycle and not the candidates, and wait for the last capture, the lane starts its winner reads
 in the next cycle, and the first timed-jet pair leaves 80 cycles after the first moment
 beat. A lane can take the ranks up to ``11·CaptureDepth − 7`` cycles after the first moment
 beat (15 with two capture buffers), because later reads would overrun the next capture into
@@ -337,8 +338,8 @@ Monitor
 
 Every event stream (cells, lane errors, jet flags) rotates its counters on the
 first-of-orbit mark of its own crossings and freezes on the snapshot mark, so a snapshot
-always holds one whole orbit. The flag stream keeps ten counters, from crossings to
-narrow-and-delayed jets, in the order of their snapshot registers, and every one of them is
+always holds one whole orbit. The flag stream keeps eleven counters, from crossings to
+frames with the upset bit, in the order of their snapshot registers, and every one of them is
 read through the same select. Each slice has three histogram banks (live, snapshot,
 clearing) with forwarding across every increment in flight. The input spy sits between the
 source select and the receiver and records or replays the lane words the receiver sees, so
@@ -349,12 +350,12 @@ crossing's launch. During the hold after a playback the vertex port stays live. 
 Each histogram slice also holds the calibration servo's counts, one 24-bit word per channel
 of its two lanes (L in bits 11:0, H in bits 23:12), in a RAM of its own. A cell of a marked
 crossing that passes the servo filter adds one to its half of the word through the same read,
-registered word and write as the histograms, with the two increments ahead forwarded, and a
+registered word and write as the histograms, with the three increments ahead forwarded, and a
 word with either half at 4,095 no longer changes. The servo reads a word and writes zero over
-it in one cycle, and the word comes back two cycles later from a register in the slice, so
-the servo drives its request from flops. A counted cell that reaches the monitor in cycle d
-reads its word in d + 1 and writes it in d + 3, and a servo read must not fall in those three
-cycles. Every slice registers the filter, so a new window or energy cut applies to cells that
+it in one cycle, and the word comes back decoded three cycles later from a register in the
+slice, so the servo drives its request from flops. A counted cell that reaches the monitor in
+cycle d reads its word in d + 1, decodes it in d + 2 and d + 3 and writes it in d + 4, and a
+servo read must not fall in those four cycles. Every slice registers the filter, so a new window or energy cut applies to cells that
 arrive from the cycle after the change on.
 
 Calibration servo (servo)
@@ -373,8 +374,9 @@ A step's six parameters are latched at its first crossing 0, and the count filte
 histogram slices from that latch. The engines work in lockstep on one strobe, the slot-10
 signal of time correction or, for the copy pass without crossings, a strobe of the controller
 every 11 cycles. An even strobe reads the channel's active offset and reads and clears its
-count word, and the odd strobe 11 cycles later writes the new offset into the other bank. In
-between, the decision runs through six registered stages: the word's halves into N and
+count word, and the odd strobe 11 cycles later writes the new offset into the other bank. The
+offset comes back decoded two cycles after its read and the count word three, so the decision
+is ready nine cycles after the strobe. In between, it runs through registered stages: the word's halves into N and
 ``|D|``, the 8 × 13 product ``SERVO_DEAD·N`` with the ``SERVO_MIN`` compare, the dead-band
 compare, the add of the step and the clamp. Each engine flags its channel's move, and the
 unit sums the 18 flags of a strobe into the step counts, which the controller publishes at the
@@ -427,11 +429,89 @@ a swap, it also holds a banked write set up in its own launch cycle, because tha
 go to the offset bank that crossings still in flight read. While the servo runs a copy pass
 with no crossings, the timer takes no bc0, and the pass wins when both start in one cycle.
 
+Upset protection
+----------------
+
+Every table and count word is stored as a SECDED code word and every long-lived register in
+three copies. The interface specification (Upset protection) gives the code, the results of an
+uncorrectable word and the reports. Here we describe where the pieces sit.
+
+Code words and decoders
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``tsk_secded_enc`` and ``tsk_secded_dec`` (rtl/common) are one parameterized pair for every
+field width. Each RAM copy has one decoder at its read port, shared by the datapath, the LUT
+bus, the servo and the scrubber, since a copy serves one read per cycle. The encoder sits at
+each write port: in the LUT bus agents, at the servo's offset write, in the scrubber's
+write-back register (which holds the code word itself) and at the count pipelines' write.
+``MEM_INIT`` and the clear passes write the zero code word, which needs no encoder.
+
+The decode takes a stage of its own where the read had no slack. In time correction the RAM
+data is decoded into a register and the offset and walk sum moves to the next stage, so a cell
+takes five cycles instead of four and the moments reach jet timing a cycle later. Weighting
+decodes on the way into its weight register, whose stage held only a mux, so its latency is
+unchanged. The classifier decodes its threshold and isolation words in a stage of its own.
+Together these make the pipeline depth 140 cycles. In the monitor's count pipeline the
+registered RAM word is decoded into a second register, the increment follows a cycle later,
+and forwarding reaches over the three increments in flight.
+
+A word that decodes as uncorrectable sets a flag beside the field, and each reader applies
+its rule at the point where it used the field. Time correction ORs the flag of a used offset,
+walk or path word into the cell's saturation bit and, with ``UPSET_EN``, sets the cell's upset
+bit. Weighting forces ``w`` to 0 on an uncorrectable weight and ORs the cells' upset bits and
+its own over each crossing's slots, then sends one bit per crossing with its sequence number
+to the classifier. The classifier keeps these bits by sequence number until the crossing's
+summary and ORs them with the bits of its own threshold and isolation reads. The output unit
+writes the result into header bit 14 before the CRC trees, and into the flag event for the
+monitor's eleventh counter.
+
+Scrubbers
+~~~~~~~~~
+
+``tsk_scrub`` holds the scrub address of one table kind in a three-copy register and steps it,
+and ``tsk_scrub_copy`` sits beside each RAM copy with its decode check, its write-back register
+and the cancel compare. Time correction has three scrubbers (offset, walk and path) and
+weighting one, each serving the 18 slices. Their step is the RAM cycle of slot 10, 11 cycles
+after a crossing's first cell, and a three-copy counter keeps the same 11-cycle spacing while
+no crossings come, reloading on every crossing start. A step is lost for every copy when the
+servo, the LUT bus on any copy or ``MEM_INIT`` uses that table in the step's cycle. The copies
+decide two cycles after a read, and the address moves on three cycles after a read that left
+no write-back, or at the step that writes the write-backs. Any other write to a copy's held
+address from the read on cancels that copy's write-back. The classifier's scrubber walks its
+768 addresses in all six RAMs at once, in a cycle of each crossing with no jet lookup.
+
+Reports
+~~~~~~~
+
+Each unit that owns words (time correction, weighting, the classifier and the monitor) sends
+control one registered report per cycle: its counted corrected and uncorrectable reads and the
+lowest (table, copy, address) of the uncorrectable words it found, all gated by ``UPSET_EN`` as
+it stood at the read. ``tsk_ctrl_upset`` adds the four reports into the two counts in three
+stages, takes the location and sets ``ERR.7``. A clearing write also empties the stages, so a
+report from the clearing cycle counts after the clear. The monitor learns which servo count
+reads belong to a clearing orbit from a bit of the servo's request, because those reads use no
+word and are not counted.
+
+Three copies
+~~~~~~~~~~~~
+
+``tsk_tmr_reg`` holds its copies in ``copy_q[3]``. Every cycle each copy loads the new value or
+the vote, and ``err_o`` shows copies that differ. Every unit ORs the ``err_o`` of its wrappers
+into one registered ``tmr_err_o``, and control counts the cycles in which any is high. Control
+keeps its timer state, both configuration banks, the software registers, the APB slave's held
+access, the LUT request, the ``MEM_INIT`` count and the snapshot request in eight wrappers of
+1,649 bits in all. The servo keeps its controller state, step latch and the unpublished step
+counts in one wrapper and each pass engine's sequencer in another. The exchange unit keeps the
+strap in force and the output unit its cycle counter and launch queue in wrappers of their own.
+The synthesis script keeps the copies apart, and ``make synth`` counts three flops for every
+protected bit of the netlist.
+
 Memories
 --------
 
 Every LUT holds both banks in one array. Arrays above 4,096 bits are built from the PDK's
-macros by the RAM wrappers (rtl/common), smaller ones are flops.
+macros by the RAM wrappers (rtl/common), smaller ones are flops. The widths below are those of
+the code words, which fit the macros as they were tiled before the codes.
 
 .. list-table::
    :header-rows: 1
@@ -439,20 +519,20 @@ macros by the RAM wrappers (rtl/common), smaller ones are flops.
    * - memory
      - copies × words × bits
    * - channel offset
-     - 18 × 512 × 16
+     - 18 × 512 × 22
    * - time walk
-     - 18 × 2,048 × 13
+     - 18 × 2,048 × 19
    * - path length
-     - 18 × 1,024 × 13
+     - 18 × 1,024 × 19
    * - weight
-     - 18 × 8,192 × 16
+     - 18 × 8,192 × 22
    * - delayed and early thresholds
-     - 2 × 2 × 768 × 18
+     - 2 × 2 × 768 × 24
    * - τ isolation
-     - 2 × 768 × 17
+     - 2 × 768 × 23
    * - time histograms
-     - 18 × 3 × 256 × 24, one read and one write port
+     - 18 × 3 × 256 × 30, one read and one write port
    * - servo counts
-     - 18 × 256 × 24, one read and one write port
+     - 18 × 256 × 30, one read and one write port
    * - spy data and flags
      - 36 × 360 × 32 data, 3 × 360 × 24 flags
