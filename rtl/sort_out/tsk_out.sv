@@ -5,7 +5,9 @@
 // picked by the low bits of the sequence number. Every launch is queued with its due cycle,
 // and at that cycle the slot is read out over the four lanes, so the frame of a crossing
 // leaves exactly OutOffset cycles after its launch. A frame that has not arrived by then is
-// replaced by an empty frame with the error flag set, and an assertion reports it.
+// replaced by an empty frame with the error flag set, and an assertion reports it. The cycle
+// counter, the launch queue and the slot flags live for many crossings, so they are
+// three-copy registers. The frame store is not, because the lane CRCs cover its words.
 module tsk_out
   import tsk_pkg::*;
 #(
@@ -118,8 +120,8 @@ module tsk_out
   // Frame words
   function automatic logic [HeaderBits-1:0] header_low(
       input logic err, input logic [1:0] lane, input logic [JetCountW-1:0] jet_count,
-      input logic bank, input logic first, input xing_t xing);
-    return {err, lane, jet_count, bank, first, 3'b000, xing};
+      input logic bank, input logic first, input logic upset, input xing_t xing);
+    return {err, lane, jet_count, bank, first, upset, 2'b00, xing};
   endfunction
 
   function automatic logic [31:0] jet_word(input fjet_t jet, input logic [1:0] sub);
@@ -146,6 +148,10 @@ module tsk_out
       input logic vtx_valid, input zbin_t zbin, input logic time_from_vtx, input logic prev_used,
       input summary_t summary, input logic [SeedCountW-1:0] seed_count);
     logic [31:0] word;
+    logic unused_upset;
+
+    // The upset bit goes into the header
+    unused_upset = summary.upset;
     case (lane)
       2'd0: word = {summary.n_delayed, summary.n_early, 3'b000, summary.ht_delayed};
       2'd1: word = lane_mask[31:0];
@@ -231,8 +237,8 @@ module tsk_out
 
     for (int k = 0; k < OutLanes; k++) begin
       msg = '0;
-      msg[MsgBits-1-:HeaderBits] =
-          header_low(err, 2'(k), info_new.jet_count, ctx_q.bank, ctx_q.first, ctx_q.xing);
+      msg[MsgBits-1-:HeaderBits] = header_low(err, 2'(k), info_new.jet_count, ctx_q.bank,
+                                              ctx_q.first, summary_q.upset, ctx_q.xing);
       for (int w = 1; w < WordsPerFrame - 1; w++) begin
         jet_index = JetsPerOutLane * k + (w - 1) / WordsPerJet;
         crc_jet = jets_q[jet_index];
@@ -301,7 +307,23 @@ module tsk_out
     end
   end
 
-  // Launch queue
+  // Launch queue, cycle counter and slot flags, in three copies
+  typedef struct packed {
+    time_t now;
+    logic [SlotW:0] queue_wr;
+    logic [SlotW:0] queue_rd;
+    launch_t head;
+    logic head_valid;
+    logic head_load;
+    logic [Slots-1:0] ready;
+  } keep_t;
+
+  keep_t keep_q;
+  keep_t keep_d;
+  logic keep_err;
+  launch_t [Slots-1:0] queue_q;
+  launch_t [Slots-1:0] queue_d;
+  logic queue_err;
   time_t now_q;
   logic [SlotW:0] queue_wr_q;
   logic [SlotW:0] queue_rd_q;
@@ -310,8 +332,18 @@ module tsk_out
   launch_t head_q;
   logic head_valid_q;
   logic head_load_q;
+  logic [Slots-1:0] ready_q;
   logic queue_re;
   logic send_pre;
+  slot_t send_slot;
+
+  assign now_q = keep_q.now;
+  assign queue_wr_q = keep_q.queue_wr;
+  assign queue_rd_q = keep_q.queue_rd;
+  assign head_q = keep_q.head;
+  assign head_valid_q = keep_q.head_valid;
+  assign head_load_q = keep_q.head_load;
+  assign ready_q = keep_q.ready;
 
   // The receiver fills the rest of the context after the launch
   logic unused_launch_ctx;
@@ -337,55 +369,60 @@ module tsk_out
 
   assign queue_re = !head_valid_q && !head_load_q && (queue_wr_q != queue_rd_q);
   assign send_pre = head_valid_q && (now_q == head_q.due);
-
-  tsk_ram_1r1w #(
-      .Words(Slots),
-      .Width($bits(launch_t))
-  ) u_queue (
-      .clk_i  (clk_i),
-      .we_i   (launch_i),
-      .waddr_i(queue_wr_q[SlotW-1:0]),
-      .wdata_i(launch_new),
-      .re_i   (queue_re),
-      .raddr_i(queue_rd_q[SlotW-1:0]),
-      .rdata_o(queue_rdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_q <= '0;
-      queue_wr_q <= '0;
-      queue_rd_q <= '0;
-      head_valid_q <= 1'b0;
-      head_load_q <= 1'b0;
-    end else begin
-      now_q <= now_q + time_t'(1);
-      if (launch_i) queue_wr_q <= queue_wr_q + 1'b1;
-      if (queue_re) queue_rd_q <= queue_rd_q + 1'b1;
-      head_load_q <= queue_re;
-      if (head_load_q) head_valid_q <= 1'b1;
-      else if (send_pre) head_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (head_load_q) head_q <= queue_rdata;
-  end
-
-  // Frame slots waiting for their launch to come due
-  logic [Slots-1:0] ready_q;
-  slot_t send_slot;
-
   assign send_slot = head_q.seq[SlotW-1:0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= '0;
-    end else begin
-      if (summary_valid_i) ready_q[summary_slot] <= 1'b1;
-      if (send_pre) ready_q[send_slot] <= 1'b0;
-    end
+  // The head is loaded the cycle after the read, as from a RAM, from the entry just passed
+  assign queue_rdata = queue_q[queue_rd_q[SlotW-1:0]-1'b1];
+
+  always_comb begin
+    queue_d = queue_q;
+    queue_d[queue_wr_q[SlotW-1:0]] = launch_new;
   end
+
+  tsk_tmr_reg #(
+      .Width($bits(queue_q))
+  ) u_queue (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (launch_i),
+      .d_i   (queue_d),
+      .q_o   (queue_q),
+      .err_o (queue_err)
+  );
+
+  // Frame slots wait for their launch to come due
+  always_comb begin
+    keep_d = keep_q;
+    keep_d.now = now_q + time_t'(1);
+    if (launch_i) keep_d.queue_wr = queue_wr_q + 1'b1;
+    if (queue_re) keep_d.queue_rd = queue_rd_q + 1'b1;
+    keep_d.head_load = queue_re;
+    if (head_load_q) keep_d.head_valid = 1'b1;
+    else if (send_pre) keep_d.head_valid = 1'b0;
+    if (head_load_q) keep_d.head = queue_rdata;
+    if (summary_valid_i) keep_d.ready[summary_slot] = 1'b1;
+    if (send_pre) keep_d.ready[send_slot] = 1'b0;
+  end
+
+  tsk_tmr_reg #(
+      .Width($bits(keep_t))
+  ) u_keep (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (1'b1),
+      .d_i   (keep_d),
+      .q_o   (keep_q),
+      .err_o (keep_err)
+  );
+
+  logic tmr_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tmr_err_q <= 1'b0;
+    else tmr_err_q <= keep_err || queue_err;
+  end
+
+  assign tmr_err_o = tmr_err_q;
 
   // Send sequence
   logic sending_q;
@@ -498,8 +535,8 @@ module tsk_out
     for (int k = 0; k < OutLanes; k++) begin
       logic [MsgBits-1:0] msg;
       msg = '0;
-      msg[MsgBits-1-:HeaderBits] =
-          header_low(1'b1, 2'(k), '0, send_launch_q.bank, send_launch_q.first, send_launch_q.xing);
+      msg[MsgBits-1-:HeaderBits] = header_low(1'b1, 2'(k), '0, send_launch_q.bank,
+                                              send_launch_q.first, 1'b0, send_launch_q.xing);
       missing_crc[k] = frame_crc(msg);
     end
   end
@@ -522,6 +559,7 @@ module tsk_out
                 info_rd.jet_count,
                 info_rd.ctx.bank,
                 info_rd.ctx.first,
+                info_rd.summary.upset,
                 info_rd.ctx.xing
               )
             };
@@ -529,7 +567,7 @@ module tsk_out
             out_data_o[k] = {
               missing_crc[k],
               header_low(
-                1'b1, 2'(k), '0, send_launch_q.bank, send_launch_q.first, send_launch_q.xing
+                1'b1, 2'(k), '0, send_launch_q.bank, send_launch_q.first, 1'b0, send_launch_q.xing
               )
             };
           end
@@ -577,6 +615,7 @@ module tsk_out
         flag_q.n_narrow <= info_rd.summary.n_narrow;
         flag_q.n_tau <= info_rd.summary.n_tau;
         flag_q.n_narrow_delayed <= info_rd.summary.n_narrow_delayed;
+        flag_q.upset <= info_rd.summary.upset;
       end else begin
         flag_ctx_q <= '0;
         flag_ctx_q.xing <= send_launch_q.xing;
@@ -594,8 +633,6 @@ module tsk_out
   assign flag_valid_o = flag_valid_q;
   assign flag_o = flag_q;
   assign flag_ctx_o = flag_ctx_q;
-
-  assign tmr_err_o = 1'b0;
 
   // Stream shape, queue and frame timing. Verilator takes the disable condition of an
   // assertion for a synchronous use of the reset, so that warning is off for the checks.

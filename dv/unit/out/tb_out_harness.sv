@@ -42,6 +42,7 @@ module tb_out_harness
   logic flag_valid;
   flag_event_t flag;
   ctx_t flag_ctx;
+  logic tmr_err;
 
   tsk_out #(
       .OutOffset(OutOffset)
@@ -62,7 +63,8 @@ module tb_out_harness
       .out_data_o     (out_data),
       .flag_valid_o   (flag_valid),
       .flag_o         (flag),
-      .flag_ctx_o     (flag_ctx)
+      .flag_ctx_o     (flag_ctx),
+      .tmr_err_o      (tmr_err)
   );
 
   longint unsigned cycle;
@@ -120,6 +122,7 @@ module tb_out_harness
       f.words[k][0][20:17] = 4'(jet_count);
       f.words[k][0][16] = launch_ctx.bank;
       f.words[k][0][15] = launch_ctx.xing == '0;
+      f.words[k][0][14] = ok && x.totals.upset;
       f.words[k][0][11:0] = launch_ctx.xing;
       if (ok) begin
         for (int j = 0; j < 3; j++) begin
@@ -183,6 +186,7 @@ module tb_out_harness
       f.flag.n_narrow = x.totals.n_narrow;
       f.flag.n_tau = x.totals.n_tau;
       f.flag.n_narrow_delayed = x.totals.n_narrow_delayed;
+      f.flag.upset = x.totals.upset;
       f.flag.time_from_vtx = x.ctx.time_from_vtx;
       f.ctx = x.ctx;
     end else begin
@@ -235,6 +239,34 @@ module tb_out_harness
   int unsigned late_seen;
   int unsigned resync_seen;
   int unsigned max_waiting;
+  int unsigned upset_seen;
+  int unsigned vote_upsets;
+  int unsigned vote_errors;
+
+  // One copy of a three-copy register upset now and then, which must change no output. Each
+  // upset shows as one cycle of tmr_err_o.
+  localparam int unsigned KeepBits = $bits(u_dut.keep_q);
+  localparam int unsigned QueueBits = $bits(u_dut.queue_q);
+
+  always @(negedge clk) if (rst_n && tmr_err) vote_errors++;
+
+  always @(negedge clk) begin
+    if (rst_n && !done && $urandom_range(40) == 0) begin
+      int copy;
+      copy = $urandom_range(2);
+      if ($urandom_range(1) == 0) begin
+        int unsigned position;
+        position = $urandom_range(KeepBits - 1);
+        u_dut.u_keep.copy_q[copy][position] = ~u_dut.u_keep.copy_q[copy][position];
+      end else begin
+        int unsigned position;
+        position = $urandom_range(QueueBits - 1);
+        u_dut.u_queue.copy_q[copy][position] = ~u_dut.u_queue.copy_q[copy][position];
+      end
+      vote_upsets++;
+      repeat (3) @(negedge clk);
+    end
+  end
 
   // Jets and summary of one crossing, Delay cycles after its launch
   task automatic feed(input xdata_t x, input longint unsigned launch_cycle, input int extra);
@@ -336,6 +368,7 @@ module tb_out_harness
       end
 
       x.totals = summary_t'(SummaryBits'({$urandom(), $urandom()}));
+      if (x.totals.upset) upset_seen++;
       x.totals.n_vetoed = '0;
       x.totals.n_narrow = '0;
       x.totals.n_tau = '0;
@@ -389,6 +422,9 @@ module tb_out_harness
     while (expect_frame.size() != 0) @(negedge clk);
     repeat (30) @(negedge clk);
     check(expect_flag.size() == 0, "flag events missing at the end");
+    check(upset_seen != 0 && upset_seen != Crossings, "upset bit not covered both ways");
+    check(vote_errors == vote_upsets && vote_upsets > 20, $sformatf(
+          "%0d cycles of copies that differ, %0d upsets of one copy", vote_errors, vote_upsets));
     check(
         empty_seen != 0 && full_seen != 0 && error_flag_seen != 0 && resync_seen != 0 &&
               vtx_time_seen != 0 && vtx_time_seen != Crossings && prev_used_seen != 0 &&
