@@ -185,22 +185,36 @@ module tsk_xchg
   assign rx_spy_arm_o = delay_spy_arm_q[XchgDelay-1];
   assign rx_spy_play_o = delay_spy_play_q[XchgDelay-1];
 
-  // Strap in force, taken when the timer synchronizes. No crossing is in flight then.
+  // Strap in force, taken when the timer synchronizes. No crossing is in flight then. It is
+  // kept for the whole time the block stays synchronized, so it has three copies.
   halo_src_t src_q;
+  logic src_err;
+  logic tmr_err_q;
+
+  tsk_tmr_reg #(
+      .Width($bits(halo_src_t))
+  ) u_src (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (sync_launch_i),
+      .d_i   (strap_q),
+      .q_o   (src_q),
+      .err_o (src_err)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) src_q <= '0;
-    else if (sync_launch_i) src_q <= strap_q;
+    if (!rst_ni) tmr_err_q <= 1'b0;
+    else tmr_err_q <= src_err;
   end
 
   assign halo_src_o = sync_launch_i ? strap_q : src_q;
-
-  assign tmr_err_o  = 1'b0;
+  assign tmr_err_o  = tmr_err_q;
 
   // Source select. Each lane keeps its own copies of the strap in force, one per byte of its
   // word, because a single strap register fanned out to every lane's decode and each decoded
   // select then drove the whole 34-bit mux of its lane. The copies are kept, or synthesis
-  // merges them back into one register.
+  // merges them back into one register. They reload from the vote in every cycle, so an upset
+  // in one of them lasts a cycle like one in a link register.
   localparam int unsigned Parts = 4;
   localparam int unsigned PartW = 32 / Parts;
 
@@ -210,7 +224,7 @@ module tsk_xchg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) lane_src_q <= '0;
-    else if (sync_launch_i) lane_src_q <= {(Parts * NumLanes) {strap_q}};
+    else lane_src_q <= {(Parts * NumLanes) {halo_src_o}};
   end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane

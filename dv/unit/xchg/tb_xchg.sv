@@ -48,6 +48,7 @@ module tb_xchg;
   logic seen_vtx_t_valid;
   vtx_time_t seen_vtx_t;
   halo_src_t halo_src_shown;
+  logic tmr_err;
 
   tsk_xchg u_dut (
       .clk_i         (clk),
@@ -84,7 +85,8 @@ module tb_xchg;
       .vtx_z_o       (seen_vtx_z),
       .vtx_t_valid_o (seen_vtx_t_valid),
       .vtx_t_o       (seen_vtx_t),
-      .halo_src_o    (halo_src_shown)
+      .halo_src_o    (halo_src_shown),
+      .tmr_err_o     (tmr_err)
   );
 
   // Exchange tables of the interface specification, shared with the proof, with Link where a
@@ -328,6 +330,11 @@ module tb_xchg;
     sync_launch = 1'b0;
   endfunction
 
+  int vote_upsets;
+  int vote_errors;
+
+  always @(negedge clk) if (rst_n === 1'b1 && tmr_err) vote_errors++;
+
   // Recording and checks run once per edge, so the stimulus below stays small
   always @(posedge clk) begin
     edge_index++;
@@ -482,6 +489,24 @@ module tb_xchg;
       drive_random(90);
       step();
     end
+
+    // Upsets of one copy of the strap in force change nothing, and each shows as one cycle of
+    // tmr_err_o
+    for (int n = 0; n < 400; n++) begin
+      drive_random();
+      if ($urandom_range(15) == 0) sync_launch = 1'b1;
+      if (n % 4 == 0 && n < 396) begin
+        int copy;
+        int position;
+        copy = $urandom_range(2);
+        position = $urandom_range($bits(halo_src_t) - 1);
+        u_dut.u_src.copy_q[copy][position] = ~u_dut.u_src.copy_q[copy][position];
+        vote_upsets++;
+      end
+      step();
+    end
+    report(vote_errors == vote_upsets && vote_upsets != 0, $sformatf(
+           "%0d cycles of copies that differ, %0d upsets of one copy", vote_errors, vote_upsets));
 
     // Random syncs, straps and resets
     while (edge_index < RandomEdges) begin
