@@ -17,6 +17,7 @@ module tsk_out_formal
   logic flag_valid;
   flag_event_t flag;
   ctx_t flag_ctx;
+  logic tmr_err;
 
   // The frame contents play no part in the timing, so no jets or summaries arrive
   tsk_out #(
@@ -38,7 +39,8 @@ module tsk_out_formal
       .out_data_o     (out_data),
       .flag_valid_o   (flag_valid),
       .flag_o         (flag),
-      .flag_ctx_o     (flag_ctx)
+      .flag_ctx_o     (flag_ctx),
+      .tmr_err_o      (tmr_err)
   );
 
   // Reset in the first cycle only
@@ -96,7 +98,6 @@ module tsk_out_formal
   // Launches whose frame has not started, oldest first
   localparam int unsigned MaxPending = (OutOffset + CyclesPerCrossing - 2) / CyclesPerCrossing;
   localparam int unsigned TimeW = 9;
-  localparam int unsigned EntryW = 42;
 
   logic [MaxPending-1:0][5:0] pending_age;
   logic [2:0] pending;
@@ -123,11 +124,22 @@ module tsk_out_formal
   assign queued = u_dut.queue_wr_q - u_dut.queue_rd_q;
   assign in_head = 2'(u_dut.head_valid_q) + 2'(u_dut.head_load_q);
   assign head_due = u_dut.head_q.due;
-  assign read_due = u_dut.u_queue.g_flops.rdata_q[EntryW-1-:TimeW];
+  assign read_due = u_dut.queue_rdata.due;
 
   function automatic logic [TimeW-1:0] due_of(input logic [5:0] age);
     return now + TimeW'(OutOffset - 2) - TimeW'(age);
   endfunction
+
+  // With no upsets the three copies of each register agree
+  always_comb begin
+    if (rst_ni) begin
+      assert (u_dut.u_keep.copy_q[0] == u_dut.u_keep.copy_q[1]);
+      assert (u_dut.u_keep.copy_q[0] == u_dut.u_keep.copy_q[2]);
+      assert (u_dut.u_queue.copy_q[0] == u_dut.u_queue.copy_q[1]);
+      assert (u_dut.u_queue.copy_q[0] == u_dut.u_queue.copy_q[2]);
+      assert (!tmr_err);
+    end
+  end
 
   always_comb begin
     if (rst_ni) begin
@@ -143,7 +155,7 @@ module tsk_out_formal
       if (u_dut.head_load_q) assert (read_due == due_of(pending_age[0]));
       for (int j = 0; j < MaxPending; j++) begin
         if (32'(j) < 32'(queued)) begin
-          assert (u_dut.u_queue.g_flops.mem_q[5'(u_dut.queue_rd_q + 6'(j))][EntryW-1-:TimeW] ==
+          assert (u_dut.queue_q[5'(u_dut.queue_rd_q+6'(j))].due ==
                   due_of(pending_age[32'(j)+32'(in_head)]));
         end
       end

@@ -22,6 +22,7 @@ module tsk_xchg_formal
   logic [NumLanes-1:0] seen_sof;
   logic [NumLanes-1:0][31:0] seen_data;
   halo_src_t halo_src;
+  logic tmr_err;
 
   // The vertex, launch and spy commands pass through plain delay lines outside the proof
   tsk_xchg u_dut (
@@ -59,7 +60,8 @@ module tsk_xchg_formal
       .vtx_z_o       (),
       .vtx_t_valid_o (),
       .vtx_t_o       (),
-      .halo_src_o    (halo_src)
+      .halo_src_o    (halo_src),
+      .tmr_err_o     (tmr_err)
   );
 
   // Reset in the first cycle, free afterwards
@@ -121,6 +123,9 @@ module tsk_xchg_formal
     if (rst_ni) begin
       assert (u_dut.strap_q == held_q);
       assert (u_dut.src_q == in_force_q);
+      assert (u_dut.u_src.copy_q[0] == u_dut.u_src.copy_q[1]);
+      assert (u_dut.u_src.copy_q[0] == u_dut.u_src.copy_q[2]);
+      assert (!tmr_err);
       assert (u_dut.lane_src_q == {(4 * NumLanes) {in_force_q}});
       assert (halo_src == (sync_launch_i ? held_q : in_force_q));
     end
