@@ -666,6 +666,7 @@ module tsk_out
   `TSK_ASSERT_NEVER(a_frame_in_time, frame_missing)
   `TSK_ASSERT(a_frame_crossing, start_q && frame_ok |-> info_rd.ctx.xing == send_launch_q.xing)
   `TSK_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
+  `TSK_ASSERT_KNOWN(a_tmr_err_known, tmr_err_o)
 
 `ifndef SYNTHESIS
   // Vetoed and shape flags against each other and the crossing's counts

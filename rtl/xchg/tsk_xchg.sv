@@ -313,6 +313,7 @@ module tsk_xchg
   `TSK_ASSERT(a_vtx_word_delay, rst_ni [* LinkAge + 1] ##0 vtx_valid_o |-> vtx_word_out == $past
                                 (vtx_word_in, LinkAge))
   `TSK_ASSERT_KNOWN(a_out_valid_known, xchg_valid_o)
+  `TSK_ASSERT_KNOWN(a_tmr_err_known, tmr_err_o)
   `TSK_ASSERT_KNOWN(a_lane_valid_known, lane_valid_o)
 
 endmodule
