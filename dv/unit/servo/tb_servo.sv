@@ -1,6 +1,7 @@
 // Calibration servo against a reference of the schedule, the ownership rules and the decision
 module tb_servo;
   import tsk_pkg::*;
+  import tsk_servo_pkg::*;
 
   localparam int unsigned OrbitLen = 32;
   localparam int unsigned SlotDelay = 33;
@@ -9,6 +10,18 @@ module tb_servo;
   localparam int unsigned Channels = ServoChannels;
   localparam int unsigned Patterns = 12;
   localparam longint unsigned WatchdogCycles = 400_000;
+
+  // Channels whose words read as uncorrectable while injection is on
+  localparam int unsigned BadOffsetEvery = 11;
+  localparam int unsigned BadOffsetAt = 3;
+  localparam int unsigned BadCountEvery = 13;
+  localparam int unsigned BadCountAt = 5;
+  localparam servo_count_t BadCountWord = '{high: 12'd3000, low: 12'd17};
+
+  // Three-copy registers: the 18 pass engines, then the controller and the step counts
+  localparam int unsigned UpsetCtrl = NumSlices;
+  localparam int unsigned UpsetTally = NumSlices + 1;
+  localparam int unsigned UpsetTargets = NumSlices + 2;
 
   // Reference modes
   localparam int unsigned ModeIdle = 0;
@@ -37,7 +50,9 @@ module tb_servo;
   logic spy_playing = 1'b0;
   logic slot = 1'b0;
   logic [NumSlices-1:0][OffsetW-1:0] offset_rdata;
+  logic [NumSlices-1:0] offset_bad = '0;
   servo_count_t [NumSlices-1:0] count_word;
+  logic [NumSlices-1:0] count_bad = '0;
 
   servo_ctx_t rx_servo;
   logic giveback_change;
@@ -47,6 +62,7 @@ module tb_servo;
   servo_offset_req_t [NumSlices-1:0] offset_req;
   servo_filter_t filter;
   servo_count_req_t [NumSlices-1:0] count_req;
+  logic tmr_err;
 
   tsk_servo u_dut (
       .clk_i            (clk),
@@ -71,9 +87,12 @@ module tb_servo;
       .slot_i           (slot),
       .offset_req_o     (offset_req),
       .offset_rdata_i   (offset_rdata),
+      .offset_bad_i     (offset_bad),
       .filter_o         (filter),
       .count_req_o      (count_req),
-      .count_i          (count_word)
+      .count_i          (count_word),
+      .count_bad_i      (count_bad),
+      .tmr_err_o        (tmr_err)
   );
 
   int unsigned passed;
@@ -102,14 +121,23 @@ module tb_servo;
   int p_dead;
   int p_min;
   bit p_seen[NumSlices][Channels];
+  bit p_skipped[NumSlices][Channels];
   int p_reads[NumSlices];
   int p_writes[NumSlices];
+  int p_skips[NumSlices];
   int p_next[NumSlices];
+  int p_current[NumSlices];
+  bit p_write_due[NumSlices];
   int p_new[NumSlices];
   longint p_last_access[NumSlices];
+  bit p_last_skipped[NumSlices];
   longint p_free_start;
   int tally_up, tally_down, tally_low, tally_clamped;
   int seen_equal, seen_below, seen_at_min, seen_clamp_up, seen_clamp_down;
+  bit inject_bad;
+  int seen_bad_offset[2];
+  int seen_bad_count [2];
+  int seen_bad_clear;
   bit slot_last;
   bit fill_due;
   int clear_reads;
@@ -150,17 +178,35 @@ module tb_servo;
     end
   endtask
 
-  // The RAMs answer in the tick of each cycle: an offset word one cycle after its read and a
-  // count word two cycles after
-  logic [NumSlices-1:0][OffsetW-1:0] rdata_next;
-  servo_count_t [NumSlices-1:0] count_next;
-  servo_count_t [NumSlices-1:0] count_next2;
+  // The RAMs answer in the tick of each cycle: an offset word and its flag two cycles after
+  // its read, and a count word and its flag three cycles after
+  logic [NumSlices-1:0][OffsetW-1:0] rdata_next, rdata_next2;
+  logic [NumSlices-1:0] offset_bad_next, offset_bad_next2;
+  servo_count_t [NumSlices-1:0] count_next, count_next2, count_next3;
+  logic [NumSlices-1:0] count_bad_next, count_bad_next2, count_bad_next3;
+
+  function automatic bit bad_offset_of(input int slice, input int channel);
+    return inject_bad && (slice * Channels + channel) % BadOffsetEvery == BadOffsetAt;
+  endfunction
+
+  function automatic bit bad_count_of(input int slice, input int channel);
+    return inject_bad && (slice * Channels + channel) % BadCountEvery == BadCountAt;
+  endfunction
 
   task automatic ram_cycle();
-    offset_rdata = rdata_next;
-    count_word   = count_next2;
-    count_next2  = count_next;
-    count_next   = '0;
+    offset_rdata = rdata_next2;
+    offset_bad = offset_bad_next2;
+    rdata_next2 = rdata_next;
+    offset_bad_next2 = offset_bad_next;
+    offset_bad_next = '0;
+    count_word = count_next3;
+    count_bad = count_bad_next3;
+    count_next3 = count_next2;
+    count_bad_next3 = count_bad_next2;
+    count_next2 = count_next;
+    count_bad_next2 = count_bad_next;
+    count_next = '0;
+    count_bad_next = '0;
     for (int s = 0; s < NumSlices; s++) begin
       servo_offset_req_t req;
       servo_count_req_t  creq;
@@ -169,34 +215,60 @@ module tb_servo;
       if (rst_n && req.en) begin
         check(p_run, $sformatf("slice %0d offset access outside a pass", s));
         if (p_free) begin
+          // A write that an uncorrectable offset dropped leaves its strobe unused
           if (p_reads[s] + p_writes[s] > 0)
-            check(cyc - p_last_access[s] == ServoFreeSpacing, $sformatf(
+            check(cyc - p_last_access[s] == ServoFreeSpacing * (p_last_skipped[s] ? 2 : 1),
+                  $sformatf(
                   "slice %0d free access %0d cycles after the last", s, cyc - p_last_access[s]));
           check(cyc > p_free_start && cyc < p_free_start + FreeCycles, $sformatf(
                 "slice %0d free access outside the copy pass", s));
         end else begin
           check(slot_last, $sformatf("slice %0d offset access not after a slot strobe", s));
         end
-        p_last_access[s] = cyc;
+        p_last_access[s]  = cyc;
+        p_last_skipped[s] = !req.we && bad_offset_of(s, int'(req.channel));
         if (!req.we) begin
-          int value;
-          bit up, down, below, clamped;
-          check(req.bank == p_active && int'(req.channel) == p_next[s] && !p_seen[s][req.channel],
-                $sformatf(
-                "slice %0d read bank %0d channel %0d, expected bank %0d channel %0d",
-                s,
-                req.bank,
-                req.channel,
-                p_active,
-                p_next[s]
-                ));
+          int value, low, high;
+          bit up, down, below, clamped, bad_offset, bad_count;
+          check(
+              req.bank == p_active && int'(req.channel) == p_next[s] && !p_seen[s][req.channel]
+                && !p_write_due[s],
+              $sformatf(
+              "slice %0d read bank %0d channel %0d, expected bank %0d channel %0d",
+              s,
+              req.bank,
+              req.channel,
+              p_active,
+              p_next[s]
+              ));
           check(creq.read && creq.channel == req.channel, $sformatf(
                 "slice %0d count read missing with offset read", s));
           p_seen[s][req.channel] = 1'b1;
           p_reads[s]++;
-          decide(offset_mem[s][req.bank][req.channel], low_mem[s][req.channel],
-                 high_mem[s][req.channel], p_copy, value, up, down, below, clamped);
+          p_current[s] = int'(req.channel);
+          p_next[s]++;
+
+          // An uncorrectable count word is taken as zero, and an uncorrectable active offset
+          // leaves the other bank unwritten and moves nothing
+          bad_offset = bad_offset_of(s, int'(req.channel));
+          bad_count = bad_count_of(s, int'(req.channel));
+          low = bad_count ? 0 : low_mem[s][req.channel];
+          high = bad_count ? 0 : high_mem[s][req.channel];
+          decide(offset_mem[s][req.bank][req.channel], low, high, p_copy, value, up, down, below,
+                 clamped);
+          if (bad_offset) begin
+            up = 1'b0;
+            down = 1'b0;
+            clamped = 1'b0;
+          end
+          seen_bad_offset[p_copy] += int'(bad_offset);
+          seen_bad_count[p_copy] += int'(bad_count);
           p_new[s] = value;
+          p_write_due[s] = !bad_offset;
+          if (bad_offset) begin
+            p_skipped[s][req.channel] = 1'b1;
+            p_skips[s]++;
+          end
           if (!p_copy) begin
             tally_up += int'(up);
             tally_down += int'(down);
@@ -204,36 +276,132 @@ module tb_servo;
             tally_clamped += int'(clamped);
           end
           rdata_next[s] = OffsetW'(offset_mem[s][req.bank][req.channel]);
+          if (bad_offset) rdata_next[s] = rdata_next[s] ^ 16'h4001;
+          offset_bad_next[s] = bad_offset;
+          count_bad_next[s]  = bad_count;
         end else begin
-          check(req.bank == !p_active && int'(req.channel) == p_next[s] && $signed(req.wdata
-                ) == OffsetW'(p_new[s]), $sformatf(
-                "slice %0d write bank %0d channel %0d data %0d, expected %0d %0d %0d",
-                s,
-                req.bank,
-                req.channel,
+          check(
+              p_write_due[s] && req.bank == !p_active && int'(req.channel) == p_current[s] &&
                 $signed(
-                    req.wdata
-                ),
-                !p_active,
-                p_next[s],
-                p_new[s]
-                ));
+              req.wdata) == OffsetW'(p_new[s]), $sformatf(
+              "slice %0d write bank %0d channel %0d data %0d, expected %0d %0d %0d",
+              s,
+              req.bank,
+              req.channel,
+              $signed(
+                  req.wdata
+              ),
+              !p_active,
+              p_current[s],
+              p_new[s]
+              ));
           offset_mem[s][req.bank][req.channel] = int'($signed(req.wdata));
           p_writes[s]++;
-          p_next[s]++;
+          p_write_due[s] = 1'b0;
         end
       end
       if (rst_n && creq.read) begin
-        if (!req.en) clear_reads++;
+        check(creq.clear == !(req.en && !req.we), $sformatf(
+              "slice %0d count read marked clear %0d", s, creq.clear));
+        if (!req.en) begin
+          clear_reads++;
+          count_bad_next[s] = bad_count_of(s, int'(creq.channel));
+          seen_bad_clear += int'(count_bad_next[s]);
+        end
         count_next[s] = '{
             high: ServoCountW'(high_mem[s][creq.channel]),
             low: ServoCountW'(low_mem[s][creq.channel])
         };
-        low_mem[s][creq.channel] = 0;
+        if (count_bad_next[s]) count_next[s] = BadCountWord;
+        low_mem[s][creq.channel]  = 0;
         high_mem[s][creq.channel] = 0;
       end
     end
   endtask
+
+  // Upsets of one copy of a three-copy register, forced between two edges so that they last
+  // one cycle
+  bit upset_on;
+  bit upset_due;
+  bit upset_last;
+  int upset_target;
+  int upset_copy;
+  int upset_bit;
+  int upset_gap = 40;
+  int upsets[UpsetTargets];
+
+  task automatic plan_upset(input int target);
+    int width;
+    width = target < NumSlices ? $bits(servo_seq_t) :
+        target == UpsetCtrl ? $bits(servo_keep_t) : $bits(servo_tally_t);
+    upset_due = 1'b1;
+    upset_target = target;
+    upset_copy = $urandom_range(0, 2);
+    upset_bit = $urandom_range(0, width - 1);
+    upsets[target]++;
+  endtask
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_upset_pass
+    servo_seq_t value;
+
+    always @(negedge clk) begin
+      #2;
+      if (rst_n && upset_due && upset_target == s) begin
+        value = u_dut.g_pass[s].u_pass.u_seq.copy_q[upset_copy] ^ (servo_seq_t'(1) << upset_bit);
+        case (upset_copy)
+          0: force u_dut.g_pass[s].u_pass.u_seq.copy_q[0] = value;
+          1: force u_dut.g_pass[s].u_pass.u_seq.copy_q[1] = value;
+          default: force u_dut.g_pass[s].u_pass.u_seq.copy_q[2] = value;
+        endcase
+        #2;
+        case (upset_copy)
+          0: release u_dut.g_pass[s].u_pass.u_seq.copy_q[0];
+          1: release u_dut.g_pass[s].u_pass.u_seq.copy_q[1];
+          default: release u_dut.g_pass[s].u_pass.u_seq.copy_q[2];
+        endcase
+      end
+    end
+  end
+
+  servo_keep_t upset_keep;
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n && upset_due && upset_target == UpsetCtrl) begin
+      upset_keep = u_dut.u_ctrl.u_keep.copy_q[upset_copy] ^ (servo_keep_t'(1) << upset_bit);
+      case (upset_copy)
+        0: force u_dut.u_ctrl.u_keep.copy_q[0] = upset_keep;
+        1: force u_dut.u_ctrl.u_keep.copy_q[1] = upset_keep;
+        default: force u_dut.u_ctrl.u_keep.copy_q[2] = upset_keep;
+      endcase
+      #2;
+      case (upset_copy)
+        0: release u_dut.u_ctrl.u_keep.copy_q[0];
+        1: release u_dut.u_ctrl.u_keep.copy_q[1];
+        default: release u_dut.u_ctrl.u_keep.copy_q[2];
+      endcase
+    end
+  end
+
+  servo_tally_t upset_tally;
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n && upset_due && upset_target == UpsetTally) begin
+      upset_tally = u_dut.u_tally.copy_q[upset_copy] ^ (servo_tally_t'(1) << upset_bit);
+      case (upset_copy)
+        0: force u_dut.u_tally.copy_q[0] = upset_tally;
+        1: force u_dut.u_tally.copy_q[1] = upset_tally;
+        default: force u_dut.u_tally.copy_q[2] = upset_tally;
+      endcase
+      #2;
+      case (upset_copy)
+        0: release u_dut.u_tally.copy_q[0];
+        1: release u_dut.u_tally.copy_q[1];
+        default: release u_dut.u_tally.copy_q[2];
+      endcase
+    end
+  end
 
   // Timer of the block, as the servo sees it
   bit t_synced;
@@ -358,10 +526,15 @@ module tb_servo;
       tally_clamped = 0;
     end
     for (int s = 0; s < NumSlices; s++) begin
-      p_reads[s]  = 0;
+      p_reads[s] = 0;
       p_writes[s] = 0;
-      p_next[s]   = 0;
-      for (int c = 0; c < Channels; c++) p_seen[s][c] = 1'b0;
+      p_skips[s] = 0;
+      p_next[s] = 0;
+      p_write_due[s] = 1'b0;
+      for (int c = 0; c < Channels; c++) begin
+        p_seen[s][c] = 1'b0;
+        p_skipped[s][c] = 1'b0;
+      end
     end
   endtask
 
@@ -369,14 +542,15 @@ module tb_servo;
     bit whole;
     whole = 1'b1;
     for (int s = 0; s < NumSlices; s++)
-      if (p_reads[s] != Channels || p_writes[s] != Channels) whole = 1'b0;
-    check(whole, "a pass did not read and write every channel exactly once");
+      if (p_reads[s] != Channels || p_writes[s] + p_skips[s] != Channels || p_write_due[s])
+        whole = 1'b0;
+    check(whole, "a pass did not read every channel once and write every good one once");
     if (p_copy) begin
       bit same;
       same = 1'b1;
       for (int s = 0; s < NumSlices; s++)
       for (int c = 0; c < Channels; c++)
-      if (offset_mem[s][0][c] != offset_mem[s][1][c]) same = 1'b0;
+      if (!p_skipped[s][c] && offset_mem[s][0][c] != offset_mem[s][1][c]) same = 1'b0;
       check(same, "the copy pass left the two offset banks different");
     end
     check(counts_clear(), "a pass left counts behind");
@@ -599,6 +773,20 @@ module tb_servo;
       if (!stamp && (r_mode == ModeAccum || r_mode == ModePassOrbit))
         check(filter.win == r_cfg.win && filter.emin == r_cfg.emin, "filter not the step's");
 
+      // A vote error shows in the cycle after an upset, and never without one. Upsets come one
+      // at a time, at most one cycle in two.
+      check(tmr_err == upset_due, $sformatf("vote error %0d, expected %0d", tmr_err, upset_due));
+      upset_last = upset_due;
+      upset_due  = 1'b0;
+      if (upset_on && !upset_last) begin
+        if (boundary) plan_upset(UpsetCtrl);
+        else if (slot && $urandom_range(0, 3) == 0) plan_upset($urandom_range(0, NumSlices - 1));
+        else if (--upset_gap == 0) begin
+          plan_upset($urandom_range(0, UpsetTargets - 1));
+          upset_gap = $urandom_range(10, 80);
+        end
+      end
+
       if (rx_due.size() > 0 && rx_due[0] == cyc) begin
         servo_ctx_t bits;
         void'(rx_due.pop_front());
@@ -732,6 +920,7 @@ module tb_servo;
     end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    upset_on = 1'b1;
 
     // Unowned, the offset bank follows the configuration bank through commits
     sync_block();
@@ -764,6 +953,9 @@ module tb_servo;
           "K = 16 swap at launch %0d, expected %0d", swap_launches[1], second_step + OrbitLen * 33
           ));
     check(step_launches.size() == 3 && r_cfg.orbits == 1, "K = 1 again after the commit");
+
+    // Uncorrectable offsets and count words from here on, in passes and copy passes
+    inject_bad = 1'b1;
 
     // Freeze by a capture in accumulation, held past the pass, ended by the playback's end
     to_boundary();
@@ -878,8 +1070,10 @@ module tb_servo;
     write_en(1'b1);
     to_pass_launch(150);
     rst_n = 1'b0;
+    upset_due = 1'b0;
     tick();
-    check(view == '0 && !unsynced_busy && rx_servo == '0, "reset clears the servo state");
+    check(view == '0 && !unsynced_busy && rx_servo == '0 && !tmr_err,
+          "reset clears the servo state");
     rst_n = 1'b1;
     t_synced = 1'b0;
     en_next = 1'b0;
@@ -917,6 +1111,21 @@ module tb_servo;
         seen_clamp_up,
         seen_clamp_down
         ));
+    check(
+        seen_bad_offset[0] > 0 && seen_bad_count[0] > 0 && seen_bad_offset[1] > 0 &&
+              seen_bad_count[1] > 0 && seen_bad_clear > 0,
+        $sformatf(
+        "uncorrectable words seen: offsets %0d, counts %0d in passes, %0d, %0d in copy passes, %0d in clearing orbits",
+        seen_bad_offset[0],
+        seen_bad_count[0],
+        seen_bad_offset[1],
+        seen_bad_count[1],
+        seen_bad_clear
+        ));
+    for (int t = 0; t < UpsetTargets; t++)
+    check(upsets[t] > 0, $sformatf("no upset of three-copy register %0d", t));
+    $display("tb_servo: %0d upsets, first register %0d, controller %0d, step counts %0d",
+             upsets.sum(), upsets[0], upsets[UpsetCtrl], upsets[UpsetTally]);
     $display("tb_servo: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_servo: %0d checks failed", failed);
     $finish;
