@@ -1417,16 +1417,17 @@ write may have the upset bit either way.
        word or an active offset that uses one, and every APB read of one. Scrubber reads are
        not counted, because the scrubber finds the same word again on every walk
    * - ``UPSET_LOC``
-     - the first uncorrectable word found since the last clear, by any read, the scrubber's
-       included: VALID, its table, copy and address
+     - the first uncorrectable word found since the last clear, by a read that uses it or by
+       the scrubber: VALID, its table, copy and address
    * - ``UPSET_VOTE``
      - the cycles in which the three copies of any three-copy register differed
 
 The counts saturate at 2³²−1. A write of any value to one of these four registers clears it,
 and a report in the cycle of the clearing write counts after the clear. An APB read of a
 histogram word adds the three slices that hold the ring, so it counts each of their three
-words. ``ERR.7`` is set whenever an uncorrectable word is found by any read, and raises
-``irq_o`` when ``IRQ_EN.7`` is set. When several are found in one cycle, ``UPSET_LOC`` takes the
+words. ``ERR.7`` is set whenever an uncorrectable word is found, and raises
+``irq_o`` when ``IRQ_EN.7`` is set. A read that does not use its word (a cell's lookup of a
+saturated cell, a jet's lookup for an empty rank or an untimed jet) finds nothing. When several are found in one cycle, ``UPSET_LOC`` takes the
 lowest table number, then the lowest copy, then the lowest address. Reads of different units
 less than 8 cycles apart may be located in either order.
 
