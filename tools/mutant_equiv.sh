@@ -9,6 +9,7 @@ list=$4
 out=$(realpath -m "$5")
 shift 5
 boxes=("$@")
+tools=$(dirname "$(realpath "${BASH_SOURCE[0]}")")
 
 rm -rf "$out"
 mkdir -p "$out/in"
@@ -22,16 +23,22 @@ for lib in $MUTANT_MACRO_LIBS; do macro_args+=(--lib "$lib"); done
 dont_use_args=()
 for pattern in $MUTANT_DONT_USE; do dont_use_args+=(--dont-use "$pattern"); done
 
-# Reference of the unchanged copy, netlist of the mutated one, each read in its own folder
+# Reference of the unchanged copy, netlist of the mutated one, each read in its own folder. The
+# mutated copy keeps its three-copy registers apart as make synth does. As an SDC file the keep
+# only warns when it fails, so a warning of it fails the run.
 if ! (cd "$gold" && gatesyn ref --top "$top" "${box_args[@]}" "${macro_args[@]}" \
   -o "$out/in/ref.v" --findings "$out/in/findings.txt" -f "$list") >"$out/ref.log" 2>&1; then
   echo "mutant_equiv: reference failed, see $out/ref.log" >&2
   exit 1
 fi
 if ! (cd "$mutant" && gatesyn --top "$top" "${box_args[@]}" "${lib_args[@]}" \
-  "${dont_use_args[@]}" --same-polarity --threads "${MUTANT_THREADS:-4}" -o "$out/in/net.v" \
-  -f "$list") >"$out/synth.log" 2>&1; then
+  "${dont_use_args[@]}" --same-polarity --threads "${MUTANT_THREADS:-4}" --sdc "$tools/tmr_keep.tcl" \
+  -o "$out/in/net.v" -f "$list") >"$out/synth.log" 2>&1; then
   echo "mutant_equiv: synthesis failed, see $out/synth.log" >&2
+  exit 1
+fi
+if grep -q 'SDC-002' "$out/synth.log"; then
+  echo "mutant_equiv: the three copies were not kept, see $out/synth.log" >&2
   exit 1
 fi
 

@@ -48,6 +48,9 @@ if {[info exists ::env(SYNTH_PARAMS)]} {
 read_rtl -top $top {*}$include_args {*}$parameter_args $files
 read_sdc $::env(SYNTH_SDC)
 
+# The copies of a three-copy register are equal from reset on, and would be joined otherwise
+source [file join [file dirname [info script]] tmr_keep.tcl]
+
 synthesize
 write_netlist $out/$top.v
 report_cell_usage > $out/cells.rpt
@@ -159,3 +162,56 @@ if {$count_instances} {
   puts $handle [format "%-24s %10d" total $total]
   close $handle
 }
+
+# Flops of each three-copy register in the mapped netlist. The instances and their bits are those
+# that tmr_keep.tcl found before synthesis, and each bit must end as exactly one flop per copy.
+set tmr_flops [dict create]
+set stray {}
+foreach cell [all_registers -cells -edge_triggered] {
+  set fields [tmr_copy_bit [get_full_name $cell]]
+  if {$fields eq {}} continue
+  lassign $fields instance copy bit
+  if {![dict exists $tmr_bits $instance $bit]} {
+    lappend stray [get_full_name $cell]
+    continue
+  }
+  dict incr tmr_flops [list $instance $copy $bit]
+}
+
+set handle [open $out/tmr.rpt w]
+puts $handle [format "%-64s %6s %6s %6s %6s %s" instance bits copy0 copy1 copy2 result]
+set failed {}
+set total_bits 0
+foreach instance [lsort -dictionary [dict keys $tmr_bits]] {
+  set bits [dict keys [dict get $tmr_bits $instance]]
+  set per_copy {0 0 0}
+  set short 0
+  foreach bit $bits {
+    foreach copy {0 1 2} {
+      set key [list $instance $copy $bit]
+      set count [expr {[dict exists $tmr_flops $key] ? [dict get $tmr_flops $key] : 0}]
+      lset per_copy $copy [expr {[lindex $per_copy $copy] + $count}]
+      if {$count != 1} {
+        incr short
+      }
+    }
+  }
+  set result [expr {$short == 0 ? "ok" : "failed"}]
+  if {$short != 0} {
+    lappend failed $instance
+  }
+  incr total_bits [llength $bits]
+  puts $handle [format "%-64s %6d %6d %6d %6d %s" $instance [llength $bits] {*}$per_copy $result]
+}
+foreach name $stray {
+  puts $handle "flop of no known bit: $name"
+}
+puts $handle "instances [dict size $tmr_bits] bits $total_bits failed [llength $failed] stray [llength $stray]"
+if {[dict size $tmr_bits] == 0} {
+  puts $handle "verdict failed, no three-copy register found"
+} elseif {[llength $failed] > 0 || [llength $stray] > 0} {
+  puts $handle "verdict failed, not every bit has exactly three flops"
+} else {
+  puts $handle "verdict passed"
+}
+close $handle
