@@ -164,12 +164,17 @@ elab:
 	  || { cat $(BUILD)/elab/$(ELAB_TOP).log; exit 1; }
 	@echo "elab: $(ELAB_TOP) has no latch, loop, undriven or multiply driven net"
 
+# The whole design. It fails unless every bit of a three-copy register ends as three flops.
 synth:
 	$(call need,$(SYNTH_TOOL))
 	@mkdir -p $(BUILD)/synth
+	@rm -f $(BUILD)/synth/tmr.rpt
 	$(synth_cmd) 2>&1 | tee $(BUILD)/synth/synth.log
 	@cat $(BUILD)/synth/area.rpt $(BUILD)/synth/slack.rpt $(BUILD)/synth/endpoints.rpt
 	@head -12 $(BUILD)/synth/fanout.rpt
+	@tail -n 2 $(BUILD)/synth/tmr.rpt
+	@grep -qx 'verdict passed' $(BUILD)/synth/tmr.rpt \
+	  || { echo "synth: not every three-copy bit has three flops, see $(BUILD)/synth/tmr.rpt" >&2; exit 1; }
 
 # Every layout top of syn/layout_tops.txt is synthesized and laid out on its own, or only the
 # ones LAYOUT_TOPS names
@@ -311,7 +316,8 @@ $(SIGNOFF)/equiv/%/result:
 	  $(call pnr_list,$*),$(call pnr_params,$*)),mkdir -p $(@D) && echo "$* not-in-table rc=1" >$@)
 	@echo "equiv: $$(cat $@)"
 
-SIGNOFF_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) syn/constraints.sdc tools/synth.tcl
+SIGNOFF_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) syn/constraints.sdc tools/synth.tcl \
+  tools/tmr_keep.tcl
 
 gates: $(SIGNOFF_NETLIST)
 	$(call need,$(GATES_TOOL) timeout)
