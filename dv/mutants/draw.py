@@ -39,8 +39,26 @@ FEATURES = {
         "since": "6c85830",
         "paths": """rtl/jetfind rtl/sort_out rtl/jettime rtl/classify rtl/monitor/tsk_monitor.sv
             rtl/ctrl""".split(),
-        "leave_out": ["2618568"],
+        "leave_out": ["2618568", "eec064b", "b0f2c5b"],
     },
+    "upset": {
+        "since": "588d4b9",
+        "paths": """rtl/common/tsk_secded_enc.sv rtl/common/tsk_secded_dec.sv
+            rtl/common/tsk_tmr_reg.sv rtl/common/tsk_scrub.sv rtl/common/tsk_scrub_copy.sv
+            rtl/tcorr rtl/weight rtl/classify rtl/monitor rtl/servo rtl/ctrl
+            rtl/sort_out/tsk_out.sv rtl/xchg""".split(),
+        "leave_out": ["4aef62c"],
+    },
+}
+
+# Shared modules of rtl/common belong to no unit's file list, so each names the unit whose
+# testbench runs its mutants
+SHARED = {
+    "rtl/common/tsk_secded_enc.sv": "upset",
+    "rtl/common/tsk_secded_dec.sv": "upset",
+    "rtl/common/tsk_tmr_reg.sv": "upset",
+    "rtl/common/tsk_scrub.sv": "tcorr",
+    "rtl/common/tsk_scrub_copy.sv": "tcorr",
 }
 PER_KIND = 15
 SEED = b"torsk-l1t mutants"
@@ -200,6 +218,13 @@ def candidates(unit_dir):
                 yield listing.stem, name, number, code
 
 
+def shared_candidates():
+    """Code lines of the shared modules, each with the unit that tests it."""
+    for name, unit in SHARED.items():
+        for number, code in code_lines(name):
+            yield unit, name, number, code
+
+
 def kind_of(code):
     parts = {part for name in re.findall(r"[a-z]\w*", code) for part in name.split("_")}
     named = parts & CONTROL_PARTS or any(w in part for part in parts for w in CONTROL_WORDS)
@@ -252,8 +277,12 @@ def later(name):
 def feature_lines(name):
     """Code lines of the feature's paths added since its release, as file, number and code."""
     feature = FEATURES[name]
+
+    # A commit left out of a later feature came after this release too, and is no feature's
+    left_out = feature["leave_out"] + [commit for newer in later(name)
+                                       for commit in FEATURES[newer]["leave_out"]]
     other = {(file, text.split("//")[0].strip())
-             for commit in feature["leave_out"]
+             for commit in left_out
              for file, _, text in git_diff(f"{commit}^", commit, paths=feature["paths"])}
 
     # A line that a later feature added belongs to that feature alone
@@ -314,12 +343,14 @@ def main():
 
     pool = {"control": [], "datapath": []}
     listed = set()
-    for unit_dir in dirs:
-        for unit, file, number, code in candidates(Path("rtl") / unit_dir):
-            listed.add(file)
-            mine = (file, number) in wanted if args.feature else (file, code) not in outside
-            if mine and mutate(file, code) and (file, code) not in taken:
-                pool[kind_of(code)].append(f"{unit}\t{file}\t{number}\t{code}")
+    found = [line for unit_dir in dirs for line in candidates(Path("rtl") / unit_dir)]
+    if args.feature:
+        found += shared_candidates()
+    for unit, file, number, code in found:
+        listed.add(file)
+        mine = (file, number) in wanted if args.feature else (file, code) not in outside
+        if mine and mutate(file, code) and (file, code) not in taken:
+            pool[kind_of(code)].append(f"{unit}\t{file}\t{number}\t{code}")
 
     # A line outside every unit's file list has no unit test to run against
     if args.feature:

@@ -6,6 +6,7 @@ cd "$(dirname "$0")/../.."
 export ROOT=$PWD
 export WORK=${BUILD:-build}/mutants
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-300}
+jobs=${MUTANT_JOBS:-$(nproc)}
 export KILLED='[0-9]+ passed, [1-9][0-9]* failed|(assertion|elaboration check) [a-z0-9_]+ failed'
 KILLED+='| is unknown|watchdog'
 table=dv/mutants/mutants.tsv
@@ -115,7 +116,7 @@ start=$(date +%s)
   while IFS=$'\t' read -r id unit file line kind old new test; do
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$test" "$file" "$line" "$old" "$new"
   done <<<"$rows"
-} | xargs -0 -n 6 -P "$(nproc)" bash -c 'run_job "$@"' run_job
+} | xargs -0 -n 6 -P "$jobs" bash -c 'run_job "$@"' run_job
 
 # A survivor of equivalent.txt is proved against the unchanged copy of its test, by the
 # equivalence checker, by the miter of miter.sh or beside its original by shadow.sh. A black box
