@@ -55,15 +55,20 @@ module tsk_ctrl_upset
 
   // Entry
   upset_report_t [UpsetSources-1:0] report_q;
+  logic own_err_q;
   logic err_seen_q;
 
+  // The other units register their copies' differences once before the port, so ours wait a
+  // cycle too, and one upset cycle anywhere counts once
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_q   <= '0;
+      own_err_q  <= 1'b0;
       err_seen_q <= 1'b0;
     end else begin
       report_q   <= upset_i;
-      err_seen_q <= |tmr_err_i || own_err_i;
+      own_err_q  <= own_err_i;
+      err_seen_q <= |tmr_err_i || own_err_q;
     end
   end
 
