@@ -2033,9 +2033,10 @@ register holds in that cycle. ``pready_o`` is low while the block is in reset.
      - ``pready_o`` high in
    * - a write to a register, or any write that ends with PSLVERR
      - the first access cycle
-   * - a read of a register, or any read that ends with PSLVERR
+   * - a read of a register, or any read that ends with PSLVERR before the LUT bus serves it
      - the second access cycle (one wait state)
-   * - a LUT, histogram or spy access, or a read of a register that the monitor holds
+   * - a LUT, histogram or spy access, a read of an uncorrectable word (which the owning unit
+       serves and ends with PSLVERR), or a read of a register that the monitor holds
        (``SNAP_CROSSINGS`` to ``SNAP_UPSET``, ``SNAP_LANEERR``, ``SPY_STICKY0`` and
        ``SPY_STICKY1``)
      - the cycle after the owning unit has served it. The request leaves at the end of the
