@@ -449,10 +449,18 @@ rank, a timed jet or the calculation context, and the two packages they import o
 fields and names that these modules do not use, so their logic is that of release 1.4. The
 same holds for the other tops outside the jet finder and the monitor. The LUT bus gained a
 table number, but ``tsk_tcorr_lut`` compares it with its own three tables only. The rows of
-``rx_small``, ``tcorr`` and ``servo`` keep the figures of release 1.4, laid out with
-``PNR_CORES=3``. Those of ``xchg``, ``rx_lane``, ``rx_vtx``, the accumulator's and weighting's
-tops, ``jettime_strip`` and ``jettime_eta`` come from the run of release 1.3 with ``make -j3
-pnr PNR_CORES=2``.
+``rx_small`` and ``servo`` keep the figures of release 1.4, laid out with ``PNR_CORES=3``.
+Those of ``xchg``, ``rx_lane``, ``rx_vtx``, the accumulator's tops, ``jettime_strip`` and
+``jettime_eta`` come from the run of release 1.3 with ``make -j3 pnr PNR_CORES=2``.
+
+Release 1.6 stores the tables of time correction and weighting as code words, decodes every
+read and scrubs every copy of a table (``tsk_scrub`` and ``tsk_scrub_copy``), and keeps the
+scrub state and the held flag of each copy in three-copy registers. The four tops of these
+units, ``tcorr``, ``weight_slice``, ``weight_lut`` and ``weight_small``, were laid out again
+from release 1.6's final RTL with ``make -j2 pnr LAYOUT_TOPS=...`` and ``PNR_CORES=2``, two
+tops at a time on two cores each, in a build folder of their own. All four passed at their
+first attempt, and each routed netlist was proved (see Equivalence of the routed netlists).
+``tsk_weight_lut`` is still a module of the weighting, and its top is unchanged in form.
 
 After release 1.5 the previous-crossing plane and the core plane became two instances of one
 module, ``tsk_jetfind_plane`` (Torsk-L1T architecture, section Jet finder and sorter). The
@@ -470,9 +478,10 @@ Cells after layout include the buffers, clock tree and hold buffers that the flo
 leave out fillers, decaps and taps. The area counts the RAM macros, and the utilization is
 that area over the core area. Area, die edge, utilization and slacks are given as the
 layout's result file has them. Slacks are the worst of each corner, in ps, and a positive
-number is met. The time is that of the whole top, synthesis included. The tops of release 1.5
-ran two at a time on two cores each, on a machine busy with other runs, those of release 1.4
-on three cores and most of those of release 1.3 on two, so their times do not compare.
+number is met. The time is that of the whole top, synthesis included. The tops of releases
+1.5 and 1.6 ran two at a time on two cores each, on a machine busy with other runs, those of
+release 1.4 on three cores and most of those of release 1.3 on two, so their times do not
+compare.
 
 .. list-table::
    :header-rows: 1
@@ -556,17 +565,17 @@ on three cores and most of those of release 1.3 on two, so their times do not co
      - 515
      - passed
    * - ``tcorr``
-     - 15,811
-     - 57,639
-     - 107,841.0
-     - 41.5 %
-     - 513.83
-     - 253.3
-     - 59.0
-     - 603.8
-     - 2.2
+     - 34,511
+     - 75,754
+     - 110,461.2
+     - 41.4 %
+     - 520.80
+     - 352.0
+     - 35.3
+     - 825.8
+     - 5.0
      - 0
-     - 484
+     - 539
      - passed
    * - ``rx_lane``
      - 4,629
@@ -634,43 +643,43 @@ on three cores and most of those of release 1.3 on two, so their times do not co
      - 112
      - passed
    * - ``weight_slice``
-     - 2,918
-     - 4,060
-     - 14,056.0
-     - 40.4 %
-     - 190.77
-     - 640.8
-     - 36.0
-     - 886.0
-     - 12.9
+     - 3,328
+     - 5,107
+     - 14,172.4
+     - 40.6 %
+     - 191.16
+     - 64.6
+     - 87.0
+     - 151.0
+     - 19.7
      - 0
-     - 118
+     - 107
      - passed
    * - ``weight_lut``
-     - 209
-     - 404
-     - 43.7
-     - 61.2 %
-     - 12.60
-     - 802.3
-     - 44.8
-     - 1035.2
-     - 21.7
+     - 254
+     - 469
+     - 53.2
+     - 60.9 %
+     - 13.61
+     - 719.8
+     - 21.4
+     - 986.9
+     - 20.6
      - 0
-     - 81
+     - 83
      - passed
    * - ``weight_small``
-     - 13,638
-     - 21,469
-     - 56,675.2
-     - 40.5 %
-     - 378.13
-     - 487.0
-     - 84.2
-     - 928.6
-     - 18.1
+     - 15,526
+     - 25,734
+     - 57,181.7
+     - 40.7 %
+     - 379.14
+     - 179.7
+     - 68.3
+     - 763.4
+     - 13.7
      - 0
-     - 262
+     - 206
      - passed
    * - ``jetfind_strip``
      - 26,790
@@ -926,10 +935,34 @@ its own 45,000, followed by ``sort``, 2,191 under its own 48,000, and ``mon_hist
 under 40,000. Neither the flow's KLayout DRC nor LVS was run, and the top level is not laid
 out.
 
-``tcorr`` has 15,811 cells after synthesis and 57,639 after layout, up from 14,329 and
-50,396 in release 1.3. Its hold slack at BC is +2.2 ps, on a path into a pin of a walk-table
-RAM macro. That is under the 20 ps margin that hold repair works to, but it is not negative,
-and the top passes.
+``tcorr`` has 34,511 cells after synthesis and 75,754 after layout in release 1.6, up from
+15,811 and 57,639 in release 1.4. The growth is the upset protection of its three tables. With
+the three copies joined, synthesis gave 33,936 cells where it now gives 34,511 (Team tools,
+section Three-copy registers), so keeping the copies apart costs 575 cells. The 88 bits of its 58 three-copy
+registers are 264 flops after synthesis, one in each copy of every bit (``tmr.rpt`` of ``make
+pnr``), and the routed netlist holds the same 264. ``weight_slice`` holds 1 such bit and
+``weight_small`` 21, as 3 and 63 flops in both netlists. ``tsk_weight_lut`` has no three-copy
+register, so its count finds no instance and ends ``verdict failed``, which here means that
+there was nothing to count.
+
+The hold slack of ``tcorr`` at BC is +5.0 ps (+2.2 ps in release 1.4). The path runs from a
+decoded field of the path table's copy to the next register of the slice
+(``u_tcorr.g_slice[1].u_slice.u_path_copy.data_q[3]`` to ``flight4_q[3]`` of the same slice),
+through one inverter, and the clock reaches the end register about 19 ps later than the start.
+That is under the 20 ps margin that hold repair works to, but it is not negative, and the top
+passes. Its worst setup path at WC (+352.0 ps) runs from the registered servo request
+(``servo_req_q[188]``) through 30 cells, two of them hold buffers, to the held code word of
+slice 1's offset copy (``u_offset_copy.held_code_q[1]``).
+
+In ``weight_slice`` the worst setup path at WC (+64.6 ps, from +640.8 ps) runs from port to
+port, from ``report_en_i`` through two gates to ``report_found_o``, with the 230 ps that the
+constraints leave such a path. In the unit both ends are registers, ``report_en3_q`` and the
+upset report of ``tsk_weight`` (``upset_o``), and ``weight_small`` meets that path inside the
+top. The worst setup path of ``weight_small`` at WC (+179.7 ps) runs from the port
+``mem_init_i[13]`` through 14 hold buffers, an input buffer, 15 gates and 8 more hold buffers
+to a copy of slice 2's held flag (``g_slice[2].u_slice.u_weight_copy.u_held.copy_q[2]``). Its
+hold slack at BC is +13.7 ps, and that of ``weight_slice`` +19.7 ps, both under the 20 ps
+margin and not negative.
 
 ``mon_hist`` has +38.7 ps of setup slack at WC, down from +150.3 ps in release 1.4. The
 worst path runs from the port ``corr_i[38]`` to a key register of the new increment pipeline
@@ -1143,6 +1176,12 @@ to 24 s per top. The merge itself was proved in the same way as a surviving muta
 jet finder (``tsk_jetfind`` at full size) of the merged RTL, synthesized to 168,698 cells, is
 equivalent to the RTL of the two separate plane modules.
 
+The four tops of time correction and weighting laid out again in release 1.6 were checked on
+its final RTL with ``make equiv LAYOUT_TOPS=...`` and ``SIGNOFF_JOBS=2``, two tops at a time
+on one thread each, in the build folder of their layouts. Every one was proved with no
+physical-only cell dropped, and the check's own synthesis took 0 to 21 s per top. The longest
+proof was that of ``tcorr``, 46 s on 75,754 cells with its 264 copy flops.
+
 The other rows keep the checks of the release whose layouts they keep, and were not run
 again. Those of release 1.4 give the time of the proof. Those of release 1.3 ran on its final
 RTL, three tops at a time on one thread each, and every one was proved. The machine was shut
@@ -1188,9 +1227,9 @@ synthesis and after layout are those of the Results table.
      - proved, 38 s
    * - ``tcorr``
      - ``tsk_tcorr_layout``
-     - 15,811
-     - 57,639
-     - proved, 10 s
+     - 34,511
+     - 75,754
+     - proved, 46 s
    * - ``rx_lane``
      - ``tsk_rx_lane``
      - 4,629
@@ -1218,19 +1257,19 @@ synthesis and after layout are those of the Results table.
      - proved, 15 s
    * - ``weight_slice``
      - ``tsk_weight_slice``
-     - 2,918
-     - 4,060
-     - proved
+     - 3,328
+     - 5,107
+     - proved, 7 s
    * - ``weight_lut``
      - ``tsk_weight_lut``
-     - 209
-     - 404
-     - proved
+     - 254
+     - 469
+     - proved, 2 s
    * - ``weight_small``
      - ``tsk_weight``, ``BuiltSlices=4``
-     - 13,638
-     - 21,469
-     - proved
+     - 15,526
+     - 25,734
+     - proved, 35 s
    * - ``jetfind_strip``
      - ``tsk_jetfind_strip``
      - 26,790
