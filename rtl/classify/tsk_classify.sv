@@ -566,12 +566,27 @@ module tsk_classify
   // initialization since the read keeps no write-back, and the address stays for a re-read.
   assign wb_keep = corrected_q & ~(scrub_hit_q | scrub_hit);
 
-  // LUT read response
+  // LUT read response. The table number is two bits for three tables, and its fourth value,
+  // which only an upset or a start without reset gives, reads as a zero word with no upset. An
+  // index past the array would make the response and the upset report unknown.
+  logic [LutTables-1:0] lut_check_sel;
   logic lut_bad;
+  logic lut_fixed;
   logic [ThrW-1:0] lut_field;
 
-  assign lut_bad   = uncorrectable_q[0][lut_check_table_q];
-  assign lut_field = field_q[0][lut_check_table_q];
+  always_comb begin
+    lut_bad   = 1'b0;
+    lut_fixed = 1'b0;
+    lut_field = '0;
+    for (int t = 0; t < LutTables; t++) begin
+      lut_check_sel[t] = lut_check_table_q == lut_table_t'(t);
+      if (lut_check_sel[t]) begin
+        lut_bad   = uncorrectable_q[0][t];
+        lut_fixed = corrected_q[0][t];
+        lut_field = field_q[0][t];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -833,10 +848,14 @@ module tsk_classify
       end
     end
     if (lut_check_q && read_en_q[1]) begin
-      bad[0][lut_check_table_q] = lut_bad;
-      bad_addr[0][lut_check_table_q] = lut_check_addr_q;
+      for (int t = 0; t < LutTables; t++) begin
+        if (lut_check_sel[t]) begin
+          bad[0][t] = lut_bad;
+          bad_addr[0][t] = lut_check_addr_q;
+        end
+      end
       report.uncorrectable += UpsetCountW'(lut_bad);
-      report.corrected += UpsetCountW'(corrected_q[0][lut_check_table_q]);
+      report.corrected += UpsetCountW'(lut_fixed);
     end
     if (scrub_check) begin
       bad = uncorrectable_q;
