@@ -1,0 +1,3 @@
++incdir+rtl/common
+-f rtl/common/common.f
+-f rtl/jetfind/jetfind.f

@@ -1,0 +1,3 @@
++incdir+rtl/common
+-f rtl/common/common.f
+-f rtl/jettime/jettime.f
