@@ -1,0 +1,2 @@
+-f rtl/servo/servo.f
+syn/tsk_servo_layout.sv
