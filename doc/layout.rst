@@ -227,8 +227,9 @@ it is laid out whole under a limit of 48,000. Every other top keeps the limit of
      - see Layout of the monitor
      - every module of the monitor
    * - ``servo``
-     - ``tsk_servo``
-     - the whole calibration servo, with its controller, the 18 pass engines and the step
+     - ``tsk_servo_layout``
+     - the whole calibration servo, with every input registered, its controller, the 18 pass
+       engines and the step
        counts
 
 Outside every layout
@@ -448,10 +449,10 @@ The sorter now has a limit of its own and the lane's was raised (see Layout tops
 rank, a timed jet or the calculation context, and the two packages they import only gained
 fields and names that these modules do not use, so their logic is that of release 1.4. The
 same holds for the other tops outside the jet finder and the monitor. The LUT bus gained a
-table number, but ``tsk_tcorr_lut`` compares it with its own three tables only. The rows of
-``rx_small`` and ``servo`` keep the figures of release 1.4, laid out with ``PNR_CORES=3``.
-Those of ``xchg``, ``rx_lane``, ``rx_vtx``, the accumulator's tops, ``jettime_strip`` and
-``jettime_eta`` come from the run of release 1.3 with ``make -j3 pnr PNR_CORES=2``.
+table number, but ``tsk_tcorr_lut`` compares it with its own three tables only. The row of
+``rx_small`` keeps the figures of release 1.4, laid out with ``PNR_CORES=3``. Those of
+``rx_lane``, ``rx_vtx``, the accumulator's tops, ``jettime_strip`` and ``jettime_eta`` come
+from the run of release 1.3 with ``make -j3 pnr PNR_CORES=2``.
 
 Release 1.6 stores the tables of time correction and weighting as code words, decodes every
 read and scrubs every copy of a table (``tsk_scrub`` and ``tsk_scrub_copy``), and keeps the
@@ -461,6 +462,54 @@ from release 1.6's final RTL with ``make -j2 pnr LAYOUT_TOPS=...`` and ``PNR_COR
 tops at a time on two cores each, in a build folder of their own. All four passed at their
 first attempt, and each routed netlist was proved (see Equivalence of the routed netlists).
 ``tsk_weight_lut`` is still a module of the weighting, and its top is unchanged in form.
+
+Release 1.6 also gave ``classify``, ``ctrl``, ``xchg``, ``out`` and ``servo`` three-copy
+registers and upset reporting, and the classifier code words on its tables.
+These five tops were laid out again from release 1.6's final RTL with ``make -j2 pnr
+LAYOUT_TOPS=...`` and ``PNR_CORES=2``, two tops at a time on two cores each, in a build folder
+of their own. ``ctrl``, ``xchg`` and ``out`` passed at their first attempt. ``ctrl`` was laid
+out once more, alone, after its own copy errors were delayed by a cycle, and passed again.
+``servo`` missed setup at WC by 8.7 ps on a path from port to port, and is now laid out
+through ``tsk_servo_layout``, which registers every input (see Failures and fixes). ``classify`` was
+laid out with the LUT response that gives a value for every table number, without which its
+netlist could not be proved (see Equivalence of the routed netlists). All five then passed,
+and each routed netlist was proved.
+
+``ctrl`` has 23,900 cells after synthesis, up from 7,024. Most of the growth is the three
+copies kept apart. Team tools, section Three-copy registers, gives 8,267 cells with the copies
+joined and 22,903 with them kept, for the RTL before control's own copy errors were delayed by
+a cycle. That is still well under 40,000, so its row needs no limit of its own. The count of
+every three-copy bit (``tmr.rpt`` of ``make pnr``) reads ``verdict passed`` in all five tops,
+with one flop in each copy of every bit, and the routed netlists hold the same flops, counted
+by their names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - instances
+     - bits
+     - copy flops, synthesis and routed
+   * - ``classify``
+     - 1
+     - 14
+     - 42
+   * - ``ctrl``
+     - 9
+     - 1,649
+     - 4,947
+   * - ``xchg``
+     - 1
+     - 8
+     - 24
+   * - ``out``
+     - 2
+     - 1,441
+     - 4,323
+   * - ``servo``
+     - 20
+     - 510
+     - 1,530
 
 After release 1.5 the previous-crossing plane and the core plane became two instances of one
 module, ``tsk_jetfind_plane`` (Torsk-L1T architecture, section Jet finder and sorter). The
@@ -500,56 +549,56 @@ compare.
      - time (s)
      - verdict
    * - ``classify``
-     - 9,771
-     - 18,505
-     - 8,867.8
-     - 43.9 %
-     - 146.41
-     - 535.2
-     - 50.8
-     - 905.2
-     - 18.3
+     - 13,128
+     - 21,869
+     - 9,303.8
+     - 43.4 %
+     - 150.65
+     - 416.9
+     - 62.6
+     - 848.5
+     - 14.6
      - 0
-     - 105
+     - 167
      - passed
    * - ``ctrl``
-     - 7,024
-     - 10,813
-     - 1,422.2
-     - 50.6 %
-     - 57.14
-     - 47.1
-     - 55.9
-     - 139.7
-     - 17.7
+     - 23,900
+     - 29,280
+     - 4,127.2
+     - 44.8 %
+     - 100.24
+     - 45.6
+     - 59.3
+     - 138.5
+     - 18.7
      - 0
-     - 113
+     - 118
      - passed
    * - ``xchg``
-     - 15,143
-     - 22,400
-     - 3,044.6
-     - 57.6 %
-     - 76.84
-     - 65.0
-     - 29.7
-     - 148.4
-     - 16.0
+     - 14,040
+     - 22,286
+     - 3,015.5
+     - 57.1 %
+     - 76.82
+     - 70.6
+     - 49.9
+     - 149.8
+     - 19.2
      - 0
-     - 108
+     - 98
      - passed
    * - ``out``
-     - 15,125
-     - 23,482
-     - 5,710.8
-     - 45.6 %
-     - 116.04
-     - 303.6
-     - 42.5
-     - 658.4
-     - 18.3
+     - 23,616
+     - 32,530
+     - 7,733.3
+     - 44.4 %
+     - 136.18
+     - 279.0
+     - 63.6
+     - 639.6
+     - 16.6
      - 0
-     - 159
+     - 149
      - passed
    * - ``sort``
      - 45,809
@@ -916,17 +965,17 @@ compare.
      - 143
      - passed
    * - ``servo``
-     - 14,836
-     - 22,068
-     - 2,836.2
-     - 51.3 %
-     - 78.62
-     - 12.8
-     - 36.0
-     - 121.1
-     - 16.2
+     - 21,007
+     - 31,379
+     - 4,263.1
+     - 50.8 %
+     - 95.74
+     - 208.3
+     - 54.0
+     - 726.2
+     - 10.5
      - 0
-     - 101
+     - 180
      - passed
 
 Every die is square. Every top meets every check, every net is routed, and the flow wrote
@@ -970,15 +1019,25 @@ worst path runs from the port ``corr_i[38]`` to a key register of the new increm
 adds because the clock reaches that register about 516 ps after ``clk_i``. In the design
 these inputs come from the output registers of the time correction.
 
-``servo`` passes, but its synthesis alone misses the clock, which is a known limit of laying
-it out on its own. Eight paths from its input ports fail by up to 73.5 ps, from ``count_i``
-and ``stamp_i`` through the first stage of the pass engines (the worst from ``count_i[60]``
-to ``g_pass[2].u_pass.diff_q[11]``). The constraints give every input of a layout top its
-1,000 ps of input delay, whereas in the design these ports are fed from registers. In the
-whole-design synthesis the same paths run from register to register and meet the clock. The
-layout meets them too, and its worst setup path at WC (+12.8 ps) runs from port to port,
-from ``stamp_sync_i`` to ``view_o``. ``make pnr`` judges a top after routing, so the
-negative slack shows only in the report of the top's own synthesis.
+Up to release 1.5 the synthesis of ``servo`` alone missed the clock by up to 73.5 ps on paths
+from ``count_i`` and ``stamp_i`` into the first stage of the pass engines, because the
+constraints give every input of a layout top its 1,000 ps of input delay. Through
+``tsk_servo_layout`` these paths start at registers, as in the design, and its synthesis meets
+the clock with +196.6 ps. Its worst setup path at WC (+208.3 ps) runs from a copy of the
+controller's kept state (``u_servo.u_ctrl.u_keep.copy_q[1][92]``) to ``view_o[82]``.
+
+``ctrl`` passes, but its synthesis alone misses the clock by 72.3 ps, from the port ``bc0_i``
+into its upset unit (``u_upset.pick_q``), for the same reason. In the design ``bc0_i`` comes
+from the bc0 register of the top level. The layout meets these paths, and its worst setup path
+at WC (+45.6 ps) runs from port to port, from ``servo_unsynced_busy_i`` to ``ctx_o[65]``.
+``make pnr`` judges a top after routing, so the negative slack shows only in the report of the
+top's own synthesis.
+
+The hold slack at BC of the five tops of release 1.6 lies between +10.5 ps (``servo``, from
+``early_p_q`` to ``down_q`` of pass engine 6) and +19.2 ps (``xchg``). All five are under the
+20 ps margin that hold repair works to, and none is negative. That of ``classify`` (+14.6 ps)
+ends at a data pin of a threshold table macro, from the scrubber's write-back word
+(``wb_code_q``).
 
 Layout of the monitor
 ---------------------
@@ -1064,6 +1123,18 @@ term enables were split in release 1.1.1. Its hold repair may now add buffers up
 the design, the most the repair takes, and the top passes. It has 65,976 cells after layout
 from 19,274 after synthesis. Its 9,000 registered inputs each need a chain of
 hold buffers, which the port clock 150 ps late does not cover at that tree depth.
+
+``servo`` failed in release 1.6, laid out as ``tsk_servo`` alone, with -8.7 ps of setup slack
+at WC on a path from port to port, from ``stamp_first_i`` to ``view_o[87]``. The software view
+applies the stamp of its own cycle, so the constraints leave that path the 230 ps of a path
+from port to port. In release 1.5 the same kind of path, from ``stamp_sync_i`` to ``view_o``,
+met with +12.8 ps, and the three-copy registers took the servo from 14,836 to 20,626 cells. In
+the top the stamps come from the timer of ``tsk_ctrl`` and the view goes back to its
+registers, a path that the whole-design synthesis times in full. The row now builds
+``tsk_servo_layout`` (``syn/servo_layout.f``), which registers every input of the servo as
+``tsk_tcorr_layout`` does for time correction. It passed with 21,007 cells after synthesis.
+The failed layout had 28,149 cells, +25.1 ps of hold slack at WC, +106.9 ps of setup and
++15.0 ps of hold slack at BC, and no router violation.
 
 ``jetfind_small`` failed in release 1.5 at synthesis, with 45,854 cells against the limit of
 40,000 at eight live columns. The core plane and ``E_core`` in the candidates took it 6,030
@@ -1182,6 +1253,14 @@ on one thread each, in the build folder of their layouts. Every one was proved w
 physical-only cell dropped, and the check's own synthesis took 0 to 21 s per top. The longest
 proof was that of ``tcorr``, 46 s on 75,754 cells with its 264 copy flops.
 
+The five tops of the classifier, control, the exchange, the output unit and the servo, laid
+out again in release 1.6, were checked on its final RTL with ``make equiv LAYOUT_TOPS=...``
+and ``SIGNOFF_JOBS=2``, two tops at a time on one thread each, in the build folder of their
+layouts. Every one was proved with no physical-only cell dropped, and the check's own
+synthesis took 3 to 17 s per top. The longest proof was that of ``out``, 106 s on 32,530 cells
+with its 4,323 copy flops. ``ctrl`` was laid out and checked again on its own after a change to
+its upset unit, and those are its figures.
+
 The other rows keep the checks of the release whose layouts they keep, and were not run
 again. Those of release 1.4 give the time of the proof. Those of release 1.3 ran on its final
 RTL, three tops at a time on one thread each, and every one was proved. The machine was shut
@@ -1202,24 +1281,24 @@ synthesis and after layout are those of the Results table.
      - result
    * - ``classify``
      - ``tsk_classify``
-     - 9,771
-     - 18,505
-     - proved, 11 s
+     - 13,128
+     - 21,869
+     - proved, 15 s
    * - ``ctrl``
      - ``tsk_ctrl``
-     - 7,024
-     - 10,813
-     - proved, 15 s
+     - 23,900
+     - 29,280
+     - proved, 23 s
    * - ``xchg``
      - ``tsk_xchg``
-     - 15,143
-     - 22,400
-     - proved
+     - 14,040
+     - 22,286
+     - proved, 11 s
    * - ``out``
      - ``tsk_out``
-     - 15,125
-     - 23,482
-     - proved, 86 s
+     - 23,616
+     - 32,530
+     - proved, 106 s
    * - ``sort``
      - ``tsk_sort``
      - 45,809
@@ -1361,10 +1440,10 @@ synthesis and after layout are those of the Results table.
      - 21,572
      - proved, 21 s
    * - ``servo``
-     - ``tsk_servo``
-     - 14,836
-     - 22,068
-     - proved, 11 s
+     - ``tsk_servo_layout``
+     - 21,007
+     - 31,379
+     - proved, 51 s
 
 Every proof above holds on the routed netlist as a whole, macros at their pins. The
 receiver's tops and the jet-timing lane first ended without an answer, each for an x that the
@@ -1376,6 +1455,17 @@ reads, where ``active_q[count_q]`` was x, and the check gave no answer in 952 s 
 although the layout routed clean. Both flop RAM wrappers and the lane now read zero there,
 so the RTL gives a value at every address and each of these tops is proved in full. The
 assertions of the RAM wrappers still report a read past the end in simulation.
+
+``classify`` of release 1.6 first gave no answer in the same way. On a trial layout the check
+ended after 140 s, naming 25 points at the LUT response register (``lut_rsp_q``), and it ends
+the same way on the synthesized netlist, with the three copies kept (143 s) or joined, so the
+copies are not the cause. The response took the decoded word of a LUT read by its two-bit
+table number (``field_q[0][lut_check_table_q]``) from three tables, so the fourth value read
+past the array and gave an x on the read data, the error bit and the upset report. No reset
+leads to that value, but only an upset of the register or a start without reset, and the
+check lets the netlist start in any state, where the x had to be matched whatever it stood
+for. The RTL now compares the table number with each table and reads a zero word with no
+upset for the fourth value, and the routed netlist is proved in 15 s with no reset named.
 
 To see that the check fails where it should, we ran it on altered copies of the
 ``classify`` layout, each through ``make equiv LAYOUT_TOPS=classify PNR_DIR=<copy>``.
