@@ -2008,10 +2008,25 @@ while every lane is missing: its output frame carries the error flag and, when i
 time came from the vertex, the "event time from vertex" bit, and it is counted in
 ``SNAP_ERRXING`` and in ``SNAP_VTXTIME``. The spy works in the lanes' own
 cycles, so at the ports a capture or playback runs from ``T_0 + 2`` to
-``T_0 + 11·SPY_DEPTH + 9``, and ``STATUS.7``, ``STATUS.8``, ``ERR.5`` and the clearing of ARM and
-PLAY follow that span. The spy memory is accessible over APB only while neither capture nor
-playback is running. Otherwise the access ends with
-PSLVERR.
+``T_0 + 11·SPY_DEPTH + 9``. The registers show its start and end later, as the table below
+gives by the first access cycle of a read (``T_0`` is the launch of the crossing 0 at which the
+capture or playback starts).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - change
+     - first read that shows it, by first access cycle
+   * - ``STATUS.7`` (capture) or ``STATUS.8`` (playback) rises
+     - ``T_0 + 4``
+   * - ``STATUS.7`` or ``STATUS.8`` falls
+     - ``T_0 + 11·SPY_DEPTH + 11``
+   * - ARM or PLAY clears, and ``ERR.5`` is set
+     - ``T_0 + 11·SPY_DEPTH + 12``
+
+The spy memory is accessible over APB only while neither capture nor playback is running.
+Otherwise the access ends with PSLVERR.
 
 Wait states and errors
 ~~~~~~~~~~~~~~~~~~~~~~

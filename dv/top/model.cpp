@@ -99,6 +99,7 @@ void Model::reset_state() {
   snap_orbit_ = snap_skipped_ = 0;
   spy_ctrl_ = 0;
   capture_start_ = play_start_ = -1;
+  capture_x0_ = play_x0_ = capture_done_at_ = play_done_at_ = -1;
   capture_seq_ = play_seq_ = ~uint64_t(0);
   live_blocked_ = false;
   capture_taken_ = play_taken_ = unblock_pending_ = false;
@@ -513,7 +514,8 @@ uint32_t Model::read_register(uint32_t paddr) const {
              (uint32_t(active_bank_) << 2) | (uint32_t(state_ == State::kWait) << 3) |
              (uint32_t(hold() || (state_ == State::kWait && cycle_ < drain_cycle())) << 4) |
              (uint32_t(snap_armed_ || snap_pending_) << 5) | (uint32_t(snap_held_) << 6) |
-             (uint32_t(capturing()) << 7) | (uint32_t(playing()) << 8) | (halo_ << 16);
+             (uint32_t(spy_flag(capture_x0_, cycle_)) << 7) |
+             (uint32_t(spy_flag(play_x0_, cycle_)) << 8) | (halo_ << 16);
     case kErr:
       return err_;
     case kIrqEn:
@@ -836,8 +838,6 @@ void Model::apb_first() {
   a.rdata = read_register(a.paddr);
   // The orbit field between the last accumulation orbit's end and the pass is not specified
   if (a.paddr == addr::kServoStatus && servo_phase_ == Servo::kPassOrbit) a.care = ~0xF00u;
-  // FROZEN follows STATUS.7, which the spy raises a few cycles into the capture's crossing 0
-  if (a.paddr == addr::kServoStatus && cycle_ < servo_frozen_at_ + 8) a.care &= ~0x4u;
   if (in_range(a.paddr, addr::kOffset, kOffsetEntries)) {
     const int source = servo_owns() ? servo_obank_ : active_bank_ ^ 1;
     a.unknown = offset_unknown_[source][(a.paddr - addr::kOffset) / 4];
@@ -940,8 +940,6 @@ void Model::sample_volatile() {
   v.sticky1 = sticky_word(1);
   v.mon_ctrl = read_register(addr::kMonCtrl);
   v.spy_ctrl = spy_ctrl_;
-  if ((spy_ctrl_ & 1) && !capturing()) v.status_dontcare |= 1u << 7;
-  if ((spy_ctrl_ & 2) && !playing()) v.status_dontcare |= 1u << 8;
   if (snap_pending_ || (snap_held_ && cycle_ < snap_held_at_ + 3)) {
     v.err_dontcare = 1u << 2;
     v.status_dontcare = 3u << 5;
@@ -968,8 +966,14 @@ void Model::flush_checks(bool final_pass) {
       ++i;
       continue;
     }
-    bool match = false;
+    bool match = false, have_nearest = false;
     uint32_t nearest = 0;
+    // The spy's bits follow an exact rule, so they must match the cycle ahead of the first
+    // access cycle, the value the register holds in it
+    uint32_t exact = 0;
+    if (rc.paddr == addr::kStatus) exact = 3u << 7;
+    if (rc.paddr == addr::kErr) exact = 1u << 5;
+    if (rc.paddr == addr::kSpyCtrl) exact = 3;
     for (const Volatile& v : history_) {
       if (v.cycle < rc.first - kBefore || v.cycle > rc.first + kAfter) continue;
       uint32_t value = 0, dontcare = 0;
@@ -1008,13 +1012,18 @@ void Model::flush_checks(bool final_pass) {
           value = orbit_len_active_;
           break;
       }
-      if (v.cycle == rc.first - 1) nearest = value;
-      if (((value ^ rc.value) & ~dontcare) == 0) match = true;
+      if (v.cycle == rc.first - 1) {
+        nearest = value;
+        have_nearest = true;
+      }
+      if (((value ^ rc.value) & ~dontcare & ~exact) == 0) match = true;
     }
-    if (!match)
+    const bool exact_match = !have_nearest || ((nearest ^ rc.value) & exact) == 0;
+    if (!match || !exact_match)
       fail("read " + hex(rc.paddr) + " with first access cycle " + std::to_string(rc.first) +
            ": read " + hex(rc.value) + ", expected " + hex(nearest) +
-           " or a value it held within a few cycles");
+           (exact_match ? " or a value it held within a few cycles"
+                        : " with bits " + hex(exact) + " exactly"));
     read_checks_.erase(read_checks_.begin() + i);
   }
 }
@@ -1068,13 +1077,13 @@ void Model::receive_cycle(const Tick& tick, const PortsIn& in) {
     const uint64_t seq = tick.seq - 1;
     readouts_.push_back({tick.cycle + kReadout, seq});
     if (tick.capture) {
-      capture_start_ = tick.cycle;
+      capture_start_ = capture_x0_ = tick.cycle;
       capture_seq_ = seq;
     }
     if (tick.play) {
       // Each lane starts the playback with no frame open, and a frame cut by the switch
       // takes back what its header charged, such as the window error of a header in T_{-1} + 9
-      play_start_ = tick.cycle;
+      play_start_ = play_x0_ = tick.cycle;
       play_seq_ = seq;
       for (int lane = 0; lane < kLanes; ++lane) {
         Rx& rx = rx_[lane];
@@ -1119,18 +1128,14 @@ void Model::receive_cycle(const Tick& tick, const PortsIn& in) {
     readout(seq);
   }
 
-  // Spy capture and playback end
+  // Spy capture and playback end. The registers follow two cycles later.
   if (capture_start_ >= 0 && tick.cycle >= capture_start_ + spy_cycles() - 1) {
     capture_start_ = -1;
-    capture_taken_ = false;
-    spy_ctrl_ &= ~1u;
-    err_ |= 1u << 5;
+    capture_done_at_ = cycle_ + 2;
   }
-  if (play_start_ >= 0 && tick.cycle >= play_start_ + spy_cycles() - 1 && (spy_ctrl_ & 2)) {
-    spy_ctrl_ &= ~2u;
-    err_ |= 1u << 5;
+  if (play_start_ >= 0 && tick.cycle == play_start_ + spy_cycles() - 1 && (spy_ctrl_ & 2)) {
     live_blocked_ = true;
-    play_taken_ = false;
+    play_done_at_ = cycle_ + 2;
   }
 }
 
@@ -1226,6 +1231,18 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
     receive_cycle(behind, in);
   }
 
+  // ARM or PLAY clears and ERR.5 is set, so that a read sees it from T_0 + 11·SPY_DEPTH + 12
+  if (cycle_ == capture_done_at_) {
+    capture_taken_ = false;
+    spy_ctrl_ &= ~1u;
+    err_ |= 1u << 5;
+  }
+  if (cycle_ == play_done_at_) {
+    play_taken_ = false;
+    spy_ctrl_ &= ~2u;
+    err_ |= 1u << 5;
+  }
+
   // Snapshot held once its last count is in
   if (snap_pending_ && cycle_ >= snap_held_at_) {
     snap_pending_ = false;
@@ -1307,7 +1324,10 @@ uint32_t Model::servo_status() const {
   uint32_t orbit = 0;
   if (servo_phase_ == Servo::kAccumulating) orbit = servo_orbit_;
   if (servo_phase_ == Servo::kPassOrbit) orbit = servo_latched_.orbits - 1;
-  return uint32_t(servo_owned_) | (uint32_t(last_obank_) << 1) | (uint32_t(servo_frozen_) << 2) |
+  // The freeze holds from the capture's crossing 0, but FROZEN shows from T_0 + 5, the cycle
+  // after STATUS.7 rises
+  const bool frozen = servo_frozen_ && cycle_ >= servo_frozen_at_ + 5;
+  return uint32_t(servo_owned_) | (uint32_t(last_obank_) << 1) | (uint32_t(frozen) << 2) |
          (uint32_t(servo_releasing_) << 3) | (uint32_t(servo_phase_code()) << 4) |
          ((orbit & 0xF) << 8);
 }
@@ -1358,7 +1378,7 @@ void Model::servo_launch(uint32_t crossing, uint64_t seq, bool capture_starts) {
   if (crossing == 0) servo_boundary(seq);
 
   // The swap of this boundary has happened, so the captured crossings share one offset bank
-  if (capture_starts && servo_owned_) {
+  if (capture_starts && servo_owned_ && !servo_frozen_) {
     servo_frozen_ = true;
     servo_frozen_at_ = cycle_;
   }
@@ -1504,7 +1524,9 @@ void Model::servo_tick() {
     servo_give_back(true, true);
     servo_copy_start_ = -1;
   }
-  const bool now_playing = playing();
+  // The freeze ends one cycle after STATUS.8 falls, which a SERVO_STATUS read shows in the same
+  // first access cycle as the fall of STATUS.8
+  const bool now_playing = spy_flag(play_x0_, cycle_ - 1);
   if (servo_was_playing_ && !now_playing) servo_frozen_ = false;
   servo_was_playing_ = now_playing;
 }

@@ -460,6 +460,14 @@ class Model {
   std::array<bool, kLanes> saved_sticky_{};
   std::array<uint32_t, kLanes> saved_count_{};
   int spy_cycles() const { return 11 * spy_depth_ + 8; }
+  // Crossing 0 launch of the last capture and playback, and when ARM or PLAY clears
+  int64_t capture_x0_ = -1, play_x0_ = -1;
+  int64_t capture_done_at_ = -1, play_done_at_ = -1;
+  // STATUS.7 or STATUS.8 as held after the edge of cycle at, so that a read sees the bit from
+  // T_0 + 4 to T_0 + 11·SPY_DEPTH + 10
+  bool spy_flag(int64_t x0, int64_t at) const {
+    return x0 >= 0 && at >= x0 + 3 && at <= x0 + spy_cycles() + 1;
+  }
   // A read whose first access cycle is the one in which the snapshot becomes held sees it held
   bool snapshot_seen() const { return snap_held_ || (snap_pending_ && cycle_ >= snap_held_at_); }
   // The spy runs in the receiver's cycles, two behind the ports
