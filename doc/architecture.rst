@@ -358,6 +358,17 @@ cycle d reads its word in d + 1, decodes it in d + 2 and d + 3 and writes it in 
 servo read must not fall in those four cycles. Every slice registers the filter, so a new window or energy cut applies to cells that
 arrive from the cycle after the change on.
 
+The write stage of both count pipelines holds no adder and no encoder on the path from the
+forward select. The three words in flight are kept as code words, and the RAM word is encoded
+again from its decode register, so the stage picks one of four code words and adds one to it
+in place. The pick is registered one-hot in four copies, each steering at most eight bits of
+the 30-bit code word. The code is linear, so adding one flips the code word by the code word
+of the bits that the carry runs over, and that run ends at the lowest zero of the field. A
+constant table indexed by that position gives the new count, check bits and parity together.
+A count of 7, for example, becomes 8 by flipping bits 0 to 3 of its field, and its check
+bits flip by the XOR of those four bits' columns. A histogram count has no freeze, so an
+all-ones count wraps to zero.
+
 Calibration servo (servo)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
