@@ -84,8 +84,8 @@ therefore gets 12 % and pins on M6 and M7 as well, which keeps the die smaller.
 The histogram unit ``tsk_mon_hist`` is placed at a density of 0.50. At 0.60 its layout of
 release 1.3 stopped in global routing, which found about 2 % of the die short of tracks, with
 a demand of up to 140 % of what detailed routing can fill. With its cells spread further it
-routes with no violation (see Results). Since release 1.4 its row builds 15 of the 18 slices
-(see Layout of the monitor), at the same density.
+routes with no violation (see Results). Since release 1.4 its row builds only part of the 18
+slices, ten of them since release 1.6 (see Layout of the monitor), at the same density.
 
 The constraints hold for the top and for every layout top, whose ports are named alike.
 
@@ -246,7 +246,8 @@ What the reduced-size builds leave out is the full width of the unit-level logic
 read-out of accumulator lanes 1 to 35, the health of receiver lanes 4 to 35, weighting slices
 4 to 17 with the 18-way table fan-out, jet-finder columns 7 to 23, jet-timing strip columns 1 to
 15 and eta columns 2 to 15, the monitor's lanes past the second, and the histogram read-out
-of the sixth block row (slices 15 to 17).
+of slices 10 to 17 (the last two slices of the fourth block row, and the fifth and sixth
+rows).
 
 Whole-design synthesis
 ----------------------
@@ -510,6 +511,23 @@ by their names.
      - 20
      - 510
      - 1,530
+
+Release 1.6 stores the monitor's histogram and servo count words as code words, which every
+slice decodes on a read and encodes again on its write, and reports every read of a count word
+with its upset enable. The four monitor tops were laid out again from release 1.6's final RTL
+with ``make -j2 pnr LAYOUT_TOPS=...`` and ``PNR_CORES=2``, at most two tops at a time on two
+cores each, in a build folder of their own. ``mon_slice``, ``mon_spy`` and ``mon_small`` passed
+at their first attempt. ``mon_hist`` stopped at synthesis with 54,213 cells at its former 15
+slices, 14,213 over the limit of 40,000, so its row now builds ten slices, where it passed at
+its first attempt (see Layout of the monitor). Each routed netlist was proved (see Equivalence
+of the routed netlists). ``mon_spy`` came out with the same figures as in release 1.5, apart
+from its time.
+
+The monitor has no three-copy register, since the specification keeps its counters, bank
+roles, snapshot, spy and playback state single (Torsk-L1T interface specification, section
+Three-copy registers). The count of ``make pnr`` (``tmr.rpt``) therefore finds no instance in
+any of the four tops and ends ``verdict failed``. For these tops that means there were no
+three-copy registers to check. It is not a pass.
 
 After release 1.5 the previous-crossing plane and the core plane became two instances of one
 module, ``tsk_jetfind_plane`` (Torsk-L1T architecture, section Jet finder and sorter). The
@@ -913,30 +931,30 @@ compare.
      - 676
      - passed
    * - ``mon_slice``
-     - 2,540
-     - 6,110
-     - 4,387.1
-     - 42.7 %
-     - 105.67
-     - 69.8
-     - 69.7
-     - 152.5
-     - 13.5
+     - 3,530
+     - 7,370
+     - 4,564.9
+     - 42.8 %
+     - 107.44
+     - 69.2
+     - 77.3
+     - 152.0
+     - 18.2
      - 0
-     - 72
+     - 81
      - passed
    * - ``mon_hist``
-     - 35,932
-     - 88,979
-     - 65,324.1
-     - 42.4 %
-     - 396.68
-     - 38.7
-     - 20.8
-     - 701.1
-     - 16.5
+     - 37,048
+     - 75,372
+     - 45,647.9
+     - 42.6 %
+     - 331.42
+     - 178.6
+     - 63.9
+     - 734.7
+     - 14.3
      - 0
-     - 473
+     - 222
      - passed
    * - ``mon_spy``
      - 6,377
@@ -949,20 +967,20 @@ compare.
      - 685.8
      - 18.3
      - 0
-     - 147
+     - 124
      - passed
    * - ``mon_small``
-     - 10,694
-     - 21,572
-     - 20,930.4
-     - 41.9 %
-     - 227.67
-     - 368.5
-     - 73.7
-     - 789.7
-     - 16.4
+     - 12,074
+     - 21,458
+     - 21,026.6
+     - 41.6 %
+     - 228.89
+     - 366.3
+     - 42.9
+     - 777.2
+     - 9.3
      - 0
-     - 143
+     - 123
      - passed
    * - ``servo``
      - 21,007
@@ -980,7 +998,7 @@ compare.
 
 Every die is square. Every top meets every check, every net is routed, and the flow wrote
 the merged GDS of each. The top nearest its cell limit is ``jettime_calc``, 323 cells under
-its own 45,000, followed by ``sort``, 2,191 under its own 48,000, and ``mon_hist``, 4,068
+its own 45,000, followed by ``sort``, 2,191 under its own 48,000, and ``mon_hist``, 2,952
 under 40,000. Neither the flow's KLayout DRC nor LVS was run, and the top level is not laid
 out.
 
@@ -1013,11 +1031,24 @@ to a copy of slice 2's held flag (``g_slice[2].u_slice.u_weight_copy.u_held.copy
 hold slack at BC is +13.7 ps, and that of ``weight_slice`` +19.7 ps, both under the 20 ps
 margin and not negative.
 
-``mon_hist`` has +38.7 ps of setup slack at WC, down from +150.3 ps in release 1.4. The
-worst path runs from the port ``corr_i[38]`` to a key register of the new increment pipeline
-(``g_slice[1].u_slice.u_increment.r1_key_q[1]``) through 29 hold buffers, which hold repair
-adds because the clock reaches that register about 516 ps after ``clk_i``. In the design
-these inputs come from the output registers of the time correction.
+``mon_hist`` has +178.6 ps of setup slack at WC in release 1.6, up from +38.7 ps in release
+1.5 at 15 slices. The worst path runs from the port ``servo_count_i[19]`` to a read address
+pin of a servo count macro of slice 1
+(``g_slice[1].u_slice.u_servo_count.u_counts.g_macro.g_depth[3].g_width[0].u_macro``). Of its
+33 cells, 27 are hold buffers, which hold repair adds because the clock reaches that macro
+about 297 ps after ``clk_i``. In the design the servo's count requests come from the
+registers of its pass engines.
+
+The worst setup path of ``mon_slice`` at WC (+69.2 ps) runs from port to port, from
+``read_bank_i[1]`` to ``read_port_busy_o``, with the 230 ps that the constraints leave such a
+path. In ``tsk_mon_hist`` the bank comes from ``snap_q`` and the busy flag goes to the read
+issue, and ``mon_hist`` meets that path inside the top. The hold slack of the monitor tops at
+BC lies between +9.3 ps (``mon_small``) and +18.3 ps (``mon_spy``), under the 20 ps margin and
+not negative. The path of ``mon_small`` runs from a key register of slice 0's increment
+pipeline (``u_increment.r1_key_q[4]``) through an inverter, one hold buffer and one gate to a
+read address pin of a histogram macro of the same slice. That of ``mon_hist`` (+14.3 ps) runs
+from ``r1_key_q[8]`` to ``r2_key_q[8]`` of slice 0's increment pipeline through an inverter
+and one hold buffer.
 
 Up to release 1.5 the synthesis of ``servo`` alone missed the clock by up to 73.5 ps on paths
 from ``count_i`` and ``stamp_i`` into the first stage of the pass engines, because the
@@ -1059,9 +1090,10 @@ of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monitor/``
      - one histogram slice with the servo's counts, with 16 register-file macros
    * - ``mon_hist``
      - ``tsk_mon_hist``
-     - ``BuiltSlices=15``
-     - the bank roles, the clear passes and the read-out, with the 15 slices of block rows
-       0 to 4 and their 240 register-file macros
+     - ``BuiltSlices=10``
+     - the bank roles, the clear passes, the read-out and the upset report, with the ten
+       slices of block rows 0 to 2 and the first slice of row 3, and their 160 register-file
+       macros
    * - ``mon_spy``
      - ``tsk_mon_spy_layout``
      - ``BuiltLanes=2``
@@ -1080,11 +1112,17 @@ exist (``BuiltSlices`` of ``tsk_mon_hist``). Everything else is built at full si
 Until release 1.3 ``mon_hist`` was laid out whole. In release 1.4 every slice gained the
 servo's count RAM, 256 words of 24 bits in four 64 x 64 register files. That took the
 histogram unit from 216 to 288 macros, and its synthesis at full size from 33,930 to 42,680
-cells, past the limit of 40,000. Its row therefore builds the slices of the first five block
+cells, past the limit of 40,000. Its row therefore built the slices of the first five block
 rows (``BuiltSlices=15``, 240 macros), 36,244 cells, and is placed at the density of 0.50
-that it already had. It passed at its first attempt. The three slices left out are copies of
-the module that ``mon_slice`` lays out alone, so what no layout holds is the read-out of the
-sixth block row (see Outside every layout).
+that it already had. It passed at its first attempt.
+
+In release 1.6 the histogram and servo count words became code words, which took
+``mon_slice`` from 2,540 to 3,530 cells and the histogram unit at 15 slices from 35,932 to
+54,213. The row now builds the first ten slices (``BuiltSlices=10``, 160 macros), 37,048
+cells, 2,952 under the limit, and it passed at its first attempt at the same density. Its
+layout has 75,372 cells, 13,607 fewer than that of 15 slices in release 1.5. The eight slices
+left out are copies of the module that ``mon_slice`` lays out alone, so what no layout holds
+is the read-out of slices 10 to 17 (see Outside every layout).
 
 The spy hands the lane words, the vertex and its playback choice to the receiver in the same
 cycle. Laid out alone under the unit constraints, such an input-to-output path gets 230 ps.
@@ -1261,6 +1299,13 @@ synthesis took 3 to 17 s per top. The longest proof was that of ``out``, 106 s o
 with its 4,323 copy flops. ``ctrl`` was laid out and checked again on its own after a change to
 its upset unit, and those are its figures.
 
+The four monitor tops, laid out again in release 1.6, were checked on its final RTL with
+``make equiv LAYOUT_TOPS=...`` and ``SIGNOFF_JOBS=2``, two tops at a time on one thread each, in
+the build folder of their layouts, ``mon_hist`` at the ten slices of its row. Every one was
+proved with no physical-only cell dropped, and the check's own synthesis took 1 to 9 s per top.
+The longest proof was that of ``mon_hist``, 25 s on 75,372 cells with 160 macros compared at
+their pins.
+
 The other rows keep the checks of the release whose layouts they keep, and were not run
 again. Those of release 1.4 give the time of the proof. Those of release 1.3 ran on its final
 RTL, three tops at a time on one thread each, and every one was proved. The machine was shut
@@ -1421,24 +1466,24 @@ synthesis and after layout are those of the Results table.
      - proved, 115 s
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
-     - 2,540
-     - 6,110
-     - proved, 4 s
+     - 3,530
+     - 7,370
+     - proved, 2 s
    * - ``mon_hist``
-     - ``tsk_mon_hist``, ``BuiltSlices=15``
-     - 35,932
-     - 88,979
-     - proved, 41 s
+     - ``tsk_mon_hist``, ``BuiltSlices=10``
+     - 37,048
+     - 75,372
+     - proved, 25 s
    * - ``mon_spy``
      - ``tsk_mon_spy_layout``, ``BuiltLanes=2``
      - 6,377
      - 13,793
-     - proved, 11 s
+     - proved, 5 s
    * - ``mon_small``
      - ``tsk_monitor_layout``, ``BuiltLanes=2``, ``SpyDepth=16``
-     - 10,694
-     - 21,572
-     - proved, 21 s
+     - 12,074
+     - 21,458
+     - proved, 11 s
    * - ``servo``
      - ``tsk_servo_layout``
      - 21,007
