@@ -837,7 +837,8 @@ The events below are the ones the tests are meant to reach. Each is an SVA ``cov
 in ``dv/coverage/tsk_cover_points.sv``, bound into the RTL module named with it, and is
 compiled into the coverage builds only. ``make coverage`` counts every point over all unit and
 top-level tests and fails when one of them is never hit. A point is counted in every instance
-of its module.
+of its module, and a point named with several modules is bound into each of them and counted
+over all.
 
 .. list-table::
    :header-rows: 1
@@ -912,9 +913,9 @@ of its module.
    * - ``c_snapshot_held_over_orbit``
      - ``tsk_ctrl_snap``
      - an orbit boundary passed while a snapshot is held
-   * - ``c_hist_forward_1``, ``c_hist_forward_2``
+   * - ``c_hist_forward_1`` to ``c_hist_forward_3``
      - ``tsk_mon_hist_slice``
-     - a histogram increment forwarded from the write one and two cells ahead
+     - a histogram increment forwarded from the write one, two and three cells ahead
    * - ``c_playback``
      - ``tsk_mon_spy``
      - the last word of a playback run
@@ -976,3 +977,62 @@ of its module.
    * - ``c_jet_narrow_delayed``
      - ``tsk_classify``
      - a reported jet that is both narrow and delayed
+   * - ``c_cell_corrected``, ``c_cell_uncorrectable``
+     - ``tsk_tcorr_slice``
+     - a cell that uses a corrected ``OFFSET``, ``WALK`` or ``PATH`` word, and one that uses an
+       uncorrectable word
+   * - ``c_weight_corrected``, ``c_weight_uncorrectable``
+     - ``tsk_weight_slice``
+     - a cell that uses a corrected ``WEIGHT`` word, and one that uses an uncorrectable word
+   * - ``c_thr_corrected``, ``c_thr_uncorrectable``
+     - ``tsk_classify``
+     - a timed jet whose ``THR_DELAYED`` or ``THR_EARLY`` word is corrected, and one whose word
+       is uncorrectable
+   * - ``c_tau_iso_corrected``, ``c_tau_iso_uncorrectable``
+     - ``tsk_classify``
+     - a narrow jet whose core reaches ``TAU_ET_MIN``, with a corrected and with an
+       uncorrectable ``TAU_ISO`` word
+   * - ``c_count_corrected``, ``c_count_uncorrectable``
+     - ``tsk_mon_increment``
+     - an increment of a histogram or servo count word that reads a corrected word, and one
+       that reads an uncorrectable word and restarts it from zero
+   * - ``c_servo_offset_corrected``, ``c_servo_offset_uncorrectable``
+     - ``tsk_tcorr_slice``
+     - a pass or copy pass that reads a corrected active offset, and one that reads an
+       uncorrectable offset
+   * - ``c_servo_count_corrected``, ``c_servo_count_uncorrectable``
+     - ``tsk_mon_servo_count``
+     - a pass or copy pass that reads a corrected servo count word, and one that reads an
+       uncorrectable word
+   * - ``c_apb_corrected``, ``c_apb_uncorrectable``
+     - ``tsk_tcorr_slice``
+     - an APB read of a corrected ``OFFSET``, ``WALK`` or ``PATH`` word, and of an
+       uncorrectable one
+   * - ``c_scrub_write_back``
+     - ``tsk_scrub_copy``, ``tsk_classify``
+     - a scrubber write-back written
+   * - ``c_scrub_cancelled``
+     - ``tsk_scrub_copy``, ``tsk_classify``
+     - a held write-back cancelled by a newer write to its word
+   * - ``c_scrub_step_lost``
+     - ``tsk_tcorr``, ``tsk_weight``, ``tsk_classify``
+     - a scrub step lost because the LUT bus takes its table
+   * - ``c_mem_init_done``
+     - ``tsk_ctrl_regs``
+     - the last cycle of a ``MEM_INIT`` run
+   * - ``c_mem_init_refused``
+     - ``tsk_ctrl_apb``
+     - a ``MEM_INIT`` write refused with PSLVERR
+   * - ``c_vote_ctrl``, ``c_vote_out``, ``c_vote_servo``, ``c_vote_xchg``
+     - ``tsk_ctrl``, ``tsk_out``, ``tsk_servo``, ``tsk_xchg``
+     - a cycle in which one copy of a three-copy register differs from the other two, in
+       control, the output unit, the servo and the exchange unit
+   * - ``c_frame_upset``
+     - ``tsk_out``
+     - a frame sent with the upset bit (header bit 14)
+   * - ``c_upset_loc_taken``
+     - ``tsk_ctrl_upset``
+     - ``UPSET_LOC`` taking the location of a word
+   * - ``c_upset_count_saturated``
+     - ``tsk_ctrl_upset``
+     - ``UPSET_CORR``, ``UPSET_UNCORR`` or ``UPSET_VOTE`` at 2³²−1

@@ -60,7 +60,8 @@ module tsk_cover_xchg
     input logic                     clk_i,
     input logic                     rst_ni,
     input logic      [NumLanes-1:0] header_i,
-    input halo_src_t                strap_i
+    input halo_src_t                strap_i,
+    input logic                     vote_i
 );
 
   // One-hot source of a corner: diagonal, φ side, η side, link
@@ -100,13 +101,17 @@ module tsk_cover_xchg
   `TSK_COVER_POINT(c_lane35_eta, lane35[2])
   `TSK_COVER_POINT(c_lane35_link, lane35[3])
 
+  // Copies of the strap apart
+  `TSK_COVER_POINT(c_vote_xchg, vote_i)
+
 endmodule
 
 bind tsk_xchg tsk_cover_xchg u_cover (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .header_i(lane_valid_o & lane_sof_o),
-    .strap_i (src_q)
+    .strap_i (src_q),
+    .vote_i  (src_err)
 );
 
 // Receiver and halo exchange together
@@ -168,19 +173,59 @@ module tsk_cover_tcorr (
     input logic clk_i,
     input logic rst_ni,
     input logic sat_high_i,
-    input logic sat_low_i
+    input logic sat_low_i,
+    input logic cell_corrected_i,
+    input logic cell_uncorrectable_i,
+    input logic servo_corrected_i,
+    input logic servo_uncorrectable_i,
+    input logic apb_corrected_i,
+    input logic apb_uncorrectable_i
 );
 
   `TSK_COVER_POINT(c_time_sat_high, sat_high_i)
   `TSK_COVER_POINT(c_time_sat_low, sat_low_i)
 
+  // Offset, walk and path words used by a cell, a pass and the APB
+  `TSK_COVER_POINT(c_cell_corrected, cell_corrected_i)
+  `TSK_COVER_POINT(c_cell_uncorrectable, cell_uncorrectable_i)
+  `TSK_COVER_POINT(c_servo_offset_corrected, servo_corrected_i)
+  `TSK_COVER_POINT(c_servo_offset_uncorrectable, servo_uncorrectable_i)
+  `TSK_COVER_POINT(c_apb_corrected, apb_corrected_i)
+  `TSK_COVER_POINT(c_apb_uncorrectable, apb_uncorrectable_i)
+
 endmodule
 
 bind tsk_tcorr_slice tsk_cover_tcorr u_cover (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .sat_high_i(valid3_q && time_sum > TMax),
-    .sat_low_i (valid3_q && time_sum < TMin)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .sat_high_i           (valid4_q && time_sum > TMax),
+    .sat_low_i            (valid4_q && time_sum < TMin),
+    .cell_corrected_i     (used3 && single3 != '0),
+    .cell_uncorrectable_i (bad3),
+    .servo_corrected_i    (servo_read3_q && single3[0]),
+    .servo_uncorrectable_i(servo_read3_q && double3[0]),
+    .apb_corrected_i      ((lut_read3_q & single3) != '0),
+    .apb_uncorrectable_i  ((lut_read3_q & double3) != '0)
+);
+
+// Weighting
+module tsk_cover_weight (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic corrected_i,
+    input logic uncorrectable_i
+);
+
+  `TSK_COVER_POINT(c_weight_corrected, corrected_i)
+  `TSK_COVER_POINT(c_weight_uncorrectable, uncorrectable_i)
+
+endmodule
+
+bind tsk_weight_slice tsk_cover_weight u_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .corrected_i    (used3_q && single3),
+    .uncorrectable_i(bad3)
 );
 
 // Jet finder
@@ -286,17 +331,22 @@ bind tsk_sort tsk_cover_sort u_cover (
 module tsk_cover_classify
   import tsk_pkg::*;
 (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          valid_i,
-    input fjet_t      [JetsPerCycle-1:0] jets_i,
-    input logic                          summary_valid_i,
-    input ctx_t                          ctx_i,
-    input cfg_t                          cfg_i,
-    input shape_cfg_t                    shape_cfg_i,
-    input logic                          tau_fail_narrow_i,
-    input logic                          tau_fail_core_i,
-    input logic                          tau_fail_iso_i
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               valid_i,
+    input fjet_t      [JetsPerCycle-1:0]      jets_i,
+    input logic                               summary_valid_i,
+    input ctx_t                               ctx_i,
+    input cfg_t                               cfg_i,
+    input shape_cfg_t                         shape_cfg_i,
+    input logic                               tau_fail_narrow_i,
+    input logic                               tau_fail_core_i,
+    input logic                               tau_fail_iso_i,
+    input logic                               lookup_valid_i,
+    input fjet_t      [JetsPerCycle-1:0]      lookup_jets_i,
+    input logic       [JetsPerCycle-1:0]      lookup_iso_i,
+    input logic       [JetsPerCycle-1:0][2:0] corrected_i,
+    input logic       [JetsPerCycle-1:0][2:0] uncorrectable_i
 );
 
   localparam int unsigned ProductW = OotFracW + JetEtW;
@@ -392,6 +442,35 @@ module tsk_cover_classify
   // A core as wide as the window
   `TSK_COVER_POINT(c_core_whole_window, valid_i && any_valid && core_whole)
 
+  // Decoded words of a lookup, by table (THR_DELAYED, THR_EARLY, TAU_ISO). A timed jet uses
+  // both thresholds, and a narrow jet whose core passes uses its isolation word.
+  logic thr_corrected;
+  logic thr_uncorrectable;
+  logic iso_corrected;
+  logic iso_uncorrectable;
+
+  always_comb begin
+    thr_corrected = 1'b0;
+    thr_uncorrectable = 1'b0;
+    iso_corrected = 1'b0;
+    iso_uncorrectable = 1'b0;
+    for (int k = 0; k < JetsPerCycle; k++) begin
+      if (lookup_jets_i[k].timed) begin
+        thr_corrected |= corrected_i[k][0] || corrected_i[k][1];
+        thr_uncorrectable |= uncorrectable_i[k][0] || uncorrectable_i[k][1];
+      end
+      if (lookup_iso_i[k]) begin
+        iso_corrected |= corrected_i[k][2];
+        iso_uncorrectable |= uncorrectable_i[k][2];
+      end
+    end
+  end
+
+  `TSK_COVER_POINT(c_thr_corrected, lookup_valid_i && thr_corrected)
+  `TSK_COVER_POINT(c_thr_uncorrectable, lookup_valid_i && thr_uncorrectable)
+  `TSK_COVER_POINT(c_tau_iso_corrected, lookup_valid_i && iso_corrected)
+  `TSK_COVER_POINT(c_tau_iso_uncorrectable, lookup_valid_i && iso_uncorrectable)
+
 endmodule
 
 bind tsk_classify tsk_cover_classify u_cover (
@@ -405,7 +484,12 @@ bind tsk_classify tsk_cover_classify u_cover (
     .shape_cfg_i      (shape_cfg_i[fjet_ctx_o.bank]),
     .tau_fail_narrow_i(s3_valid_q && (~s3_narrow_q & s3_core_ok_q & s3_iso_ok) != '0),
     .tau_fail_core_i  (s3_valid_q && (s3_narrow_q & ~s3_core_ok_q & s3_iso_ok) != '0),
-    .tau_fail_iso_i   (s3_valid_q && (s3_narrow_q & s3_core_ok_q & ~s3_iso_ok) != '0)
+    .tau_fail_iso_i   (s3_valid_q && (s3_narrow_q & s3_core_ok_q & ~s3_iso_ok) != '0),
+    .lookup_valid_i   (s3_valid_q),
+    .lookup_jets_i    (s3_jet_q),
+    .lookup_iso_i     (s3_narrow_q & s3_core_ok_q),
+    .corrected_i      (corrected_q),
+    .uncorrectable_i  (uncorrectable_q)
 );
 
 // Crossing timer
@@ -437,18 +521,21 @@ module tsk_cover_apb (
     input logic clk_i,
     input logic rst_ni,
     input logic held_i,
-    input logic hold_next_i
+    input logic hold_next_i,
+    input logic init_refused_i
 );
 
   `TSK_COVER_POINT(c_apb_write_held, held_i && !hold_next_i)
+  `TSK_COVER_POINT(c_mem_init_refused, init_refused_i)
 
 endmodule
 
 bind tsk_ctrl_apb tsk_cover_apb u_cover (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .held_i     (state == StHold),
-    .hold_next_i(hold_next_i)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .held_i        (state == StHold),
+    .hold_next_i   (hold_next_i),
+    .init_refused_i(setup_q && access_q.write && read_sel_o[RegCtrl] && init_refused)
 );
 
 // Snapshot
@@ -476,20 +563,43 @@ module tsk_cover_hist (
     input logic rst_ni,
     input logic inc_i,
     input logic forward1_i,
-    input logic forward2_i
+    input logic forward2_i,
+    input logic forward3_i
 );
 
   `TSK_COVER_POINT(c_hist_forward_1, inc_i && forward1_i)
   `TSK_COVER_POINT(c_hist_forward_2, inc_i && forward2_i && !forward1_i)
+  `TSK_COVER_POINT(c_hist_forward_3, inc_i && forward3_i && !forward1_i && !forward2_i)
 
 endmodule
 
 bind tsk_mon_hist_slice tsk_cover_hist u_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .inc_i     (u_increment.r3_valid_q),
-    .forward1_i(u_increment.r3_fwd1_q),
-    .forward2_i(u_increment.r3_fwd2_q)
+    .inc_i     (u_increment.r4_valid_q),
+    .forward1_i(u_increment.r4_fwd1_q),
+    .forward2_i(u_increment.r4_fwd2_q),
+    .forward3_i(u_increment.r4_fwd3_q)
+);
+
+// Count words read by an increment
+module tsk_cover_increment (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic corrected_i,
+    input logic uncorrectable_i
+);
+
+  `TSK_COVER_POINT(c_count_corrected, corrected_i)
+  `TSK_COVER_POINT(c_count_uncorrectable, uncorrectable_i)
+
+endmodule
+
+bind tsk_mon_increment tsk_cover_increment u_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .corrected_i    (write_used_o && r4_single_q),
+    .uncorrectable_i(write_used_o && r4_double_q)
 );
 
 // Spy
@@ -513,17 +623,27 @@ bind tsk_mon_spy tsk_cover_spy u_cover (
 module tsk_cover_servo_count (
     input logic clk_i,
     input logic rst_ni,
-    input logic frozen_i
+    input logic frozen_i,
+    input logic read_i,
+    input logic corrected_i,
+    input logic uncorrectable_i
 );
 
   `TSK_COVER_POINT(c_servo_frozen_word, frozen_i)
 
+  // Count words read by a pass or copy pass
+  `TSK_COVER_POINT(c_servo_count_corrected, read_i && corrected_i)
+  `TSK_COVER_POINT(c_servo_count_uncorrectable, read_i && uncorrectable_i)
+
 endmodule
 
 bind tsk_mon_servo_count tsk_cover_servo_count u_cover (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .frozen_i(u_increment.r3_valid_q && u_increment.r3_frozen)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .frozen_i       (u_increment.r4_valid_q && u_increment.r4_frozen),
+    .read_i         (read_used),
+    .corrected_i    (decoded_single),
+    .uncorrectable_i(decoded_double)
 );
 
 // Servo decisions of one slice
@@ -583,6 +703,158 @@ bind tsk_servo_ctrl tsk_cover_servo_ctrl u_cover (
     .frozen_next_i    (ctrl_d.frozen),
     .owned_next_i     (ctrl_d.owned),
     .free_start_i     (free_start)
+);
+
+// Scrubbers. The same points are bound into the copies of time correction and weighting and
+// into the classifier, whose scrubber is its own.
+module tsk_cover_scrub (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic write_back_i,
+    input logic cancelled_i
+);
+
+  `TSK_COVER_POINT(c_scrub_write_back, write_back_i)
+  `TSK_COVER_POINT(c_scrub_cancelled, cancelled_i)
+
+endmodule
+
+bind tsk_scrub_copy tsk_cover_scrub u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .write_back_i(scrub_write_i),
+    .cancelled_i (held && hit)
+);
+
+bind tsk_classify tsk_cover_scrub u_cover_scrub (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .write_back_i(scrub_write),
+    .cancelled_i (!scrub_flush && (wb_valid_q & scrub_hit) != '0)
+);
+
+// A scrub step whose table the LUT bus takes
+module tsk_cover_scrub_step (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic step_i,
+    input logic lut_i
+);
+
+  `TSK_COVER_POINT(c_scrub_step_lost, step_i && lut_i)
+
+endmodule
+
+bind tsk_tcorr tsk_cover_scrub_step u_cover_scrub (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .step_i(scrub_step && upset_en_q && !scrub_restart),
+    .lut_i (|{lut_offset_en, lut_walk_en, lut_path_en})
+);
+
+bind tsk_weight tsk_cover_scrub_step u_cover_scrub (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .step_i(scrub_step && upset_en_q && !scrub_restart),
+    .lut_i (|lut_en)
+);
+
+bind tsk_classify tsk_cover_scrub_step u_cover_step (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .step_i(step_want && !s2_valid_q && !scrub_flush),
+    .lut_i (lut_access)
+);
+
+// Memory initialization
+module tsk_cover_mem_init (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic last_i
+);
+
+  `TSK_COVER_POINT(c_mem_init_done, last_i)
+
+endmodule
+
+bind tsk_ctrl_regs tsk_cover_mem_init u_cover (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .last_i(init_q.running && (&init_q.addr))
+);
+
+// Upset reports
+module tsk_cover_upset (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic loc_taken_i,
+    input logic saturated_i
+);
+
+  `TSK_COVER_POINT(c_upset_loc_taken, loc_taken_i)
+  `TSK_COVER_POINT(c_upset_count_saturated, saturated_i)
+
+endmodule
+
+bind tsk_ctrl_upset tsk_cover_upset u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .loc_taken_i(!clear_loc_i && !loc_q.found && pick_q.found),
+    .saturated_i((&corr_q) || (&uncorr_q) || (&vote_q))
+);
+
+// Copies of a three-copy register apart, in control, the output unit and the servo
+module tsk_cover_vote_ctrl (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic vote_i
+);
+
+  `TSK_COVER_POINT(c_vote_ctrl, vote_i)
+
+endmodule
+
+bind tsk_ctrl tsk_cover_vote_ctrl u_cover (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .vote_i(own_err != '0)
+);
+
+module tsk_cover_out (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic vote_i,
+    input logic upset_i
+);
+
+  `TSK_COVER_POINT(c_vote_out, vote_i)
+
+  // Header bit 14 of a frame
+  `TSK_COVER_POINT(c_frame_upset, upset_i)
+
+endmodule
+
+bind tsk_out tsk_cover_out u_cover (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .vote_i (keep_err || queue_err),
+    .upset_i(out_valid_o[0] && out_sof_o[0] && out_data_o[0][14])
+);
+
+module tsk_cover_vote_servo (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic vote_i
+);
+
+  `TSK_COVER_POINT(c_vote_servo, vote_i)
+
+endmodule
+
+bind tsk_servo tsk_cover_vote_servo u_cover (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .vote_i(ctrl_err || tally_err || (|pass_err))
 );
 
 `undef TSK_COVER_POINT
