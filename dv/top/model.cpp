@@ -59,6 +59,13 @@ Model::Model(int out_latency, int spy_depth)
   spy_data.assign(kLanes * 512, 0);
   spy_flags.assign(kLanes * 512, 0);
   spy_vtx.assign(spy_depth > 0 ? spy_depth : 1, 0);
+  // The tables hold random words at power-up
+  for (int table = 0; table < kLutTables; ++table) {
+    const int size = table_shape(table).copies * table_shape(table).words;
+    stored_[table].assign(size, 0);
+    known_[table].assign(size, 0);
+    changed_[table].assign(size, -1000000);
+  }
   reset_state();
 }
 
@@ -109,6 +116,7 @@ void Model::reset_state() {
   next_tick_ = {};
   access_ = {};
   read_checks_.clear();
+  upset_reset();
 }
 
 Model::Cross& Model::cross(uint64_t seq) { return cross_[seq]; }
@@ -129,7 +137,7 @@ int Model::peek_launch(const PortsIn& in) const {
     case State::kSync:
       return k == next_launch_ ? int(next_crossing_) : -1;
     case State::kUnsync:
-      return in.bc0 ? 0 : -1;
+      return in.bc0 && !(mem_init_at_ >= 0 && k <= mem_init_at_ + 8192) ? 0 : -1;
     case State::kWait:
       return (in.bc0 && k >= drain_cycle() && k - last_x0_launch_ >= 352 && !servo_blocks_sync(k))
                  ? 0
@@ -335,19 +343,25 @@ void Model::readout(uint64_t seq) {
   out.narrow_frac = bank.narrow_frac;
   out.tau_et_min = bank.tau_et_min;
   out.obank = c.obank;
+  out.orbit = c.orbit;
   out.marked = c.marked;
 
-  // Time correction reads the offsets of the crossing's offset bank. When that is the other
-  // bank, the two offset tables trade places for the call, which leaves every other table alone.
-  const bool other_offsets = c.obank != c.bank;
-  if (other_offsets) banks_[0].offset.swap(banks_[1].offset);
-  if (c.marked) servo_count_cells(c, masked, frames, bank, zbin, out.time.e);
-
-  // The kept map counts only for the crossing launched right after it, and never at crossing 0
+  // The kept map counts only for the crossing launched right after it, and never at crossing 0.
+  // Time correction reads the offsets of the crossing's offset bank.
   const bool used = c.crossing != 0 && kept_.valid && kept_.launch + 11 == c.launch;
-  out.physics = run_physics(bank, masked, frames, zbin, out.time.e, used ? &kept_.et_sub : nullptr);
-  if (other_offsets) banks_[0].offset.swap(banks_[1].offset);
+  out.physics = run_physics(bank, masked, frames, zbin, out.time.e, used ? &kept_.et_sub : nullptr,
+                            TableView{this, c.bank, c.obank});
   const Physics& p = out.physics;
+  for (const UsedWord& u : p.unknown) {
+    ++unknown_reads;
+    const TableShape& shape = table_shape(u.place.table);
+    fail("crossing " + std::to_string(c.crossing) + " launched at " + std::to_string(c.launch) +
+         " reads " + shape.name + " copy " + std::to_string(u.place.copy) + " word " +
+         std::to_string(u.place.addr) + ", which was never written");
+  }
+  for (const UsedWord& u : p.bad)
+    report(ReportKind::kUncorrectable, c.launch + 1, c.launch + latency_, u.place);
+  if (c.marked) servo_count_cells(c, p.times);
   kept_.valid = true;
   kept_.launch = c.launch;
   kept_.et_sub = p.et_sub;
@@ -412,12 +426,15 @@ void Model::readout(uint64_t seq) {
     for (int kind = 0; kind < 6; ++kind)
       if ((c.lanes[lane].kinds >> kind & 1) && mon.lane_err[lane][kind] < 0xFFFF)
         ++mon.lane_err[lane][kind];
-  for (int row = 0; row < kRows; ++row)
-    for (int bin = 0; bin < 64; ++bin)
-      mon.hist[row][bin] = (mon.hist[row][bin] + p.hist[row][bin]) & 0xFFFFFF;
+  for (const CellTime& cell : p.times)
+    if (cell.counted) hist_increment(mon, c.orbit, cell, c.launch);
   while (mon_.size() > 4 && mon_.begin()->first != snap_orbit_ &&
-         mon_.begin()->first + 3 < c.orbit)
+         mon_.begin()->first + 3 < c.orbit) {
+    const uint32_t gone = mon_.begin()->first;
+    for (auto i = hist_disturbed_.begin(); i != hist_disturbed_.end();)
+      i = std::get<0>(i->first) == gone ? hist_disturbed_.erase(i) : std::next(i);
     mon_.erase(mon_.begin());
+  }
 
   expected.push_back(std::move(out));
   cross_.erase(seq);
@@ -435,6 +452,8 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
   bool known = true, read_only = false;
   if (paddr >= kServoCtrl && paddr <= kServoSkips) {
     read_only = paddr != kServoCtrl;
+  } else if (paddr >= kUpsetCtrl && paddr <= kUpsetVote) {
+    // A write of any value clears a count or the location
   } else if (paddr <= kOrbitLenActive) {
     read_only = paddr == kId || paddr == kVersion || paddr == kStatus || paddr == kCrossing ||
                 paddr == kOrbit || paddr == kSticky0 || paddr == kSticky1 ||
@@ -443,6 +462,9 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
                    paddr != kRecover;
     if (write && paddr == kOrbitLen && (pwdata & 0xFFF) < 32) error = true;
     if (write && paddr == kRecover && (pwdata & 0xFFF) == 0) error = true;
+    if (write && paddr == kCtrl && (pwdata & 4) &&
+        (state_ != State::kUnsync || servo_owns() || mem_init_running()))
+      error = true;
   } else if ((paddr >= kWindow && paddr <= kTauEtMin) || in_range(paddr, kZEdge, 15) ||
              in_range(paddr, kEtEdge, 15) || (paddr >= kServoOrbits && paddr <= kServoMin)) {
     if (write && paddr == kFracMin && (pwdata & 0x1FF) > 256) error = true;
@@ -461,7 +483,7 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
     kind = kWaited;
   } else if (paddr == kMonCtrl) {
     volatile_reg = true;
-  } else if ((paddr >= kSnapOrbit && paddr <= kSnapNarrowDelayed) ||
+  } else if ((paddr >= kSnapOrbit && paddr <= kSnapUpset) ||
              (in_range(paddr, kSnapLaneErr, 8 * kLanes) && ((paddr - kSnapLaneErr) / 4) % 8 < 6) ||
              in_range(paddr, kHist, 64 * kRows)) {
     // Only the orbit and skipped count are the block's own registers; the monitor serves the rest
@@ -486,6 +508,9 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
     known = false;
   }
   if (!known || (write && read_only)) error = true;
+  // While MEM_INIT runs the LUT bus serves nothing
+  if (kind == kWaited && mem_init_running()) error = true;
+  if (!write && !error && lut_read_error(paddr)) error = true;
   return error;
 }
 
@@ -507,13 +532,15 @@ uint32_t Model::read_register(uint32_t paddr) const {
     case kVersion:
       return kVersionValue;
     case kCtrl:
-      return uint32_t(commit_armed_) | (uint32_t(state_ == State::kWait) << 1);
+      return uint32_t(commit_armed_) | (uint32_t(state_ == State::kWait) << 1) |
+             (uint32_t(mem_init_running()) << 2);
     case kStatus:
       return uint32_t(state_ == State::kSync) | (uint32_t(commit_armed_) << 1) |
              (uint32_t(active_bank_) << 2) | (uint32_t(state_ == State::kWait) << 3) |
              (uint32_t(hold() || (state_ == State::kWait && cycle_ < drain_cycle())) << 4) |
              (uint32_t(snap_armed_ || snap_pending_) << 5) | (uint32_t(snap_held_) << 6) |
-             (uint32_t(capturing()) << 7) | (uint32_t(playing()) << 8) | (halo_ << 16);
+             (uint32_t(capturing()) << 7) | (uint32_t(playing()) << 8) |
+             (uint32_t(mem_init_running()) << 9) | (halo_ << 16);
     case kErr:
       return err_;
     case kIrqEn:
@@ -544,6 +571,16 @@ uint32_t Model::read_register(uint32_t paddr) const {
       return servo_moves_;
     case kServoSkips:
       return servo_skips_;
+    case kUpsetCtrl:
+      return uint32_t(upset_en_);
+    case kUpsetCorr:
+      return corr_.range(cycle_).min;
+    case kUpsetUncorr:
+      return uncorr_.range(cycle_).min;
+    case kUpsetVote:
+      return vote_.range(cycle_).min;
+    case kUpsetLoc:
+      return upset_loc(cycle_).empty() ? 0 : upset_loc(cycle_).front();
     case kServoOrbits:
       return shadow.servo_orbits;
     case kServoWin:
@@ -614,6 +651,8 @@ uint32_t Model::read_register(uint32_t paddr) const {
       return snap->tau;
     case kSnapNarrowDelayed:
       return snap->narrow_delayed;
+    case kSnapUpset:
+      return snap->upset;
     case kSpyCtrl:
       return spy_ctrl_;
     case kSpySticky0:
@@ -641,7 +680,14 @@ uint32_t Model::read_register(uint32_t paddr) const {
   }
   if (in_range(paddr, kHist, 64 * kRows)) {
     const uint32_t index = (paddr - kHist) / 4;
-    return snap->hist[index / 64][index % 64];
+    const int row = int(index / 64), bin = int(index % 64);
+    uint32_t sum = snap->hist[row][bin];
+    for (int slice = 3 * (row / 4); slice < 3 * (row / 4) + 3; ++slice) {
+      auto found = hist_disturbed_.find(std::make_tuple(snap_orbit_, slice, row, bin));
+      if (found != hist_disturbed_.end())
+        sum = sum - snap->part[slice][row % 4][bin] + secded_decode(found->second, 24).field;
+    }
+    return sum & 0xFFFFFF;
   }
   if (paddr >= kSpyData && paddr < kSpyVtx) {
     const uint32_t index = (paddr - kSpyData) / 8;
@@ -655,6 +701,12 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
   using namespace addr;
   switch (paddr) {
     case kCtrl:
+      if (data & 4) {
+        mem_init_at_ = cycle_;
+        mem_init_next_ = 0;
+        if (upset_en_) reports_unknown_ = true;
+        for (Scrub& s : scrub_) s = Scrub{};
+      }
       if (data & 1) commit_armed_ = true;
       if ((data & 2) && state_ == State::kSync) {
         state_ = State::kWait;
@@ -666,7 +718,39 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
       err_ &= ~data;
       return;
     case kIrqEn:
-      irq_en_ = data & 0x7F;
+      irq_en_ = data & 0xFF;
+      return;
+    case kUpsetCtrl:
+      if ((data & 1) && !upset_en_ && !mem_init_running()) {
+        for (Scrub& s : scrub_) {
+          s = Scrub{};
+          s.running = true;
+          s.start = cycle_;
+        }
+      }
+      if (!(data & 1)) {
+        for (Scrub& s : scrub_) s = Scrub{};
+      }
+      set_upset_en(data & 1, cycle_ + 1);
+      return;
+    case kUpsetCorr:
+      corr_.clear(cycle_);
+      return;
+    case kUpsetUncorr:
+      uncorr_.clear(cycle_);
+      return;
+    case kUpsetVote:
+      vote_.clear(cycle_);
+      return;
+    case kUpsetLoc:
+      for (size_t i = 0; i < found_.size();) {
+        if (found_[i].hi < cycle_) {
+          found_.erase(found_.begin() + i);
+          continue;
+        }
+        if (found_[i].lo < cycle_) found_[i].maybe = true;
+        ++i;
+      }
       return;
     case kServoCtrl:
       if (data & 1) {
@@ -793,6 +877,10 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
       bank.thr_early[(paddr - kThrEarly) / 4] = data & 0x3FFFF;
     if (in_range(paddr, kTauIso, kTauIsoEntries))
       bank.tau_iso[(paddr - kTauIso) / 4] = data & 0x1FFFF;
+    int table = 0, entry = 0;
+    if (lut_address(paddr, table, entry)) {
+      write_entry(table, b, entry, data & ((1u << table_shape(table).field) - 1));
+    }
   }
 }
 
@@ -832,6 +920,15 @@ void Model::apb_first() {
   a.care = ~0u;
   a.unknown = false;
   decode(a.paddr, a.write, a.pwdata, a.pstrb, a.kind, a.error, a.volatile_reg);
+  a.words.clear();
+  a.error_unknown = a.scrub_unsure = false;
+  if (!a.write) {
+    a.words = lut_read_words(a.paddr);
+    for (const auto& [place, state] : a.words) {
+      if (state == WordState::kUnknown) a.unknown = a.error_unknown = true;
+      a.scrub_unsure = a.scrub_unsure || scrub_may_have_read(place, cycle_);
+    }
+  }
   if (a.write || a.error) return;
   a.rdata = read_register(a.paddr);
   // The orbit field between the last accumulation orbit's end and the pass is not specified
@@ -841,6 +938,22 @@ void Model::apb_first() {
   if (in_range(a.paddr, addr::kOffset, kOffsetEntries)) {
     const int source = servo_owns() ? servo_obank_ : active_bank_ ^ 1;
     a.unknown = offset_unknown_[source][(a.paddr - addr::kOffset) / 4];
+  }
+  if (a.paddr == addr::kUpsetCorr || a.paddr == addr::kUpsetUncorr ||
+      a.paddr == addr::kUpsetVote || a.paddr == addr::kSnapUpset) {
+    CountRange r;
+    if (a.paddr == addr::kUpsetCorr) r = corr_.range(cycle_);
+    if (a.paddr == addr::kUpsetUncorr) r = uncorr_.range(cycle_);
+    if (a.paddr == addr::kUpsetVote) r = vote_.range(cycle_);
+    if (a.paddr == addr::kSnapUpset) r = {a.rdata, a.rdata + snap_upset_either()};
+    if (reports_unknown_ && a.paddr != addr::kSnapUpset) r.max = 0xFFFFFFFFu;
+    a.range = true;
+    a.rmin = r.min;
+    a.rmax = r.max;
+  }
+  if (a.paddr == addr::kUpsetLoc) {
+    a.allowed = upset_loc(cycle_);
+    a.any_loc = a.allowed.empty();
   }
 }
 
@@ -855,8 +968,10 @@ int64_t Model::completion(const Access& a) const {
 }
 
 void Model::apb_complete(const ApbOut& apb) {
-  const Access a = access_;
+  Access a = access_;
   access_ = {};
+  // A word never written may be uncorrectable
+  if (a.error_unknown && apb.pslverr) a.error = true;
   ++apb_completed_;
   const std::string what = std::string(a.write ? "write " : "read ") + hex(a.paddr);
   if (!a.decoded) {
@@ -884,13 +999,45 @@ void Model::apb_complete(const ApbOut& apb) {
            std::to_string(limit));
   }
 
+  // A LUT access takes the table's slot, and a scrub step there is lost
+  int table = 0, entry = 0;
+  const bool served = !(a.error && a.kind == kWaited && mem_init_running());
+  if (lut_address(a.paddr, table, entry) && served) scrub_lost_step(scrubber_of(table));
+  if (!a.write && served) {
+    for (const auto& [place, state] : a.words) {
+      if (state == WordState::kCorrected)
+        report(ReportKind::kCorrected, first, cycle_, place, a.scrub_unsure);
+      if (state == WordState::kUncorrectable)
+        report(ReportKind::kUncorrectable, first, cycle_, place);
+      if (state == WordState::kUnknown) {
+        ++unknown_reads;
+        report(ReportKind::kCorrected, first, cycle_, place, true);
+        report(ReportKind::kUncorrectable, first, cycle_, place, true);
+      }
+    }
+  }
+
   if (a.error) {
     err_ |= 1u << 4;
     if (!a.write && apb.prdata != 0) fail(what + ": errored read returned " + hex(apb.prdata));
     return;
   }
   if (!a.write) {
-    if (a.volatile_reg) {
+    if (a.range) {
+      if (apb.prdata < a.rmin || apb.prdata > a.rmax)
+        fail(what + ": read " + std::to_string(apb.prdata) + ", expected " +
+             std::to_string(a.rmin) +
+             (a.rmax != a.rmin ? " to " + std::to_string(a.rmax) : std::string()) +
+             " as of its first access cycle " + std::to_string(first));
+    } else if (a.paddr == addr::kUpsetLoc) {
+      if (!a.any_loc &&
+          std::find(a.allowed.begin(), a.allowed.end(), apb.prdata) == a.allowed.end()) {
+        std::string list;
+        for (uint32_t v : a.allowed) list += " " + hex(v);
+        fail(what + ": read " + hex(apb.prdata) + ", expected one of" + list +
+             " as of its first access cycle " + std::to_string(first));
+      }
+    } else if (a.volatile_reg) {
       read_checks_.push_back({first, a.paddr, apb.prdata});
     } else if (((apb.prdata ^ a.rdata) & a.care) != 0 && !a.unknown) {
       fail(what + ": read " + hex(apb.prdata) + ", expected " + hex(a.rdata) +
@@ -948,6 +1095,10 @@ void Model::sample_volatile() {
     v.mon_dontcare = 1;
   }
   if (state_ == State::kWait && cycle_ < drain_cycle() + 3) v.status_dontcare |= 1u << 4;
+  // ERR.7 may already be set by a found word that the model takes at the end of its window
+  bool finding = reports_unknown_;
+  for (const Report& r : found_) finding = finding || (!r.settled && r.lo <= cycle_);
+  if (finding) v.err_dontcare |= 1u << 7;
   v.irq = (err_ & irq_en_) != 0;
   v.irq_dontcare = (v.err_dontcare & irq_en_) != 0;
   history_.push_back(v);
@@ -1149,6 +1300,10 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
     return;
   }
   active_ = true;
+  settle_reports();
+  mem_init_cycle();
+  scrub_cycle();
+  settle_frames();
 
   const bool completing = access_.active && in.psel && in.penable && apb.pready;
   const bool setup = in.psel && !in.penable;
@@ -1177,7 +1332,7 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
       break;
     case State::kUnsync:
     case State::kWait:
-      if (in.bc0 && (state_ == State::kUnsync ||
+      if (in.bc0 && !mem_init_running() && (state_ == State::kUnsync ||
                      (cycle_ >= drain_cycle() && cycle_ - last_x0_launch_ >= 352 &&
                       !servo_blocks_sync(cycle_)))) {
         // Frames charged ahead to a crossing that never launched are dropped
@@ -1427,14 +1582,40 @@ void Model::servo_start_step() {
 // Every channel at once: no crossing reads the bank written until the swap, and the counts
 // are complete 55 cycles before m = 5
 void Model::servo_pass(bool copy) {
-  const std::vector<uint32_t>& active = banks_[servo_obank_].offset;
-  std::vector<uint32_t>& other = banks_[servo_obank_ ^ 1].offset;
+  const int active = servo_obank_, other = active ^ 1;
+  // The pass takes the offset table's slot 10 in each of its crossings
+  const int64_t lo = cycle_, hi = cycle_ + 11 * 516 + 64;
+  scrub_[0].slack += 11 * 512;
   uint32_t up = 0, down = 0, low = 0, clamped = 0;
   for (int channel = 0; channel < kOffsetEntries; ++channel) {
-    const int32_t offset = sign_extend(active[channel], 16);
+    uint32_t counts = servo_counts_[channel];
+    servo_counts_[channel] = 0;
+    auto found = servo_disturbed_.find(channel);
+    if (found != servo_disturbed_.end()) {
+      const WordRead r = secded_decode(found->second, 24);
+      const WordPlace place{kTableServoCount, channel / 256, channel % 256};
+      if (r.state != WordState::kClean)
+        report(r.state == WordState::kCorrected ? ReportKind::kCorrected
+                                                : ReportKind::kUncorrectable,
+               lo, hi, place);
+      counts = r.state == WordState::kUncorrectable ? 0 : r.field;
+      servo_disturbed_.erase(found);
+    }
+
+    // An uncorrectable active offset leaves the other bank's word as it is
+    const WordPlace from = entry_places(kTableOffset, active, channel).front();
+    const WordPlace to = entry_places(kTableOffset, other, channel).front();
+    const WordRead offset_word = read(from);
+    if (offset_word.state == WordState::kUncorrectable) {
+      // It counts in none of the moves and clamps, but still below SERVO_MIN by its counts
+      report(ReportKind::kUncorrectable, lo, hi, from);
+      if (!copy) low += servo_decide(counts, 0, 1, 0, servo_latched_.min).low;
+      continue;
+    }
+    const int32_t offset = sign_extend(offset_word.field, 16);
     int32_t next = offset;
     if (!copy) {
-      const ServoMove move = servo_decide(servo_counts_[channel], offset, servo_latched_.step,
+      const ServoMove move = servo_decide(counts, offset, servo_latched_.step,
                                           servo_latched_.dead, servo_latched_.min);
       next = move.offset;
       up += move.move > 0;
@@ -1442,9 +1623,15 @@ void Model::servo_pass(bool copy) {
       low += move.low;
       clamped += move.clamped;
     }
-    other[channel] = uint32_t(next) & 0xFFFF;
-    offset_unknown_[servo_obank_ ^ 1][channel] = offset_unknown_[servo_obank_][channel];
-    servo_counts_[channel] = 0;
+    banks_[other].offset[channel] = uint32_t(next) & 0xFFFF;
+    write_word(to, secded_encode(uint32_t(next) & 0xFFFF, 16),
+               offset_word.state != WordState::kUnknown);
+    if (offset_word.state == WordState::kUnknown) {
+      report(ReportKind::kUncorrectable, lo, hi, from, true);
+      offset_unknown_[other][channel] = true;
+    } else {
+      offset_unknown_[other][channel] = offset_unknown_[active][channel];
+    }
   }
   if (copy) return;
   pass_moves_ = (up & 0x1FFF) | (down & 0x1FFF) << 16;
@@ -1509,36 +1696,449 @@ void Model::servo_tick() {
   servo_was_playing_ = now_playing;
 }
 
-void Model::servo_count_cells(const Cross& c, const std::array<bool, kLanes>& masked,
-                              const std::array<Frame, kLanes>& frames, const Bank& bank,
-                              uint32_t zbin, int32_t event_time) {
+// A channel's count word is read and written by each increment. The first increment after an
+// upset finds it, and an uncorrectable word restarts from zero.
+void Model::servo_count_cells(const Cross& c, const std::vector<CellTime>& cells) {
   const int32_t window = int32_t(c.servo_win);
-  for (int lane = 0; lane < kLanes; ++lane) {
-    if (masked[lane]) continue;
-    const Frame& f = frames[lane];
-    const uint32_t count = (f[0] >> 12) & 7;
-    for (uint32_t i = 0; i < count && i < 5; ++i) {
-      const uint32_t rec = f[6 + i];
-      const uint32_t energy = (rec >> 7) & 0xFFF;
-      if ((rec >> 31) || energy < c.servo_emin) continue;
-      const int tower = rec & 0xF, depth = (rec >> 4) & 7;
-      const int ring = 4 * (lane / 6) + tower / 4;
-      const int channel = 128 * lane + 8 * tower + depth;
-      const int32_t x = int32_t((rec >> 19) & 0xFFF) - sign_extend(bank.offset[channel], 16) -
-                        sign_extend(bank.walk[energy >> 2], 13) - event_time -
-                        int32_t(bank.path[128 * ring + 16 * depth + zbin] & 0x1FFF);
-      const int32_t t = std::min(std::max(x, -4096), 4095);
+  for (const CellTime& cell : cells) {
+    if (!cell.counted || cell.energy < c.servo_emin) continue;
+    const bool early = cell.t < 0 && cell.t >= -window, late = cell.t >= 0 && cell.t < window;
+    if (!early && !late) continue;
+    uint32_t& word = servo_counts_[cell.channel];
+    auto found = servo_disturbed_.find(cell.channel);
+    if (found != servo_disturbed_.end()) {
+      const WordRead r = secded_decode(found->second, 24);
+      const WordPlace place{kTableServoCount, cell.channel / 256, cell.channel % 256};
+      if (r.state != WordState::kClean)
+        report(r.state == WordState::kCorrected ? ReportKind::kCorrected
+                                                : ReportKind::kUncorrectable,
+               c.launch + 1, c.launch + latency_ + 11, place);
+      word = r.state == WordState::kUncorrectable ? 0 : r.field;
+      servo_disturbed_.erase(found);
+    }
+    uint32_t low = word & 0xFFF, high = word >> 12 & 0xFFF;
+    if (low == 0xFFF || high == 0xFFF) continue;
+    if (early)
+      ++low;
+    else
+      ++high;
+    word = low | high << 12;
+  }
+}
 
-      uint32_t& word = servo_counts_[channel];
-      uint32_t low = word & 0xFFF, high = word >> 12 & 0xFFF;
-      if (low == 0xFFF || high == 0xFFF) continue;
-      if (t < 0 && t >= -window)
-        ++low;
-      else if (t >= 0 && t < window)
-        ++high;
-      word = low | high << 12;
+}  // namespace tsk
+
+// Upset protection
+
+namespace tsk {
+
+namespace {
+
+std::vector<int> scrub_tables(int scrubber) {
+  if (scrubber < 4) return {scrubber};
+  return {kTableThrDelayed, kTableThrEarly, kTableTauIso};
+}
+
+}  // namespace
+
+CountRange Model::Tally::range(int64_t at) const {
+  uint64_t high = max;
+  for (const Report& r : pending)
+    if (r.lo <= at) ++high;
+  CountRange c;
+  c.min = uint32_t(std::min<uint64_t>(min, 0xFFFFFFFFu));
+  c.max = uint32_t(std::min<uint64_t>(high, 0xFFFFFFFFu));
+  return c;
+}
+
+// A report in the cycle of the clearing write counts after the clear, and one that may have
+// come before it may or may not count
+void Model::Tally::clear(int64_t at) {
+  min = max = 0;
+  for (Report& r : pending)
+    if (r.lo < at) r.maybe = true;
+}
+
+WordRead Model::read(const WordPlace& place) const {
+  const int index = place.copy * table_shape(place.table).words + place.addr;
+  WordRead r = secded_decode(stored_[place.table][index], table_shape(place.table).field);
+  if (!known_[place.table][index]) r.state = WordState::kUnknown;
+  return r;
+}
+
+uint32_t Model::stored_word(const WordPlace& place) const {
+  return stored_[place.table][place.copy * table_shape(place.table).words + place.addr];
+}
+
+bool Model::word_known(const WordPlace& place) const {
+  return known_[place.table][place.copy * table_shape(place.table).words + place.addr] != 0;
+}
+
+void Model::write_word(const WordPlace& place, uint32_t word, bool known) {
+  const int index = place.copy * table_shape(place.table).words + place.addr;
+  stored_[place.table][index] = word;
+  known_[place.table][index] = known;
+  changed_[place.table][index] = cycle_;
+  scrub_cancel(place);
+}
+
+void Model::write_entry(int table, int bank, int entry, uint32_t field) {
+  const TableShape& shape = table_shape(table);
+  for (const WordPlace& place : entry_places(table, bank, entry))
+    write_word(place, secded_encode(field, shape.field), true);
+}
+
+void Model::flip_word(const WordPlace& place, uint32_t mask) {
+  const int index = place.copy * table_shape(place.table).words + place.addr;
+  stored_[place.table][index] ^= mask;
+  changed_[place.table][index] = cycle_;
+}
+
+void Model::clear_tables() {
+  for (int table = 0; table < kLutTables; ++table) {
+    std::fill(stored_[table].begin(), stored_[table].end(), 0);
+    std::fill(known_[table].begin(), known_[table].end(), 1);
+  }
+}
+
+void Model::set_stored_word(const WordPlace& place, uint32_t word) {
+  const int index = place.copy * table_shape(place.table).words + place.addr;
+  stored_[place.table][index] = word;
+  known_[place.table][index] = 1;
+  changed_[place.table][index] = cycle_;
+}
+
+void Model::flip_hist_word(uint32_t orbit, int slice, int row, int bin, uint32_t mask) {
+  const auto key = std::make_tuple(orbit, slice, row, bin);
+  auto found = hist_disturbed_.find(key);
+  if (found == hist_disturbed_.end()) {
+    const uint32_t part = mon_[orbit].part[slice][row % 4][bin];
+    found = hist_disturbed_.emplace(key, secded_encode(part, 24)).first;
+  }
+  found->second ^= mask;
+}
+
+void Model::flip_servo_count(int channel, uint32_t mask) {
+  auto found = servo_disturbed_.find(channel);
+  if (found == servo_disturbed_.end())
+    found = servo_disturbed_.emplace(channel, secded_encode(servo_counts_[channel], 24)).first;
+  found->second ^= mask;
+}
+
+void Model::note_vote(int64_t at) { report(ReportKind::kVote, at, at + 8, WordPlace{}); }
+
+void Model::report(ReportKind kind, int64_t lo, int64_t hi, const WordPlace& place, bool maybe) {
+  Report r{kind, lo, hi, place, maybe};
+  switch (kind) {
+    case ReportKind::kCorrected:
+      corr_.pending.push_back(r);
+      break;
+    case ReportKind::kUncorrectable:
+      uncorr_.pending.push_back(r);
+      found_.push_back(r);
+      break;
+    case ReportKind::kFound:
+      found_.push_back(r);
+      break;
+    case ReportKind::kVote:
+      vote_.pending.push_back(r);
+      break;
+  }
+}
+
+int Model::en_over(int64_t lo, int64_t hi) const {
+  bool value = false;
+  size_t i = 0;
+  for (; i < en_history_.size() && en_history_[i].first <= lo; ++i) value = en_history_[i].second;
+  for (; i < en_history_.size() && en_history_[i].first <= hi; ++i)
+    if (en_history_[i].second != value) return 2;
+  return value ? 1 : 0;
+}
+
+void Model::set_upset_en(bool on, int64_t from) {
+  const bool now = en_history_.empty() ? false : en_history_.back().second;
+  if (now != on) en_history_.push_back({from, on});
+  // Keep the last change before the longest report window
+  while (en_history_.size() > 2 && en_history_[1].first < cycle_ - 40000)
+    en_history_.erase(en_history_.begin());
+  upset_en_ = on;
+}
+
+void Model::settle_reports() {
+  for (Tally* t : {&corr_, &uncorr_, &vote_}) {
+    auto& list = t->pending;
+    for (size_t i = 0; i < list.size();) {
+      const Report& r = list[i];
+      if (r.hi >= cycle_) {
+        ++i;
+        continue;
+      }
+      const int en = en_over(r.lo, r.hi);
+      if (en == 1 && !r.maybe) ++t->min;
+      if (en != 0) ++t->max;
+      list.erase(list.begin() + i);
     }
   }
+  int64_t first = INT64_MAX;
+  for (size_t i = 0; i < found_.size();) {
+    Report& r = found_[i];
+    if (!r.settled && r.hi < cycle_) {
+      const int en = en_over(r.lo, r.hi);
+      if (en == 0) {
+        found_.erase(found_.begin() + i);
+        continue;
+      }
+      r.settled = true;
+      if (en == 2) r.maybe = true;
+      if (!r.maybe) err_ |= 1u << 7;
+    }
+    if (r.settled && !r.maybe) first = std::min(first, r.hi);
+    ++i;
+  }
+  // Only a word that may have come before the first one certainly found can be located
+  found_.erase(std::remove_if(found_.begin(), found_.end(),
+                              [first](const Report& r) { return r.lo > first; }),
+               found_.end());
+}
+
+std::vector<uint32_t> Model::upset_loc(int64_t at) const {
+  if (reports_unknown_) return {};
+  int64_t first = INT64_MAX;
+  for (const Report& r : found_)
+    if (r.settled && !r.maybe && r.hi < at) first = std::min(first, r.hi);
+  std::vector<uint32_t> allowed;
+  if (first == INT64_MAX) allowed.push_back(0);
+  for (const Report& r : found_)
+    if (r.lo <= at && r.lo <= first) allowed.push_back(upset_loc_value(r.place));
+  return allowed;
+}
+
+void Model::settle_frames() {
+  for (OutFrame& f : expected) {
+    if (f.upset_settled) continue;
+    if (f.launch + int64_t(latency_) >= cycle_) break;
+    f.upset_settled = true;
+    if (!f.physics.upset) continue;
+    const int en = en_over(f.launch + 1, f.launch + latency_);
+    MonCounts& mon = mon_[f.orbit];
+    if (en == 2) {
+      f.upset_either = true;
+      ++mon.upset_either;
+    }
+    if (en != 1) continue;
+    ++mon.upset;
+    for (Frame& w : f.words) w = seal_frame({w[0] | 1u << 14, w[1], w[2], w[3], w[4], w[5], w[6],
+                                             w[7], w[8], w[9], w[10]});
+  }
+}
+
+// Scrubbers
+
+void Model::scrub_cycle() {
+  for (int i = 0; i < kScrubbers; ++i) {
+    Scrub& s = scrub_[i];
+    while (s.running && s.hi() <= cycle_) scrub_step(s, i);
+  }
+}
+
+// A step is taken once its window has passed. A word written or flipped within the window may
+// have been read either way, and then the walk is unsure by one step.
+void Model::scrub_step(Scrub& s, int index) {
+  const int64_t lo = s.lo(), hi = s.hi();
+  const int words = table_shape(scrub_tables(index).front()).words;
+  if (!s.writing) {
+    bool found = false, unsure = false;
+    WordPlace bad;
+    for (int table : scrub_tables(index)) {
+      const TableShape& shape = table_shape(table);
+      for (int copy = 0; copy < shape.copies; ++copy) {
+        const WordPlace place{table, copy, s.addr};
+        const int i = copy * shape.words + s.addr;
+        if (!known_[table][i]) reports_unknown_ = true;
+        if (changed_[table][i] >= lo - 1) unsure = true;
+        const WordRead r = secded_decode(stored_[table][i], shape.field);
+        if (r.state == WordState::kCorrected)
+          s.held.push_back({place, secded_encode(r.field, shape.field)});
+        if (r.state == WordState::kUncorrectable && !found) {
+          found = true;
+          bad = place;
+        }
+      }
+    }
+    if (found) report(ReportKind::kFound, lo, hi, bad, unsure);
+    if (!s.held.empty()) {
+      s.writing = true;
+      for (Scrub::Held& h : s.held) h.maybe = unsure;
+    } else {
+      s.addr = (s.addr + 1) % words;
+    }
+    if (unsure) {
+      s.unsure = true;
+      s.slack += 11;
+    }
+  } else {
+    bool any = false;
+    for (const Scrub::Held& h : s.held) {
+      if (h.cancelled) continue;
+      const int i = h.place.copy * table_shape(h.place.table).words + h.place.addr;
+      stored_[h.place.table][i] = h.word;
+      changed_[h.place.table][i] = lo;
+      report(ReportKind::kCorrected, lo, hi, h.place, h.maybe);
+      any = true;
+    }
+    if (any) ++s.writebacks;
+    s.held.clear();
+    s.writing = false;
+    if (any) s.addr = (s.addr + 1) % words;
+  }
+  ++s.step;
+}
+
+// A newer write stands: the write-back of that word is dropped. A write within the window of
+// the write-back step may have come after it, so that write-back may still have counted.
+void Model::scrub_cancel(const WordPlace& place) {
+  if (place.table >= kLutTables) return;
+  Scrub& s = scrub_[scrubber_of(place.table)];
+  if (!s.writing) return;
+  for (Scrub::Held& h : s.held) {
+    if (h.cancelled || h.place.table != place.table || h.place.copy != place.copy ||
+        h.place.addr != place.addr)
+      continue;
+    h.cancelled = true;
+    if (cycle_ >= s.lo()) {
+      report(ReportKind::kCorrected, s.lo(), s.hi(), place, true);
+      s.unsure = true;
+      s.slack += 11;
+    }
+  }
+}
+
+void Model::scrub_lost_step(int scrubber) { scrub_[scrubber].slack += 11; }
+
+// Whether the walk may read the word around a cycle, before the model has taken that step
+bool Model::scrub_may_have_read(const WordPlace& place, int64_t at) const {
+  if (place.table >= kLutTables) return false;
+  const Scrub& s = scrub_[scrubber_of(place.table)];
+  if (!s.running) return false;
+  const int words = table_shape(place.table).words;
+  Scrub ahead = s;
+  for (int n = 0; n < 8 && ahead.lo() <= at + 40; ++n) {
+    if (ahead.addr == place.addr) return true;
+    if (!ahead.writing) ahead.addr = (ahead.addr + 1) % words;
+    ++ahead.step;
+  }
+  return false;
+}
+
+void Model::mem_init_cycle() {
+  if (mem_init_at_ < 0) return;
+  const int64_t last = std::min<int64_t>(cycle_ - mem_init_at_ - 1, 8191);
+  for (; mem_init_next_ <= last; ++mem_init_next_) {
+    const int k = int(mem_init_next_);
+    if (k == 0) {
+      servo_counts_.assign(kOffsetEntries, 0);
+      servo_disturbed_.clear();
+      hist_disturbed_.clear();
+      for (auto& [orbit, mon] : mon_) {
+        for (auto& row : mon.hist) row.fill(0);
+        mon.part = {};
+      }
+    }
+    for (int table = 0; table < kLutTables; ++table) {
+      const TableShape& shape = table_shape(table);
+      if (k >= shape.words) continue;
+      for (int copy = 0; copy < shape.copies; ++copy) {
+        const WordPlace place{table, copy, k};
+        write_word(place, 0, true);
+        int bank = 0, entry = 0;
+        place_entry(place, bank, entry);
+        Bank& b = banks_[bank];
+        std::vector<uint32_t>* fields[] = {&b.offset,      &b.walk,      &b.path,   &b.weight,
+                                           &b.thr_delayed, &b.thr_early, &b.tau_iso};
+        (*fields[table])[entry] = 0;
+        if (table == kTableOffset) offset_unknown_[bank][entry] = false;
+      }
+    }
+  }
+  if (last < 8191) return;
+  mem_init_at_ = -1;
+  if (!upset_en_) return;
+  for (Scrub& s : scrub_) {
+    s = Scrub{};
+    s.running = true;
+    s.start = cycle_ - 1;
+  }
+}
+
+void Model::upset_reset() {
+  // A reset stops MEM_INIT where it stands, and the words about that place are not known
+  if (mem_init_at_ >= 0) {
+    const int64_t k = cycle_ - mem_init_at_ - 1;
+    for (int table = 0; table < kLutTables; ++table) {
+      const TableShape& shape = table_shape(table);
+      for (int64_t a = std::max<int64_t>(k - 1, 0); a <= k + 1 && a < shape.words; ++a)
+        for (int copy = 0; copy < shape.copies; ++copy)
+          known_[table][copy * shape.words + a] = 0;
+    }
+    mem_init_at_ = -1;
+  }
+  upset_en_ = false;
+  en_history_.clear();
+  corr_ = uncorr_ = vote_ = Tally{};
+  found_.clear();
+  reports_unknown_ = false;
+  scrub_ = {};
+  hist_disturbed_.clear();
+}
+
+// The protected words that a LUT-bus read decodes, with what it finds
+std::vector<std::pair<WordPlace, WordState>> Model::lut_read_words(uint32_t paddr) const {
+  std::vector<std::pair<WordPlace, WordState>> words;
+  int table = 0, entry = 0;
+  if (lut_address(paddr, table, entry)) {
+    const int bank = table == kTableOffset && servo_owns() ? servo_obank_ : active_bank_ ^ 1;
+    for (const WordPlace& place : entry_places(table, bank, entry))
+      if (place.copy == apb_read_copy(table, entry)) words.push_back({place, read(place).state});
+  } else if (in_range(paddr, addr::kHist, 64 * kRows)) {
+    const uint32_t index = (paddr - addr::kHist) / 4;
+    const int row = int(index / 64), bin = int(index % 64);
+    for (int slice = 3 * (row / 4); slice < 3 * (row / 4) + 3; ++slice) {
+      auto found = hist_disturbed_.find(std::make_tuple(snap_orbit_, slice, row, bin));
+      if (found == hist_disturbed_.end()) continue;
+      words.push_back({WordPlace{kTableHist, slice, 64 * (row % 4) + bin},
+                       secded_decode(found->second, 24).state});
+    }
+  }
+  return words;
+}
+
+bool Model::lut_read_error(uint32_t paddr) const {
+  for (const auto& [place, state] : lut_read_words(paddr))
+    if (state == WordState::kUncorrectable) return true;
+  return false;
+}
+
+// An increment of a slice's histogram word. The first increment after an upset reads the
+// word and restarts an uncorrectable one from zero.
+void Model::hist_increment(MonCounts& mon, uint32_t orbit, const CellTime& cell, int64_t launch) {
+  const int slice = cell.lane / 2;
+  uint32_t& part = mon.part[slice][cell.row % 4][cell.bin];
+  uint32_t& sum = mon.hist[cell.row][cell.bin];
+  auto found = hist_disturbed_.find(std::make_tuple(orbit, slice, cell.row, cell.bin));
+  if (found != hist_disturbed_.end()) {
+    const WordRead r = secded_decode(found->second, 24);
+    const WordPlace place{kTableHist, slice, 64 * (cell.row % 4) + cell.bin};
+    const uint32_t value = r.state == WordState::kUncorrectable ? 0 : r.field;
+    sum = (sum - part + value) & 0xFFFFFF;
+    part = value;
+    if (r.state != WordState::kClean)
+      report(r.state == WordState::kUncorrectable ? ReportKind::kUncorrectable
+                                                  : ReportKind::kCorrected,
+             launch + 1, launch + latency_ + 11, place);
+    hist_disturbed_.erase(found);
+  }
+  part = (part + 1) & 0xFFFFFF;
+  sum = (sum + 1) & 0xFFFFFF;
 }
 
 }  // namespace tsk

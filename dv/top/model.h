@@ -7,6 +7,7 @@
 #include <functional>
 #include <map>
 #include <string>
+#include <tuple>
 #include <vector>
 
 namespace tsk {
@@ -38,6 +39,8 @@ constexpr uint32_t kCrossing = 0x00020, kOrbit = 0x00024, kSticky0 = 0x00028, kS
 constexpr uint32_t kOrbitLenActive = 0x00030;
 constexpr uint32_t kServoCtrl = 0x00034, kServoStatus = 0x00038, kServoSteps = 0x0003C;
 constexpr uint32_t kServoMoves = 0x00040, kServoSkips = 0x00044;
+constexpr uint32_t kUpsetCtrl = 0x00048, kUpsetCorr = 0x0004C, kUpsetUncorr = 0x00050;
+constexpr uint32_t kUpsetLoc = 0x00054, kUpsetVote = 0x00058;
 constexpr uint32_t kWindow = 0x00100, kSeedThr = 0x00104, kPuEn = 0x00108, kT0 = 0x0010C;
 constexpr uint32_t kEMin = 0x00110, kTMax = 0x00114, kFracMin = 0x00118, kHistShift = 0x0011C;
 constexpr uint32_t kVtxTimeEn = 0x00120, kVtxTOffset = 0x00124;
@@ -52,14 +55,14 @@ constexpr uint32_t kMonCtrl = 0x30000, kSnapOrbit = 0x30004, kSnapSkipped = 0x30
 constexpr uint32_t kSnapCrossings = 0x3000C, kSnapPrompt = 0x30010, kSnapDelayed = 0x30014;
 constexpr uint32_t kSnapEarly = 0x30018, kSnapErrXing = 0x3001C, kSnapVtxTime = 0x30020;
 constexpr uint32_t kSnapVetoed = 0x30024, kSnapNarrow = 0x30028, kSnapTau = 0x3002C;
-constexpr uint32_t kSnapNarrowDelayed = 0x30030;
+constexpr uint32_t kSnapNarrowDelayed = 0x30030, kSnapUpset = 0x30034;
 constexpr uint32_t kSnapLaneErr = 0x30100;
 constexpr uint32_t kHist = 0x40000;
 constexpr uint32_t kSpyCtrl = 0x50000, kSpySticky0 = 0x50004, kSpySticky1 = 0x50008;
 constexpr uint32_t kSpyData = 0x80000, kSpyVtx = 0xB0000;
 }  // namespace addr
 
-constexpr uint32_t kVersionValue = 0x00010005;
+constexpr uint32_t kVersionValue = 0x00010006;
 
 uint8_t crc8_bits(uint8_t crc, uint32_t value, int bits);
 uint8_t frame_crc(const Frame& frame);
@@ -68,6 +71,53 @@ Frame seal_frame(Frame frame);  // writes the CRC into bits 31:24 of word 0
 int64_t floor_div(__int128 num, __int128 den);
 uint64_t isqrt_u128(unsigned __int128 value);
 int32_t sign_extend(uint32_t value, int bits);
+
+// SECDED code of the table and count RAM words: a field of width bits below five check bits
+// and the parity bit on top
+uint32_t secded_column(int bit);
+uint32_t secded_encode(uint32_t field, int width);
+enum class WordState : uint8_t { kClean, kCorrected, kUncorrectable, kUnknown };
+struct WordRead {
+  uint32_t field = 0;
+  WordState state = WordState::kClean;
+};
+WordRead secded_decode(uint32_t word, int width);
+
+// Tables and count RAMs, numbered as in UPSET_LOC
+enum UpsetTable {
+  kTableOffset,
+  kTableWalk,
+  kTablePath,
+  kTableWeight,
+  kTableThrDelayed,
+  kTableThrEarly,
+  kTableTauIso,
+  kTableHist,
+  kTableServoCount,
+  kUpsetTables
+};
+constexpr int kLutTables = 7;  // the tables that LUT writes load
+struct TableShape {
+  const char* name;
+  int field;   // field width
+  int copies;
+  int words;   // per copy, both banks
+};
+const TableShape& table_shape(int table);
+
+// A stored word: table, copy and word address within the copy
+struct WordPlace {
+  int table = 0, copy = 0, addr = 0;
+};
+// Every copy of a LUT entry of a bank
+std::vector<WordPlace> entry_places(int table, int bank, int entry);
+// The bank and entry that a stored table word holds
+void place_entry(const WordPlace& place, int& bank, int& entry);
+// The copy that an APB read of an entry decodes
+int apb_read_copy(int table, int entry);
+// Table and entry of a LUT window address, false outside the windows
+bool lut_address(uint32_t paddr, int& table, int& entry);
+uint32_t upset_loc_value(const WordPlace& place);
 
 // Window sums of one jet and the values derived from them
 struct Moments {
@@ -128,6 +178,33 @@ struct CellTrace {
   uint32_t e;
 };
 
+// A valid record of an unmasked lane whose saturation bit is clear, after time correction
+struct CellTime {
+  int lane, record, channel, row;
+  uint32_t energy;
+  int32_t t;
+  bool counted;  // in the histograms and servo counts, not treated as saturated
+  int bin;       // histogram bin
+};
+
+// A datapath read of an uncorrectable or unknown word, once per cell or jet and table
+struct UsedWord {
+  WordPlace place;
+  bool jet = false;
+};
+
+// The stored tables as a crossing's reads find them. Without a reader the bank's fields are
+// read as clean words.
+class TableReader {
+ public:
+  virtual ~TableReader() = default;
+  virtual WordRead read(const WordPlace& place) const = 0;
+};
+struct TableView {
+  const TableReader* reader = nullptr;
+  int bank = 0, obank = 0;
+};
+
 struct Jet {
   int row, col;
   uint32_t et;
@@ -160,6 +237,10 @@ struct Physics {
   uint32_t narrow = 0, tau = 0, narrow_delayed = 0;
   std::array<std::array<uint32_t, 64>, kRows> hist{};
   int half = 1;
+  std::vector<CellTime> times;
+  std::vector<UsedWord> bad;      // uncorrectable words used
+  std::vector<UsedWord> unknown;  // words used that were never written since power-up
+  bool upset = false;             // a table word used was uncorrectable
 };
 
 // Event time of a crossing from its bank and its taken vertex (Event time under Vertex)
@@ -172,7 +253,7 @@ EventTime event_time(const Bank& bank, bool vtx_taken, bool t_valid, uint32_t t)
 // previous is the ET' map of the crossing before, or null when it does not count
 Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
                     const std::array<Frame, kLanes>& frames, uint32_t zbin, int32_t event_time,
-                    const TowerMap* previous = nullptr);
+                    const TowerMap* previous = nullptr, const TableView& view = TableView{});
 uint32_t z_bin(const Bank& bank, int32_t z);
 
 // SPY_VTX entry of a taken vertex, or 0
@@ -228,7 +309,11 @@ struct OutFrame {
   uint32_t oot_en = 0, oot_thr = 0, oot_frac = 0;  // of the crossing's bank
   uint32_t tau_core = 0, narrow_frac = 0, tau_et_min = 0;
   int obank = 0;
+  uint32_t orbit = 0;
   bool marked = false;  // counted by the servo
+  // Header bit 14 is set once the reads are known to be reported, and may be either when
+  // UPSET_EN changed while the crossing was in flight
+  bool upset_settled = false, upset_either = false;
 };
 
 struct MonCounts {
@@ -236,6 +321,26 @@ struct MonCounts {
   uint32_t vetoed = 0, narrow = 0, tau = 0, narrow_delayed = 0;
   std::array<std::array<uint32_t, 6>, kLanes> lane_err{};
   std::array<std::array<uint32_t, 64>, kRows> hist{};
+  uint32_t upset = 0, upset_either = 0;  // frames with the upset bit, and those that may have it
+  // What each slice's histogram RAM holds of the sums, by slice, ring within its block row, bin
+  std::array<std::array<std::array<uint32_t, 64>, 4>, 18> part{};
+};
+
+// A report of an upset: a counted read, a write-back, a found word or a vote difference, some
+// time in cycles lo to hi
+enum class ReportKind { kCorrected, kUncorrectable, kFound, kVote };
+struct Report {
+  ReportKind kind;
+  int64_t lo, hi;
+  WordPlace place;
+  bool maybe = false;  // may not be reported at all
+  bool settled = false;
+};
+
+// Range that a count register may read
+struct CountRange {
+  uint32_t min = 0, max = 0;
+  bool exact() const { return min == max; }
 };
 
 // Registers whose value moves on its own, sampled once per cycle
@@ -243,12 +348,12 @@ struct Volatile {
   int64_t cycle = 0;
   uint32_t ctrl = 0, status = 0, err = 0, crossing = 0, orbit = 0, sticky0 = 0, sticky1 = 0,
            mon_ctrl = 0, spy_ctrl = 0;
-  uint32_t err_dontcare = 0, status_dontcare = 0, mon_dontcare = 0;
+  uint32_t err_dontcare = 0, status_dontcare = 0, mon_dontcare = 0, ctrl_dontcare = 0;
   bool irq = false;
   bool irq_dontcare = false;
 };
 
-class Model {
+class Model : public TableReader {
  public:
   Model(int out_latency, int spy_depth);
 
@@ -308,6 +413,41 @@ class Model {
   int offset_bank() const { return last_obank_; }
   uint32_t servo_count(int channel) const { return servo_counts_[channel]; }
 
+  // Upset protection. The stored words are what the backdoor reads, and a test flips the same
+  // bits here as in the block, between two edges.
+  WordRead read(const WordPlace& place) const override;
+  uint32_t stored_word(const WordPlace& place) const;
+  bool word_known(const WordPlace& place) const;
+  void flip_word(const WordPlace& place, uint32_t mask);
+  // Every table word known to hold the zero code word, as after MEM_INIT, for model runs
+  // without the block
+  void clear_tables();
+  // A word found at power-up, read through the backdoor
+  void set_stored_word(const WordPlace& place, uint32_t word);
+  // Count words: a histogram word of the orbit whose counts the slice's RAM holds, by the
+  // word's ring, and a channel's servo count word
+  void flip_hist_word(uint32_t orbit, int slice, int row, int bin, uint32_t mask);
+  void flip_servo_count(int channel, uint32_t mask);
+  // A three-copy register whose copies differ for one cycle from this one
+  void note_vote(int64_t at);
+  bool upset_en() const { return upset_en_; }
+  bool mem_init_running() const { return mem_init_at_ >= 0 && cycle_ <= mem_init_at_ + 8192; }
+  int64_t mem_init_end() const { return mem_init_at_ + 8192; }
+  CountRange upset_corr(int64_t at) const { return corr_.range(at); }
+  CountRange upset_uncorr(int64_t at) const { return uncorr_.range(at); }
+  CountRange upset_vote(int64_t at) const { return vote_.range(at); }
+  // Values UPSET_LOC may read; 0 among them while no word need have been found
+  std::vector<uint32_t> upset_loc(int64_t at) const;
+  // Scrubbers: 0 OFFSET, 1 WALK, 2 PATH, 3 WEIGHT, 4 the classifier's tables
+  static constexpr int kScrubbers = 5;
+  static int scrubber_of(int table) { return table < kTableThrDelayed ? table : 4; }
+  int64_t scrub_start(int scrubber) const { return scrub_[scrubber].start; }
+  // Write-back steps that the walk has taken so far, and whether the walk was ever unsure
+  int scrub_writebacks(int scrubber) const { return scrub_[scrubber].writebacks; }
+  bool scrub_unsure(int scrubber) const { return scrub_[scrubber].unsure; }
+  // Datapath and APB reads of words never written since power-up
+  uint64_t unknown_reads = 0;
+
   // Errors seen by lane and kind, summed over all crossings
   std::array<std::array<uint64_t, 6>, kLanes> lane_kind_total{};
   uint64_t masked_lane_crossings = 0;
@@ -364,6 +504,13 @@ class Model {
     uint32_t rdata = 0;
     uint32_t care = ~0u;     // read bits the check compares
     bool unknown = false;    // offset entry left unknown by a reset during a pass
+    bool error_unknown = false;  // a word never written, which may read as uncorrectable
+    bool range = false;      // a count, compared with a range
+    uint32_t rmin = 0, rmax = 0;
+    std::vector<uint32_t> allowed;  // UPSET_LOC, one of these
+    bool any_loc = false;
+    std::vector<std::pair<WordPlace, WordState>> words;  // LUT-bus reads of protected words
+    bool scrub_unsure = false;
   };
   struct ReadCheck {
     int64_t first;
@@ -500,9 +647,7 @@ class Model {
   void servo_resync();
   void servo_tick();
   void servo_reset();
-  void servo_count_cells(const Cross& c, const std::array<bool, kLanes>& masked,
-                         const std::array<Frame, kLanes>& frames, const Bank& bank,
-                         uint32_t zbin, int32_t event_time);
+  void servo_count_cells(const Cross& c, const std::vector<CellTime>& cells);
   void refresh_servo_view();
   bool servo_owns() const;
   bool servo_pass_running() const;
@@ -531,6 +676,72 @@ class Model {
   std::array<std::vector<bool>, 2> offset_unknown_{std::vector<bool>(kOffsetEntries, false),
                                                    std::vector<bool>(kOffsetEntries, false)};
   ServoState servo_view_;
+
+  // Upset protection
+  struct Tally {
+    uint64_t min = 0, max = 0;
+    std::vector<Report> pending;
+    CountRange range(int64_t at) const;
+    void clear(int64_t at);
+  };
+  struct Scrub {
+    bool running = false;
+    int64_t start = 0;    // step j comes in cycles start + 11 (j - 1) + 1 to start + 11 j + 16
+    int64_t slack = 0;    // cycles by which lost steps may have delayed the next step
+    int64_t step = 1;     // next step
+    int addr = 0;
+    bool writing = false;  // the next step writes the held write-backs
+    struct Held {
+      WordPlace place;
+      uint32_t word;
+      bool cancelled = false, maybe = false;
+    };
+    std::vector<Held> held;
+    int writebacks = 0;
+    bool unsure = false;
+    int64_t lo() const { return start + 11 * (step - 1) + 1; }
+    int64_t hi() const { return start + 11 * step + 16 + slack; }
+  };
+
+  uint32_t& stored(const WordPlace& place) {
+    return stored_[place.table][place.copy * table_shape(place.table).words + place.addr];
+  }
+  void write_word(const WordPlace& place, uint32_t word, bool known);
+  void write_entry(int table, int bank, int entry, uint32_t field);
+  void report(ReportKind kind, int64_t lo, int64_t hi, const WordPlace& place, bool maybe = false);
+  int en_over(int64_t lo, int64_t hi) const;  // 0 never set, 1 always, 2 both
+  void set_upset_en(bool on, int64_t from);
+  void settle_reports();
+  void settle_frames();
+  void scrub_cycle();
+  void scrub_step(Scrub& s, int index);
+  void scrub_cancel(const WordPlace& place);
+  void scrub_lost_step(int scrubber);
+  void mem_init_cycle();
+  bool scrub_may_have_read(const WordPlace& place, int64_t at) const;
+  void upset_reset();
+  void hist_increment(MonCounts& mon, uint32_t orbit, const CellTime& cell, int64_t launch);
+  bool lut_read_error(uint32_t paddr) const;
+  uint32_t snap_upset_either() const {
+    auto found = mon_.find(snap_orbit_);
+    return found == mon_.end() ? 0 : found->second.upset_either;
+  }
+  std::vector<std::pair<WordPlace, WordState>> lut_read_words(uint32_t paddr) const;
+
+  std::array<std::vector<uint32_t>, kLutTables> stored_;
+  std::array<std::vector<uint8_t>, kLutTables> known_;
+  std::array<std::vector<int64_t>, kLutTables> changed_;  // cycle of the last write or flip
+  bool upset_en_ = false;
+  std::vector<std::pair<int64_t, bool>> en_history_;  // UPSET_EN from a cycle on
+  Tally corr_, uncorr_, vote_;
+  std::vector<Report> found_;  // found words since UPSET_LOC was last cleared
+  int64_t loc_cleared_at_ = -1;
+  int64_t mem_init_at_ = -1;  // completion of the MEM_INIT write
+  int64_t mem_init_next_ = 0;
+  bool reports_unknown_ = false;
+  std::array<Scrub, kScrubbers> scrub_{};
+  std::map<std::tuple<uint32_t, int, int, int>, uint32_t> hist_disturbed_;  // orbit, slice, row, bin
+  std::map<int, uint32_t> servo_disturbed_;                                 // by channel
 
   Access access_;
   std::deque<Volatile> history_;

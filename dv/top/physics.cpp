@@ -58,6 +58,143 @@ uint32_t jet_spread(const Moments& m) {
   return static_cast<uint32_t>(isqrt_u128(static_cast<unsigned __int128>(scaled)));
 }
 
+// SECDED code
+
+uint32_t secded_column(int bit) {
+  uint32_t column = 2;
+  for (int i = 0; i <= bit; ++i) {
+    ++column;
+    while ((column & (column - 1)) == 0) ++column;
+  }
+  return column;
+}
+
+static uint32_t check_bits(uint32_t field, int width) {
+  uint32_t check = 0;
+  for (int i = 0; i < width; ++i)
+    if (field >> i & 1) check ^= secded_column(i);
+  return check;
+}
+
+uint32_t secded_encode(uint32_t field, int width) {
+  field &= (1u << width) - 1;
+  const uint32_t check = check_bits(field, width);
+  const uint32_t parity = __builtin_parity(field) ^ __builtin_parity(check);
+  return parity << (width + 5) | check << width | field;
+}
+
+WordRead secded_decode(uint32_t word, int width) {
+  WordRead r;
+  r.field = word & ((1u << width) - 1);
+  const uint32_t syndrome = ((word >> width) & 31) ^ check_bits(r.field, width);
+  const bool parity = __builtin_parity(word & ((1u << (width + 6)) - 1));
+  if (syndrome == 0 && !parity) return r;
+  r.state = WordState::kUncorrectable;
+  if (!parity) return r;
+  if ((syndrome & (syndrome - 1)) == 0) {
+    r.state = WordState::kCorrected;
+    return r;
+  }
+  for (int i = 0; i < width; ++i) {
+    if (secded_column(i) != syndrome) continue;
+    r.field ^= 1u << i;
+    r.state = WordState::kCorrected;
+  }
+  return r;
+}
+
+// Tables and their copies
+
+const TableShape& table_shape(int table) {
+  static const TableShape shapes[kUpsetTables] = {
+      {"OFFSET", 16, 18, 512},     {"WALK", 13, 18, 2048},       {"PATH", 13, 18, 1024},
+      {"WEIGHT", 16, 18, 8192},    {"THR_DELAYED", 18, 2, 768},  {"THR_EARLY", 18, 2, 768},
+      {"TAU_ISO", 17, 2, 768},     {"histogram", 24, 18, 768},   {"servo count", 24, 18, 256}};
+  return shapes[table];
+}
+
+std::vector<WordPlace> entry_places(int table, int bank, int entry) {
+  std::vector<WordPlace> places;
+  switch (table) {
+    case kTableOffset: {
+      const int lane = entry / 128;
+      places.push_back({table, lane / 2, 256 * bank + 128 * (lane % 2) + entry % 128});
+      break;
+    }
+    case kTableWalk:
+      for (int s = 0; s < 18; ++s) places.push_back({table, s, 1024 * bank + entry});
+      break;
+    case kTablePath: {
+      const int ring = entry / 128;
+      for (int s = 3 * (ring / 4); s < 3 * (ring / 4) + 3; ++s)
+        places.push_back({table, s, 512 * bank + 128 * (ring % 4) + entry % 128});
+      break;
+    }
+    case kTableWeight:
+      for (int s = 0; s < 18; ++s) places.push_back({table, s, 4096 * bank + entry});
+      break;
+    default:
+      for (int lane = 0; lane < 2; ++lane) places.push_back({table, lane, 384 * bank + entry});
+      break;
+  }
+  return places;
+}
+
+void place_entry(const WordPlace& place, int& bank, int& entry) {
+  const int a = place.addr;
+  switch (place.table) {
+    case kTableOffset:
+      bank = a / 256;
+      entry = 128 * (2 * place.copy + (a % 256) / 128) + a % 128;
+      break;
+    case kTableWalk:
+      bank = a / 1024;
+      entry = a % 1024;
+      break;
+    case kTablePath:
+      bank = a / 512;
+      entry = 128 * (4 * (place.copy / 3) + (a % 512) / 128) + a % 128;
+      break;
+    case kTableWeight:
+      bank = a / 4096;
+      entry = a % 4096;
+      break;
+    default:
+      bank = a / 384;
+      entry = a % 384;
+      break;
+  }
+}
+
+// The specification leaves open which copy of a replicated table a LUT-bus read decodes. We
+// take the lowest copy that holds the entry.
+int apb_read_copy(int table, int entry) { return entry_places(table, 0, entry).front().copy; }
+
+bool lut_address(uint32_t paddr, int& table, int& entry) {
+  struct Window {
+    uint32_t base;
+    int entries, table;
+  };
+  static const Window windows[] = {
+      {addr::kOffset, kOffsetEntries, kTableOffset},     {addr::kWalk, kWalkEntries, kTableWalk},
+      {addr::kPath, kPathEntries, kTablePath},           {addr::kWeight, kWeightEntries, kTableWeight},
+      {addr::kThrDelayed, kThrEntries, kTableThrDelayed}, {addr::kThrEarly, kThrEntries, kTableThrEarly},
+      {addr::kTauIso, kTauIsoEntries, kTableTauIso}};
+  if (paddr & 3) return false;
+  for (const Window& w : windows) {
+    if (paddr < w.base || paddr >= w.base + 4 * uint32_t(w.entries)) continue;
+    table = w.table;
+    entry = int((paddr - w.base) / 4);
+    return true;
+  }
+  return false;
+}
+
+uint32_t upset_loc_value(const WordPlace& place) {
+  return 1u << 31 | uint32_t(place.table) << 19 | uint32_t(place.copy) << 13 |
+         uint32_t(place.addr & 0x1FFF);
+}
+
 void Bank::reset_registers() {
   window = seed_thr = pu_en = t0 = e_min = frac_min = hist_shift = 0;
   vtx_time_en = vtx_t_offset = 0;
@@ -106,8 +243,22 @@ static int64_t floor_shift(int64_t value, int shift) {
 
 Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
                     const std::array<Frame, kLanes>& frames, uint32_t zbin, int32_t event_time,
-                    const TowerMap* previous) {
+                    const TowerMap* previous, const TableView& view) {
   Physics p;
+
+  // A table read: the decoded word of the stored tables, or the bank's field
+  auto read = [&](int table, int copy, int addr, uint32_t field, bool jet) {
+    if (!view.reader) return WordRead{field, WordState::kClean};
+    const WordPlace place{table, copy, addr};
+    const WordRead r = view.reader->read(place);
+    if (r.state == WordState::kUncorrectable) {
+      p.bad.push_back({place, jet});
+      p.upset = true;
+    }
+    if (r.state == WordState::kUnknown) p.unknown.push_back({place, jet});
+    return r;
+  };
+  auto bad = [](const WordRead& r) { return r.state == WordState::kUncorrectable; };
 
   // Towers and cells
   for (int lane = 0; lane < kLanes; ++lane) {
@@ -122,6 +273,7 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
       p.et[row][col] = static_cast<uint32_t>(chunk & 0x3FF);
     }
 
+    const int slice = lane / 2;
     const uint32_t count = (f[0] >> 12) & 7;
     for (uint32_t i = 0; i < count && i < 5; ++i) {
       const uint32_t rec = f[6 + i];
@@ -132,21 +284,37 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
       const int tower = rec & 0xF;
       const int row = 4 * (lane / 6) + tower / 4;
       const int col = 4 * (lane % 6) + tower % 4;
+      const int channel = 128 * lane + 8 * tower + depth;
 
-      const int32_t offset = sign_extend(bank.offset[128 * lane + 8 * tower + depth], 16);
-      const int32_t walk = sign_extend(bank.walk[energy >> 2], 13);
-      const int32_t flight = bank.path[128 * row + 16 * depth + zbin] & 0x1FFF;
-      const int32_t x = traw - offset - walk - event_time - flight;
-      const int32_t t = std::min(std::max(x, -4096), 4095);
-
+      // A saturated cell reads no table
+      bool treated = saturated;
+      int32_t t = 0;
       if (!saturated) {
-        const int64_t bin = floor_shift(t, bank.hist_shift & 7) + 32;
-        p.hist[row][std::min<int64_t>(std::max<int64_t>(bin, 0), 63)]++;
+        const WordRead offset = read(kTableOffset, slice, 256 * view.obank + channel % 256,
+                                     bank.offset[channel], false);
+        const WordRead walk = read(kTableWalk, slice, 1024 * view.bank + int(energy >> 2),
+                                   bank.walk[energy >> 2], false);
+        const int path_entry = 128 * row + 16 * depth + int(zbin);
+        const WordRead path = read(kTablePath, slice, 512 * view.bank + path_entry % 512,
+                                   bank.path[path_entry], false);
+        treated = bad(offset) || bad(walk) || bad(path);
+        const int32_t x = traw - sign_extend(offset.field, 16) - sign_extend(walk.field, 13) -
+                          event_time - int32_t(path.field & 0x1FFF);
+        t = std::min(std::max(x, -4096), 4095);
+        const int64_t bin = std::min<int64_t>(
+            std::max<int64_t>(floor_shift(t, bank.hist_shift & 7) + 32, 0), 63);
+        if (!treated) p.hist[row][bin]++;
+        p.times.push_back({lane, int(i), channel, row, energy, t, !treated, int(bin)});
       }
 
       if (energy < (bank.e_min & 0xFFF)) continue;
       const bool in_time = std::abs(t) <= int32_t(bank.t_max & 0x1FFF);
-      const uint32_t w = (!saturated && in_time) ? (bank.weight[energy] & 0xFFFF) : 0;
+      uint32_t w = 0;
+      if (!treated && in_time) {
+        const WordRead weight = read(kTableWeight, slice, 4096 * view.bank + int(energy),
+                                     bank.weight[energy], false);
+        if (!bad(weight)) w = weight.field & 0xFFFF;
+      }
       Moments& m = p.tower[row][col];
       m.s0 += w;
       m.s1 += int64_t(w) * t;
@@ -240,10 +408,20 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
     jet.spread = jet_spread(jet.m);
     for (uint32_t edge : bank.et_edge)
       if ((edge & 0x1FFFF) <= jet.et) ++jet.et_bin;
-    const int32_t thr_delayed = sign_extend(bank.thr_delayed[16 * c.row + jet.et_bin], 18);
-    const int32_t thr_early = sign_extend(bank.thr_early[16 * c.row + jet.et_bin], 18);
     jet.timed = jet.m.s0 > 0 && jet.m.e > 0 &&
                 int64_t(256) * jet.m.et >= int64_t(bank.frac_min & 0x1FF) * jet.m.e;
+    const int rank = int(p.jets.size()), lane = rank % 2;
+    const int entry = 16 * c.row + int(jet.et_bin);
+    int32_t thr_delayed = 0, thr_early = 0;
+    if (jet.timed) {
+      const WordRead delayed = read(kTableThrDelayed, lane, 384 * view.bank + entry,
+                                    bank.thr_delayed[entry], true);
+      const WordRead early = read(kTableThrEarly, lane, 384 * view.bank + entry,
+                                  bank.thr_early[entry], true);
+      thr_delayed = sign_extend(delayed.field, 18);
+      thr_early = sign_extend(early.field, 18);
+      if (bad(delayed) || bad(early)) jet.timed = false;
+    }
     jet.late = jet.timed && jet.time > thr_delayed;
     jet.vetoed = jet.late && (bank.oot_en & 1) && p.prev_used && jet.e_prev >= oot_thr &&
                  uint64_t(256) * jet.e_prev >= uint64_t(oot_frac) * jet.et;
@@ -263,8 +441,14 @@ Physics run_physics(const Bank& bank, const std::array<bool, kLanes>& masked,
       for (int dc = -core; dc <= core; ++dc) jet.e_core += p.et_sub[c.row + dr][c.col + dc];
     jet.e_iso = jet.et - jet.e_core;
     jet.narrow = uint64_t(256) * jet.e_core >= uint64_t(narrow_frac) * jet.et;
-    jet.iso_limit = bank.tau_iso[16 * c.row + jet.et_bin] & 0x1FFFF;
-    jet.tau = jet.narrow && jet.e_core >= tau_et_min && jet.e_iso <= jet.iso_limit;
+    jet.iso_limit = bank.tau_iso[entry] & 0x1FFFF;
+    jet.tau = false;
+    if (jet.narrow && jet.e_core >= tau_et_min) {
+      const WordRead iso =
+          read(kTableTauIso, lane, 384 * view.bank + entry, bank.tau_iso[entry], true);
+      jet.iso_limit = iso.field & 0x1FFFF;
+      jet.tau = !bad(iso) && jet.e_iso <= jet.iso_limit;
+    }
     if (jet.narrow) ++p.narrow;
     if (jet.tau) ++p.tau;
     if (jet.narrow && jet.delayed) ++p.narrow_delayed;

@@ -306,6 +306,7 @@ class PortApb {
 // Vertex words and the two banked parameters through the model's ports
 static void check_vertex_ports() {
   Model m(240, 32);
+  m.clear_tables();
   std::map<int64_t, PortsIn> words;
   const int64_t t0 = 40;
   auto vertex = [&](int64_t cycle, uint32_t crossing, bool t_valid, int32_t t) {
@@ -366,6 +367,7 @@ static void check_vertex_ports() {
 // Receiver rules on a few lanes, fed straight into the model
 static void check_receiver() {
   Model m(240, 32);
+  m.clear_tables();
   std::map<int64_t, std::array<std::pair<int, uint32_t>, kLanes>> words;  // sof+1, data
   auto put = [&](int lane, int64_t cycle, bool sof, uint32_t data) {
     words[cycle][lane] = {sof ? 2 : 1, data};
@@ -450,6 +452,7 @@ static void check_exchange() {
   // Lane 0 from stream 24 and lane 1 on its link, both at skews 0, 8, 8 and then 9, with a
   // CRC error on frame 6 of lane 0 and a bad frame on the link of lane 0 every crossing
   Model m(240, 32);
+  m.clear_tables();
   std::map<int64_t, std::pair<int, uint32_t>> stream_words, link0, link1;
   const int64_t t0 = 3;
   for (uint32_t n = 0; n < 8; ++n) {
@@ -656,6 +659,7 @@ struct PortRun {
 
 static void run_ports(PortRun& run) {
   Model m(240, 32);
+  m.clear_tables();
   const int64_t t0 = 4 + 2 * int64_t(run.writes.size()) + 20;
   std::map<int64_t, std::array<std::pair<int, uint32_t>, kLanes>> words;
   for (int n = 0; n < run.crossings; ++n) {
@@ -908,6 +912,7 @@ static ApbResult apb_access(Model& m, bool write, uint32_t addr, uint32_t data,
 
 static Model apb_model() {
   Model m(240, 32);
+  m.clear_tables();
   PortsIn in;
   in.rst_n = true;
   m.step(in, ApbOut{});
@@ -921,7 +926,7 @@ static void check_apb() {
   expect(r.waits == 0 && !r.slverr, "register write in its first access cycle");
   r = apb_access(m, false, addr::kIrqEn, 0);
   expect(r.waits == 1 && r.rdata == 0x15, "register read with one wait state");
-  r = apb_access(m, false, 0x48, 0);
+  r = apb_access(m, false, 0x5C, 0);
   expect(r.waits == 1 && r.slverr && r.rdata == 0, "errored read with one wait state");
   r = apb_access(m, true, addr::kId, 1);
   expect(r.waits == 0 && r.slverr, "errored write in its first access cycle");
@@ -1247,7 +1252,7 @@ static void check_shape_apb() {
   r = read(addr::kTauEtMin);
   expect(!r.slverr && r.rdata == 32767, "TAU_ET_MIN resets to 32,767");
   r = read(addr::kVersion);
-  expect(r.rdata == 0x00010005, "VERSION 1.5");
+  expect(r.rdata == 0x00010006, "VERSION 1.6");
 
   r = apb_access(m, true, addr::kNarrowFrac, 256);
   expect(!r.slverr && read(addr::kNarrowFrac).rdata == 256, "NARROW_FRAC 256 accepted");
@@ -1381,7 +1386,10 @@ struct ServoBench {
   std::function<void(const OutFrame&)> on_frame;
 
   // The block answers the APB from edge 3 after reset
-  ServoBench() { run_to(2); }
+  ServoBench() {
+    m.clear_tables();
+    run_to(2);
+  }
   void tick(PortsIn in) {
     const int64_t k = m.cycle() + 1;
     in.rst_n = true;
@@ -1507,7 +1515,7 @@ static void check_servo_ports() {
   bool resets = true;
   for (const auto& [a, v] : reset_values) resets = resets && bench.read(a) == v;
   expect(resets, "servo registers at their reset values");
-  expect(bench.read(addr::kVersion) == 0x00010005, "VERSION 0x00010005");
+  expect(bench.read(addr::kVersion) == 0x00010006, "VERSION 0x00010006");
   expect(bench.access(true, addr::kServoOrbits, 0).slverr &&
              bench.access(true, addr::kServoOrbits, 17).slverr &&
              bench.access(true, addr::kServoWin, 0x1000).slverr &&
@@ -1516,7 +1524,7 @@ static void check_servo_ports() {
              bench.read(addr::kServoOrbits) == 16,
          "SERVO_ORBITS of 0 or 17, SERVO_WIN of 0 and SERVO_STEP of 0 end with PSLVERR");
   bench.access(true, addr::kIrqEn, 0xFF);
-  expect(bench.read(addr::kIrqEn) == 0x7F, "IRQ_EN has seven bits");
+  expect(bench.read(addr::kIrqEn) == 0xFF, "IRQ_EN has eight bits");
   bench.access(true, addr::kIrqEn, 0);
   for (const auto& [a, v] : std::map<uint32_t, uint32_t>{{addr::kOrbitLen, 32},
                                                          {addr::kServoOrbits, 1},
@@ -1616,6 +1624,302 @@ static void check_servo_freeze() {
   expect(bench.m.errors.empty(), "no model complaint in the freeze run");
 }
 
+// Upset protection: the code
+
+static void check_code() {
+  const uint32_t columns[] = {3,  5,  6,  7,  9,  10, 11, 12, 13, 14, 15, 17, 18,
+                              19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31};
+  bool same = true;
+  for (int i = 0; i < 26; ++i) same = same && secded_column(i) == columns[i];
+  expect(same, "columns 3, 5, 6, 7, 9 and on to 31");
+  expect(secded_encode(0x0001, 16) == 0x230001, "offset 0x0001 is stored as 0x230001");
+  expect(secded_decode(0x230001, 16).state == WordState::kClean &&
+             secded_decode(0x230001, 16).field == 1,
+         "0x230001 reads clean as 0x0001");
+
+  // Every width in use: zeros give zeros, every word has even parity, one bad bit is corrected
+  // and two are found
+  Rng rng(17);
+  int single = 0, wrong_single = 0, wrong_double = 0, odd = 0;
+  for (int width : {13, 16, 17, 18, 24}) {
+    expect(secded_encode(0, width) == 0, "zero field of " + std::to_string(width) + " bits");
+    for (int n = 0; n < 40; ++n) {
+      const uint32_t field = rng.bits() & ((1u << width) - 1);
+      const uint32_t word = secded_encode(field, width);
+      odd += __builtin_parity(word);
+      if (secded_decode(word, width).state != WordState::kClean) ++wrong_single;
+      for (int a = 0; a < width + 6; ++a) {
+        const WordRead r = secded_decode(word ^ 1u << a, width);
+        ++single;
+        if (r.state != WordState::kCorrected || r.field != field) ++wrong_single;
+        for (int b = a + 1; b < width + 6; ++b)
+          if (secded_decode(word ^ 1u << a ^ 1u << b, width).state != WordState::kUncorrectable)
+            ++wrong_double;
+      }
+    }
+  }
+  expect(odd == 0, "every code word has even parity");
+  expect(wrong_single == 0, "single bad bits corrected, " + std::to_string(wrong_single) +
+                                " wrong of " + std::to_string(single));
+  expect(wrong_double == 0, "two bad bits uncorrectable, " + std::to_string(wrong_double) + " not");
+
+  // A field bit and a check bit: corrected, and the stored field used with the bit inverted
+  WordRead r = secded_decode(0x230001 ^ 1u << 3, 16);
+  expect(r.state == WordState::kCorrected && r.field == 1, "data bit 3 corrected");
+  r = secded_decode(0x230001 ^ 1u << 18, 16);
+  expect(r.state == WordState::kCorrected && r.field == 1, "check bit c[2] corrected");
+  r = secded_decode(0x230001 ^ 1u << 21, 16);
+  expect(r.state == WordState::kCorrected && r.field == 1, "parity bit corrected");
+  // A syndrome that names a column past the field is uncorrectable: for 13 bits the columns end
+  // at 18, so parity and c = 19 (0b10011) flipped together name no bit
+  r = secded_decode(secded_encode(5, 13) ^ (19u << 13) ^ 1u << 18, 13);
+  expect(r.state == WordState::kUncorrectable, "syndrome of an unused column is uncorrectable");
+
+  // Where a word lives
+  const std::vector<WordPlace> offset = entry_places(kTableOffset, 1, 128 * 7 + 8 * 6 + 3);
+  expect(offset.size() == 1 && offset[0].copy == 3 && offset[0].addr == 256 + 128 + 48 + 3,
+         "OFFSET of lane 7 tower 6 depth 3 in bank 1: copy 3, word 435");
+  const std::vector<WordPlace> path = entry_places(kTablePath, 0, 128 * 10 + 16 * 2 + 5);
+  expect(path.size() == 3 && path[0].copy == 6 && path[2].copy == 8 &&
+             path[0].addr == 128 * 2 + 32 + 5,
+         "PATH of ring 10 in the three slices of block row 2");
+  expect(entry_places(kTableWeight, 1, 77).size() == 18 &&
+             entry_places(kTableWeight, 1, 77)[17].addr == 4096 + 77,
+         "WEIGHT in every slice at 4096 bank + E");
+  expect(entry_places(kTableTauIso, 1, 181)[1].addr == 384 + 181, "TAU_ISO in both jet lanes");
+  bool back = true;
+  for (int table = 0; table < kLutTables; ++table)
+    for (int bank = 0; bank < 2; ++bank)
+      for (int entry : {0, 5, 127, 200, 383}) {
+        for (const WordPlace& place : entry_places(table, bank, entry)) {
+          int b = -1, e = -1;
+          place_entry(place, b, e);
+          back = back && b == bank && e == entry;
+        }
+      }
+  expect(back, "word addresses map back to their bank and entry");
+  expect(upset_loc_value({kTableThrEarly, 1, 390}) == (1u << 31 | 5u << 19 | 1u << 13 | 390),
+         "UPSET_LOC fields");
+}
+
+// A reader that finds chosen words uncorrectable and every other word clean with the bank's
+// field
+struct BadWords : TableReader {
+  const Bank* bank = nullptr;
+  std::vector<WordPlace> bad;
+  WordRead read(const WordPlace& place) const override {
+    for (const WordPlace& b : bad)
+      if (b.table == place.table && b.copy == place.copy && b.addr == place.addr)
+        return {0x5A5A & ((1u << table_shape(place.table).field) - 1),
+                WordState::kUncorrectable};
+    int index = 0, entry = 0;
+    place_entry(place, index, entry);
+    const std::vector<uint32_t>* fields[] = {&bank->offset,      &bank->walk,      &bank->path,
+                                             &bank->weight,      &bank->thr_delayed,
+                                             &bank->thr_early,   &bank->tau_iso};
+    return {(*fields[place.table])[entry], WordState::kClean};
+  }
+};
+
+static void check_upset_results() {
+  Bank bank;
+  bank.seed_thr = 10;
+  bank.t_max = 4095;
+  bank.et_edge.fill(0x1FFFF);
+  for (uint32_t& w : bank.weight) w = 4;
+  for (uint32_t& t : bank.thr_delayed) t = 4000;
+  for (uint32_t& t : bank.thr_early) t = uint32_t(-4000) & 0x3FFFF;
+  std::array<bool, kLanes> masked{};
+  std::array<Frame, kLanes> frames{};
+  // One jet at (9, 9), lane 14 tower 5, with two cells at time 100 and 102
+  set_tower(frames, 9, 9, 200);
+  add_cell(frames, 9, 9, 400, 100);
+  add_cell(frames, 9, 9, 400, 102);
+  BadWords reader;
+  reader.bank = &bank;
+  auto run = [&](std::vector<WordPlace> bad) {
+    reader.bad = std::move(bad);
+    return run_physics(bank, masked, frames, 0, 0, nullptr, TableView{&reader, 0, 0});
+  };
+  const int slice = 7, channel = 128 * 14 + 8 * 5;
+
+  Physics p = run({});
+  expect(p.jets.size() == 1 && p.jets[0].timed && p.jets[0].prompt && !p.upset && p.bad.empty(),
+         "clean words: a timed prompt jet");
+  uint32_t hist_clean = 0;
+  for (const auto& row : p.hist)
+    for (uint32_t v : row) hist_clean += v;
+
+  // OFFSET of the first cell's channel: treated as saturated, E kept, no time, no histogram
+  p = run({{kTableOffset, slice, channel % 256}});
+  expect(p.upset && p.bad.size() == 2 && p.bad[0].place.table == kTableOffset,
+         "an uncorrectable OFFSET is used once by each of its two cells");
+  expect(p.jets.size() == 1 && !p.jets[0].timed && p.jets[0].m.e == 800 && p.jets[0].m.s0 == 0,
+         "both cells treated as saturated: E counts, w = 0");
+  uint32_t counted = 0;
+  for (const auto& row : p.hist)
+    for (uint32_t v : row) counted += v;
+  expect(counted == 0 && hist_clean == 2, "cells on a bad OFFSET leave the histograms");
+  bool weight_read = false;
+  for (const UsedWord& u : p.bad) weight_read = weight_read || u.place.table == kTableWeight;
+  expect(!weight_read && p.times.size() == 2 && !p.times[0].counted,
+         "a cell treated as saturated reads no WEIGHT and counts for no servo");
+
+  // WALK and PATH the same way
+  p = run({{kTableWalk, slice, 400 >> 2}});
+  expect(p.bad.size() == 2 && !p.jets[0].timed, "an uncorrectable WALK saturates its cells");
+  p = run({{kTablePath, slice, 128 * (9 % 4) + 16 * 0 + 0}});
+  expect(p.bad.size() == 2 && !p.jets[0].timed, "an uncorrectable PATH saturates its cells");
+  p = run({{kTablePath, slice, 512 + 128 * (9 % 4)}});
+  expect(p.bad.empty() && p.jets[0].timed, "PATH of the other bank is not read");
+
+  // WEIGHT: w = 0 and untimed, but the histograms take the cells
+  p = run({{kTableWeight, slice, 400}});
+  counted = 0;
+  for (const auto& row : p.hist)
+    for (uint32_t v : row) counted += v;
+  expect(p.bad.size() == 2 && !p.jets[0].timed && counted == 2 && p.times[0].counted,
+         "an uncorrectable WEIGHT: w = 0, histogrammed");
+  bank.e_min = 401;
+  p = run({{kTableWeight, slice, 400}});
+  expect(p.bad.empty(), "a cell below E_MIN reads no WEIGHT");
+  bank.e_min = 0;
+  bank.t_max = 50;
+  p = run({{kTableWeight, slice, 400}});
+  expect(p.bad.empty(), "a cell beyond T_MAX reads no WEIGHT");
+  bank.t_max = 4095;
+
+  // Thresholds: the jet untimed with its time kept, once per table
+  const Jet clean = run({}).jets[0];
+  const int thr = 16 * 9;  // ring 9, ET bin 0
+  p = run({{kTableThrDelayed, 0, thr}});
+  expect(p.bad.size() == 1 && !p.jets[0].timed && !p.jets[0].prompt && p.prompt == 0 &&
+             p.jets[0].time == clean.time && p.jets[0].spread == clean.spread,
+         "an uncorrectable THR_DELAYED: untimed, no class, time kept");
+  p = run({{kTableThrEarly, 0, thr}, {kTableThrDelayed, 0, thr}});
+  expect(p.bad.size() == 2 && !p.jets[0].timed, "both thresholds bad: counted once each");
+  p = run({{kTableThrEarly, 1, thr}});
+  expect(p.bad.empty() && p.jets[0].timed, "rank 0 reads jet lane 0");
+  for (uint32_t& w : bank.weight) w = 0;
+  p = run({{kTableThrDelayed, 0, thr}});
+  expect(p.bad.empty(), "an untimed jet reads no threshold");
+  for (uint32_t& w : bank.weight) w = 4;
+
+  // TAU_ISO: tau 0, and not read below TAU_ET_MIN
+  bank.tau_et_min = 100;
+  for (uint32_t& t : bank.tau_iso) t = 1000;
+  p = run({});
+  expect(p.jets[0].tau, "a narrow jet above TAU_ET_MIN is tau");
+  p = run({{kTableTauIso, 0, thr}});
+  expect(p.bad.size() == 1 && !p.jets[0].tau && p.jets[0].narrow && p.jets[0].timed,
+         "an uncorrectable TAU_ISO: tau 0, the rest kept");
+  bank.tau_et_min = 32767;
+  p = run({{kTableTauIso, 0, thr}});
+  expect(p.bad.empty() && !p.upset, "TAU_ISO is not read at the reset TAU_ET_MIN");
+  bank.tau_et_min = 100;
+  bank.narrow_frac = 256;
+  bank.tau_core = 0;
+  set_tower(frames, 9, 10, 50);
+  p = run({{kTableTauIso, 0, thr}});
+  expect(p.bad.empty() && !p.jets[0].narrow, "a jet that is not narrow reads no TAU_ISO");
+}
+
+// Upset reports through the model's ports: an APB read of a bad word, the counts and the
+// location
+static void check_upset_apb() {
+  Model m = apb_model();
+  const uint32_t entry = 16 * 3 + 2, a = addr::kThrEarly + 4 * entry;
+  ApbResult r = apb_access(m, true, a, 0x1234);
+  expect(!r.slverr && apb_access(m, false, a, 0).rdata == 0x1234, "THR_EARLY written and read");
+  // Not synchronized: the read decodes the shadow bank, bank 1
+  const WordPlace place{kTableThrEarly, apb_read_copy(kTableThrEarly, int(entry)), 384 + int(entry)};
+  expect(m.stored_word(place) == secded_encode(0x1234, 18), "stored as its code word");
+
+  m.flip_word(place, 1u << 4);
+  r = apb_access(m, false, a, 0);
+  expect(!r.slverr && r.rdata == 0x1234, "a corrected word reads right");
+  r = apb_access(m, false, addr::kUpsetCorr, 0);
+  expect(r.rdata == 0, "no count while UPSET_EN is clear");
+
+  apb_access(m, true, addr::kUpsetCtrl, 1);
+  r = apb_access(m, false, a, 0);
+  for (int i = 0; i < 40; ++i) m.step(PortsIn{true}, ApbOut{});
+  expect(m.upset_corr(m.cycle()).min == 1 && m.upset_corr(m.cycle()).max == 1,
+         "an APB read of a corrected word counts in UPSET_CORR");
+
+  m.flip_word(place, 1u << 9);
+  r = apb_access(m, false, a, 0);
+  expect(r.slverr && r.rdata == 0, "an uncorrectable word reads 0 with PSLVERR");
+  r = apb_access(m, false, addr::kErr, 0);
+  expect((r.rdata >> 4 & 1) && (r.rdata >> 7 & 1), "ERR.4 and ERR.7 set");
+  for (int i = 0; i < 40; ++i) m.step(PortsIn{true}, ApbOut{});
+  expect(m.upset_uncorr(m.cycle()).min == 1, "UPSET_UNCORR counts the read");
+  const std::vector<uint32_t> loc = m.upset_loc(m.cycle());
+  expect(loc.size() == 1 && loc[0] == upset_loc_value(place), "UPSET_LOC names the word");
+  apb_access(m, true, addr::kUpsetLoc, 0);
+  apb_access(m, true, addr::kUpsetUncorr, 0);
+  expect(m.upset_loc(m.cycle()) == std::vector<uint32_t>{0} &&
+             m.upset_uncorr(m.cycle()).max == 0,
+         "a write clears UPSET_LOC and UPSET_UNCORR");
+
+  // A write repairs the word
+  apb_access(m, true, a, 0x4321);
+  r = apb_access(m, false, a, 0);
+  expect(!r.slverr && r.rdata == 0x4321, "a LUT write repairs the word");
+
+  // MEM_INIT: refused while running, then every table reads 0
+  r = apb_access(m, true, addr::kCtrl, 4);
+  expect(!r.slverr && m.mem_init_running(), "MEM_INIT accepted while not synchronized");
+  r = apb_access(m, true, addr::kCtrl, 4);
+  expect(r.slverr, "MEM_INIT refused while one runs");
+  r = apb_access(m, false, a, 0);
+  expect(r.slverr, "a LUT access during MEM_INIT ends with PSLVERR");
+  r = apb_access(m, false, addr::kStatus, 0);
+  expect(r.rdata >> 9 & 1, "STATUS.INIT while MEM_INIT runs");
+  while (m.mem_init_running()) m.step(PortsIn{true}, ApbOut{});
+  r = apb_access(m, false, a, 0);
+  expect(!r.slverr && r.rdata == 0 && m.stored_word(place) == 0, "every table reads 0 after it");
+  expect(m.errors.empty(), "no model complaint in the upset APB run");
+  for (const std::string& e : m.errors) std::printf("  %s\n", e.c_str());
+}
+
+// The scrubber's walk from the UPSET_EN write: word a read within 11 (a + R + 1) + 16 cycles,
+// repaired 11 later
+static void check_upset_scrub() {
+  Model m = apb_model();
+  const WordPlace walk{kTableWalk, 3, 10}, walk2{kTableWalk, 5, 10}, weight{kTableWeight, 0, 30};
+  const WordPlace bad{kTableOffset, 2, 40};
+  m.flip_word(walk, 1u << 2);
+  m.flip_word(walk2, 1u << 18);
+  m.flip_word(weight, 1u << 21);
+  m.flip_word(bad, 3);
+  apb_access(m, true, addr::kUpsetCtrl, 1);
+  const int64_t start = m.cycle();
+  expect(m.scrub_start(1) == start, "the walk starts at the UPSET_EN write");
+  // WALK word 10 in its step 11, written back in step 12
+  while (m.cycle() < start + 11 * 11 + 16 + 11) m.step(PortsIn{true}, ApbOut{});
+  const CountRange early = m.upset_corr(m.cycle());
+  expect(m.stored_word(walk) == 0 && m.stored_word(walk2) == 0,
+         "both copies of WALK word 10 rewritten in the bound");
+  expect(early.min == 0 && early.max == 2, "their two write-backs may have counted");
+  while (m.cycle() < start + 11 * 12 + 16 + 40) m.step(PortsIn{true}, ApbOut{});
+  expect(m.upset_corr(m.cycle()).exact() && m.upset_corr(m.cycle()).min == 2,
+         "one count for each copy's write-back");
+  expect(m.stored_word(weight) != 0, "WEIGHT word 30 not reached yet");
+  while (m.cycle() < start + 11 * 32 + 16 + 40) m.step(PortsIn{true}, ApbOut{});
+  expect(m.stored_word(weight) == 0 && m.upset_corr(m.cycle()).min == 3,
+         "WEIGHT word 30 rewritten by step 32");
+  // The uncorrectable OFFSET word is found, not counted, and stays
+  while (m.cycle() < start + 11 * 41 + 16 + 40) m.step(PortsIn{true}, ApbOut{});
+  expect(m.upset_uncorr(m.cycle()).max == 0 && m.stored_word(bad) == 3,
+         "a scrubber read of a bad word is not counted and writes nothing");
+  expect(m.upset_loc(m.cycle()) == std::vector<uint32_t>{upset_loc_value(bad)} &&
+             (m.err() >> 7 & 1),
+         "the scrubber locates the bad word and sets ERR.7");
+  expect(!m.scrub_unsure(0) && !m.scrub_unsure(1) && !m.scrub_unsure(3), "no unsure step");
+  expect(m.errors.empty(), "no model complaint in the scrub run");
+}
+
 int main() {
   check_receiver();
   check_exchange();
@@ -1639,6 +1943,10 @@ int main() {
   check_servo_schedule();
   check_servo_ports();
   check_servo_freeze();
+  check_code();
+  check_upset_results();
+  check_upset_apb();
+  check_upset_scrub();
   std::printf("model_selftest: %d checks, %d failed\n", checks, failures);
   std::printf("model_selftest: %d passed, %d failed\n", failures ? 0 : 1, failures ? 1 : 0);
   return failures ? 1 : 0;
