@@ -679,8 +679,9 @@ void Env::check_output() {
 static std::string decode_word(int k, int word, uint32_t v) {
   char text[160];
   if (word == 0) {
-    std::snprintf(text, sizeof text, "crc %02x err %u lane %u jets %u bank %u first %u crossing %u",
-                  v >> 24, v >> 23 & 1, v >> 21 & 3, v >> 17 & 15, v >> 16 & 1, v >> 15 & 1,
+    std::snprintf(text, sizeof text,
+                  "crc %02x err %u lane %u jets %u bank %u first %u upset %u crossing %u", v >> 24,
+                  v >> 23 & 1, v >> 21 & 3, v >> 17 & 15, v >> 16 & 1, v >> 15 & 1, v >> 14 & 1,
                   v & 0xFFF);
   } else if (word == 10 && k == 3) {
     std::snprintf(text, sizeof text, "seeds %u prompt %u vetoed %u previous used %u", v & 0x7F,
@@ -712,16 +713,23 @@ void Env::compare_frame(const OutFrame& expect, const std::array<Frame, kOutLane
       fail("latency " + std::to_string(latency) + " differs from OUT_LATENCY " +
            std::to_string(OUT_LATENCY));
   }
+  // A crossing in flight at a write of UPSET_EN may have the upset bit either way
+  std::array<Frame, kOutLanes> words = expect.words;
+  if (expect.upset_either && ((seen[0][0] ^ words[0][0]) >> 14 & 1))
+    for (Frame& f : words) {
+      f[0] ^= 1u << 14;
+      f = seal_frame(f);
+    }
   int wrong = 0;
   std::string detail;
   for (int k = 0; k < kOutLanes; ++k) {
     for (int i = 0; i < kWords; ++i) {
-      if (seen[k][i] == expect.words[k][i]) continue;
+      if (seen[k][i] == words[k][i]) continue;
       ++wrong;
       if (wrong <= 8)
         detail += "\n    lane " + std::to_string(k) + " word " + std::to_string(i) + ": seen " +
                   hex(seen[k][i]) + " (" + decode_word(k, i, seen[k][i]) + "), expected " +
-                  hex(expect.words[k][i]) + " (" + decode_word(k, i, expect.words[k][i]) + ")";
+                  hex(words[k][i]) + " (" + decode_word(k, i, words[k][i]) + ")";
     }
   }
  if (wrong) {
@@ -863,6 +871,48 @@ void Env::physics_checks(const OutFrame& expect, const std::array<Frame, kOutLan
                 std::to_string(seeds[a].first) + "," + std::to_string(seeds[a].second) + " and " +
                 std::to_string(seeds[b].first) + "," + std::to_string(seeds[b].second) +
                 " within one window");
+}
+
+// Upsets
+
+Backdoor& Env::backdoor() {
+  if (!backdoor_) {
+    backdoor_ = std::make_unique<Backdoor>(context_.get());
+    backdoor_->scan();
+  }
+  return *backdoor_;
+}
+
+void Env::upset_word(const WordPlace& place, uint32_t mask) {
+  backdoor().flip(place, mask);
+  model.flip_word(place, mask);
+}
+
+void Env::upset_hist_word(uint32_t orbit, int slice, int ram, int row, int bin, uint32_t mask) {
+  backdoor().flip(WordPlace{kTableHist, slice, 256 * ram + 64 * (row % 4) + bin}, mask);
+  model.flip_hist_word(orbit, slice, row, bin, mask);
+}
+
+void Env::upset_servo_count(int channel, uint32_t mask) {
+  backdoor().flip(WordPlace{kTableServoCount, channel / 256, channel % 256}, mask);
+  model.flip_servo_count(channel, mask);
+}
+
+void Env::upset_register(int reg, int copy, int bit) {
+  backdoor().flip_copy_bit(reg, copy, bit);
+  model.note_vote(cycle + 1);
+}
+
+bool Env::check_word(const WordPlace& place, const std::string& what) {
+  const uint64_t seen = backdoor().read(place);
+  const uint32_t width = uint32_t(table_shape(place.table).field) + 6;
+  const uint64_t stored = seen & ((uint64_t(1) << width) - 1);
+  const uint32_t expect = model.stored_word(place);
+  const bool ok = stored == expect;
+  if (!ok)
+    fail("cycle " + std::to_string(cycle) + ": " + what + ": " + backdoor().where(place) +
+         " holds " + hex(uint32_t(stored)) + ", expected " + hex(expect));
+  return ok;
 }
 
 int Env::finish() {

@@ -12,6 +12,7 @@
 #include <tuple>
 #include <vector>
 
+#include "backdoor.h"
 #include "gen.h"
 #include "model.h"
 
@@ -185,6 +186,17 @@ class Env {
   void clear_hooks();
   int finish();
 
+  // Upsets, injected through the backdoor into the block and into the model alike between
+  // two edges. A histogram word is named by the orbit whose counts its RAM m holds.
+  Backdoor& backdoor();
+  void upset_word(const WordPlace& place, uint32_t mask);
+  void upset_hist_word(uint32_t orbit, int slice, int ram, int row, int bin, uint32_t mask);
+  void upset_servo_count(int channel, uint32_t mask);
+  // One copy of a three-copy register, which the vote repairs at the next edge
+  void upset_register(int reg, int copy, int bit);
+  // The block's stored word against the model's, false with a failure when they differ
+  bool check_word(const WordPlace& place, const std::string& what);
+
   Model model;
   Rng rng;
   LaneDriver lanes{&PortsIn::lane_valid, &PortsIn::lane_sof, &PortsIn::lane_data,
@@ -241,6 +253,7 @@ class Env {
   int64_t max_cycles_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtsk_top> dut_;
+  std::unique_ptr<Backdoor> backdoor_;
 
   bool rst_n_ = false;
   std::set<int64_t> bc0_cycles_;

@@ -7,7 +7,8 @@ VERILATE_verilator := verilator
 VERILATE ?= $(or $(VERILATE_$(SIM)),verilator)
 
 TOP_MODEL_SOURCES := $(addprefix $(TOP_DIR)/,model.cpp physics.cpp gen.cpp)
-TOP_SOURCES := $(addprefix $(TOP_DIR)/,main.cpp env.cpp tests.cpp chip.cpp) $(TOP_MODEL_SOURCES)
+TOP_SOURCES := $(addprefix $(TOP_DIR)/,main.cpp env.cpp backdoor.cpp tests.cpp chip.cpp) \
+  $(TOP_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h)
 TOP_RTL_FILES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh rtl/common/sim/*.sv)
 
@@ -18,14 +19,18 @@ TOP_HARNESS_BIN := $(TOP_BUILD)/$(TOP_VARIANT)/Vtsk_top
 TOP_BUILD_JOBS ?= $(NPROC)
 TOP_SELFTEST_BIN := $(BUILD)/top/selftest/model_selftest
 
-# $(1) OUT_LATENCY, $(2) SPY_DEPTH, $(3) build folder
-top_harness_cmd = $(VERILATE) --cc --exe --build -O2 --assert -Wno-fatal --x-assign unique \
+# $(1) OUT_LATENCY, $(2) SPY_DEPTH, $(3) build folder. The configuration file makes the stored
+# words of the RAM macro models and the copies of the three-copy registers reachable over VPI,
+# for the upset tests.
+top_harness_cmd = $(VERILATE) --cc --exe --build -O2 --assert -Wno-fatal --x-assign unique --vpi \
   --x-initial unique +incdir+rtl/common -f rtl/tsk_top.f -f rtl/macros_sim.f --top-module tsk_top \
   -GOUT_LATENCY=$(1) -GSPY_DEPTH=$(2) --build-jobs $(TOP_BUILD_JOBS) -Mdir $(3) -o Vtsk_top \
   --output-groups 0 --output-split 4000 --output-split-cfuncs 500 \
-  -CFLAGS "-O2 -std=c++17 -DOUT_LATENCY=$(1) -DSPY_DEPTH=$(2)" $(abspath $(TOP_SOURCES))
+  -CFLAGS "-O2 -std=c++17 -DOUT_LATENCY=$(1) -DSPY_DEPTH=$(2)" $(abspath $(TOP_DIR)/upset.vlt) \
+  $(abspath $(TOP_SOURCES))
 
-$(TOP_HARNESS_BIN): $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL_FILES) $(TOP_DIR)/harness.mk
+$(TOP_HARNESS_BIN): $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL_FILES) $(TOP_DIR)/harness.mk \
+  $(TOP_DIR)/upset.vlt
 	@mkdir -p $(@D)
 	@$(call top_harness_cmd,$(TOP_OUT_LATENCY),32,$(@D)) >$(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "top harness build failed, log in $(@D)/build.log"; exit 1; }
