@@ -494,6 +494,8 @@ void Env::check_xchg(const PortsIn& in) {
   }
 }
 
+bool Env::irq() const { return dut_->irq_o; }
+
 XchgOut Env::xchg_out() const {
   XchgOut out;
   out.valid = dut_->xchg_valid_o;

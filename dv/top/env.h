@@ -134,6 +134,7 @@ class Env {
   // applied with the clock low before the next rising edge.
   void set_reset(bool low);
   XchgOut xchg_out() const;
+  bool irq() const;
   // File that a coverage build writes this block's counters to, in the working folder
   void coverage_file(const std::string& name);
 

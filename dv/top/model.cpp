@@ -359,8 +359,11 @@ void Model::readout(uint64_t seq) {
          " reads " + shape.name + " copy " + std::to_string(u.place.copy) + " word " +
          std::to_string(u.place.addr) + ", which was never written");
   }
-  for (const UsedWord& u : p.bad)
+  for (const UsedWord& u : p.bad) {
     report(ReportKind::kUncorrectable, c.launch + 1, c.launch + latency_, u.place);
+    ++bad_reads[u.place.table];
+  }
+  if (p.upset) ++upset_crossings;
   if (c.marked) servo_count_cells(c, p.times);
   kept_.valid = true;
   kept_.launch = c.launch;

@@ -447,6 +447,9 @@ class Model : public TableReader {
   bool scrub_unsure(int scrubber) const { return scrub_[scrubber].unsure; }
   // Datapath and APB reads of words never written since power-up
   uint64_t unknown_reads = 0;
+  // Datapath reads of uncorrectable words, by table, and crossings whose reads used one
+  std::array<uint64_t, kUpsetTables> bad_reads{};
+  uint64_t upset_crossings = 0;
 
   // Errors seen by lane and kind, summed over all crossings
   std::array<std::array<uint64_t, 6>, kLanes> lane_kind_total{};

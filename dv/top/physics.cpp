@@ -70,9 +70,14 @@ uint32_t secded_column(int bit) {
 }
 
 static uint32_t check_bits(uint32_t field, int width) {
+  static const std::array<uint32_t, 26> columns = [] {
+    std::array<uint32_t, 26> c{};
+    for (int i = 0; i < 26; ++i) c[i] = secded_column(i);
+    return c;
+  }();
   uint32_t check = 0;
   for (int i = 0; i < width; ++i)
-    if (field >> i & 1) check ^= secded_column(i);
+    if (field >> i & 1) check ^= columns[i];
   return check;
 }
 
