@@ -129,6 +129,14 @@ const std::vector<TestCase>& test_cases() {
        [](Env& e) {
          test_servo_convergence(e, {"servo_convergence", 32, {4, 64, 0, 4, 16, 8}, 3, false});
        }},
+      {"upset_single", 80000, test_upset_single},
+      {"upset_double", 80000, test_upset_double},
+      {"upset_tau_masked", 80000, test_upset_tau_masked},
+      {"upset_write_race", 40000, test_upset_write_race},
+      {"upset_apb_read", 40000, test_upset_apb_read},
+      {"upset_mem_init", 40000, test_upset_mem_init},
+      {"upset_disabled", 40000, test_upset_disabled},
+      {"upset_swap", 40000, test_upset_swap},
       // Long forms, outside CI. Those of the physics tests and traffic load every LUT entry
       // and draw cells over every depth and energy. Cells on every depth cell give each channel
       // about 0.028 counted cells per crossing, so K = 16 orbits of 1,040 crossings give the

@@ -163,4 +163,14 @@ void test_servo_reset_pass(Env& env);
 void test_servo_playback(Env& env);
 void test_servo_convergence(Env& env, const ConvergenceRun& run);
 
+// Upset protection
+void test_upset_single(Env& env);
+void test_upset_double(Env& env);
+void test_upset_tau_masked(Env& env);
+void test_upset_write_race(Env& env);
+void test_upset_apb_read(Env& env);
+void test_upset_mem_init(Env& env);
+void test_upset_disabled(Env& env);
+void test_upset_swap(Env& env);
+
 }  // namespace tsk
