@@ -181,11 +181,13 @@ void Env::clear_hooks() {
 }
 
 void Env::fail(const std::string& text) {
+  // Errors printed, 40 unless TSK_MAX_ERRORS sets another number
+  static const int limit = std::getenv("TSK_MAX_ERRORS") ? std::atoi(std::getenv("TSK_MAX_ERRORS")) : 40;
   ++failures_;
-  if (printed_ < 40) {
+  if (printed_ < limit) {
     std::printf("ERROR %s%s\n", label.c_str(), text.c_str());
     ++printed_;
-  } else if (printed_ == 40) {
+  } else if (printed_ == limit) {
     std::printf("ERROR further errors not printed\n");
     ++printed_;
   }
@@ -905,15 +907,18 @@ void Env::upset_register(int reg, int copy, int bit) {
   model.note_vote(cycle + 1);
 }
 
+uint32_t Env::stored_code(const WordPlace& place) {
+  const int width = table_shape(place.table).field + 6;
+  return uint32_t(backdoor().read(place) & ((uint64_t(1) << width) - 1));
+}
+
 bool Env::check_word(const WordPlace& place, const std::string& what) {
-  const uint64_t seen = backdoor().read(place);
-  const uint32_t width = uint32_t(table_shape(place.table).field) + 6;
-  const uint64_t stored = seen & ((uint64_t(1) << width) - 1);
+  const uint32_t stored = stored_code(place);
   const uint32_t expect = model.stored_word(place);
   const bool ok = stored == expect;
   if (!ok)
     fail("cycle " + std::to_string(cycle) + ": " + what + ": " + backdoor().where(place) +
-         " holds " + hex(uint32_t(stored)) + ", expected " + hex(expect));
+         " holds " + hex(stored) + ", expected " + hex(expect));
   return ok;
 }
 

@@ -195,6 +195,8 @@ class Env {
   void upset_servo_count(int channel, uint32_t mask);
   // One copy of a three-copy register, which the vote repairs at the next edge
   void upset_register(int reg, int copy, int bit);
+  // The code word a macro row holds, without the row's bits above it
+  uint32_t stored_code(const WordPlace& place);
   // The block's stored word against the model's, false with a failure when they differ
   bool check_word(const WordPlace& place, const std::string& what);
 

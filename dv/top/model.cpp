@@ -444,7 +444,7 @@ void Model::readout(uint64_t seq) {
 }
 
 bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, int& kind,
-                   bool& error, bool& volatile_reg) const {
+                   bool& error, bool& volatile_reg, bool* word_error) const {
   using namespace addr;
   kind = kRegister;
   volatile_reg = false;
@@ -513,7 +513,10 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
   if (!known || (write && read_only)) error = true;
   // While MEM_INIT runs the LUT bus serves nothing
   if (kind == kWaited && mem_init_running()) error = true;
-  if (!write && !error && lut_read_error(paddr)) error = true;
+  if (!write && !error && lut_read_error(paddr)) {
+    error = true;
+    if (word_error) *word_error = true;
+  }
   return error;
 }
 
@@ -922,10 +925,11 @@ void Model::apb_first() {
   a.decoded = true;
   a.care = ~0u;
   a.unknown = false;
-  decode(a.paddr, a.write, a.pwdata, a.pstrb, a.kind, a.error, a.volatile_reg);
+  a.word_error = false;
+  decode(a.paddr, a.write, a.pwdata, a.pstrb, a.kind, a.error, a.volatile_reg, &a.word_error);
   a.words.clear();
   a.error_unknown = a.scrub_unsure = false;
-  if (!a.write) {
+  if (!a.write && (!a.error || a.word_error)) {
     a.words = lut_read_words(a.paddr);
     for (const auto& [place, state] : a.words) {
       if (state == WordState::kUnknown) a.unknown = a.error_unknown = true;
@@ -961,10 +965,12 @@ void Model::apb_first() {
 }
 
 // Earliest cycle in which an access may complete. Only LUT, histogram and spy accesses may
-// complete later than this.
+// complete later than this. A read of an uncorrectable word ends with PSLVERR only once the
+// owning unit has read the word, so it completes as a LUT access does and not one cycle after
+// its first access cycle as other errored reads.
 int64_t Model::completion(const Access& a) const {
   const int64_t first = a.setup + 1;
-  if (a.error) return a.write ? first : first + 1;
+  if (a.error && !a.word_error) return a.write ? first : first + 1;
   const int64_t start = a.held ? std::max(first, a.held_until) : first;
   if (a.kind == kWaited) return start + 2;
   return a.write ? start : start + 1;
@@ -974,7 +980,7 @@ void Model::apb_complete(const ApbOut& apb) {
   Access a = access_;
   access_ = {};
   // A word never written may be uncorrectable
-  if (a.error_unknown && apb.pslverr) a.error = true;
+  if (a.error_unknown && apb.pslverr) a.error = a.word_error = true;
   ++apb_completed_;
   const std::string what = std::string(a.write ? "write " : "read ") + hex(a.paddr);
   if (!a.decoded) {
@@ -992,7 +998,7 @@ void Model::apb_complete(const ApbOut& apb) {
                        std::to_string(a.setup);
   if (a.held) timing += ", hold end " + std::to_string(a.held_until);
   timing += ")";
-  if (a.error || a.kind == kRegister) {
+  if ((a.error && !a.word_error) || a.kind == kRegister) {
     if (cycle_ != due)
       fail(what + timing + ", expected cycle " + std::to_string(due));
   } else {
@@ -1068,7 +1074,7 @@ ApbOut Model::respond(const PortsIn& in) const {
     ahead.step(in, ApbOut{});
     a = ahead.access_;
   } else if (!a.decoded) {
-    decode(a.paddr, a.write, a.pwdata, a.pstrb, a.kind, a.error, a.volatile_reg);
+    decode(a.paddr, a.write, a.pwdata, a.pstrb, a.kind, a.error, a.volatile_reg, &a.word_error);
     if (!a.write && !a.error) a.rdata = read_register(a.paddr);
   }
   if (cycle_ + 1 < completion(a)) return out;
@@ -2033,6 +2039,7 @@ bool Model::scrub_may_have_read(const WordPlace& place, int64_t at) const {
   return false;
 }
 
+// Word k in cycle k after the write completes, and bc0_i ignored through cycle 8,191
 void Model::mem_init_cycle() {
   if (mem_init_at_ < 0) return;
   const int64_t last = std::min<int64_t>(cycle_ - mem_init_at_ - 1, 8191);
@@ -2063,7 +2070,7 @@ void Model::mem_init_cycle() {
       }
     }
   }
-  if (last < 8191) return;
+  if (cycle_ <= mem_init_at_ + 8192) return;
   mem_init_at_ = -1;
   if (!upset_en_) return;
   for (Scrub& s : scrub_) {

@@ -508,6 +508,7 @@ class Model : public TableReader {
     uint32_t care = ~0u;     // read bits the check compares
     bool unknown = false;    // offset entry left unknown by a reset during a pass
     bool error_unknown = false;  // a word never written, which may read as uncorrectable
+    bool word_error = false;     // PSLVERR for an uncorrectable word, found by the owning unit
     bool range = false;      // a count, compared with a range
     uint32_t rmin = 0, rmax = 0;
     std::vector<uint32_t> allowed;  // UPSET_LOC, one of these
@@ -544,7 +545,7 @@ class Model : public TableReader {
   void apb_complete(const ApbOut& apb);
   int64_t completion(const Access& a) const;
   bool decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, int& kind, bool& error,
-              bool& volatile_reg) const;
+              bool& volatile_reg, bool* word_error = nullptr) const;
   uint32_t read_register(uint32_t paddr) const;
   void write_register(uint32_t paddr, uint32_t data, int banks);
   void sample_volatile();

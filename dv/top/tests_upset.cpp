@@ -51,8 +51,19 @@ uint32_t upset_mask(Env& env, int table, int bits) {
 
 void inject(Env& env, const Injected& w) {
   env.upset_word(w.place, w.mask);
-  env.check(env.backdoor().read(w.place) == (env.model.stored_word(w.place) & 0xFFFFFFFFu),
+  env.check(env.stored_code(w.place) == env.model.stored_word(w.place),
             "backdoor reads the upset " + name_of(w.place) + " as the model holds it");
+}
+
+// Upsets of words that crossings in flight may still read. The datapath reads a crossing's
+// words at times of its own within OUT_LATENCY of its launch, so the lanes go quiet first and
+// no crossing in flight has a cell or a jet. The lanes miss their frames meanwhile and are
+// masked for RECOVER_COUNT crossings after the traffic returns.
+void quiet_inject(Env& env, const std::vector<Injected>& words) {
+  env.traffic(false);
+  env.run(OUT_LATENCY + 22);
+  for (const Injected& w : words) inject(env, w);
+  env.traffic(true);
 }
 
 void mem_init(Env& env) {
@@ -85,6 +96,7 @@ void load_upset_bank(Env& env, const Bank& bank) {
   for (uint32_t a : lut_entries(false))
     if (*bank_field(bank, a) != 0) addresses.push_back(a);
   env.apb_write(kOrbitLen, 32);
+  env.apb_write(kRecover, 1);
   env.load(bank, addresses);
   env.loaded[0] = env.loaded[1] = bank;
   env.traffic(true);
@@ -153,6 +165,14 @@ class Usage {
     return picks;
   }
 
+  // Entries of a table that some copy read
+  std::set<int> entries(int table) const {
+    std::set<int> list;
+    for (const auto& [key, count] : counts_)
+      if (std::get<0>(key) == table) list.insert(std::get<2>(key));
+    return list;
+  }
+
   int count(int table, int copy, int entry) const {
     auto found = counts_.find({table, copy, entry});
     return found == counts_.end() ? 0 : found->second;
@@ -164,6 +184,21 @@ class Usage {
   Env& env_;
   std::map<std::tuple<int, int, int>, int> counts_;
 };
+
+// The most used word of each table. The cell tables take distinct slices, because a bad WALK
+// word saturates the cells that would read the WEIGHT word of their energy in the same slice.
+std::vector<std::pair<int, int>> distinct_picks(const Usage& usage) {
+  std::vector<std::pair<int, int>> picks(kLutTables, {-1, -1});
+  std::set<int> slices;
+  for (int table = 0; table < kLutTables; ++table) {
+    for (const auto& [copy, entry] : usage.top(table, 18)) {
+      if (table < kTableThrDelayed && !slices.insert(copy).second) continue;
+      picks[table] = {copy, entry};
+      break;
+    }
+  }
+  return picks;
+}
 
 WordPlace place_of(int table, int bank, int copy, int entry) {
   for (const WordPlace& p : entry_places(table, bank, entry))
@@ -273,7 +308,7 @@ void test_upset_single(Env& env) {
   for (const auto& [deadline, i] : due) {
     if (env.cycle < deadline) env.run(deadline - env.cycle);
     const Injected& w = words[i];
-    const uint64_t seen = env.backdoor().read(w.place);
+    const uint32_t seen = env.stored_code(w.place);
     env.check(seen == clean_word(env, w.place),
               name_of(w.place) + " rewritten by cycle " + std::to_string(deadline) + ", holds " +
                   hex_of(seen) + ", expected " + hex_of(clean_word(env, w.place)));
@@ -320,18 +355,30 @@ void test_upset_double(Env& env) {
   };
   env.run(11 * 48);
 
-  // The most used word of each table in the active bank 0, and THR_EARLY in the shadow bank
+  // The most used word of each cell table in the active bank 0. A jet's row and ET bin vary
+  // more, so every entry that the jets read is upset in one lane: THR_DELAYED in lane 0 and
+  // TAU_ISO in lane 1 of bank 0, and THR_EARLY in both lanes of the shadow bank 1.
   std::vector<Injected> words;
-  for (int table = 0; table < kLutTables; ++table) {
-    const std::vector<std::pair<int, int>> picks = usage.top(table, 1);
-    env.check(!picks.empty(), std::string("traffic reads ") + table_shape(table).name);
-    if (picks.empty()) continue;
-    const int b = table == kTableThrEarly ? 1 : 0;
-    words.push_back({place_of(table, b, picks[0].first, picks[0].second), upset_mask(env, table, 2)});
+  const std::vector<std::pair<int, int>> picks = distinct_picks(usage);
+  for (int table = 0; table < kTableThrDelayed; ++table) {
+    env.check(picks[table].first >= 0, std::string("traffic reads ") + table_shape(table).name);
+    if (picks[table].first < 0) continue;
+    words.push_back({place_of(table, 0, picks[table].first, picks[table].second),
+                     upset_mask(env, table, 2)});
   }
-  env.run(OUT_LATENCY + 11);
+  for (int table = kTableThrDelayed; table < kLutTables; ++table) {
+    const std::set<int> entries = usage.entries(table);
+    env.check(!entries.empty(), std::string("traffic reads ") + table_shape(table).name);
+    for (int entry : entries)
+      for (int lane = 0; lane < 2; ++lane) {
+        if (table == kTableThrDelayed && lane == 1) continue;
+        if (table == kTableTauIso && lane == 0) continue;
+        const int b = table == kTableThrEarly ? 1 : 0;
+        words.push_back({place_of(table, b, lane, entry), upset_mask(env, table, 2)});
+      }
+  }
   phase = 1;
-  for (const Injected& w : words) inject(env, w);
+  quiet_inject(env, words);
   const int64_t injected_at = env.cycle;
   env.run(11 * 60);
 
@@ -369,26 +416,27 @@ void test_upset_double(Env& env) {
     place_entry(p, b, entry);
     return kTableBase[p.table] + 4 * uint32_t(entry);
   };
-  for (const Injected& w : words) {
-    if (w.place.table != kTableThrEarly) continue;
-    env.apb_write(entry_address(w.place), loaded_field(env, w.place), 0);
-    env.check(env.backdoor().read(w.place) == clean_word(env, w.place),
-              "a write of its entry repairs " + name_of(w.place));
-  }
-  // The active bank's: the entry into the shadow bank, a swap, the hold, the entry again
+  std::set<uint32_t> shadow_entries, active_entries;
   for (const Injected& w : words)
-    if (w.place.table != kTableThrEarly)
-      env.apb_write(entry_address(w.place), loaded_field(env, w.place), 0);
+    (w.place.table == kTableThrEarly ? shadow_entries : active_entries).insert(entry_address(w.place));
+  auto write_entries = [&](const std::set<uint32_t>& list) {
+    for (uint32_t a : list) env.apb_write(a, *bank_field(env.loaded[0], a), 0);
+  };
+  write_entries(shadow_entries);
+  for (const Injected& w : words)
+    if (w.place.table == kTableThrEarly)
+      env.check(env.stored_code(w.place) == clean_word(env, w.place),
+                "a write of its entry repairs " + name_of(w.place));
+  // The active bank's: the entry into the shadow bank, a swap, the hold, the entry again
+  write_entries(active_entries);
   env.apb_write(kCtrl, 1, 0);
   const int active = env.model.active_bank();
   env.run_until([&] { return env.model.active_bank() != active; }, 1000, "the swap");
   const int64_t swap = env.model.last_x0_launch();
   env.run_until([&] { return (env.apb_read(kStatus, 0) >> 4 & 1) == 0; }, 2000, "HOLD to fall");
+  write_entries(active_entries);
   for (const Injected& w : words)
-    if (w.place.table != kTableThrEarly)
-      env.apb_write(entry_address(w.place), loaded_field(env, w.place), 0);
-  for (const Injected& w : words)
-    env.check(env.backdoor().read(w.place) == clean_word(env, w.place) &&
+    env.check(env.stored_code(w.place) == clean_word(env, w.place) &&
                   env.check_word(w.place, "after the repair"),
               name_of(w.place) + " repaired");
 
@@ -502,7 +550,7 @@ void test_upset_write_race(Env& env) {
   // The marker's write-back lands in a step; word 40 is read 11 (40 - 10) cycles later and its
   // write-backs are due one step after that
   const int64_t limit = start + 11 * (early + 1) + 16 + 11;
-  while (env.backdoor().read(marker.place) != clean_word(env, marker.place) && env.cycle <= limit)
+  while (env.stored_code(marker.place) != clean_word(env, marker.place) && env.cycle <= limit)
     env.run(1);
   const int64_t marked = env.cycle;
   env.check(marked <= limit, "the marker word rewritten by cycle " + std::to_string(limit));
@@ -524,9 +572,9 @@ void test_upset_write_race(Env& env) {
   *bank_field(env.loaded[b], kOffset + 4 * uint32_t(entry)) = value;
   env.run(11 * 6);
 
-  env.check(env.backdoor().read(target.place) == secded_encode(value, 16),
+  env.check(env.stored_code(target.place) == secded_encode(value, 16),
             "the LUT write stands in " + name_of(target.place));
-  env.check(env.backdoor().read(other.place) == clean_word(env, other.place),
+  env.check(env.stored_code(other.place) == clean_word(env, other.place),
             "the other copy's write-back landed");
   env.check_word(target.place, "model and block agree on the written word");
   // The marker and lane 2's word count, lane 0's dropped write-back does not
@@ -600,7 +648,7 @@ void test_upset_mem_init(Env& env) {
     for (int copy = 0; copy < shape.copies; copy += 5)
       for (int a = 0; a < shape.words; a += 97) {
         ++sampled;
-        random += env.backdoor().read({table, copy, a}) != 0;
+        random += env.stored_code({table, copy, a}) != 0;
       }
   }
   env.check(random > sampled / 2, "power-up words are random, " + std::to_string(random) +
@@ -629,12 +677,17 @@ void test_upset_mem_init(Env& env) {
   int nonzero = 0;
   for (int table = 0; table < kUpsetTables; ++table) {
     const TableShape& shape = table_shape(table);
+    int here = 0;
     for (int copy = 0; copy < shape.copies; ++copy)
       for (int a = 0; a < shape.words; ++a) {
-        const uint64_t w = env.backdoor().read({table, copy, a});
-        if (w != 0 && nonzero++ < 5)
+        const uint32_t w = env.stored_code({table, copy, a});
+        if (w != 0 && here++ < 2)
           env.check(false, name_of({table, copy, a}) + " holds " + hex_of(w) + " after MEM_INIT");
       }
+    if (here)
+      env.check(false, std::string(shape.name) + ": " + std::to_string(here) + " of " +
+                           std::to_string(shape.copies * shape.words) + " words not zero");
+    nonzero += here;
   }
   env.check(nonzero == 0, std::to_string(nonzero) + " words not zero after MEM_INIT");
   for (int table = 0; table < kLutTables; ++table)
@@ -668,15 +721,35 @@ void test_upset_disabled(Env& env) {
   };
   env.run(11 * 48);
 
+  // One word of each cell table with two bad bits, in distinct slices, every entry that the
+  // jets read in one lane of each jet table, and one word of each table with a single bad bit
   std::vector<Injected> words;
-  for (int table = 0; table < kLutTables; ++table) {
-    const std::vector<std::pair<int, int>> picks = usage.top(table, 2);
-    env.check(!picks.empty(), std::string("traffic reads ") + table_shape(table).name);
-    for (size_t i = 0; i < picks.size(); ++i)
-      words.push_back({place_of(table, 0, picks[i].first, picks[i].second),
-                       upset_mask(env, table, i == 0 ? 2 : 1)});
+  const std::vector<std::pair<int, int>> picks = distinct_picks(usage);
+  for (int table = 0; table < kTableThrDelayed; ++table) {
+    env.check(picks[table].first >= 0, std::string("traffic reads ") + table_shape(table).name);
+    if (picks[table].first < 0) continue;
+    words.push_back({place_of(table, 0, picks[table].first, picks[table].second),
+                     upset_mask(env, table, 2)});
   }
-  for (const Injected& w : words) inject(env, w);
+  for (int table = kTableThrDelayed; table < kLutTables; ++table) {
+    const std::set<int> entries = usage.entries(table);
+    env.check(!entries.empty(), std::string("traffic reads ") + table_shape(table).name);
+    for (int entry : entries)
+      words.push_back({place_of(table, 0, table == kTableThrEarly ? 1 : 0, entry),
+                       upset_mask(env, table, 2)});
+  }
+  for (int table = 0; table < kLutTables; ++table) {
+    for (const auto& [copy, entry] : usage.top(table, 4)) {
+      const WordPlace p = place_of(table, 0, copy, entry);
+      bool taken = false;
+      for (const Injected& w : words)
+        taken = taken || (w.place.table == p.table && w.place.copy == p.copy && w.place.addr == p.addr);
+      if (taken) continue;
+      words.push_back({p, upset_mask(env, table, 1)});
+      break;
+    }
+  }
+  quiet_inject(env, words);
   env.run(11 * 60);
   for (int table = 0; table < kLutTables; ++table)
     env.check(env.model.bad_reads[table] > 0,
@@ -702,7 +775,7 @@ void test_upset_disabled(Env& env) {
   env.check(!env.irq(), "irq_o low");
   // Nothing was scrubbed
   for (const Injected& w : words)
-    env.check(env.backdoor().read(w.place) == (clean_word(env, w.place) ^ w.mask),
+    env.check(env.stored_code(w.place) == (clean_word(env, w.place) ^ w.mask),
               name_of(w.place) + " left as it was");
   env.clear_hooks();
   print_counts(env, "upset_disabled");
