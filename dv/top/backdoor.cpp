@@ -1,18 +1,23 @@
 #include "backdoor.h"
 
+#include <cstring>
 #include <stdexcept>
 
 #include "verilated.h"
 
-// The harness around the netlist is built without VPI, and no test there injects upsets
+// A Verilator build reaches public variables through its scope table. Other builds need VPI,
+// which the harness then has to be built with.
 #if VM_VPI
 #include "verilated_vpi.h"
+#define TSK_BACKDOOR_VPI 1
+#elif __has_include("verilated_syms.h")
+#include "verilated_syms.h"
+#define TSK_BACKDOOR_SCOPES 1
+#endif
 
 namespace tsk {
 
 namespace {
-
-const char* const kMacroNames[] = {"fakeram7_256x34", "fakeram7_2048x39", "fakeregfile_64x64"};
 
 // RAM instance of a table or count RAM copy, below the top
 std::string ram_path(int table, int copy) {
@@ -40,72 +45,74 @@ std::string ram_path(int table, int copy) {
   }
 }
 
-std::string text(void* handle, int property) {
-  const char* value = vpi_get_str(property, static_cast<vpiHandle>(handle));
+// Scope names carry the model's name and the top module's, both tsk_top
+std::string below_top(std::string name) {
+  while (name.compare(0, 8, "tsk_top.") == 0) name.erase(0, 8);
+  return name;
+}
+
+#if TSK_BACKDOOR_VPI
+std::string text(vpiHandle handle, int property) {
+  const char* value = vpi_get_str(property, handle);
   return value ? value : "";
 }
+#endif
 
 }  // namespace
 
-void Backdoor::scan() {
-  Verilated::threadContextp(context_);
-  macros_.clear();
-  mems_.clear();
-  rams_.clear();
-  registers_.clear();
-  register_handles_.clear();
-  top_.clear();
-  vpiHandle tops = vpi_iterate(vpiModule, nullptr);
-  if (!tops) throw std::runtime_error("backdoor: no top module, is the harness built with VPI?");
-  while (vpiHandle top = vpi_scan(tops)) {
-    if (text(top, vpiDefName) == "tsk_top" || top_.empty()) top_ = text(top, vpiFullName) + ".";
-    walk(top, 0);
+void Backdoor::found(const std::string& scope, const std::string& var, void* handle,
+                     int elements, int bits) {
+  Array a{below_top(scope), handle, elements, bits};
+  if (var == "mem") mems_.push_back(a);
+  if (var == "copy_q") {
+    copies_.push_back(a);
+    registers_.push_back({a.path, bits});
   }
-  select();
-  scanned_ = true;
 }
 
-void Backdoor::walk(void* scope, int level) {
-  if (level > 24) return;
-  // Generate blocks are internal scopes, not modules
-  vpiHandle children = vpi_iterate(vpiInternalScope, static_cast<vpiHandle>(scope));
-  if (!children) children = vpi_iterate(vpiModule, static_cast<vpiHandle>(scope));
-  if (!children) return;
-  while (vpiHandle child = vpi_scan(children)) {
-    const std::string def = text(child, vpiDefName), full = text(child, vpiFullName);
-    const std::string below = full.compare(0, top_.size(), top_) == 0 ? full.substr(top_.size())
-                                                                     : full;
-    bool macro = false;
-    for (const char* name : kMacroNames) macro = macro || def == name;
-    if (macro) {
-      macros_[below] = def;
-      const std::string name = full + ".mem";
-      vpiHandle mem = vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
-      if (!mem)
-        throw std::runtime_error("backdoor: " + name + " is not public, is upset.vlt in the build?");
-      mems_[below] = mem;
-    } else if (def == "tsk_tmr_reg") {
-      const std::string name = full + ".copy_q";
-      vpiHandle var = vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
-      if (!var)
-        throw std::runtime_error("backdoor: " + name + " is not public, is upset.vlt in the build?");
-      RegisterHandle h;
-      h.var = var;
-      Register r;
-      r.path = below;
+void Backdoor::scan() {
+  Verilated::threadContextp(context_);
+  mems_.clear();
+  copies_.clear();
+  rams_.clear();
+  registers_.clear();
+#if TSK_BACKDOOR_VPI
+  // Generate blocks are internal scopes, not modules, and a variable's full name may carry a
+  // prefix that its scope's lacks, so variables are found by their own name
+  std::vector<vpiHandle> scopes;
+  if (vpiHandle tops = vpi_iterate(vpiModule, nullptr))
+    while (vpiHandle top = vpi_scan(tops)) scopes.push_back(top);
+  for (size_t i = 0; i < scopes.size(); ++i) {
+    vpiHandle children = vpi_iterate(vpiInternalScope, scopes[i]);
+    if (!children) children = vpi_iterate(vpiModule, scopes[i]);
+    if (children)
+      while (vpiHandle child = vpi_scan(children)) scopes.push_back(child);
+    vpiHandle vars = vpi_iterate(vpiReg, scopes[i]);
+    if (!vars) continue;
+    while (vpiHandle var = vpi_scan(vars)) {
+      const std::string name = text(var, vpiName);
+      if (name != "mem" && name != "copy_q") continue;
       vpiHandle first = vpi_handle_by_index(var, 0);
-      if (first) {
-        r.width = vpi_get(vpiSize, first);
-      } else {
-        // Copies packed into one vector, copy 0 in the low bits
-        h.unpacked = false;
-        r.width = vpi_get(vpiSize, var) / 3;
-      }
-      registers_.push_back(r);
-      register_handles_.push_back(h);
+      if (!first) throw std::runtime_error("backdoor: " + text(var, vpiFullName) + " has no element 0");
+      found(text(scopes[i], vpiFullName), name, var, vpi_get(vpiSize, var), vpi_get(vpiSize, first));
     }
-    walk(child, level + 1);
   }
+#elif TSK_BACKDOOR_SCOPES
+  for (const auto& [name, scope] : *context_->scopeNameMap()) {
+    if (!scope->varsp()) continue;
+    for (auto& [var_name, var] : *scope->varsp()) {
+      const std::string v = var_name;
+      if ((v != "mem" && v != "copy_q") || var.udims() != 1) continue;
+      found(name, v, const_cast<VerilatedVar*>(&var), var.elements(1), int(var.entBits()));
+    }
+  }
+#else
+  throw std::runtime_error("backdoor: this harness build reaches no variable of the design");
+#endif
+  if (mems_.empty() || copies_.empty())
+    throw std::runtime_error("backdoor: no public macro or register copy, is upset.vlt in the build?");
+  select();
+  scanned_ = true;
 }
 
 // Every table and count RAM copy must have all of its depth tiles
@@ -117,20 +124,19 @@ void Backdoor::select() {
     for (int copy = 0; copy < rams; ++copy) {
       const std::string prefix = ram_path(table, copy) + ".g_macro.g_depth[";
       Ram& r = rams_[{table, copy}];
-      for (const auto& [path, mem] : mems_) {
-        if (path.compare(0, prefix.size(), prefix) != 0) continue;
-        const size_t close = path.find(']', prefix.size());
-        const int d = std::stoi(path.substr(prefix.size(), close - prefix.size()));
-        if (d >= int(r.tiles.size())) r.tiles.resize(d + 1);
-        if (r.tiles[d].mem)
+      for (const Array& a : mems_) {
+        if (a.path.compare(0, prefix.size(), prefix) != 0) continue;
+        const size_t close = a.path.find(']', prefix.size());
+        const int d = std::stoi(a.path.substr(prefix.size(), close - prefix.size()));
+        if (d >= int(r.tiles.size())) r.tiles.resize(d + 1, nullptr);
+        if (r.tiles[d])
           throw std::runtime_error("backdoor: two macros in depth tile " + std::to_string(d) +
                                    " of " + ram_path(table, copy));
-        r.tiles[d].mem = mem;
-        r.tiles[d].depth = vpi_get(vpiSize, static_cast<vpiHandle>(mem));
+        r.tiles[d] = &a;
       }
       int covered = 0;
-      for (const Tile& t : r.tiles) covered += t.mem ? t.depth : 0;
-      if (r.tiles.empty() || covered < words)
+      for (const Array* t : r.tiles) covered += t ? t->elements : 0;
+      if (r.tiles.empty() || !r.tiles[0] || covered < words)
         throw std::runtime_error("backdoor: " + std::string(shape.name) + " copy " +
                                  std::to_string(copy) + " has " + std::to_string(covered) +
                                  " macro rows of " + std::to_string(words) + " at " +
@@ -139,7 +145,7 @@ void Backdoor::select() {
   }
 }
 
-Backdoor::Ram& Backdoor::ram(const WordPlace& place, int& row) {
+const Backdoor::Array& Backdoor::tile(const WordPlace& place, int& row) {
   if (!scanned_) scan();
   const TableShape& shape = table_shape(place.table);
   if (place.copy < 0 || place.copy >= shape.copies || place.addr < 0 || place.addr >= shape.words)
@@ -150,77 +156,83 @@ Backdoor::Ram& Backdoor::ram(const WordPlace& place, int& row) {
     copy = 3 * place.copy + addr / 256;
     addr %= 256;
   }
-  Ram& r = rams_.at({place.table, copy});
-  const int depth = r.tiles.front().depth;
+  const Ram& r = rams_.at({place.table, copy});
+  const int depth = r.tiles.front()->elements;
   row = addr % depth;
-  if (!r.tiles[addr / depth].mem)
-    throw std::runtime_error("backdoor: no macro for word " + std::to_string(place.addr) +
-                             " of " + shape.name + " copy " + std::to_string(place.copy));
-  return r;
+  if (addr / depth >= int(r.tiles.size()) || !r.tiles[addr / depth])
+    throw std::runtime_error("backdoor: no macro for word " + std::to_string(place.addr) + " of " +
+                             shape.name + " copy " + std::to_string(place.copy));
+  return *r.tiles[addr / depth];
 }
 
-void* Backdoor::word_handle(const WordPlace& place) {
+std::vector<uint32_t> Backdoor::get(const Array& a, int index) {
+  Verilated::threadContextp(context_);
+  std::vector<uint32_t> words((a.bits + 31) / 32, 0);
+#if TSK_BACKDOOR_VPI
+  vpiHandle element = vpi_handle_by_index(static_cast<vpiHandle>(a.handle), index);
+  s_vpi_value v;
+  v.format = vpiVectorVal;
+  vpi_get_value(element, &v);
+  for (size_t i = 0; i < words.size(); ++i) words[i] = uint32_t(v.value.vector[i].aval);
+#elif TSK_BACKDOOR_SCOPES
+  const VerilatedVar* var = static_cast<const VerilatedVar*>(a.handle);
+  const void* element = var->datapAdjustIndex(var->datap(), 1, index);
+  std::memcpy(words.data(), element, std::min<size_t>(var->entSize(), 4 * words.size()));
+#endif
+  if (a.bits % 32) words.back() &= (1u << (a.bits % 32)) - 1;
+  return words;
+}
+
+void Backdoor::put(const Array& a, int index, const std::vector<uint32_t>& words) {
+  Verilated::threadContextp(context_);
+#if TSK_BACKDOOR_VPI
+  vpiHandle element = vpi_handle_by_index(static_cast<vpiHandle>(a.handle), index);
+  std::vector<s_vpi_vecval> vec(words.size());
+  for (size_t i = 0; i < words.size(); ++i) {
+    vec[i].aval = words[i];
+    vec[i].bval = 0;
+  }
+  s_vpi_value v;
+  v.format = vpiVectorVal;
+  v.value.vector = vec.data();
+  vpi_put_value(element, &v, nullptr, vpiNoDelay);
+#elif TSK_BACKDOOR_SCOPES
+  const VerilatedVar* var = static_cast<const VerilatedVar*>(a.handle);
+  void* element = var->datapAdjustIndex(var->datap(), 1, index);
+  std::vector<uint8_t> bytes(var->entSize(), 0);
+  std::memcpy(bytes.data(), words.data(), std::min<size_t>(bytes.size(), 4 * words.size()));
+  std::memcpy(element, bytes.data(), bytes.size());
+#endif
+  if (get(a, index) != words)
+    throw std::runtime_error("backdoor: write of " + a.path + " element " + std::to_string(index) +
+                             " did not land");
+}
+
+uint64_t Backdoor::read(const WordPlace& place) {
   int row = 0;
-  Ram& r = ram(place, row);
-  const int copy_addr = place.table == kTableHist ? place.addr % 256 : place.addr;
-  Tile& tile = r.tiles[copy_addr / r.tiles.front().depth];
-  vpiHandle word = vpi_handle_by_index(static_cast<vpiHandle>(tile.mem), row);
-  if (!word) throw std::runtime_error("backdoor: no row " + std::to_string(row) + " in " + where(place));
-  return word;
+  const std::vector<uint32_t> words = get(tile(place, row), row);
+  return words[0] | (words.size() > 1 ? uint64_t(words[1]) << 32 : 0);
+}
+
+void Backdoor::write(const WordPlace& place, uint64_t word) {
+  int row = 0;
+  const Array& a = tile(place, row);
+  std::vector<uint32_t> words = get(a, row);
+  words[0] = uint32_t(word);
+  if (words.size() > 1) words[1] = uint32_t(word >> 32);
+  if (a.bits % 32) words.back() &= (1u << (a.bits % 32)) - 1;
+  put(a, row, words);
 }
 
 std::string Backdoor::where(const WordPlace& place) {
   int row = 0;
-  Ram& r = ram(place, row);
-  const int copy_addr = place.table == kTableHist ? place.addr % 256 : place.addr;
-  const int d = copy_addr / r.tiles.front().depth;
-  for (const auto& [path, mem] : mems_)
-    if (mem == r.tiles[d].mem) return path + ".mem[" + std::to_string(row) + "]";
-  return "?";
+  return tile(place, row).path + ".mem[" + std::to_string(row) + "]";
 }
 
-std::vector<uint32_t> Backdoor::get_words(void* handle) {
-  s_vpi_value v;
-  v.format = vpiVectorVal;
-  vpi_get_value(static_cast<vpiHandle>(handle), &v);
-  const int size = vpi_get(vpiSize, static_cast<vpiHandle>(handle));
-  std::vector<uint32_t> words((size + 31) / 32);
-  for (size_t i = 0; i < words.size(); ++i) words[i] = uint32_t(v.value.vector[i].aval);
-  if (size % 32) words.back() &= (1u << (size % 32)) - 1;
-  return words;
-}
-
-void Backdoor::put_words(void* handle, const std::vector<uint32_t>& words) {
-  std::vector<s_vpi_vecval> vec(words.size());
-  for (size_t i = 0; i < words.size(); ++i) vec[i] = {PLI_INT32(words[i]), 0};
-  s_vpi_value v;
-  v.format = vpiVectorVal;
-  v.value.vector = vec.data();
-  vpi_put_value(static_cast<vpiHandle>(handle), &v, nullptr, vpiNoDelay);
-}
-
-uint64_t Backdoor::get(void* handle) {
-  const std::vector<uint32_t> words = get_words(handle);
-  return words[0] | (words.size() > 1 ? uint64_t(words[1]) << 32 : 0);
-}
-
-void Backdoor::put(void* handle, uint64_t value) {
-  std::vector<uint32_t> words = get_words(handle);
-  words[0] = uint32_t(value);
-  if (words.size() > 1) words[1] = uint32_t(value >> 32);
-  put_words(handle, words);
-}
-
-uint64_t Backdoor::read(const WordPlace& place) {
-  Verilated::threadContextp(context_);
-  return get(word_handle(place));
-}
-
-void Backdoor::write(const WordPlace& place, uint64_t word) {
-  Verilated::threadContextp(context_);
-  put(word_handle(place), word);
-  if (get(word_handle(place)) != word)
-    throw std::runtime_error("backdoor: write of " + where(place) + " did not land");
+std::vector<std::string> Backdoor::macros() const {
+  std::vector<std::string> list;
+  for (const Array& a : mems_) list.push_back(a.path);
+  return list;
 }
 
 int Backdoor::find_register(const std::string& suffix) const {
@@ -232,46 +244,23 @@ int Backdoor::find_register(const std::string& suffix) const {
   return -1;
 }
 
-// The copies of a register are its copy_q array, or one vector with copy 0 in the low bits
 bool Backdoor::copy_bit(int reg, int copy, int bit) {
-  Verilated::threadContextp(context_);
-  const RegisterHandle& h = register_handles_.at(reg);
-  const int width = registers_.at(reg).width;
-  if (bit < 0 || bit >= width || copy < 0 || copy > 2)
+  if (!scanned_) scan();
+  const Array& a = copies_.at(reg);
+  if (bit < 0 || bit >= a.bits || copy < 0 || copy >= a.elements)
     throw std::runtime_error("backdoor: no bit " + std::to_string(bit) + " in copy " +
-                             std::to_string(copy) + " of " + registers_.at(reg).path);
-  const int index = h.unpacked ? bit : width * copy + bit;
-  void* handle = h.unpacked ? vpi_handle_by_index(static_cast<vpiHandle>(h.var), copy) : h.var;
-  return get_words(handle)[index / 32] >> (index % 32) & 1;
+                             std::to_string(copy) + " of " + a.path);
+  return get(a, copy)[bit / 32] >> (bit % 32) & 1;
 }
 
 void Backdoor::flip_copy_bit(int reg, int copy, int bit) {
   const bool before = copy_bit(reg, copy, bit);
-  const RegisterHandle& h = register_handles_.at(reg);
-  const int width = registers_.at(reg).width;
-  const int index = h.unpacked ? bit : width * copy + bit;
-  void* handle = h.unpacked ? vpi_handle_by_index(static_cast<vpiHandle>(h.var), copy) : h.var;
-  std::vector<uint32_t> words = get_words(handle);
-  words[index / 32] ^= 1u << (index % 32);
-  put_words(handle, words);
+  const Array& a = copies_.at(reg);
+  std::vector<uint32_t> words = get(a, copy);
+  words[bit / 32] ^= 1u << (bit % 32);
+  put(a, copy, words);
   if (copy_bit(reg, copy, bit) == before)
-    throw std::runtime_error("backdoor: flip of " + registers_.at(reg).path + " did not land");
+    throw std::runtime_error("backdoor: flip of " + a.path + " did not land");
 }
 
 }  // namespace tsk
-
-#else
-
-namespace tsk {
-
-void Backdoor::scan() { throw std::runtime_error("backdoor: the harness is built without VPI"); }
-uint64_t Backdoor::read(const WordPlace&) { scan(); return 0; }
-void Backdoor::write(const WordPlace&, uint64_t) { scan(); }
-std::string Backdoor::where(const WordPlace&) { return "?"; }
-int Backdoor::find_register(const std::string&) const { return -1; }
-bool Backdoor::copy_bit(int, int, int) { scan(); return false; }
-void Backdoor::flip_copy_bit(int, int, int) { scan(); }
-
-}  // namespace tsk
-
-#endif

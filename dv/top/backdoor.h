@@ -17,17 +17,17 @@ class Backdoor {
  public:
   explicit Backdoor(VerilatedContext* context) : context_(context) {}
 
-  // Finds every macro model and three-copy register below the top by its definition name, and
-  // throws when a table or count RAM copy has no macro
+  // Finds every macro model and three-copy register below the top by the variable that the
+  // harness's configuration file makes public, and throws when a table or count RAM copy has
+  // no macro
   void scan();
-  bool scanned() const { return scanned_; }
 
   // The stored word of a table or count RAM word, in the low bits of its macro row. A
   // histogram word's address is 256 m + 64 (r % 4) + bin for the slice's RAM m.
   uint64_t read(const WordPlace& place);
   void write(const WordPlace& place, uint64_t word);
   void flip(const WordPlace& place, uint64_t mask) { write(place, read(place) ^ mask); }
-  // The macro rows of a word, as "instance.mem[row]"
+  // The macro row of a word, as "instance.mem[row]"
   std::string where(const WordPlace& place);
 
   struct Register {
@@ -41,38 +41,32 @@ class Backdoor {
   void flip_copy_bit(int reg, int copy, int bit);
 
   // Every macro instance found, by instance path below the top
-  const std::map<std::string, std::string>& macros() const { return macros_; }
+  std::vector<std::string> macros() const;
 
  private:
-  struct Tile {
-    void* mem = nullptr;  // vpiHandle of the macro's mem array
-    int depth = 0;
+  // An unpacked array variable: mem[rows] of a macro model or copy_q[3] of a register
+  struct Array {
+    std::string path;  // instance path below the top
+    void* handle = nullptr;  // simulator's handle of the variable
+    int elements = 0, bits = 0;
   };
   struct Ram {
-    std::vector<Tile> tiles;  // by depth tile
-  };
-  struct RegisterHandle {
-    void* var = nullptr;
-    bool unpacked = true;
+    std::vector<const Array*> tiles;  // by depth tile
   };
 
-  void walk(void* scope, int level);
+  void found(const std::string& scope, const std::string& var, void* handle, int elements,
+             int bits);
   void select();
-  Ram& ram(const WordPlace& place, int& row);
-  void* word_handle(const WordPlace& place);
-  std::vector<uint32_t> get_words(void* handle);
-  void put_words(void* handle, const std::vector<uint32_t>& words);
-  uint64_t get(void* handle);
-  void put(void* handle, uint64_t value);
+  const Array& tile(const WordPlace& place, int& row);
+  std::vector<uint32_t> get(const Array& a, int index);
+  void put(const Array& a, int index, const std::vector<uint32_t>& words);
 
   VerilatedContext* context_;
   bool scanned_ = false;
-  std::string top_;  // full name of the top instance, with its trailing dot
-  std::map<std::string, std::string> macros_;  // path below the top, definition name
-  std::map<std::string, void*> mems_;          // path below the top, mem handle
-  std::map<std::pair<int, int>, Ram> rams_;    // table and copy, the histogram's by 3 s + m
+  std::vector<Array> mems_;
+  std::vector<Array> copies_;
+  std::map<std::pair<int, int>, Ram> rams_;  // table and copy, the histogram's by 3 s + m
   std::vector<Register> registers_;
-  std::vector<RegisterHandle> register_handles_;
 };
 
 }  // namespace tsk

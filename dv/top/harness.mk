@@ -19,21 +19,46 @@ TOP_HARNESS_BIN := $(TOP_BUILD)/$(TOP_VARIANT)/Vtsk_top
 TOP_BUILD_JOBS ?= $(NPROC)
 TOP_SELFTEST_BIN := $(BUILD)/top/selftest/model_selftest
 
-# $(1) OUT_LATENCY, $(2) SPY_DEPTH, $(3) build folder. The configuration file makes the stored
-# words of the RAM macro models and the copies of the three-copy registers reachable over VPI,
-# for the upset tests.
-top_harness_cmd = $(VERILATE) --cc --exe --build -O2 --assert -Wno-fatal --x-assign unique --vpi \
+# $(1) OUT_LATENCY, $(2) SPY_DEPTH, $(3) build folder, $(4) further options. The configuration
+# file makes the stored words of the RAM macro models and the copies of the three-copy
+# registers public, for the upset tests.
+top_harness_cmd = $(VERILATE) --cc --exe --build -O2 --assert -Wno-fatal --x-assign unique $(4) \
   --x-initial unique +incdir+rtl/common -f rtl/tsk_top.f -f rtl/macros_sim.f --top-module tsk_top \
   -GOUT_LATENCY=$(1) -GSPY_DEPTH=$(2) --build-jobs $(TOP_BUILD_JOBS) -Mdir $(3) -o Vtsk_top \
   --output-groups 0 --output-split 4000 --output-split-cfuncs 500 \
   -CFLAGS "-O2 -std=c++17 -DOUT_LATENCY=$(1) -DSPY_DEPTH=$(2)" $(abspath $(TOP_DIR)/upset.vlt) \
   $(abspath $(TOP_SOURCES))
 
-$(TOP_HARNESS_BIN): $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL_FILES) $(TOP_DIR)/harness.mk \
+TOP_HARNESS_DEPS := $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL_FILES) $(TOP_DIR)/harness.mk \
   $(TOP_DIR)/upset.vlt
+
+$(TOP_HARNESS_BIN): $(TOP_HARNESS_DEPS)
 	@mkdir -p $(@D)
 	@$(call top_harness_cmd,$(TOP_OUT_LATENCY),32,$(@D)) >$(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "top harness build failed, log in $(@D)/build.log"; exit 1; }
+
+# A Verilator harness reaches the public variables through its own scope table. The simulator's
+# harness reaches them only over VPI, which slows every test of that harness about threefold,
+# so there the upset tests run on a harness of their own, built with VPI.
+ifeq ($(SIM),verilator)
+TOP_UPSET_BIN := $(TOP_HARNESS_BIN)
+else
+TOP_UPSET_BIN := $(TOP_BUILD)/$(TOP_VARIANT)_vpi/Vtsk_top
+
+$(TOP_UPSET_BIN): $(TOP_HARNESS_DEPS)
+	@mkdir -p $(@D)
+	@$(call top_harness_cmd,$(TOP_OUT_LATENCY),32,$(@D),--vpi) >$(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "top harness build failed, log in $(@D)/build.log"; exit 1; }
+
+# The shorter stem makes this rule win over the general one for the upset tests
+$(BUILD)/test/$(SIM)/top/upset_%.result: $(TOP_UPSET_BIN)
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	if timeout $(TEST_TIMEOUT) $(TOP_UPSET_BIN) --test upset_$* \
+	  --seed $(call top_seed,upset_$*) >$(@:.result=.log) 2>&1; then verdict=passed; \
+	  else verdict=failed; fi; \
+	echo "$$verdict $$(( $$(date +%s) - start ))" >$@
+endif
 
 $(TOP_SELFTEST_BIN): $(TOP_DIR)/selftest.cpp $(TOP_MODEL_SOURCES) $(TOP_HEADERS)
 	@mkdir -p $(@D)
@@ -49,7 +74,7 @@ $(BUILD)/test/$(SIM)/top/model_selftest.result: $(TOP_SELFTEST_BIN)
 
 .PHONY: accept long top-harness depth servo-convergence
 
-top-harness: $(TOP_HARNESS_BIN)
+top-harness: $(TOP_HARNESS_BIN) $(TOP_UPSET_BIN)
 
 # Long runs outside CI: 20,000 back-to-back crossings with every lane full, on one block and
 # on the four blocks of a chip
