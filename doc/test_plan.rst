@@ -667,6 +667,109 @@ model's banks hold what the harness recorded.
        jets must be reported. The servo runs at K = 1, ``SERVO_STEP`` 2, ``SERVO_DEAD`` 16
        and ``SERVO_MIN`` 8 against offset errors within ±40 LSB, and must complete steps
 
+Upset tests
+-----------
+
+The upset tests inject upsets the way a particle would, into the stored state, and never
+through a port or a register of the block. The harness is built with a configuration file,
+``dv/top/upset.vlt``, that makes two variables public: ``mem`` of the three RAM macro models
+and ``copy_q`` of ``tsk_tmr_reg``. A Verilator harness reaches them through its scope table at
+no measurable cost. The simulator's harness reaches them only over VPI, which makes every test
+of that harness about 2.7 times slower, so there the upset tests run on a second harness built
+with VPI and every other test keeps the first. The harness finds every macro instance and
+every three-copy register by that variable, maps a word (table, copy and address, as in the
+location table of the specification) to its macro row by the RAM wrappers' tiling, and throws
+when a copy of a table or count RAM has no macro in one of its depth tiles.
+
+A test flips bits of a stored word between two edges, in the block and in the transaction
+model alike, and reads words back through the same path to see what the scrubber or a write
+left there. The model keeps the stored code word of every word of every table copy, decodes it
+on every read that the specification says uses the word, and gives an uncorrectable word's
+result to its reader. A word that was never written since power-up is unknown to it, and a
+crossing that uses one is an error of the model. The double-precision checks take the cells
+and jets as the model leaves them, so every output word of every crossing is still compared.
+
+The specification fixes when a read is reported only within bounds: a crossing's reads fall
+within ``OUT_LATENCY`` of its launch, an APB read within its access, and scrub step j of a walk
+within cycles 11 (j − 1) + 1 to 11 j + 16 of its start, each LUT access to the table delaying
+the later steps by up to one step. The model therefore gives every report a window of cycles,
+compares a read of a count with the range those windows allow and a read of ``UPSET_LOC`` with
+the words that may have come first, and leaves ``ERR.7`` open while a window is. The tests read
+the counts only where the range is one value and check that it is. For the same reason a word
+that a crossing may read is upset only after the lanes have been quiet for ``OUT_LATENCY`` +
+22 cycles, so that no crossing in flight reads it.
+
+Every upset test brings the block up with ``MEM_INIT``, ``ORBIT_LEN`` 32 and ``RECOVER_COUNT``
+1, and loads only the registers and the weights of the sparse mode's energies, so that the
+tables hold zero code words elsewhere. The tests pick the words to upset from the words that
+the traffic of their first 48 crossings read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - cases
+   * - ``upset_single``
+     - one bad bit in the three or four most used words of every table, in copies of
+       different slices or jet lanes and alternately in both banks, τ isolation words chosen
+       by the test. The traffic reads the words corrected for 40 crossings, then ``UPSET_EN``
+       is set and the banks are swapped, so that the crossings read the bank-1 words too.
+       Every frame must equal the model's and none may carry the upset bit. Each word must
+       hold its clean code word again by 11 (a + R + 1) + 27 cycles after the ``UPSET_EN``
+       write, with R the injected words that the walk meets before it, and ``UPSET_CORR``
+       must count one write-back for each word, with nothing uncorrectable
+   * - ``upset_double``
+     - two bad bits in the most used word of every cell table (in different slices, so that
+       a bad ``WALK`` word does not hide the ``WEIGHT`` word), in every threshold and τ
+       isolation entry that the jets read in one lane, and in the early thresholds of the
+       shadow bank, with ``UPSET_EN`` and ``IRQ_EN.7`` set. The frames must carry the defined
+       results and the upset bit on exactly the crossings that used a bad word, and none on
+       the crossings before, ``ERR.7`` and ``irq_o`` must rise, ``UPSET_LOC`` must name one of
+       the words and ``UPSET_UNCORR`` must count every datapath read of one. The shadow words
+       are then repaired by a write of their entries, and the active ones by a write into the
+       shadow bank, a swap, the fall of ``STATUS.HOLD`` and a second write. No crossing from
+       that swap on, on either bank, may carry the upset bit, and after a clear of
+       ``UPSET_LOC`` and ``ERR.7`` nothing may be found again
+   * - ``upset_tau_masked``
+     - two bad bits in every τ isolation entry of both banks that the jets would read. At
+       the reset ``TAU_ET_MIN`` no jet reads one, so no frame may be marked and nothing
+       counted, while the scrubber's walk must locate one and set ``ERR.7``. A bank with
+       ``TAU_ET_MIN`` of 60 then marks exactly the crossings whose jets pass the core
+       compare, and ``UPSET_UNCORR`` must count their reads
+   * - ``upset_write_race``
+     - one bad bit in shadow-bank ``OFFSET`` word 296 of copies 0 and 1, and in word 290 of
+       copy 2. The test watches word 290 being rewritten to learn the walk's step cycles and
+       writes lane 0's entry just after the scrubber has read word 296. The written value
+       must stand, copy 1's word must be rewritten, and ``UPSET_CORR`` must count 2
+   * - ``upset_apb_read``
+     - APB reads of shadow-bank words: a corrected ``OFFSET`` word must return its field, an
+       uncorrectable one 0 with PSLVERR, setting ``ERR.4``, ``ERR.7`` and ``irq_o``, and
+       ``UPSET_LOC`` must name it. An uncorrectable threshold entry, bad in both jet lanes,
+       must read the same way. The counts must be one corrected and two uncorrectable, and
+       stay so after both entries have been written again and read clean
+   * - ``upset_mem_init``
+     - after power-up most table and count words must hold random values. ``MEM_INIT``
+       must read 1 in ``CTRL`` and ``STATUS.INIT`` while it runs, a second ``MEM_INIT``, a
+       LUT write, a LUT read and a monitor register read must end with PSLVERR, and two
+       ``bc0_i`` pulses, the last in its last cycle, must be ignored with no BC0 error. Then
+       every word of every copy of every table and count RAM, in all banks, must be the zero
+       code word and sampled entries of every table must read 0. After a load the block
+       must synchronize at the next ``bc0_i`` and refuse ``MEM_INIT`` with PSLVERR, keeping
+       its tables
+   * - ``upset_disabled``
+     - ``UPSET_EN`` clear, two bad bits in the most used word of every cell table, in every
+       threshold and τ isolation entry that the jets read in one lane, and one bad bit in a
+       further word of every table. The defined results must apply, an APB read of a bad
+       word must still end with PSLVERR, but no frame may carry the upset bit, the counts
+       and ``UPSET_LOC`` must read 0, ``ERR.7`` and ``irq_o`` must stay low with
+       ``IRQ_EN.7`` set, and no word may be rewritten
+   * - ``upset_swap``
+     - two bad bits in the most used ``OFFSET`` and ``WEIGHT`` words of the shadow bank, then
+       a swap. No crossing before the swap may carry the upset bit, the last crossing of the
+       old bank included, and the crossings from its crossing 0 on that read a bad word
+       must carry it
+
 Chip-level tests
 ----------------
 

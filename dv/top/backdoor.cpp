@@ -210,7 +210,8 @@ void Backdoor::put(const Array& a, int index, const std::vector<uint32_t>& words
 
 uint64_t Backdoor::read(const WordPlace& place) {
   int row = 0;
-  const std::vector<uint32_t> words = get(tile(place, row), row);
+  const Array& a = tile(place, row);
+  const std::vector<uint32_t> words = get(a, row);
   return words[0] | (words.size() > 1 ? uint64_t(words[1]) << 32 : 0);
 }
 
@@ -226,7 +227,8 @@ void Backdoor::write(const WordPlace& place, uint64_t word) {
 
 std::string Backdoor::where(const WordPlace& place) {
   int row = 0;
-  return tile(place, row).path + ".mem[" + std::to_string(row) + "]";
+  const std::string path = tile(place, row).path;
+  return path + ".mem[" + std::to_string(row) + "]";
 }
 
 std::vector<std::string> Backdoor::macros() const {
