@@ -712,10 +712,11 @@ the traffic of their first 48 crossings read.
      - cases
    * - ``upset_single``
      - one bad bit in the three or four most used words of every table, in copies of
-       different slices or jet lanes and alternately in both banks, τ isolation words chosen
-       by the test. The traffic reads the words corrected for 40 crossings, then ``UPSET_EN``
-       is set and the banks are swapped, so that the crossings read the bank-1 words too.
-       Every frame must equal the model's and none may carry the upset bit. Each word must
+       different slices or jet lanes, alternately in both banks for ``OFFSET`` and the jet
+       tables and in bank 0 for the others, τ isolation words chosen by the test. The traffic reads the words corrected for 40 crossings, then ``UPSET_EN``
+       is set and the banks are swapped, so that 32 crossings read the bank-1 words too,
+       and the lanes go quiet while the walk goes on. Every frame must equal the model's and
+       none may carry the upset bit. Each word must
        hold its clean code word again by 11 (a + R + 1) + 27 cycles after the ``UPSET_EN``
        write, with R the injected words that the walk meets before it, and ``UPSET_CORR``
        must count one write-back for each word, with nothing uncorrectable

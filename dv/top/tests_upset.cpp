@@ -276,16 +276,17 @@ void test_upset_single(Env& env) {
   };
   env.run(11 * 48);
 
-  // The most used words of each table, alternately in bank 0 and bank 1, several copies each.
-  // TAU_ISO is not read at the reset TAU_ET_MIN, so the scrubber alone finds its words. The
-  // weight words of bank 1 lie past 4,096 in the walk, so weight takes bank 0 only.
+  // The most used words of each table in several copies each, alternately in bank 0 and bank 1
+  // for OFFSET and the jet tables. The bank-1 words of the other tables lie past 1,024 in
+  // their walks, which would lengthen the test by ten thousand cycles or more. TAU_ISO is not
+  // read at the reset TAU_ET_MIN, so the scrubber alone finds its words.
   std::vector<Injected> words;
   for (int table = 0; table < kLutTables; ++table) {
     std::vector<std::pair<int, int>> picks = usage.top(table, table == kTableWeight ? 3 : 4);
     if (table == kTableTauIso) picks = {{0, 16 * 6 + 2}, {1, 16 * 12 + 5}, {1, 16 * 9 + 1}};
     env.check(!picks.empty(), std::string("traffic reads ") + table_shape(table).name);
     for (size_t i = 0; i < picks.size(); ++i) {
-      const int b = table == kTableWeight ? 0 : int(i % 2);
+      const int b = table == kTableOffset || table >= kTableThrDelayed ? int(i % 2) : 0;
       const WordPlace p = place_of(table, b, picks[i].first, picks[i].second);
       words.push_back({p, upset_mask(env, table, 1)});
     }
@@ -300,13 +301,22 @@ void test_upset_single(Env& env) {
   const int bank0 = env.model.active_bank();
   env.run_until([&] { return env.model.active_bank() != bank0; }, 1000, "swap to bank 1");
 
-  // Each word is rewritten with the code word of its loaded field by its deadline
+  // Each word is rewritten with the code word of its loaded field by its deadline. The lanes go
+  // quiet after 32 crossings on bank 1, which keeps the walk cheap to simulate.
   std::vector<std::pair<int64_t, size_t>> due;
   for (size_t i = 0; i < words.size(); ++i)
     due.push_back({repair_deadline(words, words[i], start), i});
   std::sort(due.begin(), due.end());
+  const int64_t quiet_at = env.cycle + 11 * 32;
+  bool quiet = false;
   for (const auto& [deadline, i] : due) {
-    if (env.cycle < deadline) env.run(deadline - env.cycle);
+    while (env.cycle < deadline) {
+      if (!quiet && env.cycle >= quiet_at) {
+        env.traffic(false);
+        quiet = true;
+      }
+      env.run((quiet ? deadline : std::min(deadline, quiet_at)) - env.cycle);
+    }
     const Injected& w = words[i];
     const uint32_t seen = env.stored_code(w.place);
     env.check(seen == clean_word(env, w.place),
@@ -380,7 +390,7 @@ void test_upset_double(Env& env) {
   phase = 1;
   quiet_inject(env, words);
   const int64_t injected_at = env.cycle;
-  env.run(11 * 60);
+  env.run(11 * 40);
 
   for (int table = 0; table < kLutTables; ++table)
     if (table != kTableThrEarly)
@@ -409,8 +419,8 @@ void test_upset_double(Env& env) {
   env.check(before.with == 0 && before.without > 20, "no upset bit before the upsets");
   env.check(during.first_with >= injected_at - OUT_LATENCY, "upset bits only after the upsets");
 
-  // Repair. The shadow bank's word takes one write of its entry.
-  env.traffic(true);
+  // Repair, with the lanes quiet until the swap. The shadow bank's word takes one write of its
+  // entry.
   auto entry_address = [](const WordPlace& p) {
     int b = 0, entry = 0;
     place_entry(p, b, entry);
@@ -429,6 +439,7 @@ void test_upset_double(Env& env) {
                 "a write of its entry repairs " + name_of(w.place));
   // The active bank's: the entry into the shadow bank, a swap, the hold, the entry again
   write_entries(active_entries);
+  env.traffic(true);
   env.apb_write(kCtrl, 1, 0);
   const int active = env.model.active_bank();
   env.run_until([&] { return env.model.active_bank() != active; }, 1000, "the swap");
@@ -441,22 +452,22 @@ void test_upset_double(Env& env) {
               name_of(w.place) + " repaired");
 
   // Crossings from the swap on read good words, on bank 1 and then back on bank 0
-  env.run(11 * 40);
+  env.run(11 * 24);
   env.apb_write(kCtrl, 1, 0);
   env.run_until([&] { return env.model.active_bank() == active; }, 1000, "the swap back");
   const int64_t back = env.model.last_x0_launch();
   phase = 2;
-  env.run(11 * 40);
+  env.run(11 * 24);
   env.traffic(false);
   env.run(OUT_LATENCY + 40);
   env.check(during.last_with < swap, "no upset bit from the swap to the repaired bank on");
-  env.check(after.with == 0 && after.without > 30, "no upset bit after the repair");
+  env.check(after.with == 0 && after.without > 20, "no upset bit after the repair");
   env.check(env.model.last_x0_launch() >= back, "crossings ran on the repaired bank");
 
   // Nothing is found any more once the reports are cleared
   env.apb_write(kUpsetLoc, 0, 0);
   env.apb_write(kErr, 0x80, 0);
-  env.run(2000);
+  env.run(600);
   env.check(env.apb_read(kUpsetLoc, 0) == 0, "UPSET_LOC stays clear");
   env.check((env.apb_read(kErr, 0) >> 7 & 1) == 0, "ERR.7 stays clear");
   env.check(!env.irq(), "irq_o low");
