@@ -66,7 +66,7 @@ void test_apb_access(Env& env) {
   timed(true, kFracMin, 256, false);
   timed(true, kSeedThr, 5, true, 0x7);
   timed(true, kOffset, 5, true, 0xE);
-  timed(false, 0x48, 0, true);
+  timed(false, 0x5C, 0, true);
   timed(false, 0x2, 0, true);
   timed(false, 0x17C, 0, true);
   timed(false, 0x1D8, 0, true);
@@ -171,7 +171,7 @@ void test_apb_back_to_back(Env& env) {
     b.write(kErr, 0x10);
     b.read(kId, 0x54534B31);
     b.write(kIrqEn, 0xFFFFFFD5);
-    b.read(kIrqEn, 0x55);
+    b.read(kIrqEn, 0xD5);
     b.write(kRecover, 20);
     b.read(kOrbitLen, 32);
     b.read(kRecover, 20);
@@ -193,7 +193,7 @@ void test_apb_back_to_back(Env& env) {
     Burst b(env, stats);
     const uint32_t walk = random_entry(local, kWalk, kWalkEntries, sparse);
     b.write(kErr, 0x10);
-    b.bad_read(0x48);
+    b.bad_read(0x5C);
     b.read(kId, 0x54534B31);
     b.read_any(kErr);
     b.write(kErr, 0x10);
@@ -372,7 +372,7 @@ void test_apb_after_reset(Env& env) {
     b.read(kTMax, 4096);
     b.write(offset, offset_value);
     b.read(offset, offset_value);
-    b.bad_read(0x48);
+    b.bad_read(0x5C);
     b.read_any(kErr);
     b.write(kErr, 0x10);
     b.read_any(kErr);

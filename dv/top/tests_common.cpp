@@ -491,7 +491,7 @@ bool is_register(uint32_t a) {
 uint32_t field_mask(uint32_t a) {
   switch (a) {
     case kIrqEn:
-      return 0x7F;
+      return 0xFF;
     case kServoCtrl:
       return 0x1;
     case kOrbitLen:
