@@ -1067,7 +1067,9 @@ Configuration banks): banked writes whose setup phase is in that launch cycle or
 held with ``pready_o`` low until the frame of the last crossing launched before it has been
 sent. An offset write whose first access cycle is the launch cycle of the give-back still ends
 with PSLVERR, so no offset write lands in the old offset bank while a crossing still reads it. Since both banks
-hold the same values, a ``COMMIT`` after the release leaves every offset unchanged.
+hold the same values, a ``COMMIT`` after the release leaves every offset unchanged. The
+exception is a channel whose active offset was uncorrectable in the copy pass, whose word in
+the other bank was left as it was (see Upset protection).
 
 ``SERVO_CTRL.EN`` written with 1 while a release is under way does not stop it. The table is
 given back first and taken again at the boundary after the give-back. ``SERVO_CTRL.EN``
@@ -1415,16 +1417,17 @@ write may have the upset bit either way.
        word or an active offset that uses one, and every APB read of one. Scrubber reads are
        not counted, because the scrubber finds the same word again on every walk
    * - ``UPSET_LOC``
-     - the first uncorrectable word found since the last clear, by any read, the scrubber's
-       included: VALID, its table, copy and address
+     - the first uncorrectable word found since the last clear, by a read that uses it or by
+       the scrubber: VALID, its table, copy and address
    * - ``UPSET_VOTE``
      - the cycles in which the three copies of any three-copy register differed
 
 The counts saturate at 2³²−1. A write of any value to one of these four registers clears it,
 and a report in the cycle of the clearing write counts after the clear. An APB read of a
 histogram word adds the three slices that hold the ring, so it counts each of their three
-words. ``ERR.7`` is set whenever an uncorrectable word is found by any read, and raises
-``irq_o`` when ``IRQ_EN.7`` is set. When several are found in one cycle, ``UPSET_LOC`` takes the
+words. ``ERR.7`` is set whenever an uncorrectable word is found, and raises
+``irq_o`` when ``IRQ_EN.7`` is set. A read that does not use its word (a cell's lookup of a
+saturated cell, a jet's lookup for an empty rank or an untimed jet) finds nothing. When several are found in one cycle, ``UPSET_LOC`` takes the
 lowest table number, then the lowest copy, then the lowest address. Reads of different units
 less than 8 cycles apart may be located in either order.
 
@@ -2030,9 +2033,10 @@ register holds in that cycle. ``pready_o`` is low while the block is in reset.
      - ``pready_o`` high in
    * - a write to a register, or any write that ends with PSLVERR
      - the first access cycle
-   * - a read of a register, or any read that ends with PSLVERR
+   * - a read of a register, or any read that ends with PSLVERR before the LUT bus serves it
      - the second access cycle (one wait state)
-   * - a LUT, histogram or spy access, or a read of a register that the monitor holds
+   * - a LUT, histogram or spy access, a read of an uncorrectable word (which the owning unit
+       serves and ends with PSLVERR), or a read of a register that the monitor holds
        (``SNAP_CROSSINGS`` to ``SNAP_UPSET``, ``SNAP_LANEERR``, ``SPY_STICKY0`` and
        ``SPY_STICKY1``)
      - the cycle after the owning unit has served it. The request leaves at the end of the
