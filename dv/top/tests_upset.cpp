@@ -206,12 +206,14 @@ WordPlace place_of(int table, int bank, int copy, int entry) {
   return entry_places(table, bank, entry).front();
 }
 
-// Frames by the upset bit that the block set, and the launches of the frames with it
+// Frames by the upset bit that the block set, the launches of the frames with it, and the
+// frames whose crossing read an uncorrectable word in the model
 struct UpsetFrames {
-  uint64_t with = 0, without = 0;
+  uint64_t with = 0, without = 0, read_bad = 0;
   int64_t first_with = -1, last_with = -1;
   std::vector<int64_t> launches;
   void frame(const OutFrame& f, const std::array<Frame, kOutLanes>& seen) {
+    read_bad += f.physics.upset;
     if (seen[0][0] >> 14 & 1) {
       ++with;
       if (first_with < 0) first_with = f.launch;
@@ -413,9 +415,9 @@ void test_upset_double(Env& env) {
   for (uint64_t r : env.model.bad_reads) reads += r;
   env.check(uncorr == reads, "UPSET_UNCORR counts every datapath read of a bad word");
   check_reports(env, 0, uncorr, "after the traffic");
-  env.check(during.with > 0 && during.with == env.model.upset_crossings,
+  env.check(during.with > 0 && during.with == during.read_bad,
             std::to_string(during.with) + " frames with the upset bit, " +
-                std::to_string(env.model.upset_crossings) + " crossings read a bad word");
+                std::to_string(during.read_bad) + " crossings read a bad word");
   env.check(before.with == 0 && before.without > 20, "no upset bit before the upsets");
   env.check(during.first_with >= injected_at - OUT_LATENCY, "upset bits only after the upsets");
 
@@ -532,8 +534,9 @@ void test_upset_tau_masked(Env& env) {
   env.traffic(false);
   env.run(OUT_LATENCY + 60);
   env.check(env.model.bad_reads[kTableTauIso] > 0, "jets past the core compare read TAU_ISO");
-  env.check(open.with == env.model.upset_crossings && open.with > 0 && open.without > 0,
-            "upset bit on the " + std::to_string(open.with) + " crossings whose jets read it, " +
+  env.check(open.with == open.read_bad && open.with > 0 && open.without > 0,
+            "upset bit on " + std::to_string(open.with) + " crossings, " +
+                std::to_string(open.read_bad) + " whose jets read it, " +
                 std::to_string(open.without) + " without");
   check_reports(env, 0, uint32_t(env.model.bad_reads[kTableTauIso]), "at TAU_ET_MIN 60");
   env.clear_hooks();
@@ -830,9 +833,9 @@ void test_upset_swap(Env& env) {
   for (const auto& [launch, bit] : marked) (launch < swap ? before : after) += bit;
   env.check(before == 0, "no crossing before the swap has the upset bit");
   env.check(marked.count(swap - 11) && !marked[swap - 11], "the last crossing of the old bank");
-  env.check(after > 0 && after == env.model.upset_crossings,
+  env.check(after > 0 && after == frames.read_bad,
             std::to_string(after) + " crossings from the swap with the upset bit, " +
-                std::to_string(env.model.upset_crossings) + " read a bad word");
+                std::to_string(frames.read_bad) + " read a bad word");
   env.clear_hooks();
   print_counts(env, "upset_swap");
 }
