@@ -702,7 +702,8 @@ that a crossing may read is upset only after the lanes have been quiet for ``OUT
 Every upset test brings the block up with ``MEM_INIT``, ``ORBIT_LEN`` 32 and ``RECOVER_COUNT``
 1, and loads only the registers and the weights of the sparse mode's energies, so that the
 tables hold zero code words elsewhere. The tests pick the words to upset from the words that
-the traffic of their first 48 crossings read.
+the traffic of their first 48 crossings read. Each of them took 6 to 12 s of CPU time on the
+Verilator harness and 14 to 35 s on the simulator's VPI harness.
 
 .. list-table::
    :header-rows: 1
