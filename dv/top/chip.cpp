@@ -8,6 +8,7 @@
 #include <map>
 
 #include "tests.h"
+#include "upset_state.h"
 
 namespace tsk {
 
@@ -381,6 +382,16 @@ uint32_t Chip::apb_read(int index, uint32_t address) {
 void Chip::bring_up(uint32_t length, uint32_t recover) {
   reset_all();
   run(2);
+  if (settings.mem_init) {
+    for (int i = 0; i < kInstances; ++i) post_write(i, kCtrl, 4);
+    run_until(
+        [&] {
+          for (const auto& e : env)
+            if (!e->apb.idle() || e->model.mem_init_running()) return false;
+          return true;
+        },
+        9000, "memory initialization");
+  }
   for (int i = 0; i < kInstances; ++i) {
     post_write(i, kOrbitLen, length);
     post_write(i, kRecover, recover);
@@ -1156,9 +1167,10 @@ void test_chip_servo(Chip& chip) {
   }
 }
 
-// Acceptance at chip level: every lane full, pile-up up to 200, every word of all four blocks
-void test_chip_accept(Chip& chip) {
-  constexpr uint64_t kCrossings = 20000;
+// Acceptance at chip level: every lane full, pile-up up to 200, every word of all four blocks,
+// with single upsets in every table kind of every block
+void test_chip_accept(Chip& chip, uint64_t crossings, int reach) {
+  const uint64_t kCrossings = crossings;
   constexpr int kPileupMax = 200;
   constexpr int kLatencyLimit = 264;
   const auto started = std::chrono::steady_clock::now();
@@ -1207,14 +1219,31 @@ void test_chip_accept(Chip& chip) {
   for (Bank& b : chip.bank) b.vtx_time_en = 1;
   const ChipServo servo{1, 2, 16, 8};
   servo_errors(chip, servo);
+  chip.settings.mem_init = true;
   chip.bring_up(700);
   enable_servo(chip);
+  std::vector<std::unique_ptr<UpsetRain>> rains;
+  std::vector<std::shared_ptr<ApbTxn>> upset_en;
+  for (int i = 0; i < kInstances; ++i) {
+    rains.push_back(std::make_unique<UpsetRain>(*chip.env[i], 4, reach));
+    upset_en.push_back(chip.env[i]->apb_post(true, kUpsetCtrl, 1, 0xF, 0));
+  }
+  chip.run_until([&] { return chip.apb_idle(); }, 2000, "UPSET_EN writes");
+  for (int i = 0; i < kInstances; ++i) {
+    UpsetRain& rain = *rains[size_t(i)];
+    rain.start(upset_en[size_t(i)]->end);
+    chip.env[i]->on_launch = [&rain](int64_t launch, uint32_t) { rain.launch(launch); };
+  }
   const uint64_t start = chip.env[0]->model.launches();
   chip.run_until([&] { return chip.env[0]->model.launches() - start >= kCrossings; },
                  int64_t(kCrossings) * 11 + 100, "crossings");
+  for (auto& rain : rains) rain->stop();
   chip.run(1);
   chip.traffic(false);
   chip.run(OUT_LATENCY + 40);
+  int64_t repaired = chip.cycle();
+  for (const auto& rain : rains) repaired = std::max(repaired, rain->repaired_by());
+  chip.run(repaired - chip.cycle() + 20);
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
 
@@ -1227,7 +1256,24 @@ void test_chip_accept(Chip& chip) {
   std::printf("chip_accept: leakage of %.2f of every jet into the next crossing, veto on with "
               "OOT_THR %u and OOT_FRAC %u in every block\n",
               chip.settings.events.oot_fraction, chip.bank[0].oot_thr, chip.bank[0].oot_frac);
-  chip.check(generated >= kCrossings, "at least 20,000 crossings generated");
+  chip.check(generated >= kCrossings,
+             "at least " + std::to_string(kCrossings) + " crossings generated");
+  for (int i = 0; i < kInstances; ++i) {
+    const UpsetRain& rain = *rains[size_t(i)];
+    const std::string who(1, chip.inst[i].name);
+    const uint32_t corrected = chip.apb_read(i, kUpsetCorr);
+    const uint32_t uncorrectable = chip.apb_read(i, kUpsetUncorr);
+    const uint32_t location = chip.apb_read(i, kUpsetLoc);
+    const uint32_t err = chip.apb_read(i, kErr);
+    std::printf("chip_accept: %s: single upsets by table: %s, %llu in all, UPSET_CORR %u, "
+                "UPSET_UNCORR %u, UPSET_LOC %08x\n",
+                who.c_str(), rain.text().c_str(), static_cast<unsigned long long>(rain.total()),
+                corrected, uncorrectable, location);
+    for (uint64_t hits : rain.hits) chip.check(hits > 0, who + " upsets in every table kind");
+    chip.check(corrected == rain.total(), who + " every upset repaired once by its scrubber");
+    chip.check(uncorrectable == 0 && location == 0 && !(err >> 7 & 1),
+               who + " no uncorrectable word found");
+  }
   chip.check(all_full == generated, "five cell records on every link of every crossing");
   chip.check(at_max > 0 && pileup_high == kPileupMax, "crossings at the largest pile-up");
   for (int i = 0; i < kInstances; ++i) {
@@ -1281,7 +1327,9 @@ const std::vector<ChipTestCase>& chip_test_cases() {
       {"chip_traffic_long", 400000, [](Chip& c) { test_chip_traffic(c, 1000); }},
       {"chip_reset_one", 400000, test_chip_reset_one},
       {"chip_shared_link_crc", 400000, test_chip_shared_link_crc},
-      {"chip_accept", 900000, test_chip_accept},
+      {"chip_accept", 1200000, [](Chip& c) { test_chip_accept(c, 20000, 0); }},
+      {"chip_accept_300", 200000, [](Chip& c) { test_chip_accept(c, 300, 200); }},
+      {"chip_upset", 60000, test_chip_upset},
       {"chip_servo", 80000, test_chip_servo},
       {"chip_tau", 40000, test_chip_tau},
   };

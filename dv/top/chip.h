@@ -44,6 +44,8 @@ struct ChipSettings {
   // Cells on depth 0 with energies on a grid, so that bring-up loads only the LUT entries
   // they use. A full load takes about 94,000 cycles.
   bool sparse_luts = false;
+  // MEM_INIT in every block after reset, ahead of the configuration
+  bool mem_init = false;
 };
 
 class Chip {
@@ -130,6 +132,7 @@ struct ChipTestCase {
 };
 
 const std::vector<ChipTestCase>& chip_test_cases();
+void test_chip_upset(Chip& chip);
 int run_chip_test(const ChipTestCase& test, uint64_t seed);
 
 }  // namespace tsk

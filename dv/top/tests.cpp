@@ -37,7 +37,8 @@ std::function<void(Env&)> sparse(std::function<void(Env&)> run) {
 const std::vector<TestCase>& test_cases() {
   static const std::vector<TestCase> cases = {
       {"traffic", 200000, sparse([](Env& e) { test_traffic(e, 2000); })},
-      {"accept", 900000, test_accept},
+      {"accept", 1200000, [](Env& e) { test_accept(e, 20000, 0); }},
+      {"accept_300", 200000, [](Env& e) { test_accept(e, 300, 200); }},
       {"vtx_time_physics", 300000, sparse(test_vtx_time_physics)},
       {"plateau", 120000, test_plateau},
       {"s0_zero", 120000, test_s0_zero},
@@ -54,6 +55,10 @@ const std::vector<TestCase>& test_cases() {
       {"load_then_traffic", 150000, test_load_then_traffic},
       {"bc0_first_cycle", 200000, sparse(test_bc0_first_cycle)},
       {"apb_first_cycle", 5000, test_apb_first_cycle},
+      {"upset_registers", 60000, test_upset_registers},
+      {"upset_servo", 80000, test_upset_servo},
+      {"upset_counts", 60000, test_upset_counts},
+      {"upset_reset", 60000, test_upset_reset},
       {"lane_errors", 200000, sparse(test_lane_errors)},
       {"skew", 200000, sparse(test_skew)},
       {"stuck_orbit", 200000, sparse(test_stuck_orbit)},

@@ -70,7 +70,7 @@ struct ConvergenceRun {
 
 // Datapath
 void test_traffic(Env& env, int crossings);
-void test_accept(Env& env);
+void test_accept(Env& env, uint64_t crossings, int reach);
 void test_plateau(Env& env);
 void test_s0_zero(Env& env);
 void test_single_cell(Env& env);
@@ -80,6 +80,12 @@ void test_thirteen_seeds(Env& env);
 void test_core_rows(Env& env);
 void test_load_then_traffic(Env& env);
 void test_commit_sweep(Env& env);
+
+// Upsets in three-copy registers and count RAMs, servo passes and reset
+void test_upset_registers(Env& env);
+void test_upset_servo(Env& env);
+void test_upset_counts(Env& env);
+void test_upset_reset(Env& env);
 
 // Receiver and timing
 void test_window_lane_error(Env& env);
