@@ -1,6 +1,7 @@
 // Top-level tests of the datapath: traffic, directed jets and bank commits
 
 #include "tests_common.h"
+#include "upset_state.h"
 
 #include <algorithm>
 #include <array>
@@ -26,9 +27,11 @@ void test_traffic(Env& env, int crossings) {
   env.check(env.delayed_seen > 0, "the generator gave delayed jets");
 }
 
-// The customer's first use case: every lane full, pile-up up to 200, checked crossing by crossing
-void test_accept(Env& env) {
-  constexpr uint64_t kCrossings = 20000;
+// The customer's first use case: every lane full, pile-up up to 200, checked crossing by crossing,
+// with single upsets in every table kind. A reach above 0 keeps each upset within that many
+// words ahead of its scrubber, so that a short run ends soon after its last upset.
+void test_accept(Env& env, uint64_t crossings, int reach) {
+  const uint64_t kCrossings = crossings;
   constexpr int kPileupMax = 200;
   constexpr int kLatencyLimit = 264;
   const auto started = std::chrono::steady_clock::now();
@@ -87,15 +90,31 @@ void test_accept(Env& env) {
   env.events.draw_channel_errors(env.rng, kServoErrorRange);
   Bank bank = standard_bank(env, settings);
   set_servo(bank, servo);
+  env.reset();
+  env.run(2);
+  env.apb_write(kCtrl, 4, 0);
+  env.run_until([&] { return !env.model.mem_init_running(); }, 9000, "the end of MEM_INIT");
   bring_up(env, 700, bank);
   env.apb_write(kServoCtrl, 1, 0);
+  UpsetRain rain(env, 4, reach);
+  auto upset_en = env.apb_post(true, kUpsetCtrl, 1);
+  env.run_until([&] { return upset_en->done; }, 2000, "UPSET_EN write");
+  rain.start(upset_en->end);
+  env.on_launch = [&](int64_t launch, uint32_t) { rain.launch(launch); };
   const uint64_t start = env.model.launches();
   env.run_until([&] { return env.model.launches() - start >= kCrossings; },
                 int64_t(kCrossings) * 11 + 100, "crossings");
+  rain.stop();
   // Stopping off a launch cycle keeps the last generated crossing among the checked frames
   env.run(1);
   env.traffic(false);
   env.run(OUT_LATENCY + 40);
+  if (rain.repaired_by() > env.cycle) env.run(rain.repaired_by() - env.cycle);
+  env.run(20);
+  const uint32_t corrected = env.apb_read(kUpsetCorr, 0);
+  const uint32_t uncorrectable = env.apb_read(kUpsetUncorr, 0);
+  const uint32_t location = env.apb_read(kUpsetLoc, 0);
+  const uint32_t err = env.apb_read(kErr, 0);
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
 
@@ -140,11 +159,20 @@ void test_accept(Env& env) {
               "completed, the last with %u up and %u down moves\n",
               params_text(servo).c_str(), kServoErrorRange, steps, moves & 0x1FFF,
               moves >> 16 & 0x1FFF);
+  std::printf("accept: single upsets by table: %s, %llu in all, UPSET_CORR %u, UPSET_UNCORR %u, "
+              "UPSET_LOC %08x\n",
+              rain.text().c_str(), static_cast<unsigned long long>(rain.total()), corrected,
+              uncorrectable, location);
   std::printf("accept: run time %.0f s for %lld cycles\n", seconds,
               static_cast<long long>(env.cycle));
 
   // Acceptance
-  env.check(generated >= kCrossings, "at least 20,000 crossings generated");
+  env.check(generated >= kCrossings,
+            "at least " + std::to_string(kCrossings) + " crossings generated");
+  for (uint64_t hits : rain.hits) env.check(hits > 0, "upsets in every table kind");
+  env.check(corrected == rain.total(), "every upset repaired once by its scrubber");
+  env.check(uncorrectable == 0 && location == 0 && !(err >> 7 & 1),
+            "no uncorrectable word found");
   env.check(all_full == generated, "five cell records on every lane of every crossing");
   env.check(at_max > 0 && pileup_high == kPileupMax, "crossings at the largest pile-up");
   env.check(frames == generated && gaps == 0, "one frame for every crossing, back to back");
