@@ -211,29 +211,27 @@ void test_upset_registers(Env& env) {
   for (const Backdoor::Register& r : regs)
     std::printf("upset_registers:   %s (%d bits)\n", r.path.c_str(), r.width);
 
-  // Classes of the specification's list, chosen by instance path
+  // Classes of the specification's list, chosen by instance path. The timer, the banks and
+  // the hold share one register, and so do the software registers, so every bit of each is hit.
   struct Class {
     const char* name;
     std::vector<const char*> parts;
     std::vector<int> regs;
+    size_t next = 0;
   };
   std::vector<Class> classes = {
-      {"banked parameter, bank 0", {"CLASS_BANK0"}, {}},
-      {"banked parameter, bank 1", {"CLASS_BANK1"}, {}},
-      {"ORBIT_LEN", {"CLASS_ORBIT_LEN"}, {}},
-      {"IRQ_EN", {"CLASS_IRQ_EN"}, {}},
-      {"timer phase", {"CLASS_PHASE"}, {}},
-      {"timer crossing number", {"CLASS_XING"}, {}},
-      {"timer sequence number", {"CLASS_SEQ"}, {}},
-      {"timer end-of-orbit flag", {"CLASS_EOO"}, {}},
-      {"configuration bank", {"CLASS_CBANK"}, {}},
-      {"exchange strap in force", {"CLASS_STRAP"}, {}},
-      {"output cycle counter", {"CLASS_OUTCNT"}, {}},
-      {"output launch queue", {"CLASS_OUTQ"}, {}},
-      {"servo state", {"CLASS_SERVO"}, {}},
+      {"banked parameters of bank 0", {"u_ctrl.u_cfg.g_bank[0]."}, {}},
+      {"banked parameters of bank 1", {"u_ctrl.u_cfg.g_bank[1]."}, {}},
+      {"software registers (ORBIT_LEN, IRQ_EN, ERR, UPSET_CTRL)", {"u_ctrl.u_regs."}, {}},
+      {"crossing timer, configuration bank, commit and hold", {"u_ctrl.u_timer."}, {}},
+      {"exchange strap in force", {"u_xchg."}, {}},
+      {"output unit cycle counter and launch queue", {"u_out.", "u_sort_out."}, {}},
+      {"servo state", {"u_servo."}, {}},
+      {"scrub addresses and write-back flags", {"_scrub", "u_held"}, {}},
+      {"snapshot request", {"u_ctrl.u_snap."}, {}},
   };
-  Class held{"APB held access", {"CLASS_APB"}, {}};
-  Class lut{"LUT bus request", {"CLASS_LUT"}, {}};
+  Class held{"APB held access", {"u_ctrl.u_apb.u_access", "u_ctrl.u_apb.u_slave"}, {}};
+  Class lut{"LUT bus request", {"u_ctrl.u_apb.u_lut_req"}, {}};
   auto select = [&](Class& c) {
     for (size_t i = 0; i < regs.size(); ++i)
       for (const char* part : c.parts)
@@ -243,40 +241,50 @@ void test_upset_registers(Env& env) {
         }
     std::string list;
     for (int i : c.regs) list += " " + regs[size_t(i)].path;
-    std::printf("upset_registers: %s:%s\n", c.name, list.c_str());
+    std::printf("upset_registers: %s:%s\n", c.name, list.empty() ? " none" : list.c_str());
     env.check(!c.regs.empty(), std::string("a three-copy register of class ") + c.name);
   };
   for (Class& c : classes) select(c);
   select(held);
   select(lut);
-  for (const Class& c : classes)
-    if (c.regs.empty()) return;
+  classes.erase(std::remove_if(classes.begin(), classes.end(),
+                               [](const Class& c) { return c.regs.empty(); }),
+                classes.end());
   if (held.regs.empty() || lut.regs.empty()) return;
 
-  // One copy of one register per hit, a register at most once per cycle
+  // One copy of one register per hit, a register at most once per cycle. Each class takes its
+  // registers in turn and each register its bits in turn.
   std::set<int64_t> cycles;
   std::map<std::string, uint64_t> per_class;
+  std::map<int, int> next_bit;
   std::set<int> hit_now;
   int64_t hit_cycle = -1;
-  auto hit = [&](const Class& c) {
+  auto hit = [&](Class& c) {
     if (hit_cycle != env.cycle) hit_now.clear();
     hit_cycle = env.cycle;
-    const int reg = c.regs[size_t(env.rng.uniform(0, int(c.regs.size()) - 1))];
+    const int reg = c.regs[c.next++ % c.regs.size()];
     if (!hit_now.insert(reg).second) return;
-    const int width = regs[size_t(reg)].width;
-    env.upset_register(reg, env.rng.uniform(0, 2), env.rng.uniform(0, width - 1));
+    const int bit = next_bit[reg]++ % regs[size_t(reg)].width;
+    env.upset_register(reg, env.rng.uniform(0, 2), bit);
     cycles.insert(env.cycle);
     ++per_class[c.name];
   };
 
-  // Traffic with upsets in every class, one or two registers in a cycle
-  const int64_t until = env.cycle + 6 * 352;
-  while (env.cycle < until) {
-    env.run(1);
-    if (!env.rng.chance(0.2)) continue;
-    hit(classes[size_t(env.rng.uniform(0, int(classes.size()) - 1))]);
-    if (env.rng.chance(0.25)) hit(classes[size_t(env.rng.uniform(0, int(classes.size()) - 1))]);
+  // Traffic with upsets in every class in most cycles, until every bit has been hit
+  size_t widest = 0;
+  for (const Class& c : classes) {
+    size_t bits = 0;
+    for (int reg : c.regs) bits += size_t(regs[size_t(reg)].width);
+    widest = std::max(widest, bits);
   }
+  uint64_t swept = 0;
+  while (swept < widest) {
+    env.run(1);
+    if (!env.rng.chance(0.7)) continue;
+    for (Class& c : classes) hit(c);
+    ++swept;
+  }
+  env.run(352);
 
   // A write held by the swap, hit while it waits
   env.apb_write(kCtrl, 1, 0);
@@ -579,20 +587,27 @@ void test_upset_counts(Env& env) {
       most = n;
       common = e;
     }
+  // The word goes bad in the shadow bank, which no crossing reads until the swap makes it
+  // active at the start of orbit q
+  next_orbit(env);
+  run_to(env, env.model.last_x0_launch() + 11 * 2);
+  for (const WordPlace& p : entry_places(kTableWeight, env.model.active_bank() ^ 1, int(common)))
+    env.upset_word(p, 0x11);
+  env.apb_write(kCtrl, 1, 0);
+  const uint32_t orbit_q = env.apb_read(kOrbit, 0) + 1;
   const int64_t start_q = next_orbit(env);
   run_to(env, start_q + 11 * 10);
-  const uint32_t orbit_q = env.apb_read(kOrbit, 0);
-  for (const WordPlace& p : entry_places(kTableWeight, env.model.active_bank(), int(common)))
-    env.upset_word(p, 0x11);
+  env.check(env.apb_read(kOrbit, 0) == orbit_q, "orbit q");
   env.apb_write(kMonCtrl, 1, 0);
   env.run_until([&] { return env.model.snapshot_held(); }, 3 * 352, "held snapshot");
   env.run(OUT_LATENCY);
   const uint32_t snap_upset = env.apb_read(kSnapUpset, 0);
-  std::printf("upset_counts: WEIGHT entry %u bad in every copy from crossing 10 of orbit %u, "
+  std::printf("upset_counts: WEIGHT entry %u bad in every copy of the bank that orbit %u runs on, "
               "%llu frames with the upset bit, SNAP_UPSET %u\n",
               common, orbit_q, static_cast<unsigned long long>(marked[orbit_q]), snap_upset);
   env.check(env.apb_read(kSnapOrbit, 0) == orbit_q, "snapshot of orbit q");
-  env.check(marked[orbit_q] > 0 && marked[orbit_q] < 32, "some frames of orbit q marked");
+  env.check(marked[orbit_q] > 0 && marked[orbit_q - 1] == 0,
+            "frames marked from the swap on, none before");
   env.check(snap_upset == marked[orbit_q], "SNAP_UPSET counts the marked frames");
   env.apb_write(kMonCtrl, 2, 0);
 }
@@ -618,7 +633,7 @@ void test_upset_reset(Env& env) {
   env.run(3 * 352);
 
   // Single upsets in the first 40 words of OFFSET copy 0, which the walk reaches first, and an
-  // uncorrectable weight word that the traffic uses
+  // uncorrectable weight word in the shadow bank
   uint32_t common = 0;
   uint64_t most = 0;
   for (const auto& [e, n] : energies)
@@ -634,9 +649,14 @@ void test_upset_reset(Env& env) {
     env.upset_word(p, 1u << env.rng.uniform(0, 21));
     words.push_back(p);
   }
-  const WordPlace weight = entry_places(kTableWeight, env.model.active_bank(), int(common))[3];
-  env.upset_word(weight, 0x41);
-  const uint32_t weight_word = stored(env, weight);
+  // Every copy, since the specification leaves open which copy an APB read decodes
+  const std::vector<WordPlace> weight =
+      entry_places(kTableWeight, env.model.active_bank() ^ 1, int(common));
+  std::vector<uint32_t> weight_words;
+  for (const WordPlace& p : weight) {
+    env.upset_word(p, 0x41);
+    weight_words.push_back(stored(env, p));
+  }
   write_upset_en(env, true);
   env.run(11 * 13 + 5);
 
@@ -664,17 +684,14 @@ void test_upset_reset(Env& env) {
       env.check(now == before, place_text(p) + " keeps its upset word through reset");
     }
   }
-  env.check(stored(env, weight) == weight_word, "the uncorrectable weight word is kept");
+  for (size_t i = 0; i < weight.size(); ++i)
+    env.check(stored(env, weight[i]) == weight_words[i], "the uncorrectable weight words are kept");
   std::printf("upset_reset: of 40 single upsets, %d repaired before reset and %d kept\n",
               repaired, still);
   env.check(repaired > 0 && still > 0, "reset cuts the walk short");
 
-  // Synchronize again: the walk restarts at 0 and repairs the rest, and the bad weight word
-  // marks frames again
-  uint64_t marked = 0;
-  env.on_frame = [&](const OutFrame&, const std::array<Frame, kOutLanes>& seen) {
-    marked += seen[0][0] >> 14 & 1;
-  };
+  // Synchronize again: the walk restarts at 0 and repairs the rest, and a read of the kept bad
+  // word finds it
   env.apb_write(kOrbitLen, 32);
   env.bc0_at(env.cycle + 7);
   env.run_until([&] { return env.model.synced(); }, 100, "synchronization");
@@ -682,11 +699,11 @@ void test_upset_reset(Env& env) {
   env.run(11 * 100);
   expect_count(env, kUpsetCorr, uint32_t(still), "UPSET_CORR after the walk");
   for (const WordPlace& p : words) env.check_word(p, "after the walk");
-  const uint32_t uncorr = env.apb_read(kUpsetUncorr, 0);
-  expect_location(env, {weight}, "after reset");
-  std::printf("upset_reset: %llu frames marked, UPSET_UNCORR %u\n",
-              static_cast<unsigned long long>(marked), uncorr);
-  env.check(marked > 0 && uncorr > 0, "the kept bad word is found again");
+  env.check(env.model.active_bank() == 0, "bank 0 active after reset");
+  const uint32_t value = env.apb_read(kWeight + 4 * common, 1);
+  env.check(value == 0, "a read of the bad weight entry returns 0");
+  expect_count(env, kUpsetUncorr, 1, "UPSET_UNCORR after the read");
+  expect_location(env, weight, "after reset");
 }
 
 // Four blocks with upsets in each
@@ -791,9 +808,13 @@ void test_chip_upset(Chip& chip) {
       vote_cycles[size_t(i)].insert(e.cycle);
     }
     if (!bad_set && chip.cycle() >= bad_at) {
-      // A double upset in the weight word of a common energy, in one slice of one block
-      bad = WordPlace{kTableWeight, chip.rng.uniform(0, 17), int(kEnergyStep / 2)};
-      chip.env[bad_block]->upset_word(bad, 0x101);
+      // A double upset in the weight word of a common energy, in one slice of one block, in its
+      // shadow bank, which a commit then makes active
+      Env& e = *chip.env[bad_block];
+      bad = WordPlace{kTableWeight, chip.rng.uniform(0, 17),
+                      4096 * (e.model.active_bank() ^ 1) + int(kEnergyStep / 2)};
+      e.upset_word(bad, 0x101);
+      chip.post_write(bad_block, kCtrl, 1);
       bad_set = true;
     }
   }
