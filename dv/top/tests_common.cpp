@@ -481,7 +481,7 @@ bool in_table(uint32_t a, uint32_t base, uint32_t entries) {
 
 bool is_register(uint32_t a) {
   if (a & 3) return false;
-  return a <= kServoSkips || (a >= kWindow && a <= kTauEtMin) || in_table(a, kZEdge, 15) ||
+  return a <= kUpsetVote || (a >= kWindow && a <= kTauEtMin) || in_table(a, kZEdge, 15) ||
          in_table(a, kEtEdge, 15) || (a >= kServoOrbits && a <= kServoMin) || a == kMonCtrl ||
          a == kSnapOrbit || a == kSnapSkipped || a == kSpyCtrl;
 }
