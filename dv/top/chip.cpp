@@ -382,17 +382,12 @@ uint32_t Chip::apb_read(int index, uint32_t address) {
 void Chip::bring_up(uint32_t length, uint32_t recover) {
   reset_all();
   run(2);
-  if (settings.mem_init) {
-    for (int i = 0; i < kInstances; ++i) post_write(i, kCtrl, 4);
-    run_until(
-        [&] {
-          for (const auto& e : env)
-            if (!e->apb.idle() || e->model.mem_init_running()) return false;
-          return true;
-        },
-        9000, "memory initialization");
-  }
   for (int i = 0; i < kInstances; ++i) {
+    // The configuration waits for the end of MEM_INIT, 8,192 cycles, behind a read of ID
+    if (settings.mem_init) {
+      post_write(i, kCtrl, 4);
+      env[i]->apb_post(false, kId, 0, 0xF, 8200);
+    }
     post_write(i, kOrbitLen, length);
     post_write(i, kRecover, recover);
     post_bank(i, true);

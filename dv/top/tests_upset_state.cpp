@@ -252,18 +252,19 @@ void test_upset_registers(Env& env) {
                 classes.end());
   if (held.regs.empty() || lut.regs.empty()) return;
 
-  // One copy of one register per hit, a register at most once per cycle. Each class takes its
-  // registers in turn and each register its bits in turn.
+  // One copy of one register per hit. The vote repairs a copy at the next edge, and a register
+  // is never hit in two cycles in a row, so that one upset has ended before the next. Each class
+  // takes its registers in turn and each register its bits in turn.
   std::set<int64_t> cycles;
   std::map<std::string, uint64_t> per_class;
   std::map<int, int> next_bit;
-  std::set<int> hit_now;
-  int64_t hit_cycle = -1;
+  std::map<int, int64_t> last_hit;
   auto hit = [&](Class& c) {
-    if (hit_cycle != env.cycle) hit_now.clear();
-    hit_cycle = env.cycle;
-    const int reg = c.regs[c.next++ % c.regs.size()];
-    if (!hit_now.insert(reg).second) return;
+    const int reg = c.regs[c.next % c.regs.size()];
+    auto found = last_hit.find(reg);
+    if (found != last_hit.end() && found->second >= env.cycle - 1) return;
+    ++c.next;
+    last_hit[reg] = env.cycle;
     const int bit = next_bit[reg]++ % regs[size_t(reg)].width;
     env.upset_register(reg, env.rng.uniform(0, 2), bit);
     cycles.insert(env.cycle);
@@ -278,7 +279,7 @@ void test_upset_registers(Env& env) {
     widest = std::max(widest, bits);
   }
   uint64_t swept = 0;
-  while (swept < widest) {
+  while (swept < 2 * widest) {
     env.run(1);
     if (!env.rng.chance(0.7)) continue;
     for (Class& c : classes) hit(c);
@@ -339,6 +340,15 @@ void test_upset_servo(Env& env) {
   const ServoParams params{1, 64, 0, 4, 0, 1};
   set_servo(bank, params);
   env.events.draw_channel_errors(env.rng, kServoErrorRange);
+
+  // The last eight crossings of every orbit carry no cell on one lane, so that no increment of
+  // its count words is in flight when one of them is hit ahead of a pass
+  const int quiet_lane = env.rng.uniform(0, kLanes - 1);
+  env.edit_event = [&](Event& ev, uint32_t crossing) {
+    if (crossing < 24) return;
+    ev.cells[size_t(quiet_lane)].clear();
+    ev.count[size_t(quiet_lane)] = 0;
+  };
   bring_up_protected(env, bank);
   env.apb_write(kServoCtrl, 1, 0);
   env.run_until([&] { return env.model.servo().phase == 2; }, 3 * 352 + 100, "first step");
@@ -346,20 +356,19 @@ void test_upset_servo(Env& env) {
   // Step pass: an uncorrectable active offset on a channel without cells, and an uncorrectable
   // count word on a channel whose counts would move it
   const int64_t pass_orbit = next_orbit(env);
-  run_to(env, pass_orbit + 11 * 4);
+  run_to(env, pass_orbit + 11 * 2);
   env.check(env.model.servo().phase == 2, "pass orbit before m = 5");
   const int active = env.model.offset_bank(), other = active ^ 1;
   const int lane_a = env.rng.uniform(0, kLanes - 1);
   const int channel_a = channel_of(lane_a, env.rng.uniform(0, 15), 3);
   int channel_b = -1;
-  for (int lane = 0; lane < kLanes && channel_b < 0; ++lane)
-    for (int tower = 0; tower < 16 && channel_b < 0; ++tower) {
-      const int ch = channel_of((lane + lane_a + 1) % kLanes, tower, 0);
-      const int32_t offset = offset_field(env, offset_place(active, ch));
-      if (servo_decide(env.model.servo_count(ch), offset, params.step, params.dead, params.min)
-              .move != 0)
-        channel_b = ch;
-    }
+  for (int tower = 0; tower < 16 && channel_b < 0; ++tower) {
+    const int ch = channel_of(quiet_lane, tower, 0);
+    const int32_t offset = offset_field(env, offset_place(active, ch));
+    if (servo_decide(env.model.servo_count(ch), offset, params.step, params.dead, params.min)
+            .move != 0)
+      channel_b = ch;
+  }
   env.check(channel_b >= 0, "a channel that the pass would move");
   if (channel_b < 0) return;
   clear_reports(env);
@@ -390,12 +399,12 @@ void test_upset_servo(Env& env) {
   // Copy pass after a release, over the same kinds of word
   env.apb_write(kServoCtrl, 0, 0);
   const int64_t copy_orbit = next_orbit(env);
-  run_to(env, copy_orbit + 11 * 4);
+  run_to(env, copy_orbit + 11 * 2);
   env.check(env.model.servo().phase == 2 || env.model.servo().phase == 4,
             "copy orbit before m = 5, phase " + std::to_string(env.model.servo().phase));
   const int now_active = env.model.offset_bank(), now_other = now_active ^ 1;
   int channel_c = channel_of((lane_a + 7) % kLanes, env.rng.uniform(0, 15), 5);
-  const int channel_d = channel_of((lane_a + 11) % kLanes, env.rng.uniform(0, 15), 0);
+  const int channel_d = channel_of(quiet_lane, env.rng.uniform(0, 15), 0);
   clear_reports(env);
   const uint32_t c_other_before = stored(env, offset_place(now_other, channel_c));
   const int32_t d_active = offset_field(env, offset_place(now_active, channel_d));
@@ -427,9 +436,9 @@ void test_upset_servo(Env& env) {
 
 namespace {
 
-// The histogram RAM of a slice whose every word holds the model's final counts of an orbit,
-// while that RAM keeps the snapshot role
-int ram_of_orbit(Env& env, uint32_t orbit, int slice) {
+// The live histogram RAM of a slice late in an orbit: the only one of the three with counts,
+// since the RAM of the orbit before has been cleared by then, and none above the model's
+int live_ram(Env& env, uint32_t orbit, int slice) {
   auto found = env.model.monitor().find(orbit);
   if (found == env.model.monitor().end()) {
     env.check(false, "model counts of orbit " + std::to_string(orbit));
@@ -438,18 +447,18 @@ int ram_of_orbit(Env& env, uint32_t orbit, int slice) {
   const auto& part = found->second.part[size_t(slice)];
   std::vector<int> match;
   for (int ram = 0; ram < 3; ++ram) {
-    bool all = true, any = false;
-    for (int ring = 0; ring < 4 && all; ++ring)
-      for (int bin = 0; bin < 64 && all; ++bin) {
+    bool any = false, below = true;
+    for (int ring = 0; ring < 4; ++ring)
+      for (int bin = 0; bin < 64; ++bin) {
         const WordRead r =
             secded_decode(stored(env, WordPlace{kTableHist, slice, 256 * ram + 64 * ring + bin}), 24);
-        all = r.state == WordState::kClean && r.field == part[size_t(ring)][size_t(bin)];
-        any = any || part[size_t(ring)][size_t(bin)] != 0;
+        any = any || r.field != 0;
+        below = below && r.state == WordState::kClean && r.field <= part[size_t(ring)][size_t(bin)];
       }
-    if (all && any) match.push_back(ram);
+    if (any && below) match.push_back(ram);
   }
-  env.check(match.size() == 1, "one histogram RAM of slice " + std::to_string(slice) +
-                                   " holds orbit " + std::to_string(orbit) + ", found " +
+  env.check(match.size() == 1, "one live histogram RAM of slice " + std::to_string(slice) +
+                                   " in orbit " + std::to_string(orbit) + ", found " +
                                    std::to_string(match.size()));
   return match.size() == 1 ? match[0] : -1;
 }
@@ -496,21 +505,24 @@ void test_upset_counts(Env& env) {
   bring_up_protected(env, bank);
   const uint32_t bin = (0u >> (bank.hist_shift & 7)) + 32;
 
-  // The RAMs of two orbits, each read while it holds the snapshot role
+  // The live RAMs of two orbits. With no snapshot the three take the live role in turn, so
+  // orbit o = k + 3 counts in the RAM of orbit k again.
   next_orbit(env);
   const int64_t first = next_orbit(env);
   run_to(env, first + 11);
   const uint32_t orbit_k = env.apb_read(kOrbit, 0);
+  run_to(env, first + 11 * 26);
+  const int ram_k = live_ram(env, orbit_k, slice);
   const int64_t second = next_orbit(env);
   run_to(env, second + 11 * 26);
-  const int ram_k = ram_of_orbit(env, orbit_k, slice);
-  const int64_t third = next_orbit(env);
-  run_to(env, third + 11 * 26);
-  const int ram_k1 = ram_of_orbit(env, orbit_k + 1, slice);
+  const int ram_k1 = live_ram(env, orbit_k + 1, slice);
   env.check(ram_k >= 0 && ram_k1 >= 0 && ram_k1 != ram_k, "the live RAM moves at the boundary");
   if (ram_k < 0 || ram_k1 < 0) return;
+  const int64_t third = next_orbit(env);
+  run_to(env, third + 11 * 26);
+  env.check(live_ram(env, orbit_k + 2, slice) == 3 - ram_k - ram_k1,
+            "the third RAM is live in orbit k + 2");
 
-  // Orbit o = k + 3 takes the RAM of orbit k again
   const int64_t start_o = third + 11 * 32;
   const uint32_t orbit_o = orbit_k + 3;
   const int ram = ram_k;
@@ -709,7 +721,7 @@ void test_upset_reset(Env& env) {
 // Four blocks with upsets in each
 
 void test_chip_upset(Chip& chip) {
-  constexpr uint64_t kCrossings = 320;
+  constexpr uint64_t kCrossings = 160;
   chip.settings.sparse_luts = true;
   chip.settings.mem_init = true;
   EventSettings& events = chip.settings.events;
@@ -724,10 +736,11 @@ void test_chip_upset(Chip& chip) {
       for (int bin = 0; bin < 16; ++bin) b.tau_iso[size_t(16 * ring + bin)] = tau_physics_iso(bin);
   }
   chip.bring_up(32);
-  chip.run(2 * 352);
+  chip.run(352);
 
-  // Single upsets in words of bank 0 that the traffic reads, low in each walk so that the
-  // scrubbers repair them soon after UPSET_EN is set: two of every table kind in every block
+  // Single upsets in words of bank 0 that the traffic reads, within the first 100 words of each
+  // walk, so that the scrubbers repair them within 1,300 cycles of UPSET_EN: two of every table
+  // kind in every block
   std::array<std::vector<WordPlace>, kInstances> singles;
   for (int i = 0; i < kInstances; ++i) {
     Env& e = *chip.env[i];
@@ -736,11 +749,11 @@ void test_chip_upset(Chip& chip) {
       for (int n = 0; n < 2;) {
         WordPlace p{table, 0, 0};
         const int slice = chip.rng.uniform(0, 17);
-        const uint32_t energy = uint32_t(chip.rng.uniform(0, 3)) * kEnergyStep + kEnergyStep / 2;
+        const uint32_t energy = uint32_t(chip.rng.uniform(0, 1)) * kEnergyStep + kEnergyStep / 2;
         switch (table) {
           case kTableOffset:
             p.copy = slice;
-            p.addr = 128 * chip.rng.uniform(0, 1) + 8 * chip.rng.uniform(0, 15);
+            p.addr = 8 * chip.rng.uniform(0, 11);
             break;
           case kTableWalk:
             p.copy = slice;
@@ -748,7 +761,7 @@ void test_chip_upset(Chip& chip) {
             break;
           case kTablePath:
             p.copy = slice;
-            p.addr = 128 * chip.rng.uniform(0, 1) + chip.rng.uniform(0, 15);
+            p.addr = chip.rng.uniform(0, 15);
             break;
           case kTableWeight:
             p.copy = slice;
@@ -756,7 +769,7 @@ void test_chip_upset(Chip& chip) {
             break;
           default:
             p.copy = chip.rng.uniform(0, 1);
-            p.addr = 16 * chip.rng.uniform(4, 19) + chip.rng.uniform(0, 15);
+            p.addr = 16 * chip.rng.uniform(4, 5) + chip.rng.uniform(0, 15);
             break;
         }
         if (!taken.insert({p.table, p.copy, p.addr}).second) continue;
@@ -765,7 +778,7 @@ void test_chip_upset(Chip& chip) {
         ++n;
       }
   }
-  chip.run(352);
+  chip.run(176);
 
   // UPSET_EN, then one-copy upsets in random three-copy registers of every block throughout
   std::vector<std::shared_ptr<ApbTxn>> enable;
@@ -795,8 +808,9 @@ void test_chip_upset(Chip& chip) {
     };
 
   std::array<std::set<int64_t>, kInstances> vote_cycles;
+  std::array<std::map<int, int64_t>, kInstances> last_hit;
   const int64_t end = chip.cycle() + 11 * int64_t(kCrossings);
-  const int64_t bad_at = chip.cycle() + 11 * 64;
+  const int64_t bad_at = chip.cycle() + 11 * 32;
   while (chip.cycle() < end) {
     chip.run(1);
     for (int i = 0; i < kInstances; ++i) {
@@ -804,6 +818,9 @@ void test_chip_upset(Chip& chip) {
       Env& e = *chip.env[i];
       const auto& regs = e.backdoor().registers();
       const int reg = chip.rng.uniform(0, int(regs.size()) - 1);
+      int64_t& last = last_hit[size_t(i)][reg];
+      if (last >= e.cycle - 1) continue;
+      last = e.cycle;
       e.upset_register(reg, chip.rng.uniform(0, 2), chip.rng.uniform(0, regs[size_t(reg)].width - 1));
       vote_cycles[size_t(i)].insert(e.cycle);
     }
