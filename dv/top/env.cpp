@@ -904,7 +904,9 @@ void Env::upset_servo_count(int channel, uint32_t mask) {
 
 void Env::upset_register(int reg, int copy, int bit) {
   backdoor().flip_copy_bit(reg, copy, bit);
-  model.note_vote(cycle + 1);
+  // UPSET_VOTE counts cycles, so upsets between the same two edges make one report
+  if (vote_noted_ != cycle + 1) model.note_vote(cycle + 1);
+  vote_noted_ = cycle + 1;
 }
 
 uint32_t Env::stored_code(const WordPlace& place) {

@@ -257,6 +257,7 @@ class Env {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtsk_top> dut_;
   std::unique_ptr<Backdoor> backdoor_;
+  int64_t vote_noted_ = -1;
 
   bool rst_n_ = false;
   std::set<int64_t> bc0_cycles_;
