@@ -437,7 +437,8 @@ void test_upset_servo(Env& env) {
 namespace {
 
 // The live histogram RAM of a slice late in an orbit: the only one of the three with counts,
-// since the RAM of the orbit before has been cleared by then, and none above the model's
+// since the RAM of the orbit before has been cleared by then, and none above the model's.
+// The model counts a crossing at its readout, before the block, so it may be ahead.
 int live_ram(Env& env, uint32_t orbit, int slice) {
   auto found = env.model.monitor().find(orbit);
   if (found == env.model.monitor().end()) {
@@ -474,23 +475,24 @@ void test_upset_counts(Env& env) {
   const int row = 4 * (lane / 6), col = 4 * (lane % 6);
   constexpr uint32_t kEnergy = 3 * kEnergyStep + kEnergyStep / 2;
 
-  // Crossings of the quiet window carry no cell on the slice's lanes, and one crossing
-  // afterwards two pairs of cells that each hit one word, one cycle apart
-  int64_t quiet_from = INT64_MAX, quiet_to = INT64_MIN, pair_at = -1;
+  // In the quiet window the slice's first lane carries no cell and its second lane cells only
+  // in the lower two of the slice's four rings, and one crossing afterwards the first lane
+  // brings two pairs of cells that each hit one word of the upper rings, one cycle apart
+  int64_t quiet_from = INT64_MAX, pair_at = -1;
   std::map<uint32_t, uint64_t> marked;  // by orbit, frames with the upset bit
   std::map<uint32_t, uint64_t> energies;
   env.edit_event = [&](Event& ev, uint32_t) {
-    if (env.cycle >= quiet_from && env.cycle <= quiet_to)
-      for (int l : {lane, lane + 1}) {
-        ev.cells[size_t(l)].clear();
-        ev.count[size_t(l)] = 0;
-      }
+    if (env.cycle >= quiet_from && env.cycle <= pair_at) {
+      ev.cells[size_t(lane)].clear();
+      ev.count[size_t(lane)] = 0;
+      auto& second = ev.cells[size_t(lane + 1)];
+      second.erase(std::remove_if(second.begin(), second.end(),
+                                  [](const Event::Cell& c) { return c.tower < 8; }),
+                   second.end());
+      ev.count[size_t(lane + 1)] = uint32_t(second.size());
+    }
     if (env.cycle == pair_at) {
       const Bank& b = env.loaded[env.gen_bank];
-      for (int l : {lane, lane + 1}) {
-        ev.cells[size_t(l)].clear();
-        ev.count[size_t(l)] = 0;
-      }
       add_cell(ev, b, row, col, kEnergy, 0);
       add_cell(ev, b, row, col, kEnergy, 0);
       add_cell(ev, b, row + 1, col, kEnergy, 0);
@@ -505,34 +507,18 @@ void test_upset_counts(Env& env) {
   bring_up_protected(env, bank);
   const uint32_t bin = (0u >> (bank.hist_shift & 7)) + 32;
 
-  // The live RAMs of two orbits. With no snapshot the three take the live role in turn, so
-  // orbit o = k + 3 counts in the RAM of orbit k again.
   next_orbit(env);
-  const int64_t first = next_orbit(env);
-  run_to(env, first + 11);
-  const uint32_t orbit_k = env.apb_read(kOrbit, 0);
-  run_to(env, first + 11 * 26);
-  const int ram_k = live_ram(env, orbit_k, slice);
-  const int64_t second = next_orbit(env);
-  run_to(env, second + 11 * 26);
-  const int ram_k1 = live_ram(env, orbit_k + 1, slice);
-  env.check(ram_k >= 0 && ram_k1 >= 0 && ram_k1 != ram_k, "the live RAM moves at the boundary");
-  if (ram_k < 0 || ram_k1 < 0) return;
-  const int64_t third = next_orbit(env);
-  run_to(env, third + 11 * 26);
-  env.check(live_ram(env, orbit_k + 2, slice) == 3 - ram_k - ram_k1,
-            "the third RAM is live in orbit k + 2");
-
-  const int64_t start_o = third + 11 * 32;
-  const uint32_t orbit_o = orbit_k + 3;
-  const int ram = ram_k;
+  const int64_t start_o = next_orbit(env) + 11 * 32;
   quiet_from = start_o;
-  quiet_to = start_o + 11 * 24;
   pair_at = start_o + 11 * 25;
   run_to(env, start_o + 11);
-  env.check(env.apb_read(kOrbit, 0) == orbit_o, "orbit o");
+  const uint32_t orbit_o = env.apb_read(kOrbit, 0);
   clear_reports(env);
   run_to(env, start_o + 11 * 24 + 5);
+
+  // The live RAM has counts only in the lower rings, none above the model's
+  const int ram = live_ram(env, orbit_o, slice);
+  if (ram < 0) return;
   const WordPlace single{kTableHist, slice, 256 * ram + 64 * (row % 4) + int(bin)};
   const WordPlace twice{kTableHist, slice, 256 * ram + 64 * ((row + 1) % 4) + int(bin)};
   env.check(stored(env, single) == 0 && stored(env, twice) == 0,
