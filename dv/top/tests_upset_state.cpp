@@ -417,7 +417,11 @@ void test_upset_servo(Env& env) {
   env.run(20);
 
   expect_count(env, kUpsetUncorr, 2, "UPSET_UNCORR after the copy pass");
-  expect_location(env, {offset_place(now_active, channel_c), count_place(channel_d)}, "copy pass");
+  // The walk may also find the first pass's bad word before the copy pass rewrites it
+  expect_location(env,
+                  {offset_place(now_active, channel_c), count_place(channel_d),
+                   offset_place(active, channel_a)},
+                  "copy pass");
   expect_count(env, kServoMoves, moves, "SERVO_MOVES after the copy pass");
   expect_count(env, kServoSkips, skips, "SERVO_SKIPS after the copy pass");
   env.check(stored(env, offset_place(now_other, channel_c)) == c_other_before,
