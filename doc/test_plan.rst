@@ -740,7 +740,7 @@ of one run of the harness on this machine.
        bad weight words must be kept. After synchronization and ``UPSET_EN`` the walk starts
        again at 0, ``UPSET_CORR`` must count exactly the words still upset, and a read of the
        bad entry must end with PSLVERR and data 0, counted and located
-   * - ``chip_upset``
+   * - ``upset_chip``
      - four blocks at ORBIT_LEN 32 with τ-like objects and broad jets. Every block takes two
        single-bit upsets of every table kind in words of bank 0 that the traffic reads, within
        the first 100 words of each walk, and then ``UPSET_EN``. In 160 crossings every block
@@ -776,7 +776,7 @@ of one run of the harness on this machine.
      - 114
      - TIME_RESET
      - Verilator
-   * - ``chip_upset``
+   * - ``upset_chip``
      - 115
      - TIME_CHIP
      - Verilator

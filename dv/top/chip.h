@@ -132,7 +132,7 @@ struct ChipTestCase {
 };
 
 const std::vector<ChipTestCase>& chip_test_cases();
-void test_chip_upset(Chip& chip);
+void test_upset_chip(Chip& chip);
 int run_chip_test(const ChipTestCase& test, uint64_t seed);
 
 }  // namespace tsk

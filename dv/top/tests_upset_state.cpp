@@ -710,7 +710,7 @@ void test_upset_reset(Env& env) {
 
 // Four blocks with upsets in each
 
-void test_chip_upset(Chip& chip) {
+void test_upset_chip(Chip& chip) {
   constexpr uint64_t kCrossings = 160;
   chip.settings.sparse_luts = true;
   chip.settings.mem_init = true;
@@ -836,7 +836,7 @@ void test_chip_upset(Chip& chip) {
     const uint32_t location = chip.apb_read(i, kUpsetLoc);
     const uint32_t vote = chip.apb_read(i, kUpsetVote);
     const uint32_t err = chip.apb_read(i, kErr);
-    std::printf("chip_upset: %s: %llu frames, %llu with the upset bit, %zu single upsets, "
+    std::printf("upset_chip: %s: %llu frames, %llu with the upset bit, %zu single upsets, "
                 "UPSET_CORR %u, UPSET_UNCORR %u, UPSET_LOC %08x, UPSET_VOTE %u in %zu cycles hit\n",
                 who.c_str(), static_cast<unsigned long long>(frames[size_t(i)]),
                 static_cast<unsigned long long>(marked[size_t(i)]), singles[size_t(i)].size(),
@@ -849,7 +849,7 @@ void test_chip_upset(Chip& chip) {
     for (const WordPlace& p : singles[size_t(i)])
       chip.env[i]->check_word(p, who + " after the walk");
     if (i == bad_block) {
-      std::printf("chip_upset: %s: %s uncorrectable\n", who.c_str(), place_text(bad).c_str());
+      std::printf("upset_chip: %s: %s uncorrectable\n", who.c_str(), place_text(bad).c_str());
       chip.check(marked[size_t(i)] > 0 && uncorrectable > 0 && location == upset_loc_value(bad) &&
                      (err >> 7 & 1),
                  who + " the bad word is used, counted, located and flagged");
