@@ -76,12 +76,13 @@ $(BUILD)/test/$(SIM)/top/model_selftest.result: $(TOP_SELFTEST_BIN)
 
 top-harness: $(TOP_HARNESS_BIN) $(TOP_UPSET_BIN)
 
-# Long runs outside CI: 20,000 back-to-back crossings with every lane full, on one block and
-# on the four blocks of a chip
-accept: $(TOP_HARNESS_BIN)
-	@$(TOP_HARNESS_BIN) --test accept --seed 20000 | tee $(TOP_BUILD)/accept.log | \
+# Long runs outside CI: 20,000 back-to-back crossings with every lane full and single upsets in
+# every table kind, on one block and on the four blocks of a chip, on the harness of the upset
+# tests
+accept: $(TOP_UPSET_BIN)
+	@$(TOP_UPSET_BIN) --test accept --seed 20000 | tee $(TOP_BUILD)/accept.log | \
 	  grep -E '^(measured latency|latency L|accept:|ERROR)'
-	@$(TOP_HARNESS_BIN) --test chip_accept --seed 20000 | tee $(TOP_BUILD)/chip_accept.log | \
+	@$(TOP_UPSET_BIN) --test chip_accept --seed 20000 | tee $(TOP_BUILD)/chip_accept.log | \
 	  grep -E '^(chip_accept|ERROR)'
 
 # Long forms of the tests that CI runs shortened, outside CI, NPROC at a time
