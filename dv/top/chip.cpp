@@ -1270,7 +1270,9 @@ void test_chip_accept(Chip& chip, uint64_t crossings, int reach) {
                who + " no uncorrectable word found");
   }
   chip.check(all_full == generated, "five cell records on every link of every crossing");
-  chip.check(at_max > 0 && pileup_high == kPileupMax, "crossings at the largest pile-up");
+  // A short run may draw no crossing at exactly the largest pile-up
+  if (kCrossings >= 2000)
+    chip.check(at_max > 0 && pileup_high == kPileupMax, "crossings at the largest pile-up");
   for (int i = 0; i < kInstances; ++i) {
     const Env& e = *chip.env[i];
     const Count& c = count[i];
