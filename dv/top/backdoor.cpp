@@ -209,8 +209,10 @@ void Backdoor::put(const Array& a, int index, const std::vector<uint32_t>& words
 }
 
 uint64_t Backdoor::read(const WordPlace& place) {
+  // The row is known only once tile() has run, and call arguments have no order
   int row = 0;
-  const std::vector<uint32_t> words = get(tile(place, row), row);
+  const Array& a = tile(place, row);
+  const std::vector<uint32_t> words = get(a, row);
   return words[0] | (words.size() > 1 ? uint64_t(words[1]) << 32 : 0);
 }
 
@@ -226,7 +228,8 @@ void Backdoor::write(const WordPlace& place, uint64_t word) {
 
 std::string Backdoor::where(const WordPlace& place) {
   int row = 0;
-  return tile(place, row).path + ".mem[" + std::to_string(row) + "]";
+  const Array& a = tile(place, row);
+  return a.path + ".mem[" + std::to_string(row) + "]";
 }
 
 std::vector<std::string> Backdoor::macros() const {
