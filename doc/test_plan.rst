@@ -715,15 +715,18 @@ of one run of the harness on this machine.
        must read 2 and ``UPSET_LOC`` one of the two words, the other bank's word of the first
        channel must be unchanged, the second channel must not move, and ``SERVO_MOVES`` and
        ``SERVO_SKIPS`` must equal the model's. After a release, the same two kinds of word go
-       bad ahead of the copy pass. ``UPSET_UNCORR`` must read 2 again, both step counts must
+       bad ahead of the copy pass. ``UPSET_UNCORR`` must read 2 again, ``UPSET_LOC`` one of the
+       two words or the first pass's bad offset, which the walk may find before the copy pass
+       rewrites it, both step counts must
        be unchanged at the give-back, the bad channel's other word must be unchanged, the
        count channel's must equal its active offset, and the bad word of the first pass must
        have been rewritten
    * - ``upset_counts``
-     - the live histogram RAM of a slice is found in two orbits as the only one with counts,
-       and three orbits later the slice carries no cell for 25 crossings. One bit then flips in
-       one word of that RAM and two in another, and the next crossing sends two cells to each
-       word, one cycle apart, so that the second read of each is replaced by forwarding.
+     - for 25 crossings a slice's first lane carries no cell and its second lane cells only
+       in the lower two of the slice's four rings. The live histogram RAM is then the only one
+       with counts, none above the model's, and the words of the upper rings are clear. One
+       bit flips in one such word and two in another, and the next crossing sends two cells to
+       each word, one cycle apart, so that the second read of each is replaced by forwarding.
        ``UPSET_CORR`` and ``UPSET_UNCORR`` must read 1 each, ``UPSET_LOC`` the uncorrectable
        word, and both words must hold the model's counts, the bad one restarted from zero.
        In the held snapshot of that orbit, a corrected word read twice over ``HIST`` must add
@@ -752,34 +755,37 @@ of one run of the harness on this machine.
        and hold the clean words again. Only the block with the bad word may count, locate and
        flag an uncorrectable word
 
-.. list-table:: CI time of one run
+.. list-table:: Time of one run, with other jobs on the machine
    :header-rows: 1
-   :widths: 30 14 14 42
+   :widths: 30 14 28 28
 
    * - test
      - seed
-     - time
-     - simulator
+     - Verilator
+     - the simulator
    * - ``upset_registers``
      - 111
-     - TIME_REG
-     - Verilator
+     - 22 s
+     - 124 s
    * - ``upset_servo``
      - 112
-     - TIME_SERVO
-     - Verilator
+     - 28 to 65 s
+     - 192 s
    * - ``upset_counts``
      - 113
-     - TIME_COUNTS
-     - Verilator
+     - 18 to 23 s
+     - 121 s
    * - ``upset_reset``
      - 114
-     - TIME_RESET
-     - Verilator
+     - 18 to 23 s
+     - 99 s
    * - ``upset_chip``
      - 115
-     - TIME_CHIP
-     - Verilator
+     - 81 to 89 s
+     - TIME_P_CHIP
+
+About 25,000 cycles of each single-block test are its bring-up: ``MEM_INIT`` takes 8,192 and
+the sparse load about 15,800. ``upset_chip`` brings up four blocks.
 
 Chip-level tests
 ----------------
