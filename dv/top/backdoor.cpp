@@ -209,7 +209,6 @@ void Backdoor::put(const Array& a, int index, const std::vector<uint32_t>& words
 }
 
 uint64_t Backdoor::read(const WordPlace& place) {
-  // The row is known only once tile() has run, and call arguments have no order
   int row = 0;
   const Array& a = tile(place, row);
   const std::vector<uint32_t> words = get(a, row);
@@ -228,8 +227,8 @@ void Backdoor::write(const WordPlace& place, uint64_t word) {
 
 std::string Backdoor::where(const WordPlace& place) {
   int row = 0;
-  const Array& a = tile(place, row);
-  return a.path + ".mem[" + std::to_string(row) + "]";
+  const std::string path = tile(place, row).path;
+  return path + ".mem[" + std::to_string(row) + "]";
 }
 
 std::vector<std::string> Backdoor::macros() const {
