@@ -677,116 +677,6 @@ model's banks hold what the harness recorded.
        crossings, each upset placed within 200 words ahead of its walk, to show that the run
        works
 
-Upsets in registers and count RAMs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These tests reach the stored words of the RAM macro models and the copies of the three-copy
-registers through the harness's backdoor, and tell the model of every table and count word
-they change. Each brings the block up with ``MEM_INIT``, ORBIT_LEN 32 and the sparse LUT
-entries, and sets ``UPSET_EN`` before its first upset. Every output word is compared with the
-model throughout. A table word that the datapath could read goes bad only in the shadow bank,
-which a commit then makes active, and a count word only while no increment of it can be in
-flight, so that the model and the block see the upset from the same read on. Times are those
-of one run of the harness on this machine.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - test
-     - cases
-   * - ``upset_registers``
-     - every ``tsk_tmr_reg`` below the top is found by its definition name and printed with
-       its width, and the classes of the specification's list are chosen by instance path:
-       both banks of the banked parameters, the software registers, the crossing timer with
-       the banks, commit and hold, the exchange strap in force, the output unit, the servo,
-       the scrub addresses, the APB slave's held access and the LUT bus request. A class with
-       no register fails. Under traffic with the servo on, one copy of one register of every
-       class is flipped in 70 % of the cycles until every bit of every register has been hit
-       twice, never the same register in two cycles in a row. The held access is hit every
-       third cycle of a banked write held by a swap, and the LUT request in every wait state
-       of twelve ``THR_DELAYED`` reads. ``UPSET_VOTE`` must equal the number of cycles with an
-       upset, and ``UPSET_CORR`` and ``UPSET_UNCORR`` must read 0
-   * - ``upset_servo``
-     - at K = 1 and ``SERVO_STEP`` 4, two cycles into the pass orbit, two bad bits go into the
-       active offset of a depth-3 channel, which no cell uses, and into the count word of a
-       channel whose counts would move it. One lane carries no cell in the last eight
-       crossings of every orbit, and that channel is on it. After the swap ``UPSET_UNCORR``
-       must read 2 and ``UPSET_LOC`` one of the two words, the other bank's word of the first
-       channel must be unchanged, the second channel must not move, and ``SERVO_MOVES`` and
-       ``SERVO_SKIPS`` must equal the model's. After a release, the same two kinds of word go
-       bad ahead of the copy pass. ``UPSET_UNCORR`` must read 2 again, ``UPSET_LOC`` one of the
-       two words or the first pass's bad offset, which the walk may find before the copy pass
-       rewrites it, both step counts must
-       be unchanged at the give-back, the bad channel's other word must be unchanged, the
-       count channel's must equal its active offset, and the bad word of the first pass must
-       have been rewritten
-   * - ``upset_counts``
-     - for 25 crossings a slice's first lane carries no cell and its second lane cells only
-       in the lower two of the slice's four rings. The live histogram RAM is then the only one
-       with counts, none above the model's, and the words of the upper rings are clear. One
-       bit flips in one such word and two in another, and the next crossing sends two cells to
-       each word, one cycle apart, so that the second read of each is replaced by forwarding.
-       ``UPSET_CORR`` and ``UPSET_UNCORR`` must read 1 each, ``UPSET_LOC`` the uncorrectable
-       word, and both words must hold the model's counts, the bad one restarted from zero.
-       In the held snapshot of that orbit, a corrected word read twice over ``HIST`` must add
-       2 to ``UPSET_CORR`` and leave the word as it was, and an uncorrectable one must end
-       with PSLVERR, data 0, ``ERR.4``, one uncorrectable count and its location. Last, a
-       weight entry goes bad in every copy of the shadow bank and a commit makes it active,
-       and ``SNAP_UPSET`` of the next orbit must equal the frames seen with the upset bit
-   * - ``upset_reset``
-     - single upsets in the first 40 words of one ``OFFSET`` copy and two bad bits in every
-       copy of one weight entry of the shadow bank, then ``UPSET_EN`` and a reset 148 cycles
-       later under traffic, while the walk holds or is about to hold a write-back. From edge 3
-       a burst must read 0 from ``UPSET_CTRL``, the four counts and ``ERR``. Each upset word
-       must hold either its upset or its clean code word, with at least one of each, and the
-       bad weight words must be kept. After synchronization and ``UPSET_EN`` the walk starts
-       again at 0, ``UPSET_CORR`` must count exactly the words still upset, and a read of the
-       bad entry must end with PSLVERR and data 0, counted and located
-   * - ``upset_chip``
-     - four blocks at ORBIT_LEN 32 with τ-like objects and broad jets. Every block takes two
-       single-bit upsets of every table kind in words of bank 0 that the traffic reads, within
-       the first 100 words of each walk, and then ``UPSET_EN``. In 160 crossings every block
-       takes one-copy upsets in random three-copy registers in 3 % of the cycles, and one
-       block a weight word with two bad bits in its shadow bank, made active by a commit.
-       Every output word of every block is compared, and the upset bit must be set in exactly
-       the frames of that block whose crossing used the word. Every block must count each
-       single upset once in ``UPSET_CORR`` and every cycle with an upset in ``UPSET_VOTE``,
-       and hold the clean words again. Only the block with the bad word may count, locate and
-       flag an uncorrectable word
-
-.. list-table:: Time of one run, with other jobs on the machine
-   :header-rows: 1
-   :widths: 30 14 28 28
-
-   * - test
-     - seed
-     - Verilator
-     - the simulator
-   * - ``upset_registers``
-     - 111
-     - 22 s
-     - 124 s
-   * - ``upset_servo``
-     - 112
-     - 28 to 65 s
-     - 192 s
-   * - ``upset_counts``
-     - 113
-     - 18 to 23 s
-     - 121 s
-   * - ``upset_reset``
-     - 114
-     - 18 to 23 s
-     - 99 s
-   * - ``upset_chip``
-     - 115
-     - 81 to 89 s
-     - TIME_P_CHIP
-
-About 25,000 cycles of each single-block test are its bring-up: ``MEM_INIT`` takes 8,192 and
-the sparse load about 15,800. ``upset_chip`` brings up four blocks.
-
 Upset tests
 -----------
 
@@ -890,6 +780,115 @@ the traffic of their first 48 crossings read.
        a swap. No crossing before the swap may carry the upset bit, the last crossing of the
        old bank included, and the crossings from its crossing 0 on that read a bad word
        must carry it
+
+Upsets in registers and count RAMs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests also use the backdoor, and tell the model of every table and count word they
+change. Each brings the block up with ``MEM_INIT``, ORBIT_LEN 32 and the sparse LUT
+entries, and sets ``UPSET_EN`` before its first upset. Every output word is compared with the
+model throughout. A table word that the datapath could read goes bad only in the shadow bank,
+which a commit then makes active, and a count word only while no increment of it can be in
+flight, so that the model and the block see the upset from the same read on. Times are those
+of one run of the harness on this machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - cases
+   * - ``upset_registers``
+     - every ``tsk_tmr_reg`` below the top is found by its definition name and printed with
+       its width, and the classes of the specification's list are chosen by instance path:
+       both banks of the banked parameters, the software registers, the crossing timer with
+       the banks, commit and hold, the exchange strap in force, the output unit, the servo,
+       the scrub addresses, the APB slave's held access and the LUT bus request. A class with
+       no register fails. Under traffic with the servo on, one copy of one register of every
+       class is flipped in 70 % of the cycles until every bit of every register has been hit
+       twice, never the same register in two cycles in a row. The held access is hit every
+       third cycle of a banked write held by a swap, and the LUT request in every wait state
+       of twelve ``THR_DELAYED`` reads. ``UPSET_VOTE`` must equal the number of cycles with an
+       upset, and ``UPSET_CORR`` and ``UPSET_UNCORR`` must read 0
+   * - ``upset_servo``
+     - at K = 1 and ``SERVO_STEP`` 4, two cycles into the pass orbit, two bad bits go into the
+       active offset of a depth-3 channel, which no cell uses, and into the count word of a
+       channel whose counts would move it. One lane carries no cell in the last eight
+       crossings of every orbit, and that channel is on it. After the swap ``UPSET_UNCORR``
+       must read 2 and ``UPSET_LOC`` one of the two words, the other bank's word of the first
+       channel must be unchanged, the second channel must not move, and ``SERVO_MOVES`` and
+       ``SERVO_SKIPS`` must equal the model's. After a release, the same two kinds of word go
+       bad ahead of the copy pass. ``UPSET_UNCORR`` must read 2 again, ``UPSET_LOC`` one of the
+       two words or the first pass's bad offset, which the walk may find before the copy pass
+       rewrites it, both step counts must
+       be unchanged at the give-back, the bad channel's other word must be unchanged, the
+       count channel's must equal its active offset, and the bad word of the first pass must
+       have been rewritten
+   * - ``upset_counts``
+     - for 25 crossings a slice's first lane carries no cell and its second lane cells only
+       in the lower two of the slice's four rings. The live histogram RAM is then the only one
+       with counts, none above the model's, and the words of the upper rings are clear. One
+       bit flips in one such word and two in another, and the next crossing sends two cells to
+       each word, one cycle apart, so that the second read of each is replaced by forwarding.
+       ``UPSET_CORR`` and ``UPSET_UNCORR`` must read 1 each, ``UPSET_LOC`` the uncorrectable
+       word, and both words must hold the model's counts, the bad one restarted from zero.
+       In the held snapshot of that orbit, a corrected word read twice over ``HIST`` must add
+       2 to ``UPSET_CORR`` and leave the word as it was, and an uncorrectable one must end
+       with PSLVERR, data 0, ``ERR.4``, one uncorrectable count and its location. Last, a
+       weight entry goes bad in every copy of the shadow bank and a commit makes it active,
+       and ``SNAP_UPSET`` of the next orbit must equal the frames seen with the upset bit
+   * - ``upset_reset``
+     - single upsets in the first 40 words of one ``OFFSET`` copy and two bad bits in every
+       copy of one weight entry of the shadow bank, then ``UPSET_EN`` and a reset 148 cycles
+       later under traffic, while the walk holds or is about to hold a write-back. From edge 3
+       a burst must read 0 from ``UPSET_CTRL``, the four counts and ``ERR``. Each upset word
+       must hold either its upset or its clean code word, with at least one of each, and the
+       bad weight words must be kept. After synchronization and ``UPSET_EN`` the walk starts
+       again at 0, ``UPSET_CORR`` must count exactly the words still upset, and a read of the
+       bad entry must end with PSLVERR and data 0, counted and located
+   * - ``upset_chip``
+     - four blocks at ORBIT_LEN 32 with τ-like objects and broad jets. Every block takes two
+       single-bit upsets of every table kind in words of bank 0 that the traffic reads, within
+       the first 100 words of each walk, and then ``UPSET_EN``. In 160 crossings every block
+       takes one-copy upsets in random three-copy registers in 3 % of the cycles, and one
+       block a weight word with two bad bits in its shadow bank, made active by a commit.
+       Every output word of every block is compared, and the upset bit must be set in exactly
+       the frames of that block whose crossing used the word. Every block must count each
+       single upset once in ``UPSET_CORR`` and every cycle with an upset in ``UPSET_VOTE``,
+       and hold the clean words again. Only the block with the bad word may count, locate and
+       flag an uncorrectable word
+
+.. list-table:: Time of one run, with other jobs on the machine
+   :header-rows: 1
+   :widths: 30 14 28 28
+
+   * - test
+     - seed
+     - Verilator
+     - the simulator
+   * - ``upset_registers``
+     - 111
+     - 22 s
+     - 124 s
+   * - ``upset_servo``
+     - 112
+     - 28 to 65 s
+     - 192 s
+   * - ``upset_counts``
+     - 113
+     - 18 to 23 s
+     - 121 s
+   * - ``upset_reset``
+     - 114
+     - 18 to 23 s
+     - 99 s
+   * - ``upset_chip``
+     - 115
+     - 81 to 89 s
+     - TIME_P_CHIP
+
+About 25,000 cycles of each single-block test are its bring-up: ``MEM_INIT`` takes 8,192 and
+the sparse load about 15,800. ``upset_chip`` brings up four blocks.
 
 Chip-level tests
 ----------------
