@@ -885,7 +885,7 @@ of one run of the harness on this machine.
    * - ``upset_chip``
      - 115
      - 81 to 89 s
-     - TIME_P_CHIP
+     - 512 s
 
 About 25,000 cycles of each single-block test are its bring-up: ``MEM_INIT`` takes 8,192 and
 the sparse load about 15,800. ``upset_chip`` brings up four blocks.
