@@ -1904,7 +1904,8 @@ void Model::settle_reports() {
         ++i;
         continue;
       }
-      const int en = en_over(r.lo, r.hi);
+      // The vote count runs whatever UPSET_EN says
+      const int en = t == &vote_ ? 1 : en_over(r.lo, r.hi);
       if (en == 1 && !r.maybe) ++t->min;
       if (en != 0) ++t->max;
       list.erase(list.begin() + i);
