@@ -16,7 +16,7 @@ Running the mutants
 the named units. A number names a single row, so ``dv/mutants/run.sh 48 49`` runs just those
 two. ``make mutants`` runs the units listed in ``dv/mutants/units.txt``, which holds the units
 whose own tests pass, so a unit's mutants join CI as soon as its tests do. The jobs run in
-parallel, one on each core.
+parallel, one on each core, and ``MUTANT_JOBS`` sets a smaller number on a shared machine.
 
 For every row the script copies ``rtl/`` and the test's folder into ``build/mutants/<id>/``,
 changes the line and runs the test through the Makefile's own unit-test rule, so the simulator
@@ -146,7 +146,16 @@ feature's name to the fixed one, and the count, the operators and the rules for 
 datapath lines work as in a unit draw. The draw stops with an error when one of the feature's
 lines could be mutated but lies outside every unit's file list, because the runner only runs
 unit tests. The top's own lines (``rtl/top/tsk_top.sv``) are ports, declarations and
-connections, which are never candidates.
+connections, which are never candidates. The shared modules of ``rtl/common`` are in no unit's
+file list either, so ``SHARED`` in ``draw.py`` gives each of them the unit whose testbench runs
+its mutants. The SECDED encoder and decoder and the three-copy register go to the upset
+testbench (``unit/upset``), which checks the code at every code width of the block and the
+vote under upsets, and the two scrubbers go to time correction, the first unit that places
+them.
+
+A commit left out of one feature is left out of every feature with an earlier release as well,
+because it came after all of their releases and belongs to none of them. Its lines are then
+lines of the main draw.
 
 The out-of-time veto is the second feature, drawn with
 
@@ -188,11 +197,30 @@ Its release is 1.4, whose RTL is that of ``6c85830``. The paths are the jet find
 and output, the jet timing, the classifier, the monitor's top and the control unit. The
 commit that moved the jet finder's group shift register into a module of its own
 (``tsk_jetfind_shift``) is left out, because it shares code without changing what the jet
-finder does. The monitor's shared increment pipeline lies outside the paths for the same
-reason. The mutable lines lie in the core plane and the candidate compaction of the jet
+finder does, and so are the two commits of the plane merge (``eec064b`` and ``b0f2c5b``), which
+built the core plane from the parameterized plane module. The monitor's shared increment
+pipeline lies outside the paths for the same reason. The mutable lines lie in the core plane and the candidate compaction of the jet
 finder, in the shared pair-sum module and in the classifier's shape flags and counts. The
 lines added to the sorter, the jet timing and the output carry fields and hold no operator of
 the list, and those of the control unit were not drawn.
+
+Upset protection is the fifth, drawn with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --feature upset --count 6
+
+Its release is 1.5, and its RTL is that of ``588d4b9``, the parent of the commit that added the
+SECDED encoder and decoder and the three-copy register. The paths are those two code modules,
+the three-copy register, the two scrubbers, time correction, weighting, the classifier, the
+monitor, the servo, the control unit, the output unit (``tsk_out.sv``) and the halo exchange.
+The commit that ends a freeze of the servo in the cycle in which the playback ends
+(``4aef62c``) is left out, because it changes what the servo reports and not how it is
+protected. No commit of the plane merge touches these paths. The feature has 546 mutable
+lines, most of them in the classifier, the control unit's registers, timer and upset reports,
+the monitor's histogram and increment pipeline, the servo's pass engines, time correction and
+weighting. The shared modules hold 26 of them, and the exchange's new lines hold no operator
+of the list.
 
 Equivalent mutants and waivers
 ------------------------------
@@ -242,32 +270,31 @@ every other output a port, with a file list of the same name.
 ``dv/mutants/equiv.sh <id> <module> [blackbox...]`` runs eqy on the module from the unchanged
 copy and from the mutated one, with assertions left out and the named macros kept as black
 boxes. Note that eqy matches registers and RAM pins by name, so it cannot prove a mutant that
-changes a reset value or a pin the RAM ignores (on mutant 7 it proves every partition but the
-mutated register itself). Mutants 7 and 28 were waived before the proofs above existed. They
-are listed in ``dv/mutants/waivers.txt`` with their reasons, and at most two rows can be
-waived.
+changes a reset value or a pin the RAM ignores. Mutant 28 was waived before the proofs above
+existed. It is listed in ``dv/mutants/waivers.txt`` with its reason, and at most two rows can
+be waived. Mutant 7 was waived as well until its row left the table.
 
 Results
 -------
 
 Every row below is from one run of ``make mutants`` (``dv/mutants/run.sh`` on the units of
-``dv/mutants/units.txt``) on the final RTL of release 1.5, with all unit tests involved
-passing on the unchanged RTL. It took 360 s on an 8-core machine that was running layouts
-and a run of CI at the same time. Lines are given as drawn, and most have moved
-since. Rows 3, 13, 16 and 26 of the first draw left the table because their lines were
-rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are the halo exchange's own
-draw, of which row 39 left with its line, rows 42 to 47 are the vertex time's draw and rows 48
-to 53 the out-of-time veto's. Rows 51 and 52 of the veto left with their lines when the jet
-finder's window sums moved into one shared module, and a further draw for the veto added rows
-54 and 55. Rows 56 to 62 are the calibration servo's draw, of which row 60 left with its line, and
-rows 63 to 68 the narrow-jet and τ classifier's. Rows 4 and 7 now name the shared increment
-pipeline of the monitor, ``tsk_mon_increment.sv``, where their statements moved unchanged.
-Row 64 now names the plane module ``tsk_jetfind_plane.sv``, because the core plane became an
-instance of it. Its strip window compare moved there with the signal renamed and a term for
-the plane's smallest half width, so the mutant changes both planes. It was run again on its own after that change and is killed.
-The classifier joined ``dv/mutants/units.txt`` with its first rows, and the servo with its
-own. Release 1.3 had 48 rows, with 43 killed, 3 proved equivalent and 2 waived. Release 1.4 had 54 rows, with 49 killed. Of the 60 rows
-now 55 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 and 28).
+``dv/mutants/units.txt``) on the RTL of release 1.6 at commit ``3b2d4ea``, with
+``MUTANT_JOBS=3``. It took 757 s on an 8-core machine that other simulations, proofs and
+layouts were sharing, and the proof of mutant 79 takes most of it. Lines are given as drawn,
+and most have moved since. Rows 3, 13, 16 and 26 of the first draw left the table because
+their lines were rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are the halo
+exchange's own draw, of which row 39 left with its line, rows 42 to 47 are the vertex time's
+draw and rows 48 to 53 the out-of-time veto's. Rows 51 and 52 of the veto left with their
+lines when the jet finder's window sums moved into one shared module, and a further draw for
+the veto added rows 54 and 55. Rows 56 to 62 are the calibration servo's draw, of which row
+60 left with its line, rows 63 to 68 the narrow-jet and τ classifier's, and rows 69 to 74 and
+82 upset protection's. Rows 75 to 81 replace rows that left in release 1.6, as described
+below. The classifier joined ``dv/mutants/units.txt`` with its first rows, and the servo with
+its own. Release 1.3 had 48 rows, with 43 killed, 3 proved equivalent and 2 waived. Release
+1.4 had 54 rows, with 49 killed, and release 1.5 had 60, with 55 killed, 3
+proved equivalent and 2 waived. Of the 66 rows now, 54 are killed, 5 are proved equivalent (46, 47, 49, 75 and 79),
+1 is waived (28) and the 6 servo rows are not counted. ``make mutants`` therefore fails on
+this run, because a listed unit fails its test unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -294,13 +321,6 @@ now 55 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 a
      - ``pending_q <= 1'b0;``
      - ``pending_q <= 1'b1;``
      - killed
-   * - 4
-     - control
-     - unit/monitor
-     - ``monitor/tsk_mon_increment.sv:106``
-     - ``else if (r3_fwd2_q) r3_old = w2_data_q;``
-     - ``else if (!(r3_fwd2_q)) r3_old = w2_data_q;``
-     - killed
    * - 5
      - control
      - unit/jetfind
@@ -308,20 +328,6 @@ now 55 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 a
      - ``end else if (start) begin``
      - ``end else if (!(start)) begin``
      - killed
-   * - 6
-     - control
-     - unit/out
-     - ``sort_out/tsk_out.sv:314``
-     - ``head_load_q <= 1'b0;``
-     - ``head_load_q <= 1'b1;``
-     - killed
-   * - 7
-     - control
-     - unit/monitor
-     - ``monitor/tsk_mon_increment.sv:75``
-     - ``w1_valid_q <= 1'b0;``
-     - ``w1_valid_q <= 1'b1;``
-     - survived, waived
    * - 8
      - control
      - unit/monitor
@@ -476,13 +482,6 @@ now 55 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 a
      - ``row_pending_q <= '0;``
      - ``row_pending_q <= '1;``
      - killed
-   * - 33
-     - datapath
-     - unit/ctrl
-     - ``ctrl/tsk_ctrl_timer.sv:130``
-     - ``flight_d = FlightStart - 1'b1;``
-     - ``flight_d = FlightStart + 1'b1;``
-     - killed
    * - 34
      - datapath
      - unit/monitor
@@ -574,13 +573,6 @@ now 55 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 a
      - ``vtx_t: '0``
      - ``vtx_t: '1``
      - survived, proved equivalent (miter)
-   * - 48
-     - control
-     - unit/classify
-     - ``classify/tsk_classify.sv:279``
-     - ``s3_fjet[j].early = s3_jet_q[j].timed && !s3_late[j] && (s3_jet_q[j].time_q < thr_early);``
-     - ``s3_fjet[j].early = s3_jet_q[j].timed && s3_late[j] && (s3_jet_q[j].time_q < thr_early);``
-     - killed
    * - 49
      - control
      - unit/jetfind
@@ -622,14 +614,7 @@ now 55 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 a
      - ``servo/tsk_servo_ctrl.sv:228``
      - ``free_sub_d   = FreeSubW'(1);``
      - ``free_sub_d   = FreeSubW'(2);``
-     - killed
-   * - 57
-     - control
-     - unit/tcorr
-     - ``tcorr/tsk_tcorr_slice.sv:85``
-     - ``if (servo_req_i.en) offset_addr = {servo_req_i.bank, servo_req_i.channel};``
-     - ``if (!(servo_req_i.en)) offset_addr = {servo_req_i.bank, servo_req_i.channel};``
-     - killed
+     - killed, not counted
    * - 58
      - control
      - unit/ctrl
@@ -643,7 +628,7 @@ now 55 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 a
      - ``servo/tsk_servo_ctrl.sv:239``
      - ``ctrl_d.owned = 1'b0;``
      - ``ctrl_d.owned = 1'b1;``
-     - killed
+     - killed, not counted
    * - 61
      - datapath
      - unit/ctrl
@@ -657,20 +642,13 @@ now 55 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 a
      - ``servo/tsk_servo_ctrl.sv:335``
      - ``assign view_o.locked = ctrl_q.owned || ctrl_s.owned;``
      - ``assign view_o.locked = ctrl_q.owned;``
-     - killed
+     - killed, not counted
    * - 63
      - control
      - unit/classify
      - ``classify/tsk_classify.sv:254``
      - ``s2_core_ok_q[j] <= s1_jet_q[j].valid && s1_core_ok_q[j];``
      - ``s2_core_ok_q[j] <= s1_jet_q[j].valid || s1_core_ok_q[j];``
-     - killed
-   * - 64
-     - control
-     - unit/jetfind
-     - ``jetfind/tsk_jetfind_plane.sv:45``
-     - ``strip_in_window[d] = d <= int'(MinHalf) || d <= int'(strip_half_i);``
-     - ``strip_in_window[d] = d <= int'(MinHalf) || d < int'(strip_half_i);``
      - killed
    * - 65
      - control
@@ -700,12 +678,97 @@ now 55 are killed, 3 are proved equivalent (46, 47 and 49) and 2 are waived (7 a
      - ``cand[j].e_core = cand[j].e_core | ({CoreEW{hit}} & e_core_q[k][i]);``
      - ``cand[j].e_core = cand[j].e_core | ({CoreEW{hit}} | e_core_q[k][i]);``
      - killed
-
-Mutant 7 sets ``w1_valid_q`` to one at reset in the increment pipeline of the histogram slice. For one cycle after reset
-``r3_fwd2_q`` can then pick the forwarded word, and the wrong sum moves on through ``w1_data_q``
-and ``w2_data_q``. Every one of these is used only while ``r3_valid_q`` or ``w1_valid_q`` is
-high, and both are still low from reset, so no count or read-out changes and no stimulus can
-kill the mutant.
+   * - 69
+     - control
+     - unit/classify
+     - ``classify/tsk_classify.sv:391``
+     - ``assign scrub_flush = !upset_en_i || mem_init_i.valid || scrub_restart;``
+     - ``assign scrub_flush = upset_en_i || mem_init_i.valid || scrub_restart;``
+     - killed
+   * - 70
+     - control
+     - unit/servo
+     - ``servo/tsk_servo_pass.sv:178``
+     - ``diff_q <= count_i.high > count_i.low ? count_i.high - count_i.low : count_i.low - count_i.high;``
+     - ``diff_q <= count_i.high > count_i.low ? count_i.high + count_i.low : count_i.low - count_i.high;``
+     - killed, not counted
+   * - 72
+     - datapath
+     - unit/tcorr
+     - ``tcorr/tsk_tcorr.sv:196``
+     - ``held = '0;``
+     - ``held = '1;``
+     - killed
+   * - 73
+     - datapath
+     - unit/monitor
+     - ``monitor/tsk_mon_hist.sv:323``
+     - ``hist_found[s] = 1'b1;``
+     - ``hist_found[s] = 1'b0;``
+     - killed
+   * - 74
+     - datapath
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_upset.sv:82``
+     - ``pick = '0;``
+     - ``pick = '1;``
+     - killed
+   * - 75
+     - control
+     - unit/jettime
+     - ``jettime/tsk_jettime_seeds.sv:81``
+     - ``if (cand_valid_i && (cand_group_i == FirstGroup)) map_seq_q[write_map] <= cand_seq_i;``
+     - ``if (cand_valid_i && (cand_group_i != FirstGroup)) map_seq_q[write_map] <= cand_seq_i;``
+     - survived, proved equivalent (checker)
+   * - 76
+     - control
+     - unit/monitor
+     - ``monitor/tsk_mon_hist.sv:297``
+     - ``read_data_q <= '0;``
+     - ``read_data_q <= '1;``
+     - killed
+   * - 77
+     - control
+     - unit/jettime
+     - ``jettime/tsk_jettime_pkg.sv:134``
+     - ``return m & slice_mask(en, DoneSliceW);``
+     - ``return m | slice_mask(en, DoneSliceW);``
+     - killed
+   * - 78
+     - datapath
+     - unit/rx
+     - ``rx/tsk_rx_lane.sv:81``
+     - ``assign close = cut || dropped;``
+     - ``assign close = cut;``
+     - killed
+   * - 79
+     - control
+     - unit/jetfind
+     - ``jetfind/tsk_jetfind_store.sv:47``
+     - ``entry_q <= '0;``
+     - ``entry_q <= '1;``
+     - survived, proved equivalent (miter)
+   * - 80
+     - control
+     - unit/servo
+     - ``servo/tsk_servo_ctrl.sv:202``
+     - ``assign stamp_mark = ctrl_s.state == StateAccum && !released;``
+     - ``assign stamp_mark = ctrl_s.state == StateAccum && released;``
+     - killed, not counted
+   * - 81
+     - control
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_cfg.sv:213``
+     - ``if (read_sel_i[RegTauEtMin]) read_data_o |= 32'(shape_shadow.tau_et_min);``
+     - ``if (!(read_sel_i[RegTauEtMin])) read_data_o |= 32'(shape_shadow.tau_et_min);``
+     - killed
+   * - 82
+     - control
+     - unit/servo
+     - ``servo/tsk_servo_pass.sv:288``
+     - ``else if (take) strobes_q <= strobes_q + 1'b1;``
+     - ``else if (take) strobes_q <= strobes_q + 1'b0;``
+     - killed, not counted
 
 Mutant 28 changes the default write address of the output frame RAM from 0 to 127. The default
 only applies while ``ram_we`` is low, and the RAM takes no address then, so no frame changes.
@@ -742,6 +805,62 @@ the controller's own ports. The assignment was removed from the RTL as dead, the
 table with its line, and a further draw added row 62. Row 62 first survived as well, because
 the servo testbench did not yet check the offset lock of its view, and the testbench now checks
 it in every cycle.
+
+Seven rows left the table in release 1.6 because their lines are gone. Upset protection
+rewrote the lines of rows 6, 33, 48 and 57. The output unit's head load flag (row 6) and the
+control timer's flight count (row 33) became fields of state kept in three copies, the
+classifier's early flag (row 48) now takes its time-valid bit from a local signal, and the
+servo's offset address in time correction (row 57) became one branch of a choice among the
+servo, the LUT port, memory initialization and the scrubber. Rows 4 and 7 had been moved by
+hand into the monitor's shared increment pipeline (``tsk_mon_increment.sv``), and row 64 into
+the merged plane module (``tsk_jetfind_plane.sv``), when their code was reorganized. A row
+follows its line only within its own file, so these three went back to the lines they were
+drawn on, which are gone, and they left the table as well. Row 4's statement is also gone
+from the increment pipeline, which gained a stage for the decoder. Row 7 was waived, and its
+waiver left with it.
+
+A main draw added rows 75 to 78 in place of rows 4, 6, 7 and 33, so the main draw has 15 rows
+of each kind again. The main draw cannot be held to one unit, so these rows lie in jet timing,
+the monitor and the receiver. Rows 48, 57 and 64 belonged to the veto, the servo and the
+narrow-jet draws, and further draws of those features added rows 79, 80 and 81.
+
+The rows of upset protection are 69 to 74 and 82. Mutant 69
+flushes the classifier's scrubber while upset protection is on instead of off, and the
+classifier testbench reports a write-back that the scrubber never held and words that are
+never repaired. Mutant 70 adds the two counts of the servo pass engine's difference instead of
+subtracting them, and the servo testbench finds wrong offsets written. Mutant 72 makes time correction see every scrubber as holding
+its write-back, and the time correction testbench finds words repaired after 0 cycles. Mutant
+73 no longer reports a histogram word with a double upset, and the monitor testbench finds no
+word where it expects one. Mutant 74 starts the choice of the lowest upset word at all ones,
+so ``UPSET_LOC`` reads ``0x807fffff`` after reset and the control testbench expects 0.
+Mutant 71 inverted the key compare of the increment pipeline's second forward and failed its
+assertion ``a_inc_chain2`` in the monitor testbench. A timing change then replaced that compare
+with a one-hot forward select, so the row left the table with its line and a further draw
+added row 82. Mutant 82 stops the servo pass engine's strobe count, and the assertion
+``a_pass_covers`` fails at the end of every pass.
+
+The servo rows (56, 59, 62, 70, 80 and 82) are not counted in this run, because the servo
+testbench fails on the unchanged RTL. Its view check expects ``frozen`` still set in the cycle
+in which a playback ends (cycle 27153), while the servo controller now ends the freeze in that
+cycle. Every servo mutant also fails other checks or assertions of the testbench, besides
+that one.
+
+Mutant 75 loads the sequence count of a jet timing seed map with every candidate beat but the
+first of its crossing, instead of the first alone. Every beat of a crossing carries the same
+count, and the crossing's last beat comes before its lookup, so the map holds the right count
+whenever it is looked up. Only an assertion reads that register, so synthesis removes it and
+the seed maps' outputs cannot change. The checker proves ``tsk_jettime_seeds`` equivalent in
+a few seconds, and it reports a copy in which a map row takes the wrong group as not proved.
+
+Mutant 79 resets the entry bits of the jet finder store's beat pipeline to one instead of zero.
+The same reset clears the valid bits that travel beside them, and every read of an entry bit
+(the tag, the used bits, the map read and its lane mask) is qualified by the valid bit of its
+stage, which is set only together with an entry taken from a beat. The reset value therefore
+never reaches an output. The checker gave no answer on ``tsk_jetfind_store`` within ten
+minutes, because it found no relation between the two copies' registers. The miter of the
+store alone proves it in 135 s to 160 s, after about five minutes of reading the two copies
+and building the miter. The same miter reports a copy that inverts the entry bit taken from a
+beat as not equivalent.
 
 Mutant 49 sets both previous-crossing-used bits of the jet finder's store to one at reset
 instead of zero. A bit is written by the first beat of each crossing of its entry, a cycle
