@@ -590,7 +590,7 @@ module tb_servo;
 
   // One cycle: drive the timer, apply the stamp to the reference, compare, apply the rest
   always @(negedge clk) begin : cycle_step
-    bit released, boundary, exp_mark, exp_pass, exp_swap, exp_giveback_change, exp_busy;
+    bit released, boundary, exp_mark, exp_pass, exp_swap, exp_giveback_change, exp_busy, exp_frozen;
     bit free_start, owned_before;
     servo_phase_e exp_phase;
     logic [3:0] exp_orbit;
@@ -716,14 +716,17 @@ module tb_servo;
         ModeAbandon: exp_phase = free_start ? ServoPass : ServoAbandoned;
         default: exp_phase = ServoPass;
       endcase
-      exp_orbit = exp_phase == ServoAccumulating ? 4'(r_orbit) : 4'd0;
-      exp_busy  = (r_mode == ModeAbandon && released) || r_mode == ModeFree;
+      exp_orbit  = exp_phase == ServoAccumulating ? 4'(r_orbit) : 4'd0;
+      exp_busy   = (r_mode == ModeAbandon && released) || r_mode == ModeFree;
 
       // Offset accesses count as owned from the acquisition's launch through the give-back's
+      // The view shows the end of a freeze in the cycle in which the playback ends
+      exp_frozen = r_frozen && !(!spy_playing && playing_last);
+
       check(view.locked == (owned_before || r_owned), $sformatf(
             "view locked %0d, expected %0d", view.locked, owned_before || r_owned));
       check(
-          view.owned == r_owned && view.obank == r_obank && view.frozen == r_frozen &&
+          view.owned == r_owned && view.obank == r_obank && view.frozen == exp_frozen &&
                 view.release_run == (r_owned && released) && view.phase == exp_phase &&
                 view.orbit == exp_orbit && view.pass_busy == (exp_phase == ServoPass),
           $sformatf(
@@ -737,7 +740,7 @@ module tb_servo;
           view.pass_busy,
           r_owned,
           r_obank,
-          r_frozen,
+          exp_frozen,
           r_owned && released,
           exp_phase,
           exp_orbit
