@@ -1477,7 +1477,9 @@ less than 8 cycles apart may be located in either order.
      - ``128·(l % 2) + 8·t + d``
 
 The slice of lane ``l`` is ``l / 2``, and ring ``r`` of a slice's histograms is held by the
-three slices of its block row. The bank of ``OFFSET`` is the offset bank. A slice's three
+three slices of its block row. An APB read of a table that has several copies holding the entry
+reads the lowest of them: slice 0 for ``WALK`` and ``WEIGHT``, the first slice of the block row
+for ``PATH``, and jet lane 0 for the classifier's tables. The bank of ``OFFSET`` is the offset bank. A slice's three
 histogram RAMs take the roles live, snapshot and clearing in turn (see Monitor), and the
 location names the RAM, not the role.
 
