@@ -231,8 +231,9 @@ COV_TOP_CFLAGS := -CFLAGS -O1
 COV_TOP_BIN := $(COV)/top/build/Vtsk_top
 COV_TOP_TESTS := $(filter-out model_selftest,$(TOP_TESTS))
 
-# A chip test runs four blocks, and each writes a file named after it
-COV_CHIP_TESTS := $(filter chip_%,$(COV_TOP_TESTS))
+# A chip test runs four blocks, and each writes a file named after it. upset_chip is one too,
+# named with the upset tests so that it runs on their harness
+COV_CHIP_TESTS := $(filter chip_% upset_chip,$(COV_TOP_TESTS))
 COV_BLOCKS := A B C D
 COV_DATA := $(foreach test,$(filter-out $(COV_CHIP_TESTS),$(COV_TOP_TESTS)), \
     $(COV)/top/$(test)/coverage.dat) \
