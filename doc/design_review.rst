@@ -502,7 +502,7 @@ before the RTL.
      - Every register that lives longer than one crossing is held in three copies, apart from
        the lane health and the monitor and spy state, which the specification lists with the
        reason.
-     - ``top/upset_registers``, ``top/chip_upset``, the proof ``tsk_tmr_reg``
+     - ``top/upset_registers``, ``top/upset_chip``, the proof ``tsk_tmr_reg``
    * - U3
      - A scrub write-back waits in its register through a servo pass of about 5,600 cycles. A
        flip there is encoded at the write port into a clean but wrong word, with no count and
