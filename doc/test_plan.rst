@@ -1232,13 +1232,13 @@ over all.
    * - ``c_apb_corrected``, ``c_apb_uncorrectable``
      - ``tsk_tcorr_slice``
      - an APB read of a corrected ``OFFSET``, ``WALK`` or ``PATH`` word, and of an
-       uncorrectable one
+       uncorrectable one (``upset_apb_read``)
    * - ``c_scrub_write_back``
      - ``tsk_scrub_copy``, ``tsk_classify``
      - a scrubber write-back written
    * - ``c_scrub_cancelled``
      - ``tsk_scrub_copy``, ``tsk_classify``
-     - a held write-back cancelled by a newer write to its word
+     - a held write-back cancelled by a newer write to its word (``upset_write_race``)
    * - ``c_scrub_step_lost``
      - ``tsk_tcorr``, ``tsk_weight``, ``tsk_classify``
      - a scrub step lost because the LUT bus takes its table
@@ -1247,11 +1247,11 @@ over all.
      - the last cycle of a ``MEM_INIT`` run
    * - ``c_mem_init_refused``
      - ``tsk_ctrl_apb``
-     - a ``MEM_INIT`` write refused with PSLVERR
+     - a ``MEM_INIT`` write refused with PSLVERR (``upset_mem_init``)
    * - ``c_vote_ctrl``, ``c_vote_out``, ``c_vote_servo``, ``c_vote_xchg``
      - ``tsk_ctrl``, ``tsk_out``, ``tsk_servo``, ``tsk_xchg``
      - a cycle in which one copy of a three-copy register differs from the other two, in
-       control, the output unit, the servo and the exchange unit
+       control, the output unit, the servo and the exchange unit (``upset_registers``)
    * - ``c_frame_upset``
      - ``tsk_out``
      - a frame sent with the upset bit (header bit 14)
@@ -1260,4 +1260,5 @@ over all.
      - ``UPSET_LOC`` taking the location of a word
    * - ``c_upset_count_saturated``
      - ``tsk_ctrl_upset``
-     - ``UPSET_CORR``, ``UPSET_UNCORR`` or ``UPSET_VOTE`` at 2³²−1
+     - ``UPSET_CORR``, ``UPSET_UNCORR`` or ``UPSET_VOTE`` at 2³²−1, which only the control
+       testbench reaches
