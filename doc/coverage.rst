@@ -112,7 +112,7 @@ be moved with the code it names.
      - 16
      - behavioural models of the RAM macros, which stand in for the hard macros and are not
        synthesized
-   * - ``rtl/sort_out/tsk_out.sv:84-104``
+   * - ``rtl/sort_out/tsk_out.sv:88-109``
      - 8
      - ``crc_step``, ``crc_masks`` and ``crc_init_term`` only compute localparams, so they run
        at elaboration and never in simulation
@@ -131,6 +131,14 @@ be moved with the code it names.
    * - ``rtl/acc/tsk_acc_lane.sv:110-117``
      - 5
      - the same ``field_width`` in the accumulator lane
+   * - ``rtl/common/tsk_secded_dec.sv:59-61``
+     - 2
+     - the failure actions of the decoder's two immediate assertions, which run only when an
+       assertion fails
+   * - ``rtl/monitor/tsk_mon_increment.sv:70-93``
+     - 4
+     - ``unit_code`` and ``run_codes`` only compute the localparam ``RunCodes``, so they run at
+       elaboration
 
 Results
 -------
