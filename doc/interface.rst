@@ -300,9 +300,10 @@ kind, numbered as in the error-kind field of the output frame.
 A valid word without start of frame when no frame is open, and not covered by the length
 rule, is dropped with no error. Crossing N is read out at a fixed cycle after ``T_N``, after
 the last word of a frame with skew 8 can have arrived on any lane (``T_N + 18`` on a link,
-``T_N + 20`` on an in-stream). A frame still
-incomplete then is missing. The lane is good for crossing N when exactly one complete
-frame is charged to N and no error of kinds 0 to 4 was seen on a frame charged to N.
+``T_N + 20`` on an in-stream). A frame still incomplete then is missing. Kinds 1, 3 and 4
+come from the header and count whether or not the frame completes. Kind 0 is checked only on
+a frame that reaches its eleventh word. The lane is good for crossing N when exactly one
+complete frame is charged to N and no error of kinds 0 to 4 was seen on a frame charged to N.
 
 Lane health
 ~~~~~~~~~~~
@@ -312,13 +313,14 @@ Each lane has a sticky bit and a recovery count. At the readout of crossing N:
 * a bad lane is masked for N, its sticky bit is set and its recovery count is cleared;
 * a good lane that is not sticky is used;
 * a good lane that is sticky is masked for N and its count goes up by one. When the count
-  reaches ``RECOVER_COUNT`` the sticky bit clears, so the lane is used from the next
-  crossing on.
+  reaches or passes ``RECOVER_COUNT`` the sticky bit clears, so the lane is used from the
+  next crossing on.
 
 With the default ``RECOVER_COUNT`` of 16, a lane that turns clean is masked for 16 more
-crossings and used on the 17th. A masked lane gives zero for its 16 tower energies, no
-cells, and its towers are left out of the pile-up mean. Reset clears every sticky bit.
-``LANE_STICKY0`` and ``LANE_STICKY1`` show the sticky bits.
+crossings and used on the 17th. The update of crossing N uses the ``RECOVER_COUNT`` written by
+cycle ``T_N + 21`` on every lane, an exchange lane included. A masked lane gives zero for its
+16 tower energies, no cells, and its towers are left out of the pile-up mean. Reset clears
+every sticky bit. ``LANE_STICKY0`` and ``LANE_STICKY1`` show the sticky bits.
 
 Halo exchange
 -------------
@@ -875,14 +877,18 @@ flips, and that crossing 0 is the first on the new bank. ``STATUS.COMMIT`` is hi
 write until the flip. Because the banks alternate, after a swap the shadow bank holds the
 previous configuration, not a copy of the active one.
 
-The old bank is still read by crossings in flight. From the swap until the frame of the last
-crossing of the old bank has been sent (``OUT_LATENCY + 11`` cycles after that crossing's
-launch), writes to banked registers and LUTs are held with ``pready_o`` low, and
-``STATUS.HOLD`` is high. Reads, and writes to other registers, are not held.
+The old bank is still read by crossings in flight. From the cycle after the launch of the
+swap until the frame of the last crossing of the old bank has been sent (``OUT_LATENCY + 11``
+cycles after that crossing's launch), ``STATUS.HOLD`` is high and writes to banked registers
+and LUTs are held with ``pready_o`` low. Reads, and writes to other registers, are not held.
 
 The bank a write goes to, and whether it is held, are fixed when the write is accepted,
-which is the cycle of its setup phase. A LUT write accepted just before a swap still lands in the bank that was then
-the shadow bank, even if it completes after the swap.
+which is the cycle of its setup phase. A banked write whose setup phase is the launch cycle
+of the swap is accepted before the swap, so it goes to the bank that becomes active and is
+not held. A LUT write accepted before a swap also lands in that bank, even if it completes
+after the swap. Which crossings of the new orbit see such a write is not specified. Software
+that needs every crossing of an orbit on one configuration writes banked registers and LUTs
+only while ``STATUS.COMMIT`` is clear.
 
 While the block is not synchronized, writes go to both banks, so the first crossing after
 synchronization runs on what software loaded. After a resync request, writes to banked
@@ -911,7 +917,8 @@ table and parameter is read at the configuration bank as before.
 While the servo does not own the table, the offset bank of every crossing equals its
 configuration bank, and the table behaves exactly like the other tables. Once the servo owns
 it, only the servo's own swaps flip the offset bank, and software commits still flip
-everything else. ``SERVO_STATUS.OBANK`` shows the offset bank of the last launched crossing.
+everything else. ``SERVO_STATUS.OBANK`` shows the offset bank in force, which is that of the
+last launched crossing or the one that a give-back has set since.
 
 Measurement
 ~~~~~~~~~~~
@@ -1062,10 +1069,9 @@ Writing ``SERVO_CTRL.EN`` = 0 releases the table:
    offset bank of that crossing 0 is its configuration bank, after any commit at that
    boundary, and the table behaves as while not owned from then on.
 
-A give-back that changes the offset bank starts a write hold as a swap does (see
-Configuration banks): banked writes whose setup phase is in that launch cycle or later are
-held with ``pready_o`` low until the frame of the last crossing launched before it has been
-sent. An offset write whose first access cycle is the launch cycle of the give-back still ends
+A give-back that changes the offset bank holds banked writes as a swap does (see
+Configuration banks). Unlike a swap, it also holds those whose setup phase is its launch
+cycle. An offset write whose first access cycle is the launch cycle of the give-back still ends
 with PSLVERR, so no offset write lands in the old offset bank while a crossing still reads it. Since both banks
 hold the same values, a ``COMMIT`` after the release leaves every offset unchanged. The
 exception is a channel whose active offset was uncorrectable in the copy pass, whose word in
@@ -1137,7 +1143,7 @@ which raises ``irq_o`` when ``IRQ_EN.6`` is set.
      - the servo owns the offset table
    * - 1
      - OBANK
-     - offset bank of the last launched crossing (0 after reset)
+     - offset bank in force (0 after reset, see Offset bank)
    * - 2
      - FROZEN
      - swaps are frozen by a capture
@@ -1161,8 +1167,7 @@ the launch of a pass's m = 5, and waiting at the launch of its m = 520, until th
 copy pass that follows. A release in the clearing or accumulating phase makes it waiting in
 the cycle after the write completes, until the copy pass starts, and the phase is waiting
 again after the copy pass until the give-back. A resync while owned makes it abandoned in the
-cycle after the write completes, until the synchronization or the copy pass. A change at a
-launch ``T`` is seen by a read whose first access cycle is ``T`` or later.
+cycle after the write completes, until the synchronization or the copy pass.
 
 Upset protection
 ----------------
@@ -1599,7 +1604,7 @@ Control and status
    * - 0x00020
      - CROSSING
      - RO
-     - 0
+     - 0x000F0000
      - 11:0 crossing number of the last launch, 19:16 phase (0 to 10, 15 while not
        synchronized)
    * - 0x00024
@@ -1799,8 +1804,9 @@ LUT windows
 ~~~~~~~~~~~
 
 Each LUT entry is one word, with the field in its low bits. A read returns the field with
-the upper bits 0, so a signed field is not sign-extended. Reads and writes address the
-shadow bank (both banks while not synchronized).
+the upper bits 0, so a signed field is not sign-extended. Writes go to the shadow bank, to
+both banks while not synchronized. Reads return the shadow bank, the one not active, also
+while not synchronized.
 
 .. list-table::
    :header-rows: 1
@@ -1931,7 +1937,9 @@ Monitor
 
 Every count belongs to the orbit of the crossing it comes from, however late in the
 pipeline it is counted. Writing ``SNAP_REQ`` arms a snapshot. At the next launch of a crossing
-0 the request is taken, and the orbit that just ended is frozen into the snapshot. When its
+0 the request is taken, and the orbit that just ended is frozen into the snapshot. A request
+before the first synchronization is taken at the synchronizing crossing 0, and its snapshot
+holds zero counts with ``SNAP_ORBIT`` 0. When its
 last count has arrived (at most ``OUT_LATENCY + 11`` cycles after that launch) the snapshot
 is held, ``STATUS.6`` and ``ERR.2`` are set, and it stays unchanged until software writes
 ``SNAP_REL``. Orbits that end while it is held are counted in ``SNAP_SKIPPED`` and lost. A
@@ -2039,8 +2047,11 @@ setup phase and decodes the access only from those registers, in the first acces
 register write can therefore complete in its first access cycle. A read needs one wait state,
 because its data leaves from a register: the register is selected in the first access cycle
 and its value is returned in the second. Every check below is made in the first access
-cycle, with the state of the block in that cycle, and a read returns the value that the
-register holds in that cycle. ``pready_o`` is low while the block is in reset.
+cycle, with the state of the block in that cycle, except for an unlisted spy word and an
+uncorrectable word, which the owning unit finds when it serves the access. A read returns
+the value that the register holds in its first access cycle. A launch, and a swap or any
+other change made at it, is seen by a read whose first access cycle is that launch cycle or
+later. ``pready_o`` is low while the block is in reset.
 
 .. list-table::
    :header-rows: 1
@@ -2048,14 +2059,18 @@ register holds in that cycle. ``pready_o`` is low while the block is in reset.
 
    * - access
      - ``pready_o`` high in
-   * - a write to a register, or any write that ends with PSLVERR
+   * - a write to a register, or a write refused in its first access cycle, for its address,
+       strobes or value, or because the servo owns the offset table, the spy is running or an
+       initialization runs
      - the first access cycle
-   * - a read of a register, or any read that ends with PSLVERR before the LUT bus serves it
+   * - a read of a register, or a read refused in its first access cycle, for its address, or
+       because no snapshot is held, the spy is running, an initialization runs, or the servo
+       owns the offset table and a pass runs
      - the second access cycle (one wait state)
-   * - a LUT, histogram or spy access, a read of an uncorrectable word (which the owning unit
-       serves and ends with PSLVERR), or a read of a register that the monitor holds
+   * - any other LUT, histogram or spy access, or read of a register that the monitor holds
        (``SNAP_CROSSINGS`` to ``SNAP_UPSET``, ``SNAP_LANEERR``, ``SPY_STICKY0`` and
-       ``SPY_STICKY1``)
+       ``SPY_STICKY1``). This includes a read of an uncorrectable word and an access to an
+       unlisted spy word, which the owning unit ends with PSLVERR
      - the cycle after the owning unit has served it. The request leaves at the end of the
        first access cycle, so such an access takes at least two wait states
    * - a held write
@@ -2069,7 +2084,10 @@ as any other.
 
 An access ends with ``pslverr_o`` high, and has no effect, when:
 
-* the address is not listed in this section, or ``paddr_i[1:0]`` is not 0;
+* the address is not listed in this section, or ``paddr_i[1:0]`` is not 0. An unlisted
+  word inside a spy window (lane word ``i`` from ``11·SPY_DEPTH + 8`` to 511, with its flags
+  word, or a ``SPY_VTX`` entry from ``SPY_DEPTH`` to 511) is a spy access and ends with
+  PSLVERR;
 * it is a write with ``pstrb_i`` other than 0b1111;
 * it is a write to a read-only register other than ``UPSET_CORR``, ``UPSET_UNCORR``,
   ``UPSET_LOC`` and ``UPSET_VOTE``, which a write clears;
@@ -2078,7 +2096,7 @@ An access ends with ``pslverr_o`` high, and has no effect, when:
 * it writes the offset table while the calibration servo owns it, or reads the offset table
   while the servo owns it and a pass runs;
 * it reads a snapshot register or histogram while no snapshot is held;
-* it accesses the spy memory while a capture or playback is running.
+* it accesses the spy memory while a capture or playback is running;
 * it writes ``CTRL.MEM_INIT`` while the block is synchronized, a resync waits, the servo owns
   the offset table or an initialization runs, or it is served by the LUT bus while an
   initialization runs (see Memory initialization);
@@ -2098,7 +2116,9 @@ answered. The out-streams follow Forwarding under Halo exchange. The calibration
 returns to idle with EN clear and offset bank 0 (see Synchronization and reset under
 Calibration servo). ``UPSET_EN`` clears, the upset counts, location and vote count clear,
 a running ``MEM_INIT`` stops and every scrub address returns to 0. LUT, histogram, spy
-memory and servo count contents are kept. Crossings launched before a reset give no frame after it, and their maps
+memory and servo count contents are kept. A reset clears the health saved by a capture
+(``SPY_STICKY0`` and ``SPY_STICKY1`` read 0), so a playback after it starts crossing 0 with
+every lane healthy. Crossings launched before a reset give no frame after it, and their maps
 are never used as a previous map.
 
 Requests that meet
@@ -2135,11 +2155,14 @@ except where a row names the first access cycle of a read.
        towers are zero in both ``E_core`` and the jet ET. The last crossing of the old orbit
        uses the old C and W
    * - ``SNAP_REL`` and a crossing-0 launch in the same cycle
-     - the release acts first, and a pending request is taken at that launch
+     - the release acts first and no snapshot is taken at that launch. A ``SNAP_REQ`` in the
+       same write is taken at the next crossing-0 launch
    * - ``SNAP_REQ`` and a crossing-0 launch in the same cycle
      - the request is taken at the next crossing-0 launch
    * - ``ARM`` and ``PLAY`` in one write
      - PSLVERR, neither acts
+   * - ``ARM`` or ``PLAY`` and a crossing-0 launch in the same cycle
+     - the capture or playback starts at that launch
    * - ``PLAY`` written with 0 after a playback, and a header on a lane in the same cycle
      - the lane takes that frame live (on an exchange lane, a header two cycles later at the
        in-stream port)
