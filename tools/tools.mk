@@ -13,8 +13,9 @@ sim_unit_poppy = timeout $(TEST_TIMEOUT) poppy sim -f dv/unit/$(1)/tb.f $(wildca
   --top tb_$(1) --seed $(SEED)
 
 # Latches, loops, undriven and multiply driven nets are refused. $(1) is the top, $(2) its
-# sources and $(3) the macro models, which stay black boxes.
-elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches \
+# sources, $(3) the macro models, which stay black boxes, and $(4) parameters of the top as
+# NAME=VALUE words.
+elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix -G,$(4)) \
   $(foreach model,$(3),--ours $(model) --blackbox $(notdir $(basename $(model)))) $(2)
 
 synth_cmd = SYNTH_TOP=tsk_top SYNTH_RESET=rst_ni SYNTH_LIST=rtl/tsk_top.f SYNTH_SDC=syn/constraints.sdc \
