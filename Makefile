@@ -58,6 +58,42 @@ LINT_TOPS := $(strip tsk_common_wrap $(foreach unit,$(UNITS),$(call unit_tops,$(
 ELAB_TOP := $(if $(TOP_MISSING),tsk_common_wrap,tsk_top)
 ELAB_FILES := $(if $(TOP_MISSING),$(WRAP_FILES),-f rtl/tsk_top.f)
 
+# Parameters out of range as module:NAME=VALUE:check. Lint and the elaboration check must stop
+# on each of them with the failure of that check.
+BOUND_CASES := $(if $(TOP_MISSING),,tsk_top:OUT_LATENCY=100:a_latency_min \
+  tsk_top:OUT_LATENCY=265:a_latency_max) tsk_out:OutOffset=3:a_offset_min \
+  tsk_out:OutOffset=330:a_offset_slots tsk_out:OutOffset=501:a_offset_time
+case_module = $(word 1,$(subst :, ,$(1)))
+case_setting = $(word 2,$(subst :, ,$(1)))
+case_check = $(word 3,$(subst :, ,$(1)))
+case_log = $(BUILD)/$(1)/bounds/$(call case_module,$(2)).$(subst =,_,$(call case_setting,$(2)))
+
+# A shell function that runs the command after a log and a check name, and returns 0 only if
+# the command fails with that check's message
+REFUSED := refused() { log=$$1; check=$$2; shift 2; \
+  if "$$@" >$$log 2>&1; then echo "$$log: accepted, $$check did not stop it" >&2; return 1; fi; \
+  grep -q "elaboration check $$check failed" $$log \
+    || { echo "$$log: stopped, but not by $$check" >&2; return 1; }; }
+
+# Verilator stops at a failed elaboration check at once only if it is an error, and only after
+# the whole lint if it is a warning
+lint_verilator = verilator --lint-only -Wall -Werror-USERFATAL rtl/lint/verilator.vlt \
+  $(LINT_FILES_$(1)) --top-module $(1)
+lint_slang = slang -q -Wextra -Werror --top $(1) $(LINT_FILES_$(1))
+
+lint_bound = refused $(call case_log,lint,$(1)).verilator.log $(call case_check,$(1)) \
+    $(call lint_verilator,$(call case_module,$(1))) -G$(call case_setting,$(1)) \
+    || failed="$$failed verilator:$(1)"; \
+  refused $(call case_log,lint,$(1)).slang.log $(call case_check,$(1)) \
+    $(call lint_slang,$(call case_module,$(1))) -G$(call case_setting,$(1)) \
+    || failed="$$failed slang:$(1)";
+
+# The elaboration check reads the macro models apart, so they leave the file list
+elab_bound = refused $(call case_log,elab,$(1)).log $(call case_check,$(1)) \
+    $(call elab_cmd,$(call case_module,$(1)),$(subst -f rtl/macros_sim.f,, \
+    $(LINT_FILES_$(call case_module,$(1)))),$(MACRO_MODELS),$(call case_setting,$(1))) \
+    || failed="$$failed $(1)";
+
 # Tests
 UNIT_TESTS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 TOP_TEST_LIST := dv/top/tests.txt
@@ -70,8 +106,9 @@ top_seed = $(shell awk '$$1 == "$(1)" {print $$2; exit}' $(TOP_TEST_LIST))
 
 SIM_TOOL_verilator := verilator
 VERILATOR_DIR = $(BUILD)/sim/verilator/unit/$(1)
-sim_unit_verilator = mkdir -p $(VERILATOR_DIR) && verilator --binary --timing --assert -Wno-fatal \
-  -f dv/unit/$(1)/tb.f $(wildcard dv/unit/$(1)/*.c) --top-module tb_$(1) -Mdir $(VERILATOR_DIR) -o Vtb \
+sim_unit_verilator = mkdir -p $(VERILATOR_DIR) && verilator --binary --timing --assert \
+  -Wno-fatal -Werror-USERFATAL -f dv/unit/$(1)/tb.f $(wildcard dv/unit/$(1)/*.c) \
+  --top-module tb_$(1) -Mdir $(VERILATOR_DIR) -o Vtb \
   && timeout $(TEST_TIMEOUT) $(VERILATOR_DIR)/Vtb +verilator+seed+$(SEED)
 
 ifeq ($(SIM_TOOL_$(SIM)),)
@@ -81,7 +118,7 @@ endif
 need = @for tool in $(1); do command -v $$tool >/dev/null \
   || { echo "$$tool not found on PATH" >&2; exit 1; }; done
 
-.PHONY: all check-tools lint lint-format test elab synth pnr clean mutants formal
+.PHONY: all check-tools lint lint-format lint-bounds test elab synth pnr clean mutants formal
 
 all: lint test elab
 
@@ -91,8 +128,15 @@ check-tools:
 
 lint:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target lint-format \
-	  $(addprefix lint-,$(LINT_TOPS))
+	  $(addprefix lint-,$(LINT_TOPS)) lint-bounds
 	$(if $(TOP_MISSING),@echo "lint: tsk_top is left out until these exist: $(TOP_MISSING)")
+
+lint-bounds:
+	$(call need,verilator slang)
+	@mkdir -p $(BUILD)/lint/bounds
+	@$(REFUSED); failed=; $(foreach case,$(BOUND_CASES),$(call lint_bound,$(case))) \
+	if [ -n "$$failed" ]; then echo "lint-bounds: not refused:$$failed" >&2; exit 1; fi
+	@echo "lint-bounds: Verilator and slang refused all $(words $(BOUND_CASES)) cases out of range"
 
 # Every source must come out of the formatter unchanged. --verify is not used, because it
 # passes a file that does not parse or that the formatter gave up on. The formatter moves a
@@ -132,8 +176,8 @@ lint-format:
 
 lint-%:
 	$(call need,verilator slang)
-	verilator --lint-only -Wall rtl/lint/verilator.vlt $(LINT_FILES_$*) --top-module $*
-	slang -q -Wextra -Werror --top $* $(LINT_FILES_$*)
+	$(call lint_verilator,$*)
+	$(call lint_slang,$*)
 
 test:
 	$(call need,$(SIM_TOOL_$(SIM)) timeout)
@@ -163,6 +207,10 @@ elab:
 	$(call elab_cmd,$(ELAB_TOP),$(ELAB_FILES),$(MACRO_MODELS)) >$(BUILD)/elab/$(ELAB_TOP).log 2>&1 \
 	  || { cat $(BUILD)/elab/$(ELAB_TOP).log; exit 1; }
 	@echo "elab: $(ELAB_TOP) has no latch, loop, undriven or multiply driven net"
+	@mkdir -p $(BUILD)/elab/bounds
+	@$(REFUSED); failed=; $(foreach case,$(BOUND_CASES),$(call elab_bound,$(case))) \
+	if [ -n "$$failed" ]; then echo "elab: not refused:$$failed" >&2; exit 1; fi
+	@echo "elab: all $(words $(BOUND_CASES)) cases out of range were refused"
 
 # The whole design. It fails unless every bit of a three-copy register ends as three flops.
 synth:
@@ -255,8 +303,8 @@ coverage:
 $(COV)/unit/%/coverage.dat:
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	verilator --binary --timing --assert $(COV_FLAGS) $(COV_UNIT_CFLAGS) -Wno-fatal \
-	  -f dv/unit/$*/tb.f $(COV_POINTS) \
+	verilator --binary --timing --assert $(COV_FLAGS) $(COV_UNIT_CFLAGS) \
+	  -Wno-fatal -Werror-USERFATAL -f dv/unit/$*/tb.f $(COV_POINTS) \
 	  $(wildcard dv/unit/$*/*.c) --top-module tb_$* -Mdir $(@D)/obj -o Vtb >$(@D)/build.log 2>&1 \
 	  || { echo "coverage: unit $* did not build, log in $(@D)/build.log"; exit 1; }; \
 	built=$$(date +%s); \

@@ -547,3 +547,45 @@ the code words, which fit the macros as they were tiled before the codes.
      - 18 × 256 × 30, one read and one write port
    * - spy data and flags
      - 36 × 360 × 32 data, 3 × 360 × 24 flags
+
+Checks in the RTL
+-----------------
+
+The RTL writes its checks with the macros of ``tsk_assert.svh``, which a module includes after
+its ports. The first argument is the check's label, and its message names it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - macro
+     - what it checks
+     - where it is evaluated
+   * - ``TSK_ASSERT``, ``TSK_ASSERT_NEVER``
+     - a property that must hold, or must never hold, at every clock edge outside reset
+     - simulation
+   * - ``TSK_ASSERT_KNOWN``
+     - a signal that must not be unknown at a clock edge outside reset
+     - simulation
+   * - ``TSK_ASSERT_COMB``
+     - a combinational condition, skipped while an input is unknown
+     - simulation
+   * - ``TSK_COVER``
+     - a property to be reached
+     - simulation
+   * - ``TSK_ASSERT_ELAB``
+     - a condition on parameters and constants
+     - every tool that elaborates the design
+
+All but ``TSK_ASSERT_ELAB`` are left out when ``SYNTHESIS`` is defined. ``TSK_ASSERT_ELAB``
+is a generate ``if`` that calls ``$fatal`` when its condition is false, so lint, synthesis, the
+formal front end and both simulators stop while they elaborate, with the message "elaboration
+check <label> failed". For example, the top built with ``OUT_LATENCY`` at 100 stops with
+``a_latency_min``, and at 265 with ``a_latency_max`` and the timer's and the monitor's own
+latency checks.
+
+Verilator reports an elaboration ``$fatal`` as the warning ``USERFATAL``, which ``-Wno-fatal``
+lets through. Every Verilator command of the Makefile therefore adds ``-Werror-USERFATAL``,
+and a new one must too. In lint it makes Verilator stop at once instead of after the whole
+lint. ``make lint`` and ``make elab`` also elaborate the top and the output unit with
+parameters out of range (``BOUND_CASES`` in the Makefile) and pass only if every tool stops
+with the expected check.

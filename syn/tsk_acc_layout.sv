@@ -25,7 +25,7 @@ module tsk_acc_layout
 
   `include "tsk_assert.svh"
 
-  `TSK_ASSERT_INIT(a_one_lane_row, BuiltLanes >= 1 && BuiltLanes <= LaneBlockCols)
+  `TSK_ASSERT_ELAB(a_one_lane_row, BuiltLanes >= 1 && BuiltLanes <= LaneBlockCols)
 
   wcell_t [NumSlices-1:0] wcell;
   mom_rows_t rows;

@@ -29,7 +29,7 @@ module tsk_jetfind_layout
 
   `include "tsk_assert.svh"
 
-  `TSK_ASSERT_INIT(a_live_cols, LiveCols >= 1 && LiveCols <= NumCols)
+  `TSK_ASSERT_ELAB(a_live_cols, LiveCols >= 1 && LiveCols <= NumCols)
 
   et_rows_t et_rows;
 

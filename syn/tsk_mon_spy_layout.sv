@@ -61,7 +61,7 @@ module tsk_mon_spy_layout
 
   `include "tsk_assert.svh"
 
-  `TSK_ASSERT_INIT(a_built_lanes, BuiltLanes >= 1 && BuiltLanes < NumLanes)
+  `TSK_ASSERT_ELAB(a_built_lanes, BuiltLanes >= 1 && BuiltLanes < NumLanes)
 
   // Port registers
   logic [BuiltLanes-1:0] lane_valid_q;

@@ -91,7 +91,7 @@ module tsk_monitor_layout
 
   `include "tsk_assert.svh"
 
-  `TSK_ASSERT_INIT(a_built_lanes, BuiltLanes >= 2 && BuiltLanes < NumLanes && BuiltLanes % 2 == 0)
+  `TSK_ASSERT_ELAB(a_built_lanes, BuiltLanes >= 2 && BuiltLanes < NumLanes && BuiltLanes % 2 == 0)
 
   // Port registers
   logic [BuiltLanes-1:0] lane_valid_q;

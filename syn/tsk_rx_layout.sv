@@ -66,7 +66,7 @@ module tsk_rx_layout
 
   `include "tsk_assert.svh"
 
-  `TSK_ASSERT_INIT(a_one_lane_row, BuiltLanes >= 1 && BuiltLanes <= LaneBlockCols)
+  `TSK_ASSERT_ELAB(a_one_lane_row, BuiltLanes >= 1 && BuiltLanes <= LaneBlockCols)
 
   // Unit ports at full width
   logic [NumLanes-1:0] lane_valid;

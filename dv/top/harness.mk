@@ -22,7 +22,8 @@ TOP_SELFTEST_BIN := $(BUILD)/top/selftest/model_selftest
 # $(1) OUT_LATENCY, $(2) SPY_DEPTH, $(3) build folder, $(4) further options. The configuration
 # file makes the stored words of the RAM macro models and the copies of the three-copy
 # registers public, for the upset tests.
-top_harness_cmd = $(VERILATE) --cc --exe --build -O2 --assert -Wno-fatal --x-assign unique $(4) \
+top_harness_cmd = $(VERILATE) --cc --exe --build -O2 --assert -Wno-fatal -Werror-USERFATAL \
+  --x-assign unique $(4) \
   --x-initial unique +incdir+rtl/common -f rtl/tsk_top.f -f rtl/macros_sim.f --top-module tsk_top \
   -GOUT_LATENCY=$(1) -GSPY_DEPTH=$(2) --build-jobs $(TOP_BUILD_JOBS) -Mdir $(3) -o Vtsk_top \
   --output-groups 0 --output-split 4000 --output-split-cfuncs 500 \

@@ -75,7 +75,7 @@ module tsk_acc
   logic [NumLanes-1:0] lane_write;
   logic [NumLanes-1:0] lane_write_copy;
 
-  `TSK_ASSERT_INIT(a_built_lanes, BuiltLanes >= 1 && BuiltLanes <= NumLanes)
+  `TSK_ASSERT_ELAB(a_built_lanes, BuiltLanes >= 1 && BuiltLanes <= NumLanes)
 
   for (genvar l = 0; l < BuiltLanes; l++) begin : g_lane
     localparam int unsigned Slice = l / 2;

@@ -232,6 +232,6 @@ module tsk_acc_lane
   `TSK_COVER(c_forward, forward_q[0])
   `TSK_COVER(c_bypass, cell_valid_i && bypass)
 
-  `TSK_ASSERT_INIT(a_fields, field_lo(NumFields) == MomW && TowEW > SegW)
+  `TSK_ASSERT_ELAB(a_fields, field_lo(NumFields) == MomW && TowEW > SegW)
 
 endmodule

@@ -67,7 +67,7 @@ module tsk_classify
   typedef logic [LutTableW-1:0] lut_table_t;
 
   // The isolation table shares the threshold address
-  `TSK_ASSERT_INIT(a_iso_entries, TauIsoEntries == ThrEntries)
+  `TSK_ASSERT_ELAB(a_iso_entries, TauIsoEntries == ThrEntries)
 
   // Table word of an entry index in a bank. Bank 1 sits above the 384 entries of bank 0.
   function automatic thr_addr_t thr_addr(input logic bank, input logic [ThrIndexW-1:0] index);
@@ -76,7 +76,7 @@ module tsk_classify
 
   // The bank offset leaves the bin bits alone, so the row base is formed a stage before the bin
   // and the bin is ORed in without a carry.
-  `TSK_ASSERT_INIT(a_bank_offset_aligned, ThrEntries % (2 ** EtBinW) == 0)
+  `TSK_ASSERT_ELAB(a_bank_offset_aligned, ThrEntries % (2 ** EtBinW) == 0)
 
   // Whether value >= row0 + row1, from the sign of value - row0 - row1. That is value + ~row0
   // + ~row1 + 2, whose three words are reduced to two first, so the compare is a single carry

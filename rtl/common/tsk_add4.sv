@@ -59,6 +59,6 @@ module tsk_add4 #(
     assign seg_carry[g+1] = picked[SegWidth];
   end
 
-  `TSK_ASSERT_INIT(a_width, Width >= 1 && SegW >= 1)
+  `TSK_ASSERT_ELAB(a_width, Width >= 1 && SegW >= 1)
 
 endmodule

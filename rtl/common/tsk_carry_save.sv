@@ -37,7 +37,7 @@ module tsk_carry_save #(
 
   localparam int unsigned Levels = num_levels();
 
-  `TSK_ASSERT_INIT(a_rows, Rows >= 2)
+  `TSK_ASSERT_ELAB(a_rows, Rows >= 2)
 
   for (genvar l = 0; l <= Levels; l++) begin : g_level
     localparam int unsigned Count = rows_after(l);

@@ -65,7 +65,7 @@ module tsk_scrub
 
   assign addr_o = addr;
 
-  `TSK_ASSERT_INIT(a_words, Words >= 2 && Words <= (1 << UpsetAddrW))
+  `TSK_ASSERT_ELAB(a_words, Words >= 2 && Words <= (1 << UpsetAddrW))
   `TSK_ASSERT_NEVER(a_step_spacing, step_i && (|read_q))
   `TSK_ASSERT(a_addr_range, 32'(addr) < Words)
   `TSK_COVER(c_step_lost, step_i && en_i && taken_i)

@@ -59,6 +59,6 @@ module tsk_secded_dec
   `TSK_ASSERT_COMB(a_clean_word,
                    code_i != clean_code || (!single_o && !double_o && data_o == field))
   `TSK_ASSERT_COMB(a_one_verdict, !(single_o && double_o))
-  `TSK_ASSERT_INIT(a_width, DataW >= 1 && DataW <= SecdedMaxDataW)
+  `TSK_ASSERT_ELAB(a_width, DataW >= 1 && DataW <= SecdedMaxDataW)
 
 endmodule

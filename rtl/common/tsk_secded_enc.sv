@@ -22,6 +22,6 @@ module tsk_secded_enc
 
   assign code_o = {^{check, data_i}, check, data_i};
 
-  `TSK_ASSERT_INIT(a_width, DataW >= 1 && DataW <= SecdedMaxDataW)
+  `TSK_ASSERT_ELAB(a_width, DataW >= 1 && DataW <= SecdedMaxDataW)
 
 endmodule

@@ -117,8 +117,8 @@ module tsk_ctrl_apb
   assign read_sel_o  = read_select(access_q.addr);
   assign read_edge_o = access_q.addr[5:2];
 
-  `TSK_ASSERT_INIT(a_edge_windows_aligned, AddrZEdge[5:0] == '0 && AddrEtEdge[5:0] == '0)
-  `TSK_ASSERT_INIT(a_edge_windows_fit, NumZEdges <= 2 ** EdgeW && NumEtEdges <= 2 ** EdgeW)
+  `TSK_ASSERT_ELAB(a_edge_windows_aligned, AddrZEdge[5:0] == '0 && AddrEtEdge[5:0] == '0)
+  `TSK_ASSERT_ELAB(a_edge_windows_fit, NumZEdges <= 2 ** EdgeW && NumEtEdges <= 2 ** EdgeW)
 
   // Checks of the first access cycle
   logic unmapped;

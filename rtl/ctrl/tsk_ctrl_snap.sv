@@ -33,7 +33,7 @@ module tsk_ctrl_snap
   localparam int unsigned FrameDone = OutLatency + CyclesPerCrossing;
   localparam int unsigned FreezeW = $clog2(FrameDone + 1);
 
-  `TSK_ASSERT_INIT(a_freeze_in_orbit, FrameDone < MinOrbitCycles)
+  `TSK_ASSERT_ELAB(a_freeze_in_orbit, FrameDone < MinOrbitCycles)
 
   logic armed_q, armed_d;
   logic armed_prev_q;

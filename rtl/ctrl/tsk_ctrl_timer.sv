@@ -55,7 +55,7 @@ module tsk_ctrl_timer
   localparam logic [FlightCountW-1:0] FlightStart = FlightCountW'(FrameDone - 1);
   localparam logic [AgeW-1:0] AgeFull = AgeW'(MinOrbitCycles);
 
-  `TSK_ASSERT_INIT(a_latency_range, OutLatency > CyclesPerCrossing && OutLatency <= MaxOutLatency)
+  `TSK_ASSERT_ELAB(a_latency_range, OutLatency > CyclesPerCrossing && OutLatency <= MaxOutLatency)
 
   // Launch context as the timer stamps it. The receiver fills in the rest of ctx_t.
   typedef struct packed {

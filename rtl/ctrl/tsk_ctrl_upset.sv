@@ -134,7 +134,7 @@ module tsk_ctrl_upset
   assign vote_o = vote_q;
   assign loc_o = {loc_q.found, (32 - 1 - KeyW)'(0), loc_q.key};
 
-  `TSK_ASSERT_INIT(a_loc_fits, KeyW == 23)
+  `TSK_ASSERT_ELAB(a_loc_fits, KeyW == 23)
   `TSK_ASSERT(a_loc_kept, loc_q.found && !clear_loc_i |=> $stable(loc_q))
   `TSK_ASSERT(a_corr_saturates, &corr_q && !clear_corr_i |=> &corr_q)
   `TSK_ASSERT(a_uncorr_saturates, &uncorr_q && !clear_uncorr_i |=> &uncorr_q)

@@ -43,7 +43,7 @@ module tsk_jetfind
 
   // The context of a crossing is read until its last candidate beat, which comes before
   // the second crossing after it starts, so two entries suffice.
-  `TSK_ASSERT_INIT(a_ctx_entries, JetfindLatency + CandGroups <= 2 * CyclesPerCrossing)
+  `TSK_ASSERT_ELAB(a_ctx_entries, JetfindLatency + CandGroups <= 2 * CyclesPerCrossing)
 
   // Crossing context
   logic entry_q;

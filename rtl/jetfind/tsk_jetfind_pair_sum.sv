@@ -26,11 +26,11 @@ module tsk_jetfind_pair_sum
 
   // The first stage groups the pairs as 1 with the center, 2 with 3, and 4 alone. Pairs
   // beyond the parameter are zero, so a plane of a smaller reach keeps the same stages.
-  `TSK_ASSERT_INIT(a_four_pairs, MaxHalf == 4)
-  `TSK_ASSERT_INIT(a_pairs, Pairs >= 1 && Pairs <= MaxHalf)
-  `TSK_ASSERT_INIT(a_term_max, longint'(TermMax) < (longint'(1) << TermW))
-  `TSK_ASSERT_INIT(a_part_fits, SumW >= PartSumW)
-  `TSK_ASSERT_INIT(a_sum_fits, longint'(WindowTerms) * longint'(TermMax) < (longint'(1) << SumW))
+  `TSK_ASSERT_ELAB(a_four_pairs, MaxHalf == 4)
+  `TSK_ASSERT_ELAB(a_pairs, Pairs >= 1 && Pairs <= MaxHalf)
+  `TSK_ASSERT_ELAB(a_term_max, longint'(TermMax) < (longint'(1) << TermW))
+  `TSK_ASSERT_ELAB(a_part_fits, SumW >= PartSumW)
+  `TSK_ASSERT_ELAB(a_sum_fits, longint'(WindowTerms) * longint'(TermMax) < (longint'(1) << SumW))
 
   // Symmetric pairs, then three partial sums
   logic [MaxHalf:1][PairSumW-1:0] pair_sum;

@@ -26,7 +26,7 @@ module tsk_jetfind_pileup
   localparam int unsigned ReciprocalHalfW = ReciprocalW / 2;
   localparam int unsigned PartProductW = RingSumW + ReciprocalHalfW;
 
-  `TSK_ASSERT_INIT(a_quads_fit, NumQuads * QuadSize == NumCols)
+  `TSK_ASSERT_ELAB(a_quads_fit, NumQuads * QuadSize == NumCols)
 
   beat_t [PileupStages:1] beat_q;
   et_rows_t [PileupStages-1:1] et_q;

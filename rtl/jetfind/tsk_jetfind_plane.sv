@@ -29,9 +29,9 @@ module tsk_jetfind_plane
   localparam int unsigned MaxWindowSum = (2 * Half + 1) ** 2 * ((1 << TowerEtW) - 1);
   localparam int unsigned StripW = $clog2(MaxStripSum + 1);
 
-  `TSK_ASSERT_INIT(a_sum_fits, MaxWindowSum < 2 ** SumW)
-  `TSK_ASSERT_INIT(a_inside_window, Half >= 1 && Half <= MaxHalf)
-  `TSK_ASSERT_INIT(a_min_half, MinHalf <= Half)
+  `TSK_ASSERT_ELAB(a_sum_fits, MaxWindowSum < 2 ** SumW)
+  `TSK_ASSERT_ELAB(a_inside_window, Half >= 1 && Half <= MaxHalf)
+  `TSK_ASSERT_ELAB(a_min_half, MinHalf <= Half)
 
   // Pairs up to MinHalf are summed at every half width the plane is given, so their enables
   // are constant. The previous plane's windows are at least 3 x 3.

@@ -25,8 +25,8 @@ module tsk_jetfind_shift
   localparam int unsigned Skip = RowsPerGroup * Reach - Half;
 
   // Every row below the center must have arrived by the time the center reaches Lead
-  `TSK_ASSERT_INIT(a_half, Half >= 1)
-  `TSK_ASSERT_INIT(a_lead, Lead >= Reach)
+  `TSK_ASSERT_ELAB(a_half, Half >= 1)
+  `TSK_ASSERT_ELAB(a_lead, Lead >= Reach)
 
   typedef logic [RowsPerGroup-1:0][CoreSize-1:0][TermW-1:0] group_t;
 

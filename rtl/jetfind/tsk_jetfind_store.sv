@@ -32,8 +32,8 @@ module tsk_jetfind_store
   localparam int unsigned TagStage = PileupStages - 2;
   localparam logic [GroupW-1:0] LastGroup = GroupW'(NumRowGroups - 1);
 
-  `TSK_ASSERT_INIT(a_stored_cols, StoredCols >= 1 && StoredCols <= NumCols)
-  `TSK_ASSERT_INIT(a_stages, PileupStages >= 3)
+  `TSK_ASSERT_ELAB(a_stored_cols, StoredCols >= 1 && StoredCols <= NumCols)
+  `TSK_ASSERT_ELAB(a_stages, PileupStages >= 3)
 
   // Beat position alongside the pile-up stages
   logic [WriteStage:1] valid_q;

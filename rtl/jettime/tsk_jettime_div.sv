@@ -36,7 +36,7 @@ module tsk_jettime_div #(
   localparam int unsigned SegW = 12;
   localparam int unsigned NumSegs = (RemW + SegW - 1) / SegW;
 
-  `TSK_ASSERT_INIT(a_head_width, HeadW <= DenW && NumW > QuoW)
+  `TSK_ASSERT_ELAB(a_head_width, HeadW <= DenW && NumW > QuoW)
 
   // The remainder lies in [-den, den), so it has a sign bit above the divisor width. Its sign
   // picks add or subtract in every bit of the next stage, so it is registered once per

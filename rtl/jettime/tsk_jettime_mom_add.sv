@@ -101,6 +101,6 @@ module tsk_jettime_mom_add
 
   assign sum_o = sum;
 
-  `TSK_ASSERT_INIT(a_fields, field_lo(NumFields) == MomW && JetEW > SegW)
+  `TSK_ASSERT_ELAB(a_fields, field_lo(NumFields) == MomW && JetEW > SegW)
 
 endmodule

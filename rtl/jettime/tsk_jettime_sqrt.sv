@@ -26,7 +26,7 @@ module tsk_jettime_sqrt #(
 
   localparam int unsigned RemW = RootW + 1;
 
-  `TSK_ASSERT_INIT(a_even_width, InW % 2 == 0 && RootW > 1)
+  `TSK_ASSERT_ELAB(a_even_width, InW % 2 == 0 && RootW > 1)
 
   logic [RootW-1:0] valid_q;
   logic [RootW-1:0][RemW-1:0] rem_q;

@@ -159,7 +159,7 @@ module tsk_mon_hist
 
   assign read_issue = read_pend_q && (slice_busy == '0);
 
-  `TSK_ASSERT_INIT(a_built_slices, BuiltSlices >= 1 && BuiltSlices <= NumSlices)
+  `TSK_ASSERT_ELAB(a_built_slices, BuiltSlices >= 1 && BuiltSlices <= NumSlices)
 
   for (genvar s = 0; s < BuiltSlices; s++) begin : g_slice
     tsk_mon_hist_slice u_slice (

@@ -51,7 +51,7 @@ module tsk_mon_increment
 
   `include "tsk_assert.svh"
 
-  `TSK_ASSERT_INIT(a_fields, Fields >= 1 && (Freeze || Fields == 1))
+  `TSK_ASSERT_ELAB(a_fields, Fields >= 1 && (Freeze || Fields == 1))
 
   typedef logic [KeyW-1:0] key_t;
   typedef logic [FieldSelW-1:0] field_t;

@@ -176,7 +176,7 @@ module tsk_mon_servo_count
   // Port sharing and filter. Verilator takes the disable condition of an assertion for a
   // synchronous use of the reset, so that warning is off for the checks.
   // verilator lint_off SYNCASYNCNET
-  `TSK_ASSERT_INIT(a_frozen_at_ones, ServoCountMax == 2 ** ServoCountW - 1)
+  `TSK_ASSERT_ELAB(a_frozen_at_ones, ServoCountMax == 2 ** ServoCountW - 1)
   `TSK_ASSERT(a_read_idle, count_i.read |-> !inc_busy)
   `TSK_ASSERT(a_init_idle, mem_init_i.valid |-> !inc_busy && !count_i.read && !cell_counts)
   `TSK_ASSERT_KNOWN(a_init_known, mem_init_i.valid)

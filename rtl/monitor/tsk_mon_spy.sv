@@ -79,7 +79,7 @@ module tsk_mon_spy
   localparam int unsigned FlagGroups = NumLanes / FlagLanes;
   localparam int unsigned FlagW = 2 * FlagLanes;
 
-  `TSK_ASSERT_INIT(a_depth_fits, SpyWords <= SpyLaneStride)
+  `TSK_ASSERT_ELAB(a_depth_fits, SpyWords <= SpyLaneStride)
 
   typedef logic [WordW-1:0] word_t;
   typedef logic [AddrW-1:0] addr_t;

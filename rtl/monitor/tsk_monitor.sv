@@ -97,8 +97,8 @@ module tsk_monitor
   localparam int unsigned BinW = $clog2(HistBins);
   localparam int unsigned HistEntries = NumRows * HistBins;
 
-  `TSK_ASSERT_INIT(a_latency, OutLatency <= MaxOutLatency)
-  `TSK_ASSERT_INIT(a_built_lanes, BuiltLanes >= 2 && BuiltLanes <= NumLanes && BuiltLanes % 2 == 0)
+  `TSK_ASSERT_ELAB(a_latency, OutLatency <= MaxOutLatency)
+  `TSK_ASSERT_ELAB(a_built_lanes, BuiltLanes >= 2 && BuiltLanes <= NumLanes && BuiltLanes % 2 == 0)
 
   typedef logic [CountW-1:0] count_t;
 

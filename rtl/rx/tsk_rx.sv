@@ -297,7 +297,7 @@ module tsk_rx
   assign even_raddr = record_base + read_step_q;
   assign odd_raddr = record_base + read_step_q - StepW'(CellsPerFrame);
 
-  `TSK_ASSERT_INIT(a_built_lanes, BuiltLanes >= 1 && BuiltLanes <= NumLanes)
+  `TSK_ASSERT_ELAB(a_built_lanes, BuiltLanes >= 1 && BuiltLanes <= NumLanes)
 
   for (genvar lane = 0; lane < BuiltLanes; lane++) begin : g_lane
     tsk_rx_lane u_lane (

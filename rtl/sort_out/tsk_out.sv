@@ -77,10 +77,10 @@ module tsk_out
     logic snap;
   } launch_t;
 
-  `TSK_ASSERT_INIT(a_offset_min, OutOffset >= 4)
-  `TSK_ASSERT_INIT(a_offset_slots, (OutOffset + 2 * WordsPerFrame) / WordsPerFrame < Slots)
-  `TSK_ASSERT_INIT(a_offset_time, OutOffset + WordsPerFrame < 2 ** TimeW)
-  `TSK_ASSERT_INIT(a_info_fits, $bits(info_t) <= RowBits)
+  `TSK_ASSERT_ELAB(a_offset_min, OutOffset >= 4)
+  `TSK_ASSERT_ELAB(a_offset_slots, (OutOffset + 2 * WordsPerFrame) / WordsPerFrame < Slots)
+  `TSK_ASSERT_ELAB(a_offset_time, OutOffset + WordsPerFrame < 2 ** TimeW)
+  `TSK_ASSERT_ELAB(a_info_fits, $bits(info_t) <= RowBits)
 
   // CRC-8 as a parity matrix. Column p is what a one followed by p further message bits adds
   // to a CRC that starts at zero, and the initial value adds a constant.

@@ -32,8 +32,8 @@ module tsk_sort
 
   // The second merge takes pair 2 in the cycle its own first result appears, which holds
   // for a two-stage merge only.
-  `TSK_ASSERT_INIT(a_merge_stages, MergeStages == 2)
-  `TSK_ASSERT_INIT(a_ctx_entries, SortLatency <= 2 * CyclesPerCrossing)
+  `TSK_ASSERT_ELAB(a_merge_stages, MergeStages == 2)
+  `TSK_ASSERT_ELAB(a_ctx_entries, SortLatency <= 2 * CyclesPerCrossing)
 
   typedef struct packed {
     logic valid;

@@ -130,7 +130,7 @@ module tsk_tcorr_lut
       .code_o(walk_code)
   );
 
-  `TSK_ASSERT_INIT(a_path_width, FlightW == WalkW)
+  `TSK_ASSERT_ELAB(a_path_width, FlightW == WalkW)
 
   always_ff @(posedge clk_i) begin
     if (go) begin

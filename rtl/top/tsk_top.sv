@@ -60,8 +60,8 @@ module tsk_top
 
   localparam int unsigned OutOffset = OUT_LATENCY - InputRegStages - OutputRegStages;
 
-  `TSK_ASSERT_INIT(a_latency_max, OUT_LATENCY <= MaxOutLatency)
-  `TSK_ASSERT_INIT(a_latency_min, OUT_LATENCY >= PipelineDepth)
+  `TSK_ASSERT_ELAB(a_latency_max, OUT_LATENCY <= MaxOutLatency)
+  `TSK_ASSERT_ELAB(a_latency_min, OUT_LATENCY >= PipelineDepth)
 
   logic rst_n;
 

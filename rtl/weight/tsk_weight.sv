@@ -180,7 +180,7 @@ module tsk_weight
   assign e_min = {cfg_i[1].e_min, cfg_i[0].e_min};
   assign t_max = {cfg_i[1].t_max, cfg_i[0].t_max};
 
-  `TSK_ASSERT_INIT(a_built_slices, BuiltSlices >= 1 && BuiltSlices <= NumSlices)
+  `TSK_ASSERT_ELAB(a_built_slices, BuiltSlices >= 1 && BuiltSlices <= NumSlices)
 
   for (genvar s = 0; s < BuiltSlices; s++) begin : g_slice
     tsk_weight_slice u_slice (
