@@ -7,9 +7,9 @@
 // the launch of a crossing 0, with the vertices at the launches and the saved health loaded
 // before the first readout. Only the switch into a playback closes the receiver's open frames.
 // Afterwards the lanes stay idle while PLAY is high, so the receiver charges the idle crossings
-// as missing. Word 0 is read ahead into flops while a playback waits, because the launch that
-// starts it is seen only in its own cycle. ARM and PLAY come in as levels, and PLAY must stay
-// high after the playback until software writes it with 0.
+// as missing. Word 0 of every lane and vertex entry 0 are mirrored in flops, because the launch
+// that starts a playback is seen only in its own cycle. ARM and PLAY come in as levels, and PLAY
+// must stay high after the playback until software writes it with 0.
 module tsk_mon_spy
   import tsk_pkg::*;
 #(
@@ -246,12 +246,15 @@ module tsk_mon_spy
 
   assign capture_write = capture_start || (state_q == SpyCapture && count_q < count_t'(SpyWords));
   assign play_read = play_start || (state_q == SpyPlay && !play_last);
-  assign preload_read = state_q == SpyIdle && spy_play_i && !lut_port && !play_start;
   assign seq_addr = capture_start ? '0 : (play_start ? addr_t'(1) :
       (state_q == SpyPlay ? addr_t'(count_q + count_t'(1)) : addr_t'(count_q)));
 
   logic [NumLanes-1:0][31:0] data_rdata;
   logic [FlagGroups-1:0][FlagW-1:0] flag_rdata;
+  logic [NumLanes-1:0] data_we;
+  logic [NumLanes-1:0][31:0] data_wdata;
+  logic [FlagGroups-1:0] flag_we;
+  logic [FlagGroups-1:0][FlagW-1:0] flag_wdata;
   logic mem_req;
   addr_t mem_addr;
 
@@ -267,6 +270,8 @@ module tsk_mon_spy
       flag_rdata[l/FlagLanes][2*(l%FlagLanes)],
       data_rdata[l]
     };
+    assign data_we[l] = capture_write || (lut_here && lut_second);
+    assign data_wdata[l] = capture_write ? lane_data_i[l] : lut_req_i.wdata;
 
     tsk_ram_sp #(
         .Words(SpyWords),
@@ -274,9 +279,9 @@ module tsk_mon_spy
     ) u_data (
         .clk_i  (clk_i),
         .req_i  (mem_req || lut_here),
-        .we_i   (capture_write || (lut_here && lut_second)),
+        .we_i   (data_we[l]),
         .addr_i (mem_addr),
-        .wdata_i(capture_write ? lane_data_i[l] : lut_req_i.wdata),
+        .wdata_i(data_wdata[l]),
         .rdata_o(data_rdata[l])
     );
   end
@@ -296,20 +301,32 @@ module tsk_mon_spy
       end
     end
 
+    assign flag_we[g] = capture_write || (lut_here && lut_second);
+    assign flag_wdata[g] = capture_write ? captured : merged;
+
     tsk_ram_sp #(
         .Words(SpyWords),
         .Width(FlagW)
     ) u_flags (
         .clk_i  (clk_i),
         .req_i  (mem_req || lut_here),
-        .we_i   (capture_write || (lut_here && lut_second)),
+        .we_i   (flag_we[g]),
         .addr_i (mem_addr),
-        .wdata_i(capture_write ? captured : merged),
+        .wdata_i(flag_wdata[g]),
         .rdata_o(flag_rdata[g])
     );
   end
 
+  // Word 0 mirror. Every write to word 0 also writes the mirror, so a playback can start in
+  // the cycle after any write. The preload reads word 0 back once after each reset, because at
+  // power-up the flops and the memories hold unrelated words. It is done two cycles after the
+  // reset, before a PLAY written after the reset can reach us.
   logic word0_valid_q;
+  logic mem_word0;
+
+  assign preload_read = !word0_valid_q && !preload_q && state_q == SpyIdle && !lut_port &&
+      !capture_start && !play_start;
+  assign mem_word0 = mem_addr == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -317,13 +334,21 @@ module tsk_mon_spy
       word0_valid_q <= 1'b0;
     end else begin
       preload_q <= preload_read;
-      if (!spy_play_i || lut_second) word0_valid_q <= 1'b0;
-      else if (preload_q) word0_valid_q <= 1'b1;
+      if (preload_q) word0_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (preload_q) word0_q <= lane_rdata;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (data_we[l] && mem_word0) word0_q[l][31:0] <= data_wdata[l];
+      else if (preload_q) word0_q[l][31:0] <= data_rdata[l];
+
+      if (flag_we[l/FlagLanes] && mem_word0) begin
+        word0_q[l][WordW-1-:2] <= flag_wdata[l/FlagLanes][2*(l%FlagLanes)+:2];
+      end else if (preload_q) begin
+        word0_q[l][WordW-1-:2] <= flag_rdata[l/FlagLanes][2*(l%FlagLanes)+:2];
+      end
+    end
   end
 
   // Vertex memory
@@ -372,7 +397,8 @@ module tsk_mon_spy
   );
 
   always_ff @(posedge clk_i) begin
-    if (preload_q) vtx0_q <= vtx_rdata;
+    if (vtx_we && vtx_addr == '0) vtx0_q <= vtx_wdata;
+    else if (preload_q) vtx0_q <= vtx_rdata;
   end
 
   // Lanes back to live input from the next start of frame after a playback
@@ -528,6 +554,20 @@ module tsk_mon_spy
   `TSK_ASSERT(a_vtx_time_zero, vtx_capture && !vtx_taken_t_valid_i |-> vtx_taken_t_i == '0)
   `TSK_ASSERT(a_vtx_time_taken, vtx_capture && !vtx_taken_i |-> !vtx_taken_t_valid_i)
   `TSK_ASSERT(a_ack_pulse, lut_rsp_q.ack |=> !lut_rsp_q.ack)
+
+`ifndef SYNTHESIS
+  // Mirror against entry 0 as a LUT read finds it
+  logic lut_read0;
+  logic mirror_same;
+
+  assign lut_read0 = lut_state_q == LutData && !lut_req_i.write && word0_valid_q &&
+      (lut_vtx_q ? lut_vtx_addr == '0 : lut_addr == '0);
+  assign mirror_same = lut_vtx_q ? vtx_rdata == vtx0_q : (lut_data_flags_q ?
+      lut_word[WordW-1-:2] == word0_q[lut_lane_q][WordW-1-:2] :
+      lut_word[31:0] == word0_q[lut_lane_q][31:0]);
+
+  `TSK_ASSERT(a_word0_mirror, lut_read0 && !$isunknown(mirror_same) |-> mirror_same)
+`endif
   // verilator lint_on SYNCASYNCNET
 
 endmodule

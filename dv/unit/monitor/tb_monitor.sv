@@ -764,14 +764,11 @@ module tb_monitor;
   int unsigned vtx_time_captured;
   int unsigned vtx_time_replayed;
 
-  task automatic spy_test();
-    logic [31:0] rdata;
-    logic err;
+  // Capture from the next crossing 0. Every cycle is sampled at the clock edge that ends it.
+  task automatic spy_capture();
     int n_vtx;
     bit health_taken;
-    bit [NumLanes-1:0] resumed;
 
-    // Capture from the next crossing 0. Every cycle is sampled at the clock edge that ends it.
     while (xing == 0) @(negedge clk);
     spy_arm = 1'b1;
     do @(posedge clk); while (!(launch && launch_ctx.xing == '0));
@@ -818,47 +815,18 @@ module tb_monitor;
     check(vtx_time_captured != 0, "capture saw no vertex with a valid time");
     spy_arm = 1'b0;
     check_spy_sticky(spy_health.sticky, "saved sticky bits after the capture");
+  endtask
 
-    // Spy memory over the LUT bus
-    for (int k = 0; k < 300; k++) begin
-      int l;
-      int i;
-      bit flags;
-      l = $urandom_range(NumLanes - 1);
-      i = $urandom_range(SpyWords - 1);
-      flags = 1'($urandom());
-      if (k % 3 == 2) begin
-        logic [31:0] value;
-        value = $urandom();
-        lut_access(1'b1, LutSpy, 2 * (512 * l + i) + int'(flags), value, rdata, err);
-        check(!err, "spy write refused");
-        if (flags) spy_words[l][i][33:32] = value[1:0];
-        else spy_words[l][i][31:0] = value;
-      end else begin
-        read_expect(LutSpy, 2 * (512 * l + i) + int'(flags),
-                    flags ? {30'b0, spy_words[l][i][33:32]} : spy_words[l][i][31:0], $sformatf(
-                    "spy lane %0d word %0d %s", l, i, flags ? "flags" : "data"));
-      end
-    end
-    for (int n = 0; n < int'(SpyDepth); n++) begin
-      if (n % 4 == 3) begin
-        logic [31:0] value;
-        value = $urandom();
-        lut_access(1'b1, LutSpyVtx, n, value, rdata, err);
-        check(!err, "spy vertex write refused");
-        spy_vtx[n] = value[SpyVtxW-1:0];
-      end
-      read_expect(LutSpyVtx, n, 32'(spy_vtx[n]), $sformatf("spy vertex %0d", n));
-    end
-    lut_access(1'b0, LutSpy, 2 * (512 * 36), '0, rdata, err);
-    check(err, "spy read of lane 36 not refused");
-    lut_access(1'b0, LutSpy, 2 * int'(SpyWords), '0, rdata, err);
-    check(err, "spy read past the last word not refused");
+  // Playback from the next launch of crossing 0, with PLAY already high or rising by then,
+  // then the hold and the return to live lanes
+  int unsigned playbacks;
 
-    // Playback from the next crossing 0
-    while (xing == 0) @(negedge clk);
-    spy_play = 1'b1;
+  task automatic spy_play_check();
+    bit health_taken;
+    bit [NumLanes-1:0] resumed;
+
     do @(posedge clk); while (!(launch && launch_ctx.xing == '0));
+    playbacks++;
     health_taken = 1'b0;
     fork
       begin
@@ -932,6 +900,130 @@ module tb_monitor;
         end
       end
     end
+  endtask
+
+  task automatic spy_test();
+    logic [31:0] rdata;
+    logic err;
+
+    spy_capture();
+
+    // Spy memory over the LUT bus
+    for (int k = 0; k < 300; k++) begin
+      int l;
+      int i;
+      bit flags;
+      l = $urandom_range(NumLanes - 1);
+      i = $urandom_range(SpyWords - 1);
+      flags = 1'($urandom());
+      if (k % 3 == 2) begin
+        logic [31:0] value;
+        value = $urandom();
+        lut_access(1'b1, LutSpy, 2 * (512 * l + i) + int'(flags), value, rdata, err);
+        check(!err, "spy write refused");
+        if (flags) spy_words[l][i][33:32] = value[1:0];
+        else spy_words[l][i][31:0] = value;
+      end else begin
+        read_expect(LutSpy, 2 * (512 * l + i) + int'(flags),
+                    flags ? {30'b0, spy_words[l][i][33:32]} : spy_words[l][i][31:0], $sformatf(
+                    "spy lane %0d word %0d %s", l, i, flags ? "flags" : "data"));
+      end
+    end
+    for (int n = 0; n < int'(SpyDepth); n++) begin
+      if (n % 4 == 3) begin
+        logic [31:0] value;
+        value = $urandom();
+        lut_access(1'b1, LutSpyVtx, n, value, rdata, err);
+        check(!err, "spy vertex write refused");
+        spy_vtx[n] = value[SpyVtxW-1:0];
+      end
+      read_expect(LutSpyVtx, n, 32'(spy_vtx[n]), $sformatf("spy vertex %0d", n));
+    end
+    lut_access(1'b0, LutSpy, 2 * (512 * 36), '0, rdata, err);
+    check(err, "spy read of lane 36 not refused");
+    lut_access(1'b0, LutSpy, 2 * int'(SpyWords), '0, rdata, err);
+    check(err, "spy read past the last word not refused");
+
+    // Playback from the next crossing 0
+    while (xing == 0) @(negedge clk);
+    spy_play = 1'b1;
+    spy_play_check();
+  endtask
+
+  // Returns at the falling edge before the clock edge that ends cycle T0 - lead, where T0 is the
+  // next launch of crossing 0 and lead is 0 to 10
+  task automatic before_zero_launch(input int lead);
+    do @(posedge clk); while (!(launch && launch_ctx.xing == XingW'(OrbitLen - 1)));
+    repeat (int'(CyclesPerCrossing) - lead) @(negedge clk);
+  endtask
+
+  // A spy memory write that reaches the memory in cycle T0 - ahead, with PLAY already high. The
+  // access drives its request from the next falling edge, and the memory takes the write in
+  // the cycle after the request.
+  task automatic spy_write_before_play(input lut_id_e id, input int unsigned index,
+                                       input logic [31:0] value, input int ahead);
+    logic [31:0] rdata;
+    logic err;
+
+    before_zero_launch(10);
+    spy_play = 1'b1;
+    repeat (8 - ahead) @(negedge clk);
+    fork
+      begin
+        lut_access(1'b1, id, index, value, rdata, err);
+        check(!err, $sformatf("spy write %0d cycles before the playback refused", ahead));
+      end
+    join_none
+    spy_play_check();
+  endtask
+
+  // Playbacks that start at any cycle after PLAY rises or after a write of entry 0
+  task automatic spy_start_test();
+    int lane;
+
+    // After a reset the flops hold whatever power-up left in them
+    rst_n = 1'b0;
+    @(negedge clk);
+    u_dut.u_spy.word0_q = '1;
+    u_dut.u_spy.vtx0_q  = '1;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    spy_health = '0;
+    xing = 0;
+    stop_launches = 1'b0;
+    before_zero_launch(1);
+    spy_play = 1'b1;
+    spy_play_check();
+
+    // PLAY one cycle before the launch, and in it, each time after a capture
+    spy_capture();
+    before_zero_launch(1);
+    spy_play = 1'b1;
+    spy_play_check();
+    spy_capture();
+    before_zero_launch(0);
+    spy_play = 1'b1;
+    spy_play_check();
+
+    // Entry 0 written while PLAY waits, one or two cycles before the launch
+    lane = $urandom_range(NumLanes - 1);
+    spy_words[lane][0][31:0] = $urandom();
+    spy_write_before_play(LutSpy, 2 * 512 * lane, spy_words[lane][0][31:0], 1);
+    lane = $urandom_range(NumLanes - 1);
+    spy_words[lane][0][33:32] = ~spy_words[lane][0][33:32];
+    spy_write_before_play(LutSpy, 2 * 512 * lane + 1, 32'(spy_words[lane][0][33:32]), 2);
+    spy_vtx[0] = {1'b1, 12'($urandom()), 1'b1, 12'($urandom())};
+    spy_write_before_play(LutSpyVtx, 0, 32'(spy_vtx[0]), 1);
+    spy_vtx[0] = {1'b0, 12'd0, 1'b1, 12'($urandom())};
+    spy_write_before_play(LutSpyVtx, 0, 32'(spy_vtx[0]), 2);
+
+    // Entry 0 reads back as written and played
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      read_expect(LutSpy, 2 * 512 * l, spy_words[l][0][31:0], $sformatf("lane %0d word 0", l));
+      read_expect(LutSpy, 2 * 512 * l + 1, 32'(spy_words[l][0][33:32]), $sformatf(
+                  "lane %0d word 0 flags", l));
+    end
+    read_expect(LutSpyVtx, 0, 32'(spy_vtx[0]), "spy vertex 0");
   endtask
 
   // Servo reads and clears every word of every slice on consecutive cycles, each slice in an
@@ -1597,6 +1689,10 @@ module tb_monitor;
 
     while (!servo_done) @(negedge clk);
     upset_test();
+
+    spy_start_test();
+    check(lane_resets == playbacks, $sformatf(
+          "%0d lane resets for %0d playbacks", lane_resets, playbacks));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_monitor: %0d checks failed", failed);
