@@ -347,6 +347,13 @@ a playback needs no neighbour. Its vertex memory keeps the taken vertex of each 
 its time and time-valid bit, and a playback presents that entry as one vertex word at the
 crossing's launch. During the hold after a playback the vertex port stays live. The out-streams keep forwarding the live links.
 
+The spy sees the launch that starts a playback only in its own cycle, too late to read word 0
+from the memories, so it keeps word 0 of every lane and vertex entry 0 in flops. Every write
+to those entries, by a capture or over the LUT bus, also writes the flops. After a reset the
+spy reads the entries back once, because at power-up the flops and the memories hold
+unrelated words. A playback can therefore start at any launch of crossing 0 while PLAY is
+high, however soon after the PLAY write or after a write to word 0.
+
 Each histogram slice also holds the calibration servo's counts, one 24-bit word per channel
 of its two lanes (L in bits 11:0, H in bits 23:12), in a RAM of its own. A cell of a marked
 crossing that passes the servo filter adds one to its half of the word through the same read,
