@@ -1,4 +1,4 @@
-// Synthesized netlist from unknown values: every output must be known once reset is released
+// Synthesized netlist from unknown values: the outputs must be known once reset is released
 module tb_gates;
   timeunit 1ns; timeprecision 10ps;
 
@@ -7,6 +7,9 @@ module tb_gates;
   localparam int unsigned IdleCycles = 2;
   localparam int unsigned ResetCycles = 16;
   localparam int unsigned CheckCycles = 200;
+
+  // Strap of instance A of a 2 × 2 chip, which takes the φ+, η+ and η+φ+ streams
+  localparam halo_src_t Strap = 8'h8a;
 
   logic clk;
   logic rst_n;
@@ -19,6 +22,15 @@ module tb_gates;
   logic [ZW-1:0] vtx_z;
   logic vtx_t_valid;
   vtx_time_t vtx_t;
+  halo_src_t halo_src;
+  logic [NumXchgStreams-1:0] stream_out_valid;
+  logic [NumXchgStreams-1:0] stream_out_sof;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumXchgStreams-1:0][31:0] stream_out_data;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NumXchgStreams-1:0] stream_in_valid;
+  logic [NumXchgStreams-1:0] stream_in_sof;
+  logic [NumXchgStreams-1:0][31:0] stream_in_data;
   logic [OutLanes-1:0] out_valid;
   logic [OutLanes-1:0] out_sof;
   logic [OutLanes-1:0][31:0] out_data;
@@ -49,6 +61,13 @@ module tb_gates;
       .vtx_z_i       (vtx_z),
       .vtx_t_valid_i (vtx_t_valid),
       .vtx_t_i       (vtx_t),
+      .halo_src_i    (halo_src),
+      .xchg_valid_o  (stream_out_valid),
+      .xchg_sof_o    (stream_out_sof),
+      .xchg_data_o   (stream_out_data),
+      .xchg_valid_i  (stream_in_valid),
+      .xchg_sof_i    (stream_in_sof),
+      .xchg_data_i   (stream_in_data),
       .out_valid_o   (out_valid),
       .out_sof_o     (out_sof),
       .out_data_o    (out_data),
@@ -71,9 +90,28 @@ module tb_gates;
     forever #1 clk = ~clk;
   end
 
-  function automatic logic outputs_unknown();
+  // State outputs, which only reset can make known
+  function automatic logic state_outputs_unknown();
     return $isunknown({out_valid, out_sof, out_data, pready, pslverr, prdata, irq});
   endfunction
+
+  // The out-stream data is left out, being meaningful only while its valid bit is high
+  function automatic logic outputs_unknown();
+    return state_outputs_unknown() || $isunknown({stream_out_valid, stream_out_sof});
+  endfunction
+
+  // Out-stream valid and start of frame are low from the first rising edge in reset, and then
+  // carry the idle links
+  task automatic check_streams_low(input string phase, input int unsigned cycle);
+    checks++;
+    a_streams_low :
+    assert ({stream_out_valid, stream_out_sof} === '0)
+    else begin
+      failures++;
+      $error("out-streams not low %0d cycles %s: xchg_valid_o %h xchg_sof_o %h", cycle, phase,
+             stream_out_valid, stream_out_sof);
+    end
+  endtask
 
   // Idle inputs with known values throughout
   initial begin
@@ -89,6 +127,10 @@ module tb_gates;
     vtx_z = '0;
     vtx_t_valid = 1'b0;
     vtx_t = '0;
+    halo_src = Strap;
+    stream_in_valid = '0;
+    stream_in_sof = '0;
+    stream_in_data = {NumXchgStreams{32'ha5a5_5a5a}};
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -97,18 +139,27 @@ module tb_gates;
     pstrb = '0;
     pprot = '0;
 
-    // Before any reset the outputs must still be unknown, else the start from X is not real
+    // Before any reset some state output must still be unknown, else the start from X is not
+    // real. The out-stream bits are not asked, because they forward the idle links two cycles
+    // later and can be known before any reset.
     repeat (IdleCycles) @(negedge clk);
+    checks++;
     a_unknown_start :
-    assert (outputs_unknown())
-    else $error("outputs were known before reset, so the netlist did not start from X");
-
-    rst_n = 1'b0;
-    repeat (ResetCycles) @(negedge clk);
-    rst_n = 1'b1;
+    assert (state_outputs_unknown())
+    else begin
+      failures++;
+      $error("outputs were known before reset, so the netlist did not start from X");
+    end
 
     // Outputs move after rising edges only, so the falling edge sees them settled
-    repeat (CheckCycles) begin
+    rst_n = 1'b0;
+    for (int unsigned cycle = 1; cycle <= ResetCycles; cycle++) begin
+      @(negedge clk);
+      check_streams_low("into reset", cycle);
+    end
+    rst_n = 1'b1;
+
+    for (int unsigned cycle = 1; cycle <= CheckCycles; cycle++) begin
       @(negedge clk);
       checks++;
       a_outputs_known :
@@ -116,9 +167,10 @@ module tb_gates;
       else begin
         failures++;
         $error(
-            "unknown output %0d cycles after reset: out_valid %b out_sof %b pready %b pslverr %b irq %b",
-            checks, out_valid, out_sof, pready, pslverr, irq);
+            "unknown output %0d cycles after reset: out_valid %b out_sof %b pready %b pslverr %b irq %b xchg_valid %h xchg_sof %h",
+            cycle, out_valid, out_sof, pready, pslverr, irq, stream_out_valid, stream_out_sof);
       end
+      check_streams_low("after reset", cycle);
     end
 
     $display("gates: %0d passed, %0d failed", checks - failures, failures);
