@@ -1538,3 +1538,47 @@ To see that the check fails where it should, we ran it on altered copies of the
 A reference built at another parameter value (``LiveCols=4`` for ``jetfind_small``,
 whose row gives 8) was refused for ports of another width, so the parameters reach the
 reference.
+
+Top netlist from unknown values
+-------------------------------
+
+``make gates`` runs the netlist of the whole-design synthesis in the simulator, in four
+states, with the kit's cell models and their timing paths off. Every flop starts at x. The
+testbench (``dv/gates/tb_gates.sv``) connects every port of ``tsk_top`` and holds every input
+at a known idle value for the whole run. The lanes, the vertex port and APB are idle with
+``bc0_i`` low, and the 28 in-streams have valid and start of frame low and a fixed word.
+``halo_src_i`` is ``0x8A``, the strap of the instance at lower η and lower φ in a 2 × 2 chip,
+so the block leaves reset with a real chip's strap at its pins. No ``bc0_i`` comes, so the
+strap is never taken.
+
+The clock runs 2 cycles with ``rst_ni`` high, 16 with it low and 200 after its release. Every
+output is read at the falling edge, after it has settled from the rising one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycles
+     - check
+   * - 2 with ``rst_ni`` high
+     - at least one bit of ``out_valid_o``, ``out_sof_o``, ``out_data_o``, ``prdata_o``,
+       ``pready_o``, ``pslverr_o`` and ``irq_o`` is unknown, read once at the end
+   * - 16 with ``rst_ni`` low
+     - ``xchg_valid_o`` and ``xchg_sof_o`` are 0
+   * - 200 after the release
+     - those seven outputs, ``xchg_valid_o`` and ``xchg_sof_o`` are known, and
+       ``xchg_valid_o`` and ``xchg_sof_o`` are 0
+
+The first check shows that the run really starts from x. It leaves the out-streams out,
+because their registers load the known link inputs at every edge, and in the netlist they are
+already 0 before any reset. The interface specification (Halo exchange, section Forwarding)
+makes the out-stream valid and start-of-frame bits low from the first rising edge in reset,
+and afterwards they carry the link inputs of two cycles before, which are idle here. So they
+must be 0 at every falling edge from the first one in reset to the end of the run.
+``xchg_data_o`` means something only while its valid bit is high and is not checked.
+
+Each check counts once, so a run makes 417 of them (1 + 16 + 2 × 200). The target passes
+only when the simulator exits cleanly with ``gates: 417 passed, 0 failed``. A failed check,
+any other error or a run longer than ``GATES_TIMEOUT`` (2,400 s) fails it.
+
+On the RTL of release 1.6, synthesized again in the sign-off folder with three threads
+(1,992,654 cells, worst setup slack +205.8 ps, TNS 0), all 417 checks passed in 19 s.
