@@ -186,7 +186,10 @@ model's banks hold what the harness recorded.
        without, a time-valid word of another crossing and random time inputs with
        ``vtx_valid_i`` low. The model answers APB accesses of each kind in the cycle the
        specification gives, flags an access that completes one cycle early or late, and
-       expects a read whose first access cycle is a swap cycle to return the old shadow bank
+       expects a read whose first access cycle is a swap cycle to return the old shadow bank.
+       ARM or PLAY that completes in the cycle of a crossing-0 launch, or one or two cycles
+       before it, must start at that launch, and one that completes a cycle after it at the
+       next crossing 0
    * - ``traffic``
      - 2,000 back-to-back crossings from the toy generator at a pile-up of 120, with 95 % of
        the lanes carrying five cell records, random skew, vertices and delayed jets, on the

@@ -1333,6 +1333,12 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
     snap_held_ = false;
   }
 
+  // A SPY_CTRL write also acts ahead of a launch, so that ARM or PLAY written in the cycle of
+  // a crossing-0 launch starts at that launch
+  if (completing && access_.write && access_.paddr == addr::kSpyCtrl && access_.decoded &&
+      !access_.error)
+    spy_ctrl_ = access_.pwdata & 3;
+
   // Timer
   next_tick_ = {};
   int launched = -1;

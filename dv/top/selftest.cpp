@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <map>
 #include <string>
@@ -1005,6 +1006,43 @@ static void check_apb() {
   }
 }
 
+// ARM or PLAY that completes at a crossing-0 launch or before it starts at that launch, and
+// one that completes a cycle later starts at the next crossing 0
+static void check_spy_start() {
+  constexpr int64_t kOrbit = 11 * 32;
+  for (const uint32_t command : {1u, 2u}) {
+    const std::string name = command == 1 ? "ARM" : "PLAY";
+    for (const int offset : {-2, -1, 0, 1}) {
+      Model m = apb_model();
+      apb_access(m, true, addr::kOrbitLen, 32);
+      PortsIn in;
+      in.rst_n = true;
+      in.bc0 = true;
+      m.step(in, ApbOut{});
+      in.bc0 = false;
+      const int64_t x0 = m.last_launch() + kOrbit;
+      while (m.cycle() < x0 + offset - 2) m.step(in, ApbOut{});
+      apb_access(m, true, addr::kSpyCtrl, command);
+      const std::string where =
+          name + " ending at T_0" +
+          (offset ? (offset < 0 ? " - " : " + ") + std::to_string(std::abs(offset)) : "");
+      expect(m.cycle() == x0 + offset, where + ": write ends in the intended cycle");
+
+      auto running = [&] { return command == 1 ? m.spy_capturing() : m.spy_playing(); };
+      while (m.cycle() < x0 + 2) m.step(in, ApbOut{});
+      const bool first = running();
+      expect(first == (offset <= 0), where + (offset <= 0 ? ": starts at that launch"
+                                                         : ": waits for the next crossing 0"));
+      if (offset > 0) {
+        while (m.cycle() < x0 + kOrbit + 2) m.step(in, ApbOut{});
+        expect(running() && m.last_x0_launch() == x0 + kOrbit,
+               where + ": starts at the next crossing 0");
+      }
+      expect(m.errors.empty(), where + ": no model complaint");
+    }
+  }
+}
+
 // Core sums, the narrow and tau flags and their counts at hand-computed cases
 static void check_shape() {
   Bank bank;
@@ -1934,6 +1972,7 @@ int main() {
   check_full_window_ports();
   check_leakage();
   check_apb();
+  check_spy_start();
   check_shape();
   check_shape_example();
   check_shape_objects();
