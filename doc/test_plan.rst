@@ -141,11 +141,11 @@ tests that use it are ``traffic``, ``vtx_time_physics``, ``oot_veto_physics``,
 ``window_lane_error``, the four ``orbit_len`` tests, ``bc0_first_cycle``, ``lane_errors``,
 ``skew``, ``stuck_orbit``, ``commit_sweep``, ``reset_mid_traffic``, ``monitor``,
 ``resync_bc0``, ``spy_capture``, both ``snapshot_boundary`` tests, ``health_boundary``,
-``playback_late_header``, the seven ``halo_`` tests, ``apb_back_to_back``,
-``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``, ``oot_boundary_change``,
-``oot_playback``, ``oot_snapshot``, ``oot_reset_traffic``, ``servo_enable_disable``,
-``servo_resync``, ``servo_playback``, ``servo_monitor``, ``servo_snapshot``,
-``tau_physics``, ``tau_reset_value``, ``tau_boundary_change``, ``tau_retune``,
+``playback_late_header``, ``spy_play_at_launch``, the seven ``halo_`` tests,
+``apb_back_to_back``, ``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``,
+``oot_boundary_change``, ``oot_playback``, ``oot_snapshot``, ``oot_reset_traffic``,
+``servo_enable_disable``, ``servo_resync``, ``servo_playback``, ``servo_monitor``,
+``servo_snapshot``, ``tau_physics``, ``tau_reset_value``, ``tau_boundary_change``, ``tau_retune``,
 ``tau_playback``, ``tau_snapshot`` and ``tau_reset_traffic``. Apart from ``traffic`` and the
 physics tests, none of them is about the contents of the tables or about the physics of
 cell times. The sparse mode changes only the cell records, so the tower energies, jets,
@@ -293,6 +293,19 @@ model's banks hold what the harness recorded.
        the last live crossing), the sticky bits and the playback orbit's lane error counts
        must stay clear. The same headers on live lanes, which do charge crossing 0, serve as
        a control
+   * - ``spy_play_at_launch``
+     - five captures at ORBIT_LEN 40 with frames on every lane, each followed by its first
+       playback. In three of them the PLAY write completes in ``T_0 − 1``, in ``T_0`` and in
+       ``T_0 − 2``, where ``T_0`` is the launch of the next crossing 0. The playback must
+       start at ``T_0`` (``STATUS.8`` read in ``T_0 + 4``) and all 32 played crossings must
+       equal their capture. In the other two, PLAY is written about 68 cycles ahead, and then
+       word 0 of one lane (the header of crossing 0, written back with a bad CRC) and
+       ``SPY_VTX`` entry 0 (a vertex with a time, in another z bin) are written back to back,
+       the last write ending in ``T_0 − 1``. Played crossing 0 must mask that lane with a CRC
+       error and take the written vertex, its z bin and its time. The test measures the
+       completion cycle of each of these writes. Cells go on block row 0 only, so that
+       bring-up loads just 480 LUT entries, and the test takes about 12 s of CPU time on the
+       simulator's harness and 9 s on Verilator
    * - ``halo_source``
      - fourteen straps in turn, each taken at a resync: every direction alone, every
        diagonal alone, and straps that give each corner its diagonal, φ side, η side and

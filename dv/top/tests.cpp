@@ -75,6 +75,7 @@ const std::vector<TestCase>& test_cases() {
        sparse([](Env& e) { test_snapshot_boundary(e, {128, 131, 134, 240}); })},
       {"health_boundary", 200000, sparse(test_health_boundary)},
       {"playback_late_header", 300000, sparse(test_playback_late_header)},
+      {"spy_play_at_launch", 40000, test_spy_play_at_launch},
       {"halo_source", 400000, sparse(test_halo_source)},
       {"halo_forward", 300000, sparse(test_halo_forward)},
       {"halo_skew", 200000, sparse(test_halo_skew)},

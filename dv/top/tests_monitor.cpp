@@ -4,6 +4,7 @@
 
 #include <array>
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 #include <memory>
 #include <string>
@@ -486,6 +487,248 @@ void test_playback_late_header(Env& env) {
   env.apb_write(kSpyCtrl, 0);
   env.run(11 * 40);
   env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0, "live lanes recovered");
+}
+
+// PLAY written in the last cycles before a crossing-0 launch, each the first playback after its
+// own capture, and spy memory rewritten while PLAY waits for the launch
+void test_spy_play_at_launch(Env& env) {
+  constexpr uint32_t kOrbitLength = 40;
+  constexpr int64_t kOrbitCycles = 11 * kOrbitLength;
+  constexpr int kCellLanes = 6;  // lanes of block row 0, the only ones with cells
+  static_assert(SPY_DEPTH < int(kOrbitLength), "the playback ends inside its orbit");
+
+  env.skew.fill(0);
+  env.lanes.quiet_idle = true;
+  env.events.sparse_luts = true;
+  BankSettings settings = standard_settings();
+  settings.vtx_time_en = 1;
+  const Bank bank = standard_bank(env, settings);
+  env.edit_event = [](Event& ev, uint32_t) {
+    for (int lane = kCellLanes; lane < kLanes; ++lane) {
+      ev.cells[lane].clear();
+      ev.count[lane] = 0;
+    }
+  };
+
+  std::map<int64_t, std::array<Frame, kOutLanes>> seen_frames, model_frames;
+  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+    seen_frames[expect.launch] = seen;
+    model_frames[expect.launch] = expect.words;
+  };
+
+  // Bring-up with the LUT entries that cells of block row 0 read, and the thresholds of every
+  // seed row whose window reaches them
+  std::vector<uint32_t> entries = bank_registers();
+  for (uint32_t lane = 0; lane < kCellLanes; ++lane)
+    for (uint32_t tower = 0; tower < 16; ++tower)
+      entries.push_back(kOffset + 4 * (128 * lane + 8 * tower));
+  for (uint32_t energy = kEnergyStep / 2; energy < 4096; energy += kEnergyStep) {
+    entries.push_back(kWalk + 4 * (energy >> 2));
+    entries.push_back(kWeight + 4 * energy);
+  }
+  for (uint32_t ring = 0; ring < 4; ++ring)
+    for (uint32_t zbin = 0; zbin < 16; ++zbin) entries.push_back(kPath + 4 * (128 * ring + zbin));
+  for (uint32_t row = 0; row < 4 + bank.window + 1; ++row)
+    for (uint32_t bin = 0; bin < 16; ++bin) {
+      entries.push_back(kThrDelayed + 4 * (16 * row + bin));
+      entries.push_back(kThrEarly + 4 * (16 * row + bin));
+    }
+  env.reset();
+  env.run(2);
+  env.apb_write(addr::kOrbitLen, kOrbitLength);
+  env.loaded[0] = env.loaded[1] = bank;
+  env.load(bank, entries);
+  env.traffic(true);
+  env.bc0_at(env.cycle + 7);
+  env.run_until([&] { return env.model.synced(); }, 100, "synchronization");
+  env.run(kOrbitCycles);
+
+  auto at_launch = [](int64_t cycle, int64_t launch) {
+    const int64_t d = cycle - launch;
+    return "T_0" + (d ? (d < 0 ? " - " : " + ") + std::to_string(std::abs(d)) : std::string());
+  };
+  auto masked = [](const std::array<Frame, kOutLanes>& f, int lane) {
+    return lane < 32 ? (f[1][10] >> lane & 1) != 0 : (f[2][10] >> (lane - 32) & 1) != 0;
+  };
+  auto z_bin = [&](uint32_t z) {
+    int bin = 0;
+    for (uint32_t edge : bank.z_edge) bin += sign_extend(edge, 12) <= sign_extend(z, 12);
+    return uint32_t(bin);
+  };
+
+  struct Play {
+    std::string name;
+    int64_t capture = -1, start = -1;
+    int edited_lane = -1;  // lane whose word 0 was rewritten, -1 for none
+    uint32_t entry = 0;    // SPY_VTX entry 0 as rewritten
+  };
+  std::vector<Play> plays;
+
+  // Capture from the next crossing 0, returning its launch
+  auto capture = [&](const std::string& name) {
+    env.wait_launch(1);
+    const int64_t start = env.model.last_x0_launch() + kOrbitCycles;
+    env.apb_write(kSpyCtrl, 1);
+    env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 2 * kOrbitCycles,
+                  name + ": capture done");
+    env.check(env.model.last_x0_launch() == start, name + ": capture of the orbit after ARM");
+    return start;
+  };
+
+  // A register write that completes in the given cycle, measured
+  auto write_in = [&](uint32_t address, uint32_t data, int64_t cycle, const std::string& what) {
+    env.apb_wait();
+    env.check(env.cycle <= cycle - 2, what + ": cycle " + std::to_string(cycle) + " still ahead");
+    if (env.cycle < cycle - 2) env.run(cycle - 2 - env.cycle);
+    auto write = env.apb_post(true, address, data, 0xF, 0);
+    env.run_until([&] { return write->done; }, 50, what);
+    env.check(write->end == cycle && !write->slverr,
+              what + " ends in cycle " + std::to_string(cycle) + ", seen " +
+                  std::to_string(write->end) + (write->slverr ? " with PSLVERR" : ""));
+    return write->end;
+  };
+
+  // STATUS.8 shows the playback from T_0 + 4, and after it PLAY clears and goes back to 0
+  auto finish_play = [&](const Play& play) {
+    env.run(play.start + 2 - env.cycle);
+    env.check(env.model.last_x0_launch() == play.start, play.name + ": T_0 is a crossing-0 launch");
+    auto read = env.apb_post(false, kStatus, 0, 0xF, 0);
+    env.run_until([&] { return read->done; }, 50, "STATUS read");
+    env.check(read->setup + 1 == play.start + 4 && (read->rdata >> 8 & 1),
+              play.name + ": STATUS.8 read in T_0 + 4 shows the playback");
+    env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 2 * kOrbitCycles,
+                  play.name + ": playback done");
+    write_at(env, kSpyCtrl, 0, 1);
+    plays.push_back(play);
+  };
+
+  // PLAY ending one cycle before the launch, in it, and two cycles before it
+  for (const int offset : {-1, 0, -2}) {
+    Play play;
+    play.name = "PLAY ending at " + at_launch(offset, 0);
+    play.capture = capture(play.name);
+    play.start = play.capture + kOrbitCycles;
+    write_in(kSpyCtrl, 2, play.start + offset, play.name + ": PLAY write");
+    std::printf("%s: capture from %lld, PLAY write ends at %lld, playback from %lld\n",
+                play.name.c_str(), static_cast<long long>(play.capture),
+                static_cast<long long>(play.start + offset), static_cast<long long>(play.start));
+    finish_play(play);
+  }
+
+  // Word 0 of a lane and the vertex entry of crossing 0 rewritten while PLAY waits, the last
+  // write ending in T_0 - 1. Word 0 is the header of crossing 0 at skew 0; the new one has a
+  // bad CRC. The new entry has a vertex with a time, in another z bin than the captured one.
+  for (const bool entry_last : {true, false}) {
+    Play play;
+    play.edited_lane = entry_last ? 8 : 33;
+    play.name = std::string("word 0 of lane ") + std::to_string(play.edited_lane) +
+                " and SPY_VTX entry 0 written while PLAY waits, " +
+                (entry_last ? "the entry" : "the word") + " last";
+    play.capture = capture(play.name);
+    play.start = play.capture + kOrbitCycles;
+    auto pending = env.apb_post(true, kSpyCtrl, 2, 0xF, 0);
+    env.run_until([&] { return pending->done; }, 50, "PLAY write");
+    env.check(!pending->slverr && pending->end < play.start - 20,
+              play.name + ": PLAY written well ahead of T_0");
+
+    const uint32_t word = kSpyData + 8 * (512 * uint32_t(play.edited_lane));
+    const uint32_t header = env.apb_read(word, 0);
+    env.check(env.apb_read(word + 4, 0) == 3 && (header & 0xFFF) == 0,
+              play.name + ": word 0 holds the header of crossing 0");
+    const uint32_t captured = env.apb_read(kSpyVtx, 0);
+    const uint32_t captured_z = captured >> 12 & 1 ? captured & 0xFFF : 0;
+    const uint32_t z = z_bin(captured_z) == 15 ? uint32_t(-150) & 0xFFF : 150;
+    play.entry = (1u << 25) | (0x155u << 13) | (1u << 12) | z;
+
+    // Each write's length, from the same write with the captured value
+    struct Write {
+      uint32_t address, data, same;
+    };
+    std::vector<Write> writes = {{word, header ^ (1u << 24), header},
+                                 {kSpyVtx, play.entry, captured}};
+    if (!entry_last) std::swap(writes[0], writes[1]);
+    std::vector<int64_t> length;
+    for (const Write& w : writes) {
+      auto same = env.apb_post(true, w.address, w.same, 0xF, 0);
+      env.run_until([&] { return same->done; }, 50, "spy memory write");
+      env.check(!same->slverr, play.name + ": spy memory write while PLAY waits");
+      length.push_back(same->end - same->setup);
+    }
+
+    // Back to back, so that the second setup phase follows the first completion
+    const int64_t second_setup = play.start - 1 - length[1];
+    const int64_t first_setup = second_setup - 1 - length[0];
+    env.check(env.cycle < first_setup - 1, play.name + ": time left for the late writes");
+    if (env.cycle < first_setup - 1) env.run(first_setup - 1 - env.cycle);
+    std::vector<std::shared_ptr<ApbTxn>> late;
+    for (const Write& w : writes) late.push_back(env.apb_post(true, w.address, w.data, 0xF, 0));
+    env.run_until([&] { return late[1]->done; }, 100, "late spy memory writes");
+    for (size_t i = 0; i < late.size(); ++i) {
+      const std::string what = writes[i].address == kSpyVtx ? "SPY_VTX write" : "SPY_DATA write";
+      env.check(!late[i]->slverr && late[i]->end < play.start,
+                play.name + ": " + what + " ends before the launch, at " +
+                    at_launch(late[i]->end, play.start));
+    }
+    std::printf("%s: capture from %lld, PLAY write ends at %s, the two writes at %s and %s, "
+                "playback from %lld\n",
+                play.name.c_str(), static_cast<long long>(play.capture),
+                at_launch(pending->end, play.start).c_str(),
+                at_launch(late[0]->end, play.start).c_str(),
+                at_launch(late[1]->end, play.start).c_str(), static_cast<long long>(play.start));
+    finish_play(play);
+  }
+  env.run(11 * (SPY_DEPTH + 1) + OUT_LATENCY);
+
+  // Every played crossing against its capture
+  for (const Play& play : plays) {
+    int differ = 0, first = -1, last = -1, lanes_differ = 0;
+    for (int n = 0; n < SPY_DEPTH; ++n) {
+      const int64_t live_launch = play.capture + 11 * n, launch = play.start + 11 * n;
+      auto live = seen_frames.find(live_launch), again = seen_frames.find(launch);
+      auto model = model_frames.find(launch);
+      if (live == seen_frames.end() || again == seen_frames.end() || model == model_frames.end()) {
+        env.check(false, play.name + ": frames of crossing " + std::to_string(n) + " seen");
+        continue;
+      }
+      if (play.edited_lane < 0)
+        env.check(model->second == live->second,
+                  play.name + ": model's playback of crossing " + std::to_string(n) +
+                      " equals the capture");
+      if (again->second == live->second) continue;
+      ++differ;
+      if (first < 0) first = n;
+      last = n;
+      for (int lane = 0; lane < kLanes; ++lane)
+        lanes_differ += masked(again->second, lane) != masked(live->second, lane);
+    }
+    std::printf("%s: %d of %d played crossings differ from the capture", play.name.c_str(),
+                differ, SPY_DEPTH);
+    if (differ)
+      std::printf(" (crossings %d to %d, %d lane masks differ in all)", first, last,
+                  lanes_differ);
+    std::printf("\n");
+    if (play.edited_lane < 0) {
+      env.check(differ == 0, play.name + ": " + std::to_string(differ) +
+                                 " played crossings differ from the capture, the first " +
+                                 std::to_string(first));
+      continue;
+    }
+
+    // Crossing 0 plays the rewritten header and entry
+    auto live = seen_frames.find(play.capture), again = seen_frames.find(play.start);
+    if (live == seen_frames.end() || again == seen_frames.end()) continue;
+    const Frame& w = again->second[2];
+    const uint32_t zbin = z_bin(play.entry & 0xFFF);
+    env.check(!masked(live->second, play.edited_lane),
+              play.name + ": the edited lane is used in the captured crossing 0");
+    env.check(masked(again->second, play.edited_lane) && (w[10] >> 4 & 1) &&
+                  (again->second[0][0] >> 23 & 1),
+              play.name + ": played crossing 0 masks the lane with a CRC error");
+    env.check((w[10] >> 10 & 1) && (w[10] >> 11 & 0xF) == zbin && (w[10] >> 15 & 1),
+              play.name + ": played crossing 0 takes the written vertex, z bin " +
+                  std::to_string(zbin) + " and its time, seen word 10 " + hex_of(w[10]));
+  }
+  env.check(env.model.unknown_reads == 0, "the traffic read only loaded table words");
 }
 
 }  // namespace tsk
