@@ -27,9 +27,9 @@ Invariants checked on every top-level test
   at least two wait states and complete within 32 cycles of its setup phase. A held write
   counts from the first cycle with ``STATUS.HOLD`` low instead, so a held register write
   completes in that cycle and a held LUT write 2 to 32 cycles after it. A read must return
-  the register as it stands in its first access cycle. Registers that change on their own
-  (``STATUS``, ``ERR``, ``CROSSING`` and the like) are compared with the values the model gave
-  them within a few cycles of that cycle.
+  the register as it stands in its first access cycle, after a launch in that cycle and a
+  swap at it. Registers that change on their own (``STATUS``, ``ERR``, ``CROSSING`` and the
+  like) are compared with the values the model gave them within a few cycles of that cycle.
 * Every out-stream carries its lane's link input of two cycles before, in every state of the
   block, and is low from the first edge in reset until the inputs of the first sampled cycle
   arrive. It holds between rising edges. Unless a test sets the strap, every in-stream carries
@@ -186,7 +186,8 @@ model's banks hold what the harness recorded.
        without, a time-valid word of another crossing and random time inputs with
        ``vtx_valid_i`` low. The model answers APB accesses of each kind in the cycle the
        specification gives, flags an access that completes one cycle early or late, and
-       expects a read whose first access cycle is a swap cycle to return the old shadow bank
+       expects a read whose first access cycle is a swap cycle to return the bank that was
+       active before the swap, with ``STATUS.HOLD`` rising in the cycle after it
    * - ``traffic``
      - 2,000 back-to-back crossings from the toy generator at a pile-up of 120, with 95 % of
        the lanes carrying five cell records, random skew, vertices and delayed jets, on the
@@ -231,9 +232,10 @@ model's banks hold what the harness recorded.
        shadow bank. Writes after a swap must be held with ``pready_o`` low until the old
        bank's last frame has been sent (``OUT_LATENCY`` cycles after the swap), with
        ``STATUS.HOLD`` high before them and low after. A ``T0`` read whose first access cycle
-       is the swap cycle must return the bank that was the shadow bank before the swap, and
-       the read after it the other bank. Every access is timed by its kind, as above. A LUT
-       entry read without a write ahead of it is one that the sparse load wrote
+       is three cycles before a swap must return the shadow bank, and the next one, whose
+       first access cycle is the swap cycle, the bank that was active before it. Every access
+       is timed by its kind, as above. A LUT entry read without a write ahead of it is one
+       that the sparse load wrote
    * - ``apb_after_reset``
      - a read, a register write, a banked write, a LUT write, a LUT read and an access ending
        with PSLVERR, each with its setup phase at edge 3 after reset and followed back to back

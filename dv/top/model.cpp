@@ -89,7 +89,7 @@ void Model::reset_state() {
   irq_en_ = err_ = 0;
   active_bank_ = 0;
   commit_armed_ = false;
-  hold_until_ = 0;
+  hold_from_ = hold_until_ = 0;
   for (Bank& b : banks_) {
     b.reset_registers();
   }
@@ -131,6 +131,13 @@ uint32_t Model::sticky_word(int word) const {
 
 int64_t Model::drain_cycle() const { return last_launch_ + latency_ + 11; }
 
+// A hold lasts until the last crossing launched before it has sent its frame. STATUS.HOLD
+// shows a swap's hold from the cycle after the swap and a give-back's from its launch cycle.
+void Model::start_hold(int64_t shown_from) {
+  if (!hold()) hold_from_ = shown_from;
+  hold_until_ = std::max(hold_until_, last_launch_ + int64_t(latency_) + 11);
+}
+
 int Model::peek_launch(const PortsIn& in) const {
   if (!in.rst_n || release_ + 1 < 3) return -1;
   const int64_t k = cycle_ + 1;
@@ -155,7 +162,7 @@ void Model::launch(uint32_t crossing) {
     if (commit_armed_) {
       active_bank_ ^= 1;
       commit_armed_ = false;
-      hold_until_ = std::max(hold_until_, last_launch_ + int64_t(latency_) + 11);
+      start_hold(k + 1);
     }
     if (snap_held_ && snap_skipped_ != 0xFFFFFFFFu) ++snap_skipped_;
     if (snap_armed_ && !snap_pending_ && !snap_held_) {
@@ -1067,8 +1074,9 @@ ApbOut Model::respond(const PortsIn& in) const {
   if (!in.rst_n || !active_) return out;
   if (!(in.psel && in.penable && access_.active)) return out;
   Access a = access_;
-  if (!a.decoded && servo_access(a.paddr)) {
-    // The servo's side of an access is decoded after a launch in its first access cycle
+  if (!a.decoded && (!a.write || servo_access(a.paddr))) {
+    // A read, and the servo's side of a write, is decoded after a launch in its first access
+    // cycle
     Model ahead = *this;
     ahead.on_error = nullptr;
     ahead.step(in, ApbOut{});
@@ -1322,10 +1330,11 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
   const bool completing = access_.active && in.psel && in.penable && apb.pready;
   const bool setup = in.psel && !in.penable;
 
-  // Setup phase and first access cycle see the state ahead of this cycle's launch
+  // A write is accepted, and decoded, with the state ahead of this cycle's launch. A read is
+  // decoded below, after the launch.
   const bool first_access = in.psel && in.penable && access_.active && !access_.decoded;
   if (setup) apb_setup(in);
-  if (first_access) apb_first();
+  if (first_access && access_.write) apb_first();
 
   // Snapshot release acts ahead of a launch
   if (completing && access_.write && access_.paddr == addr::kMonCtrl && access_.pstrb == 0xF &&
@@ -1362,10 +1371,12 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
       break;
   }
 
-  // The servo's changes at a launch are seen by an access whose first access cycle is that
-  // launch, and a give-back that changes the offset bank holds a write set up in its cycle
+  // A launch, with a swap or the servo's changes at it, is seen by a read whose first access
+  // cycle is that launch, and by a servo write in that cycle. A give-back that changes the
+  // offset bank holds a write set up in its cycle.
   servo_tick();
-  if (first_access && servo_access(access_.paddr) &&
+  if (first_access && !access_.write) apb_first();
+  if (first_access && access_.write && servo_access(access_.paddr) &&
       (!in_range(access_.paddr, addr::kOffset, kOffsetEntries) || servo_owns()))
     apb_first();
   if (setup && servo_hold_at_ == cycle_ && access_.write && is_banked(access_.paddr) &&
@@ -1680,7 +1691,7 @@ void Model::servo_swap() {
 // end of an unsynchronized copy pass (pass) comes after the drain and holds nothing.
 void Model::servo_give_back(bool set_last_obank, bool pass) {
   if (!pass && servo_obank_ != active_bank_) {
-    hold_until_ = std::max(hold_until_, last_launch_ + int64_t(latency_) + 11);
+    start_hold(cycle_);
     servo_hold_at_ = cycle_;
   }
   servo_owned_ = servo_releasing_ = servo_frozen_ = false;

@@ -392,7 +392,7 @@ class Model : public TableReader {
   uint32_t orbit_len_active() const { return orbit_len_active_; }
   int active_bank() const { return active_bank_; }
   bool commit_armed() const { return commit_armed_; }
-  bool hold() const { return cycle_ < hold_until_; }
+  bool hold() const { return cycle_ >= hold_from_ && cycle_ < hold_until_; }
   int64_t hold_until() const { return hold_until_; }
   bool snapshot_held() const { return snap_held_; }
   uint64_t launches() const { return launch_count_; }
@@ -535,6 +535,7 @@ class Model : public TableReader {
 
   void reset_state();
   void launch(uint32_t crossing);
+  void start_hold(int64_t shown_from);
   void receive_cycle(const Tick& tick, const PortsIn& in);
   void receive(int lane, bool sof, uint32_t data);
   void charge_error(uint64_t seq, int lane, int kind);
@@ -577,7 +578,7 @@ class Model : public TableReader {
   uint32_t irq_en_ = 0, err_ = 0;
   int active_bank_ = 0;
   bool commit_armed_ = false;
-  int64_t hold_until_ = 0;
+  int64_t hold_from_ = 0, hold_until_ = 0;
   std::array<Bank, 2> banks_;
 
   std::array<Rx, kLanes> rx_{};

@@ -964,8 +964,9 @@ static void check_apb() {
     expect(!bad.errors.empty(), std::string("model flags ") + w.what);
   }
 
-  // A SEED_THR read whose first access cycle is a swap cycle returns the bank that was the
-  // shadow bank in that cycle, and the other bank's value is flagged
+  // A SEED_THR read whose first access cycle is a swap cycle sees the swap: it returns the old
+  // active bank, 0 from reset, and the 5 just written to the old shadow bank is flagged.
+  // STATUS.HOLD shows the swap's hold from the cycle after the swap.
   for (const bool right : {true, false}) {
     Model swap = apb_model();
     apb_access(swap, true, addr::kOrbitLen, 32);
@@ -985,10 +986,12 @@ static void check_apb() {
     swap.step(in, swap.respond(in));
     ApbOut out = swap.respond(in);
     const bool swapped = swap.active_bank() == 1 && swap.last_x0_launch() == swap.cycle();
-    expect(swapped && out.pready && out.prdata == 5, "SEED_THR read across the swap returns 5");
-    if (!right) out.prdata = 0;
+    expect(swapped && out.pready && out.prdata == 0, "SEED_THR read at the swap returns 0");
+    expect(!swap.hold(), "STATUS.HOLD low in the swap cycle");
+    if (!right) out.prdata = 5;
     swap.step(in, out);
-    expect(swap.errors.empty() == right, std::string("SEED_THR read of ") + (right ? "5" : "0") +
+    expect(swap.hold(), "STATUS.HOLD high in the cycle after the swap");
+    expect(swap.errors.empty() == right, std::string("SEED_THR read of ") + (right ? "0" : "5") +
                                              (right ? " accepted" : " flagged"));
     if (!right) continue;
 

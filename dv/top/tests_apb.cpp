@@ -317,11 +317,11 @@ void test_apb_back_to_back(Env& env) {
   }
 
   // Third swap brings p back as the shadow bank. A T0 read whose first access cycle is the swap
-  // cycle still returns q, and the next one returns p.
+  // cycle already returns p, and the read ahead of it still returns q.
   swap = arm_commit(env, stats, 0x1 | p << 2);
   {
     env.check(bank_q.t0 != t0, "T0 differs between the banks");
-    env.run(swap - 4 - env.cycle);
+    env.run(swap - 7 - env.cycle);
     Burst b(env, stats);
     b.write(kIrqEn, 0);
     b.read(kT0, bank_q.t0);
@@ -330,8 +330,9 @@ void test_apb_back_to_back(Env& env) {
     b.read(walk, walk_early);
     b.read(kSeedThr, bank_p.seed_thr);
     b.run("third swap", 0, OUT_LATENCY + 400);
-    env.check(b.setup(1) + 1 == swap, "T0 read with its first access cycle in the swap cycle " +
-                                          std::to_string(swap));
+    env.check(b.setup(1) + 1 == swap - 3 && b.setup(2) + 1 == swap,
+              "T0 reads with their first access cycles in cycles " + std::to_string(swap - 3) +
+                  " and " + std::to_string(swap) + ", the swap");
   }
 
   // Traffic again, on the bank the swaps left active
