@@ -248,6 +248,26 @@ model's banks hold what the harness recorded.
        them, some after a second write, for every read-write register, the first, last and
        four random entries of each LUT, and spy memory words, before synchronization and
        under traffic. Each read must return the field of the last write with the other bits 0
+   * - ``reads_at_launch``
+     - reads placed exactly on launches at ``ORBIT_LEN`` 32, without traffic. A ``CROSSING``
+       read whose first access cycle is ``T_N`` must give N with phase 0, for the
+       synchronizing crossing 0, crossings 1, 12 and 31 and the crossing 0 of a later orbit,
+       and one cycle earlier N − 1 with phase 10. ``ORBIT`` must give the new orbit number at
+       a crossing-0 launch and the old one in the cycle before. Ten commits follow, each
+       with new ``SEED_THR`` and ``WALK`` values written to the shadow bank ahead of it, and
+       one access placed at each swap. At the swap ``STATUS`` must show the new bank with
+       COMMIT and HOLD low, ``CTRL.COMMIT`` must read 0, and ``SEED_THR`` and the ``WALK``
+       entry must return the old active bank. One cycle earlier the four reads must give the
+       state before the swap. A ``SEED_THR`` write set up in the swap cycle must complete
+       unheld in its first access cycle and land in the bank that becomes active, and a
+       ``STATUS`` read one cycle after the swap must show HOLD. Both values are read back
+       after every swap. The test checks every setup cycle and launch it relies on
+   * - ``apb_read_pwdata``
+     - reads of ``ID``, ``IRQ_EN`` and a ``WALK`` entry in which PWDATA changes in every
+       cycle from the setup phase to the completion, some with PSEL held high from a write
+       ahead of them, before synchronization and after it. Each read must return its value
+       with no RTL assertion firing, and the test checks from the port values that PWDATA
+       did change in every cycle
    * - ``lane_errors``, ``skew``, ``stuck_orbit``
      - every error kind with masks and recovery, skew limits, a lane stuck past an orbit
    * - ``commit_sweep``

@@ -49,6 +49,7 @@ void ApbDriver::drive(PortsIn& in, Rng& rng) {
   in.pwrite = current_->write;
   in.paddr = current_->addr;
   in.pwdata = current_->write ? current_->data : current_->filler;
+  if (!current_->write && current_->vary_pwdata) in.pwdata ^= ++current_->driven * 0x9E3779B9u;
   in.pstrb = current_->write ? current_->strb : 0;
   in.pprot = current_->prot;
 }

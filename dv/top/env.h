@@ -36,6 +36,9 @@ struct ApbTxn {
   bool write = false;
   uint32_t addr = 0, data = 0, strb = 0xF;
   uint32_t prot = 0, filler = 0;
+  // A read with vary_pwdata drives a new PWDATA in every cycle of its transfer
+  bool vary_pwdata = false;
+  uint32_t driven = 0;
   int idle = 0;
   bool done = false;
   uint32_t rdata = 0;

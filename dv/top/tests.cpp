@@ -85,6 +85,8 @@ const std::vector<TestCase>& test_cases() {
       {"apb_back_to_back", 300000, sparse(test_apb_back_to_back)},
       {"apb_after_reset", 30000, test_apb_after_reset},
       {"apb_write_read", 300000, sparse(test_apb_write_read)},
+      {"reads_at_launch", 12000, test_reads_at_launch},
+      {"apb_read_pwdata", 12000, test_apb_read_pwdata},
       {"vtx_time_fallback", 200000, test_vtx_time_fallback},
       {"vtx_time_window", 200000, test_vtx_time_window},
       {"vtx_time_extremes", 200000, test_vtx_time_extremes},

@@ -103,6 +103,8 @@ void test_apb_access(Env& env);
 void test_apb_back_to_back(Env& env);
 void test_apb_after_reset(Env& env);
 void test_apb_write_read(Env& env);
+void test_reads_at_launch(Env& env);
+void test_apb_read_pwdata(Env& env);
 
 // Monitor, snapshots, spy capture and playback
 void test_monitor(Env& env);

@@ -3,6 +3,7 @@
 #include "tests_common.h"
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <map>
 #include <memory>
@@ -560,6 +561,219 @@ void test_apb_write_read(Env& env) {
   env.run(11 * 40);
   pairs("synchronized");
   print_stats("apb_write_read", stats);
+}
+
+namespace {
+
+std::string word_text(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+// An access whose first access cycle is first, with the APB idle ahead of it
+std::shared_ptr<ApbTxn> placed_access(Env& env, bool write, uint32_t address, uint32_t data,
+                                      int64_t first, const std::string& what) {
+  env.apb_wait();
+  env.check(env.cycle <= first - 2, what + ": cycle " + std::to_string(first) + " already past");
+  if (env.cycle < first - 2) env.run(first - 2 - env.cycle);
+  auto t = env.apb_post(write, address, data, 0xF, 0);
+  env.run_until([&] { return t->done; }, OUT_LATENCY + 100, what);
+  env.check(t->setup + 1 == first, what + ": first access cycle " + std::to_string(t->setup + 1) +
+                                       ", expected " + std::to_string(first));
+  return t;
+}
+
+// A register read completes one cycle after its first access cycle, a LUT read two or more
+void placed_read(Env& env, uint32_t address, int64_t first, uint32_t expect,
+                 const std::string& what) {
+  auto t = placed_access(env, false, address, 0, first, what);
+  const bool lut = address >= kOffset;
+  env.check(lut ? t->end >= first + 2 && t->end <= t->setup + 32 : t->end == first + 1,
+            what + ": completed in cycle " + std::to_string(t->end) + ", first access cycle " +
+                std::to_string(first));
+  env.check(!t->slverr && t->rdata == expect,
+            what + ": read " + word_text(t->rdata) + (t->slverr ? " with PSLVERR" : "") +
+                ", expected " + word_text(expect));
+}
+
+}  // namespace
+
+void test_reads_at_launch(Env& env) {
+  constexpr int64_t kOrbitLength = 32;
+  const uint32_t walk = kWalk + 4 * 77;
+  const uint32_t phase_10 = 10u << 16;
+
+  // Both banks take the first values while the block is not synchronized
+  std::array<uint32_t, 2> seed_thr = {0x0A5, 0x0A5}, walk_value = {0x0123, 0x0123};
+  env.reset();
+  env.run(2);
+  env.apb_write(kOrbitLen, kOrbitLength, 0);
+  env.apb_write(kSeedThr, seed_thr[0], 0);
+  env.apb_write(walk, walk_value[0], 0);
+  env.apb_wait();
+  const int64_t t0 = env.cycle + 4;
+  env.bc0_at(t0);
+  auto launch = [&](int64_t n) { return t0 + 11 * n; };
+
+  // CROSSING and ORBIT at launches and in the cycle before, N counted on across orbits
+  placed_read(env, kCrossing, launch(0), 0, "CROSSING at the synchronizing launch T_0");
+  env.check(env.model.synced() && env.model.last_x0_launch() == t0,
+            "the block synchronized at T_0 = " + std::to_string(t0));
+  placed_read(env, kCrossing, launch(1), 1, "CROSSING at T_1");
+  placed_read(env, kCrossing, launch(2) - 1, 1 | phase_10, "CROSSING at T_2 - 1");
+  placed_read(env, kCrossing, launch(12), 12, "CROSSING at T_12");
+  placed_read(env, kCrossing, launch(13) - 1, 12 | phase_10, "CROSSING at T_13 - 1");
+  placed_read(env, kOrbit, launch(20), 0, "ORBIT in orbit 0");
+  placed_read(env, kCrossing, launch(31), 31, "CROSSING at T_31");
+  placed_read(env, kCrossing, launch(32) - 1, 31 | phase_10,
+              "CROSSING in the cycle before the crossing 0 of orbit 1");
+  placed_read(env, kCrossing, launch(64), 0, "CROSSING at the crossing 0 of orbit 2");
+  placed_read(env, kCrossing, launch(64 + 12), 12, "CROSSING at crossing 12 of orbit 2");
+  placed_read(env, kOrbit, launch(96) - 1, 2,
+              "ORBIT in the cycle before the crossing 0 of orbit 3");
+  placed_read(env, kOrbit, launch(128), 4, "ORBIT at the crossing 0 of orbit 4");
+
+  // One access per swap, placed at the swap T_s, in the cycle before or after it. Ahead of
+  // each swap SEED_THR and the WALK entry get new values in the shadow bank, once the last
+  // swap's hold has ended (240 cycles after it), and COMMIT is armed.
+  enum Target { kStatusAt, kStatusBefore, kCtrlAt, kCtrlBefore, kSeedAt, kSeedBefore, kWalkAt,
+                kWalkBefore, kWriteAt, kHoldAfter };
+  const Target targets[] = {kStatusAt,   kStatusBefore, kCtrlAt, kCtrlBefore, kSeedAt,
+                            kSeedBefore, kWalkAt,       kWalkBefore, kWriteAt, kHoldAfter};
+  int active = 0;
+  int64_t orbit = 4;
+  int round = 0;
+  for (const Target target : targets) {
+    const int64_t before = launch(kOrbitLength * orbit);
+    const int64_t swap = launch(kOrbitLength * (orbit + 1));
+    const int old_shadow = active ^ 1;
+    ++round;
+    if (env.cycle < before + 250) env.run(before + 250 - env.cycle);
+    seed_thr[old_shadow] = 0x100 + 0x11 * uint32_t(round);
+    walk_value[old_shadow] = 0x0800 + 0x13 * uint32_t(round);
+    env.apb_write(kSeedThr, seed_thr[old_shadow], 0);
+    env.apb_write(walk, walk_value[old_shadow], 0);
+    env.apb_write(kCtrl, 1, 0);
+    env.check(env.cycle < swap - 8, "commit armed ahead of the swap at " + std::to_string(swap));
+
+    const std::string at = " at T_s = " + std::to_string(swap);
+    switch (target) {
+      case kStatusAt:
+        placed_read(env, kStatus, swap, 0x1 | old_shadow << 2, "STATUS" + at);
+        break;
+      case kStatusBefore:
+        placed_read(env, kStatus, swap - 1, 0x3 | active << 2, "STATUS at T_s - 1" + at);
+        break;
+      case kCtrlAt:
+        placed_read(env, kCtrl, swap, 0, "CTRL" + at);
+        break;
+      case kCtrlBefore:
+        placed_read(env, kCtrl, swap - 1, 1, "CTRL at T_s - 1" + at);
+        break;
+      case kSeedAt:
+        placed_read(env, kSeedThr, swap, seed_thr[active], "SEED_THR" + at);
+        break;
+      case kSeedBefore:
+        placed_read(env, kSeedThr, swap - 1, seed_thr[old_shadow], "SEED_THR at T_s - 1" + at);
+        break;
+      case kWalkAt:
+        placed_read(env, walk, swap, walk_value[active], "WALK entry" + at);
+        break;
+      case kWalkBefore:
+        placed_read(env, walk, swap - 1, walk_value[old_shadow], "WALK entry at T_s - 1" + at);
+        break;
+      case kWriteAt: {
+        // Accepted ahead of the swap, so it lands in the bank that becomes active, unheld
+        const uint32_t value = 0x3C3;
+        auto t = placed_access(env, true, kSeedThr, value, swap + 1, "SEED_THR write set up" + at);
+        env.check(!t->slverr && t->end == swap + 1,
+                  "SEED_THR write set up" + at + " completed in cycle " + std::to_string(t->end) +
+                      ", expected " + std::to_string(swap + 1) + " (not held)");
+        seed_thr[old_shadow] = value;
+        break;
+      }
+      case kHoldAfter:
+        placed_read(env, kStatus, swap + 1, 0x11 | old_shadow << 2, "STATUS at T_s + 1" + at);
+        break;
+    }
+    env.check(env.model.last_x0_launch() == swap && env.model.active_bank() == old_shadow,
+              "the banks swapped at T_s = " + std::to_string(swap));
+    active = old_shadow;
+
+    // After the swap reads return the old active bank
+    placed_read(env, kSeedThr, swap + 20, seed_thr[active ^ 1], "SEED_THR after the swap" + at);
+    placed_read(env, walk, swap + 30, walk_value[active ^ 1], "WALK entry after the swap" + at);
+    ++orbit;
+  }
+  std::printf("reads_at_launch: %d swaps, T_0 %lld, last swap %lld\n", round,
+              static_cast<long long>(t0), static_cast<long long>(launch(kOrbitLength * orbit)));
+}
+
+void test_apb_read_pwdata(Env& env) {
+  std::map<int64_t, uint32_t> pwdata;
+  env.edit_inputs = [&](PortsIn& in) {
+    if (in.psel) pwdata[env.cycle] = in.pwdata;
+  };
+  Rng local(env.rng.bits());
+  const uint32_t walk = kWalk + 4 * 300;
+  uint64_t reads = 0, varied_cycles = 0;
+  int64_t most_waits = 0;
+
+  // PWDATA must differ from one cycle to the next from the setup phase to the completion
+  auto varied_read = [&](uint32_t address, uint32_t expect, int idle, const std::string& what) {
+    auto t = env.apb_post(false, address, 0, 0xF, idle);
+    t->vary_pwdata = true;
+    env.run_until([&] { return t->done; }, 200, what);
+    bool changed = t->end > t->setup;
+    for (int64_t c = t->setup + 1; c <= t->end; ++c) {
+      auto now = pwdata.find(c), last = pwdata.find(c - 1);
+      changed = changed && now != pwdata.end() && last != pwdata.end() &&
+                now->second != last->second;
+    }
+    env.check(changed, what + ": PWDATA steady in a cycle from the setup phase to the completion");
+    env.check(!t->slverr && t->rdata == expect, what + ": read " + word_text(t->rdata) +
+                                                    (t->slverr ? " with PSLVERR" : "") +
+                                                    ", expected " + word_text(expect));
+    const int64_t waits = t->end - t->setup - 1;
+    env.check(address >= kOffset ? waits >= 2 : waits == 1,
+              what + ": " + std::to_string(waits) + " wait states");
+    ++reads;
+    varied_cycles += uint64_t(t->end - t->setup);
+    most_waits = std::max(most_waits, waits);
+  };
+
+  auto round = [&](const std::string& name) {
+    const uint32_t irq_en = local.bits() & 0xFF, walk_value = local.bits() & 0x1FFF;
+    env.apb_write(kIrqEn, irq_en, 0);
+    env.apb_write(walk, walk_value, 0);
+    for (int i = 0; i < 12; ++i) {
+      const int idle = local.uniform(0, 12);
+      varied_read(kId, 0x54534B31, idle, name + " ID");
+      varied_read(kIrqEn, irq_en, local.uniform(0, 3), name + " IRQ_EN");
+      varied_read(walk, walk_value, local.uniform(0, 3), name + " WALK entry");
+    }
+
+    // PSEL high from a write through a varied read to the next write
+    const uint32_t next = walk_value ^ 0x1555;
+    env.apb_post(true, walk, next, 0xF, 0);
+    varied_read(walk, next, 0, name + " WALK entry right after its write");
+    env.apb_post(true, kIrqEn, 0, 0xF, 0);
+    varied_read(kIrqEn, 0, 0, name + " IRQ_EN right after its write");
+  };
+
+  env.reset();
+  env.run(2);
+  round("not synchronized:");
+  env.apb_write(kOrbitLen, 32, 0);
+  env.bc0_at(env.cycle + 4);
+  env.run_until([&] { return env.model.synced(); }, 100, "synchronization");
+  round("synchronized:");
+  env.clear_hooks();
+  std::printf("apb_read_pwdata: %llu reads, PWDATA changed in %llu cycles, up to %lld wait "
+              "states\n",
+              static_cast<unsigned long long>(reads),
+              static_cast<unsigned long long>(varied_cycles), static_cast<long long>(most_waits));
 }
 
 }  // namespace tsk
