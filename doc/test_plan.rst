@@ -27,9 +27,9 @@ Invariants checked on every top-level test
   at least two wait states and complete within 32 cycles of its setup phase. A held write
   counts from the first cycle with ``STATUS.HOLD`` low instead, so a held register write
   completes in that cycle and a held LUT write 2 to 32 cycles after it. A read must return
-  the register as it stands in its first access cycle. Registers that change on their own
-  (``STATUS``, ``ERR``, ``CROSSING`` and the like) are compared with the values the model gave
-  them within a few cycles of that cycle.
+  the register as it stands in its first access cycle, after a launch in that cycle and a
+  swap at it. Registers that change on their own (``STATUS``, ``ERR``, ``CROSSING`` and the
+  like) are compared with the values the model gave them within a few cycles of that cycle.
 * Every out-stream carries its lane's link input of two cycles before, in every state of the
   block, and is low from the first edge in reset until the inputs of the first sampled cycle
   arrive. It holds between rising edges. Unless a test sets the strap, every in-stream carries
@@ -186,10 +186,11 @@ model's banks hold what the harness recorded.
        without, a time-valid word of another crossing and random time inputs with
        ``vtx_valid_i`` low. The model answers APB accesses of each kind in the cycle the
        specification gives, flags an access that completes one cycle early or late, and
-       expects a read whose first access cycle is a swap cycle to return the old shadow bank.
-       ARM or PLAY that completes in the cycle of a crossing-0 launch, or one or two cycles
-       before it, must start at that launch, and one that completes a cycle after it at the
-       next crossing 0
+       expects a read whose first access cycle is a swap cycle to return the bank that was
+       active before the swap, with ``STATUS.HOLD`` rising in the cycle after it. ARM or
+       PLAY that completes in the cycle of a crossing-0 launch, or one or two cycles before
+       it, must start at that launch, and one that completes a cycle after it at the next
+       crossing 0
    * - ``traffic``
      - 2,000 back-to-back crossings from the toy generator at a pile-up of 120, with 95 % of
        the lanes carrying five cell records, random skew, vertices and delayed jets, on the
@@ -234,9 +235,10 @@ model's banks hold what the harness recorded.
        shadow bank. Writes after a swap must be held with ``pready_o`` low until the old
        bank's last frame has been sent (``OUT_LATENCY`` cycles after the swap), with
        ``STATUS.HOLD`` high before them and low after. A ``T0`` read whose first access cycle
-       is the swap cycle must return the bank that was the shadow bank before the swap, and
-       the read after it the other bank. Every access is timed by its kind, as above. A LUT
-       entry read without a write ahead of it is one that the sparse load wrote
+       is three cycles before a swap must return the shadow bank, and the next one, whose
+       first access cycle is the swap cycle, the bank that was active before it. Every access
+       is timed by its kind, as above. A LUT entry read without a write ahead of it is one
+       that the sparse load wrote
    * - ``apb_after_reset``
      - a read, a register write, a banked write, a LUT write, a LUT read and an access ending
        with PSLVERR, each with its setup phase at edge 3 after reset and followed back to back
@@ -249,6 +251,26 @@ model's banks hold what the harness recorded.
        them, some after a second write, for every read-write register, the first, last and
        four random entries of each LUT, and spy memory words, before synchronization and
        under traffic. Each read must return the field of the last write with the other bits 0
+   * - ``reads_at_launch``
+     - reads placed exactly on launches at ``ORBIT_LEN`` 32, without traffic. A ``CROSSING``
+       read whose first access cycle is ``T_N`` must give N with phase 0, for the
+       synchronizing crossing 0, crossings 1, 12 and 31 and the crossing 0 of a later orbit,
+       and one cycle earlier N − 1 with phase 10. ``ORBIT`` must give the new orbit number at
+       a crossing-0 launch and the old one in the cycle before. Ten commits follow, each
+       with new ``SEED_THR`` and ``WALK`` values written to the shadow bank ahead of it, and
+       one access placed at each swap. At the swap ``STATUS`` must show the new bank with
+       COMMIT and HOLD low, ``CTRL.COMMIT`` must read 0, and ``SEED_THR`` and the ``WALK``
+       entry must return the old active bank. One cycle earlier the four reads must give the
+       state before the swap. A ``SEED_THR`` write set up in the swap cycle must complete
+       unheld in its first access cycle and land in the bank that becomes active, and a
+       ``STATUS`` read one cycle after the swap must show HOLD. Both values are read back
+       after every swap. The test checks every setup cycle and launch it relies on
+   * - ``apb_read_pwdata``
+     - reads of ``ID``, ``IRQ_EN`` and a ``WALK`` entry in which PWDATA changes in every
+       cycle from the setup phase to the completion, some with PSEL held high from a write
+       ahead of them, before synchronization and after it. Each read must return its value
+       with no RTL assertion firing, and the test checks from the port values that PWDATA
+       did change in every cycle
    * - ``lane_errors``, ``skew``, ``stuck_orbit``
      - every error kind with masks and recovery, skew limits, a lane stuck past an orbit
    * - ``commit_sweep``
