@@ -2051,7 +2051,10 @@ cycle, with the state of the block in that cycle, except for an unlisted spy wor
 uncorrectable word, which the owning unit finds when it serves the access. A read returns
 the value that the register holds in its first access cycle. A launch, and a swap or any
 other change made at it, is seen by a read whose first access cycle is that launch cycle or
-later. ``pready_o`` is low while the block is in reset.
+later. The synchronizing launch is the exception, because ``bc0_i`` is registered at the port.
+It is seen from ``T_0 + 1``, where ``CROSSING`` reads crossing 0 with phase 1, and a read whose
+first access cycle is ``T_0`` still finds the block not synchronized. ``pready_o`` is low while
+the block is in reset.
 
 .. list-table::
    :header-rows: 1

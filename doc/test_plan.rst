@@ -253,9 +253,10 @@ model's banks hold what the harness recorded.
        under traffic. Each read must return the field of the last write with the other bits 0
    * - ``reads_at_launch``
      - reads placed exactly on launches at ``ORBIT_LEN`` 32, without traffic. A ``CROSSING``
-       read whose first access cycle is ``T_N`` must give N with phase 0, for the
-       synchronizing crossing 0, crossings 1, 12 and 31 and the crossing 0 of a later orbit,
-       and one cycle earlier N − 1 with phase 10. ``ORBIT`` must give the new orbit number at
+       read whose first access cycle is ``T_N`` must give N with phase 0, for crossings 1, 12
+       and 31 and the crossing 0 of a later orbit, and one cycle earlier N − 1 with phase 10.
+       At the synchronizing launch ``T_0`` it must still read 0x000F0000, since that launch is
+       seen from ``T_0 + 1``. ``ORBIT`` must give the new orbit number at
        a crossing-0 launch and the old one in the cycle before. Ten commits follow, each
        with new ``SEED_THR`` and ``WALK`` values written to the shadow bank ahead of it, and
        one access placed at each swap. At the swap ``STATUS`` must show the new bank with

@@ -132,7 +132,7 @@ uint32_t Model::sticky_word(int word) const {
 int64_t Model::drain_cycle() const { return last_launch_ + latency_ + 11; }
 
 // A hold lasts until the last crossing launched before it has sent its frame. STATUS.HOLD
-// shows a swap's hold from the cycle after the swap and a give-back's from its launch cycle.
+// shows it from the cycle after the swap or give-back that starts it.
 void Model::start_hold(int64_t shown_from) {
   if (!hold()) hold_from_ = shown_from;
   hold_until_ = std::max(hold_until_, last_launch_ + int64_t(latency_) + 11);
@@ -1348,6 +1348,11 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
       !access_.error)
     spy_ctrl_ = access_.pwdata & 3;
 
+  // The block registers bc0_i at its port, so a read whose first access cycle is the
+  // synchronizing launch still sees the state ahead of it
+  const bool read_ahead = first_access && !access_.write && in.bc0 && state_ != State::kSync;
+  if (read_ahead) apb_first();
+
   // Timer
   next_tick_ = {};
   int launched = -1;
@@ -1377,11 +1382,11 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
       break;
   }
 
-  // A launch, with a swap or the servo's changes at it, is seen by a read whose first access
-  // cycle is that launch, and by a servo write in that cycle. A give-back that changes the
-  // offset bank holds a write set up in its cycle.
+  // A steady launch, with a swap or the servo's changes at it, is seen by a read whose first
+  // access cycle is that launch, and by a servo write in that cycle. A give-back that changes
+  // the offset bank holds a write set up in its cycle.
   servo_tick();
-  if (first_access && !access_.write) apb_first();
+  if (first_access && !access_.write && !read_ahead) apb_first();
   if (first_access && access_.write && servo_access(access_.paddr) &&
       (!in_range(access_.paddr, addr::kOffset, kOffsetEntries) || servo_owns()))
     apb_first();
@@ -1697,7 +1702,7 @@ void Model::servo_swap() {
 // end of an unsynchronized copy pass (pass) comes after the drain and holds nothing.
 void Model::servo_give_back(bool set_last_obank, bool pass) {
   if (!pass && servo_obank_ != active_bank_) {
-    start_hold(cycle_);
+    start_hold(cycle_ + 1);
     servo_hold_at_ = cycle_;
   }
   servo_owned_ = servo_releasing_ = servo_frozen_ = false;

@@ -617,7 +617,8 @@ void test_reads_at_launch(Env& env) {
   auto launch = [&](int64_t n) { return t0 + 11 * n; };
 
   // CROSSING and ORBIT at launches and in the cycle before, N counted on across orbits
-  placed_read(env, kCrossing, launch(0), 0, "CROSSING at the synchronizing launch T_0");
+  placed_read(env, kCrossing, launch(0), 0x000F0000u,
+              "CROSSING at the synchronizing launch T_0, seen only from T_0 + 1");
   env.check(env.model.synced() && env.model.last_x0_launch() == t0,
             "the block synchronized at T_0 = " + std::to_string(t0));
   placed_read(env, kCrossing, launch(1), 1, "CROSSING at T_1");
