@@ -333,7 +333,7 @@ module tsk_ctrl_apb
   `TSK_ASSERT(a_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i)
   `TSK_ASSERT(a_stable_while_waiting,
               psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(pwrite_i)
-              && $stable(paddr_i) && $stable(pwdata_i) && $stable(pstrb_i))
+              && $stable(paddr_i) && $stable(pstrb_i) && (!pwrite_i || $stable(pwdata_i)))
   `TSK_ASSERT(a_error_data_zero, pslverr_o |-> prdata_o == '0)
   `TSK_ASSERT(a_hold_only_banked_writes, state == StHold |-> access_q.write && addr_decode.banked)
   `TSK_ASSERT(a_first_done_alone, setup_q |-> !pready_q)

@@ -700,6 +700,26 @@ task automatic test_first_access_cycle();
   join
   check(!error && data == sticky[31:0], $sformatf(
         "LANE_STICKY0 read %h, expected %h of the first access cycle", data, sticky[31:0]));
+
+  // PWDATA of a read carries nothing and may change in every cycle of it
+  fork
+    apb(1'b0, AddrId, 32'h0, 4'h0, data, error, aborted);
+    repeat (2) begin
+      @(negedge clk);
+      drv.pwdata = $urandom();
+    end
+  join
+  check(!error && data == IdValue && last_result.done == last_result.setup + 2, $sformatf(
+        "ID read %h with PWDATA changing in its wait state", data));
+  fork
+    apb(1'b0, BaseWeight + 4 * 3, 32'h0, 4'h0, data, error, aborted);
+    while (!pready) begin
+      @(negedge clk);
+      drv.pwdata = $urandom();
+    end
+  join
+  check(!error && last_result.done >= last_result.setup + 3,
+        "WEIGHT read with PWDATA changing in its wait states");
 endtask
 
 // ---------------------------------------------------------------------------------------------
