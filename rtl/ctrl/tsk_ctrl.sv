@@ -82,6 +82,7 @@ module tsk_ctrl
 
   // Timer, snapshot and register state
   timer_view_t timer_view;
+  logic accept_bank;
   snap_view_t snap_view;
   reg_write_t reg_write;
   reg_sel_t read_sel;
@@ -145,6 +146,7 @@ module tsk_ctrl
       .synced_i          (timer_view.synced),
       .resync_i          (timer_view.resync),
       .bank_i            (timer_view.bank),
+      .accept_bank_i     (accept_bank),
       .hold_i            (timer_view.hold),
       .hold_next_i       (hold_next),
       .hold_start_i      (hold_start),
@@ -192,6 +194,7 @@ module tsk_ctrl
       .orbit_o                (orbit),
       .bc0_err_o              (bc0_err),
       .view_o                 (timer_view),
+      .accept_bank_o          (accept_bank),
       .hold_next_o            (hold_next),
       .hold_start_o           (hold_start),
       .tmr_err_o              (own_err[OwnTimer])

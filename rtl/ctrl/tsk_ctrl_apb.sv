@@ -1,6 +1,6 @@
 // APB4 slave and LUT bus master
 //
-// The setup phase only registers the bus, together with the shadow bank, the sync state and the
+// The setup phase only registers the bus, together with the bank, the sync state and the
 // hold condition that a write keeps from its acceptance. The first access cycle decodes and
 // checks the registered address. A register write, or any write that is refused, completes there,
 // while a read registers its data and answers one cycle later. A LUT window becomes one request
@@ -28,6 +28,7 @@ module tsk_ctrl_apb
     input logic synced_i,
     input logic resync_i,
     input logic bank_i,
+    input logic accept_bank_i,
     input logic hold_i,
     input logic hold_next_i,
     input logic hold_start_i,
@@ -100,7 +101,7 @@ module tsk_ctrl_apb
       access_d.strb = pstrb_i;
       access_d.prot = pprot_i;
       access_d.synced = synced_i;
-      access_d.active_bank = bank_i;
+      access_d.active_bank = accept_bank_i;
       access_d.hold = (hold_i || hold_start_i) && hold_next_i;
     end
   end

@@ -127,7 +127,9 @@ module tsk_ctrl_snap
   assign view_o.pending = armed_q || freezing_q;
   assign view_o.held = held_q;
   assign view_o.orbit = orbit_q;
-  assign view_o.skipped = sync_launch_i && held_q ? skipped_inc : skipped_q;
+  // A release never meets the first access cycle of a read, so the view can skip the release
+  // term of the count and keep it off the read data path
+  assign view_o.skipped = (boundary_i || sync_launch_i) && held_q ? skipped_inc : skipped_q;
 
   `TSK_ASSERT_NEVER(a_take_while_busy, take_o && (freezing_q || held_now))
   `TSK_ASSERT_NEVER(a_pending_and_held, (armed_q || freezing_q) && held_q)

@@ -3,9 +3,11 @@
 // The state here runs in the time of the block's ports, so in any cycle it holds the result of
 // every event of earlier port cycles. A steady launch at port cycle T is decided in cycle T and
 // leaves as launch_o in T + 1, the cycle in which the top's registered bc0 of T arrives. The bc0
-// that synchronizes the timer is only seen in T + 1, so that launch comes straight from bc0_i,
-// uses the state saved in cycle T and is folded into the view that software reads. Every
-// register of the timer is held in three copies, and the rest of the unit sees their vote.
+// that synchronizes the timer is only seen in T + 1, so that launch comes straight from bc0_i
+// and uses the state saved in cycle T. The view that software reads has either launch applied in
+// the cycle in which the timer decides it, while a write keeps the bank from before a steady
+// swap. Every register of the timer is held in three copies, and the rest of the unit sees their
+// vote.
 module tsk_ctrl_timer
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -40,6 +42,7 @@ module tsk_ctrl_timer
     output logic bc0_err_o,
 
     output timer_view_t view_o,
+    output logic accept_bank_o,
     output logic hold_next_o,
     output logic hold_start_o,
     output logic tmr_err_o
@@ -309,15 +312,19 @@ module tsk_ctrl_timer
   assign orbit_o = orbit_q;
   assign bc0_err_o = bc0_i && synced_prev_q && !(launch_o && ctx_o.first);
 
-  // Software view, with the synchronizing launch already applied
+  // Software view, with the launch of this cycle and its swap already applied. The hold of a
+  // swap still starts in the next cycle.
   assign view_o.synced = synced_q || (sync_launch && !resync_cmd_prev_q);
-  assign view_o.bank = bank_q ^ flip_sync;
-  assign view_o.commit = commit_q && !flip_sync;
+  assign view_o.bank = bank_q ^ flip_sync ^ flip_steady;
+  assign view_o.commit = commit_q && !flip_sync && !flip_steady;
   assign view_o.resync = resync_q && !(sync_launch && !resync_cmd_prev_q);
   assign view_o.hold = hold_left_q != '0 || (resync_q && flight_q != '0);
-  assign view_o.xing = sync_launch ? '0 : xing_q;
-  assign view_o.orbit = sync_launch ? orbit_next : orbit_q;
+  assign view_o.xing = sync_launch ? '0 : launch_now ? next_xing : xing_q;
+  assign view_o.orbit = sync_launch ? orbit_next : boundary ? orbit_q + 1'b1 : orbit_q;
   assign view_o.orbit_len_active = sync_launch ? orbit_len_prev_q : orbit_len_active_q;
+
+  // A write set up in the cycle of a steady swap is accepted before it
+  assign accept_bank_o = bank_q ^ flip_sync;
 
   always_comb begin
     if (synced_q) view_o.phase = phase_q;

@@ -247,6 +247,7 @@ module tb_ctrl_bench
   bit m_resync;
   int m_orbit_len;
   int m_orbit_len_active;
+  int m_hold_from;
   int m_hold_until;
   bit [ErrBits-1:0] m_err;
   bit [ErrBits-1:0] m_irq_en;
@@ -304,6 +305,7 @@ module tb_ctrl_bench
     m_resync = 1'b0;
     m_orbit_len = ResetOrbitLen;
     m_orbit_len_active = ResetOrbitLen;
+    m_hold_from = Never;
     m_hold_until = Never;
     m_err = '0;
     m_irq_en = '0;
@@ -419,7 +421,7 @@ module tb_ctrl_bench
           spy_capturing,
           m_snap == SnapHeld,
           snap_pending(),
-          at < m_hold_until,
+          at >= m_hold_from && at < m_hold_until,
           m_resync,
           m_bank,
           m_commit,
@@ -615,14 +617,27 @@ module tb_ctrl_bench
     end else begin
       acc.release_at = acc.write && acc.map.kind == KindReg ? at : at + 1;
     end
-    acc.rdata = acc.write || acc.error ? 0 : read_value(acc.map, at);
+    take_read(at);
     acc.rdata_free = !acc.write && !acc.error && at - m_report_last < ReportSettle &&
         acc.map.name inside {RegUpsetCorr, RegUpsetUncorr, RegUpsetLoc, RegUpsetVote};
-    if (!acc.write && acc.map.banked) acc.bank_sel = m_bank ? int'(BankSel0) : int'(BankSel1);
-    if (!acc.write && offset && servo_view.owned) begin
+    if (!acc.write && offset && servo_view.owned && !acc.error) n_owned_reads++;
+  endfunction
+
+  // Value and bank of a read in its first access cycle
+  function automatic void take_read(input int at);
+    if (acc.write) return;
+    acc.rdata = acc.error ? 0 : read_value(acc.map, at);
+    if (acc.map.kind == KindLut && acc.map.lut_id == LutOffset && servo_view.owned) begin
       acc.bank_sel = servo_view.obank ? int'(BankSel1) : int'(BankSel0);
-      if (!acc.error) n_owned_reads++;
+    end else if (acc.map.banked) begin
+      acc.bank_sel = m_bank ? int'(BankSel0) : int'(BankSel1);
     end
+  endfunction
+
+  // STATUS.HOLD rises in the cycle after the launch or write that starts the hold
+  function automatic void extend_hold(input int at, input int end_cycle);
+    if (m_hold_until <= at) m_hold_from = at + 1;
+    if (end_cycle > m_hold_until) m_hold_until = end_cycle;
   endfunction
 
   // LUT request and acknowledge of the current access
@@ -706,7 +721,7 @@ module tb_ctrl_bench
     n_launch++;
 
     if (giveback_at(at)) begin
-      if (m_last_launch + FrameDone > m_hold_until) m_hold_until = m_last_launch + FrameDone;
+      extend_hold(at, m_last_launch + FrameDone);
       n_givebacks++;
     end
 
@@ -728,7 +743,7 @@ module tb_ctrl_bench
       if (m_commit) begin
         m_bank   = !m_bank;
         m_commit = 1'b0;
-        if (m_last_launch + FrameDone > m_hold_until) m_hold_until = m_last_launch + FrameDone;
+        extend_hold(at, m_last_launch + FrameDone);
         n_swap++;
       end
       m_last_zero = at;
@@ -755,7 +770,7 @@ module tb_ctrl_bench
         if (data[1]) begin
           m_synced = 1'b0;
           m_resync = 1'b1;
-          if (m_last_launch + FrameDone > m_hold_until) m_hold_until = m_last_launch + FrameDone;
+          extend_hold(cycle, m_last_launch + FrameDone);
         end
       end
       RegErr: m_err &= ~data[ErrBits-1:0];
@@ -899,6 +914,12 @@ module tb_ctrl_bench
         exp_release = 1'b1;
       end
       launch_step(cycle);
+
+      // A read sees a steady launch in its first access cycle. The timer takes a bc0 one cycle
+      // after its port cycle, so a synchronizing launch shows from the next cycle on.
+      if (acc.active && acc.decided && acc.first == cycle && exp_launch && !exp_sync) begin
+        take_read(cycle);
+      end
 
       // Stamp of a steady launch in its own cycle, of a synchronizing one a cycle after its bc0
       steady_now = exp_launch && !exp_sync;

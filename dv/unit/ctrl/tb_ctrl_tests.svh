@@ -926,6 +926,107 @@ task automatic test_swap_timing();
   wait_until(next_swap + OutLatency + 2);
 endtask
 
+// A read whose first access cycle is a launch sees that launch and any swap at it, while a
+// write set up in the cycle of a swap keeps the bank and hold of the cycle before
+task automatic test_launch_reads();
+  int zero;
+  int swap;
+  int unsigned orbit;
+  bit active;
+  logic [31:0] status;
+  logic [31:0] data;
+  logic [31:0] lut_value;
+
+  section("reads whose first access cycle is a launch or a swap");
+  read_status(status);
+  active = status[StatusBank];
+
+  // CROSSING around the launches of crossings 11 to 13
+  zero   = next_zero(now() + 20);
+  setup_at(zero + 11 * 11 - 2);
+  expect_read(AddrCrossing, 32'h000A_000A,
+              "CROSSING in the cycle before the launch of crossing 11");
+  setup_at(zero + 11 * 12 - 1);
+  expect_read(AddrCrossing, 32'h0000_000C, "CROSSING in the launch cycle of crossing 12");
+  setup_at(zero + 11 * 13);
+  expect_read(AddrCrossing, 32'h0001_000D, "CROSSING in the cycle after the launch of crossing 13");
+
+  // ORBIT and CROSSING at crossing-0 launches
+  read_reg(AddrOrbit, data);
+  orbit = data;
+  setup_at(zero + OrbitCycles - 2);
+  expect_read(AddrOrbit, orbit, "ORBIT in the cycle before a crossing-0 launch");
+  setup_at(zero + 2 * OrbitCycles - 1);
+  expect_read(AddrOrbit, orbit + 2, "ORBIT in the launch cycle of crossing 0");
+  setup_at(zero + 3 * OrbitCycles - 1);
+  expect_read(AddrCrossing, 32'h0000_0000, "CROSSING in the launch cycle of crossing 0");
+
+  // Both banks of SEED_THR and one WEIGHT entry loaded, then STATUS in the swap cycle
+  write_reg(AddrSeedThr, 32'h111);
+  write_reg(BaseWeight + 4 * 21, 32'h1111);
+  write_reg(AddrCtrl, 32'h1);
+  swap = next_zero(now() + 2);
+  setup_at(swap - 1);
+  expect_read(AddrStatus, {29'd0, !active, 2'b01},
+              "STATUS in the swap cycle: new bank, COMMIT clear, HOLD still low");
+  active = !active;
+  write_reg(AddrSeedThr, 32'h222);
+  write_reg(BaseWeight + 4 * 21, 32'h2222);
+
+  // CTRL in the swap cycle
+  write_reg(AddrCtrl, 32'h1);
+  expect_read(AddrCtrl, 32'h1, "CTRL.COMMIT while armed");
+  swap = next_zero(now() + 2);
+  setup_at(swap - 1);
+  expect_read(AddrCtrl, 32'h0, "CTRL in the swap cycle: COMMIT clear");
+  active = !active;
+
+  // A banked register in the swap cycle reads the new shadow bank, which holds the old orbit's
+  // value and not the one just written
+  write_reg(AddrSeedThr, 32'h333);
+  write_reg(BaseWeight + 4 * 21, 32'h3333);
+  write_reg(AddrCtrl, 32'h1);
+  expect_read(AddrSeedThr, 32'h333, "SEED_THR in the shadow bank before the swap");
+  swap = next_zero(now() + 2);
+  setup_at(swap - 1);
+  expect_read(AddrSeedThr, 32'h222, "SEED_THR in the swap cycle: the new shadow bank");
+  active = !active;
+
+  // A banked LUT entry in the swap cycle, from the new shadow bank
+  write_reg(BaseWeight + 4 * 21, 32'h4444);
+  write_reg(AddrCtrl, 32'h1);
+  swap = next_zero(now() + 2);
+  setup_at(swap - 1);
+  read_reg(BaseWeight + 4 * 21, lut_value);
+  check(lut_log[$].req.bank == shadow_of(!active) && lut_value == 32'h3333, $sformatf(
+        "WEIGHT read in the swap cycle: bank select %s, %h, expected %s and 3333",
+        lut_log[$].req.bank.name(),
+        lut_value,
+        shadow_of(
+            !active
+        ).name()
+        ));
+  active = !active;
+
+  // A banked write set up in the swap cycle lands in the bank that becomes active and is not
+  // held. STATUS.HOLD is high from the cycle after the swap.
+  write_reg(AddrCtrl, 32'h1);
+  swap = next_zero(now() + 2);
+  setup_at(swap);
+  write_reg(AddrSeedThr, 32'h255);
+  check(last_result.done == swap + 1, "banked write set up in the swap cycle is not held");
+  settle();
+  check(cfg[!active].seed_thr == 10'h255, "banked write set up in the swap cycle in the new bank");
+  active = !active;
+  write_reg(AddrCtrl, 32'h1);
+  swap = next_zero(now() + 2);
+  setup_at(swap);
+  expect_read(AddrStatus, {27'd0, 1'b1, 1'b0, !active, 2'b01},
+              "STATUS in the cycle after the swap: HOLD high");
+  active = !active;
+  wait_until(swap + OutLatency + 2);
+endtask
+
 // The veto parameters in each bank: field, reserved bits, and a write held after a swap
 task automatic test_oot_registers();
   int swap;
@@ -2418,6 +2519,7 @@ initial begin
   test_unsynced_writes();
   test_sync_and_commit();
   test_swap_timing();
+  test_launch_reads();
   test_oot_registers();
   test_shape_registers();
   test_servo_giveback();
