@@ -1,4 +1,4 @@
-// Crossing timer launch spacing, bank swap and write hold
+// Crossing timer launch spacing, bank swap, software view and write hold
 module tsk_ctrl_timer_formal
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -150,6 +150,20 @@ module tsk_ctrl_timer_formal
     end
   end
 
+  // View of the last two cycles
+  timer_view_t view_prev_q;
+  timer_view_t view_prev2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_prev_q  <= '0;
+      view_prev2_q <= '0;
+    end else begin
+      view_prev_q  <= view;
+      view_prev2_q <= view_prev_q;
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       // Launch spacing and the restart after a resync
@@ -181,6 +195,21 @@ module tsk_ctrl_timer_formal
 
       // With no upset the three copies of the timer never differ, so the vote is every copy
       assert (!copies_differ);
+
+      // The view of the cycle that decides a steady launch shows it and a swap at it, and the
+      // cycle before shows the crossing before in its last phase, so the time read back never
+      // runs back. A synchronizing launch shows in its own cycle.
+      if (launch && !sync_launch) begin
+        assert (view_prev_q.xing == ctx.xing && view_prev_q.phase == '0);
+        assert (view_prev_q.bank == ctx.bank);
+        assert (view_prev_q.orbit == view_prev2_q.orbit + 32'(ctx.first));
+        assert (view_prev2_q.phase == 4'(CyclesPerCrossing - 1));
+        if (ctx.first)
+          assert (view_prev2_q.xing == view_prev2_q.orbit_len_active - 1'b1);
+          else assert (ctx.xing == view_prev2_q.xing + 1'b1);
+        if (flip) assert (!view_prev_q.commit);
+      end
+      if (sync_launch) assert (view.xing == '0 && view.bank == ctx.bank);
 
       // Held writes
       if (swap_left != '0) assert (view.hold);

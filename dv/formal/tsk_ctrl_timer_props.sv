@@ -1,4 +1,4 @@
-// Crossing timer launch spacing, bank swap and write hold, as proved, for simulation
+// Crossing timer launch spacing, bank swap, software view and write hold, as proved, for simulation
 module tsk_ctrl_timer_props
   import tsk_pkg::*;
   import tsk_ctrl_pkg::*;
@@ -11,6 +11,7 @@ module tsk_ctrl_timer_props
     input logic        commit_i,
     input logic        resync_i,
     input logic        launch_o,
+    input logic        sync_launch_o,
     input ctx_t        ctx_o,
     input timer_view_t view_o
 );
@@ -116,6 +117,42 @@ module tsk_ctrl_timer_props
       launch_o && launched_q && ctx_o.first && armed_q |-> flip)
   else $error("[%m] assertion %s failed", "a_swap_taken");
 
+  // View of the last two cycles
+  timer_view_t view_prev_q;
+  timer_view_t view_prev2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_prev_q  <= '0;
+      view_prev2_q <= '0;
+    end else begin
+      view_prev_q  <= view_o;
+      view_prev2_q <= view_prev_q;
+    end
+  end
+
+  // The view of the cycle that decides a steady launch shows it and a swap at it, and the
+  // cycle before shows the crossing before in its last phase. A synchronizing launch shows in
+  // its own cycle.
+  a_view_at_launch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch_o && !sync_launch_o |-> ctx_o.xing == view_prev_q.xing &&
+      view_prev_q.phase == '0 && ctx_o.bank == view_prev_q.bank && (!flip || !view_prev_q.commit))
+  else $error("[%m] assertion %s failed", "a_view_at_launch");
+
+  a_view_before_launch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch_o && !sync_launch_o |-> view_prev2_q.phase == 4'(CyclesPerCrossing - 1) &&
+      view_prev_q.orbit == view_prev2_q.orbit + 32'(ctx_o.first) && (ctx_o.first ?
+      view_prev2_q.xing == view_prev2_q.orbit_len_active - 1'b1 :
+      ctx_o.xing == view_prev2_q.xing + 1'b1))
+  else $error("[%m] assertion %s failed", "a_view_before_launch");
+
+  a_view_at_sync :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sync_launch_o |-> view_o.xing == '0 && view_o.bank == ctx_o.bank)
+  else $error("[%m] assertion %s failed", "a_view_at_sync");
+
   // Writes held after a swap and after a resync
   a_swap_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap_left != '0 |-> view_o.hold)
@@ -143,12 +180,13 @@ endmodule
 bind tsk_ctrl_timer tsk_ctrl_timer_props #(
     .OutLatency(OutLatency)
 ) u_formal_props (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .bc0_i   (bc0_i),
-    .commit_i(commit_i),
-    .resync_i(resync_i),
-    .launch_o(launch_o),
-    .ctx_o   (ctx_o),
-    .view_o  (view_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .bc0_i        (bc0_i),
+    .commit_i     (commit_i),
+    .resync_i     (resync_i),
+    .launch_o     (launch_o),
+    .sync_launch_o(sync_launch_o),
+    .ctx_o        (ctx_o),
+    .view_o       (view_o)
 );
