@@ -405,8 +405,9 @@ Control
 
 The control unit holds the crossing timer, both configuration banks and the APB slave.
 The slave registers the address, controls and write data in the setup phase with no logic in
-front of those registers, because the APB inputs arrive late in the cycle. The shadow bank and
-the hold condition are taken in the same cycle, since a write keeps both from its acceptance.
+front of those registers, because the APB inputs arrive late in the cycle. The bank and the
+hold condition of a write are taken in the same cycle, since a write keeps both from its
+acceptance.
 The first access cycle decodes and checks the registered address. A register write completes
 there, with ``pready_o`` and ``pslverr_o`` taken through the decode but not through the read
 data mux. A read registers its data and its error in the first access cycle and answers from
@@ -414,6 +415,22 @@ those registers in the second, which costs it one wait state. Accesses to the LU
 and spy windows become requests on one LUT bus, issued at the end of the first access cycle,
 which the owning unit serves in a cycle without a datapath read. The write hold after a swap
 and the waits after a resync are counted from the launches, using ``OUT_LATENCY``.
+
+Software sees the timer through its view, which is the timer state with the launch of the
+current cycle already applied. A read whose first access cycle is the launch of crossing N
+therefore returns N with phase 0 in ``CROSSING``, and at a crossing-0 launch it returns the new
+orbit number and counts that boundary in ``SNAP_SKIPPED``. At a swap the same read sees the new
+bank and ``COMMIT`` clear in ``STATUS`` and ``CTRL``, and banked registers and LUT entries come
+from the new shadow bank. A write takes its bank from a second output of the timer, which
+leaves out a swap of the current cycle. A banked write whose setup phase is the swap cycle was
+accepted before the swap, so it goes to the bank that becomes active and is not held, and
+``STATUS.HOLD`` rises in the next cycle. For example, with bank 0 active and a commit armed, a
+``SEED_THR`` read whose first access cycle is the swap returns bank 0, the new shadow bank,
+while a ``SEED_THR`` write set up in that cycle goes to bank 1. To keep the read data path
+short, every term that folds a steady launch into the view is a few gates from the timer's
+flops (the launch decision, the end-of-orbit compare, which is registered a cycle ahead, and
+the armed commit). A synchronizing launch reaches the timer one cycle after its ``bc0_i``, so
+reads see it from the cycle after ``T_0``.
 
 Every local register is one row of the register table in the control package, with its
 address, its number of words and whether it is read-only, banked or a snapshot register.
