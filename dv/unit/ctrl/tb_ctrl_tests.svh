@@ -1248,6 +1248,12 @@ task automatic test_snapshot();
   expect_read(AddrSnapSkipped, 3, "three orbit boundaries skipped while held");
   expect_read(AddrSnapOrbit, ended, "SNAP_ORBIT unchanged while held");
 
+  // A boundary is counted by a read whose first access cycle is its launch
+  setup_at(take + 4 * OrbitCycles - 2);
+  expect_read(AddrSnapSkipped, 3, "SNAP_SKIPPED in the cycle before the fourth boundary");
+  setup_at(take + 5 * OrbitCycles - 1);
+  expect_read(AddrSnapSkipped, 5, "SNAP_SKIPPED in the launch cycle of the fifth boundary");
+
   // Release at once
   pulses = release_pulses;
   write_reg(AddrMonCtrl, 32'h2);
