@@ -440,13 +440,6 @@ this run, because a listed unit fails its test unchanged.
      - ``eta_q[k] <= RowW'(RowsPerGroup * beat_i.group + k);``
      - ``eta_q[k] <= RowW'(RowsPerGroup * beat_i.group - k);``
      - killed
-   * - 27
-     - datapath
-     - unit/ctrl
-     - ``ctrl/tsk_ctrl_timer.sv:230``
-     - ``assign view_o.commit = commit_q && !flip_sync;``
-     - ``assign view_o.commit = commit_q || !flip_sync;``
-     - killed
    * - 28
      - datapath
      - unit/out
@@ -769,6 +762,13 @@ this run, because a listed unit fails its test unchanged.
      - ``else if (take) strobes_q <= strobes_q + 1'b1;``
      - ``else if (take) strobes_q <= strobes_q + 1'b0;``
      - killed, not counted
+   * - 83
+     - datapath
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_snap.sv:123``
+     - ``assign take_o = take_steady || take_sync;``
+     - ``assign take_o = take_steady;``
+     - killed
 
 Mutant 28 changes the default write address of the output frame RAM from 0 to 127. The default
 only applies while ``ram_we`` is low, and the RAM takes no address then, so no frame changes.
@@ -838,6 +838,12 @@ assertion ``a_inc_chain2`` in the monitor testbench. A timing change then replac
 with a one-hot forward select, so the row left the table with its line and a further draw
 added row 82. Mutant 82 stops the servo pass engine's strobe count, and the assertion
 ``a_pass_covers`` fails at the end of every pass.
+
+Row 27 left the table in release 1.6.1 because its line is gone. It dropped the flip term from
+the timer's view of COMMIT, and that view now also clears at a steady swap, so the line reads
+differently. A main draw added row 83 in its place, on the snapshot unit of control. Mutant 83
+takes no snapshot at a synchronizing launch, and the control testbench finds the snapshot bit
+missing from the context of that crossing 0.
 
 The servo rows (56, 59, 62, 70, 80 and 82) are not counted in this run, because the servo
 testbench fails on the unchanged RTL. Its view check expects ``frozen`` still set in the cycle

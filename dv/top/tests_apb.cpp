@@ -571,23 +571,9 @@ std::string word_text(uint32_t value) {
   return text;
 }
 
-// An access whose first access cycle is first, with the APB idle ahead of it
-std::shared_ptr<ApbTxn> placed_access(Env& env, bool write, uint32_t address, uint32_t data,
-                                      int64_t first, const std::string& what) {
-  env.apb_wait();
-  env.check(env.cycle <= first - 2, what + ": cycle " + std::to_string(first) + " already past");
-  if (env.cycle < first - 2) env.run(first - 2 - env.cycle);
-  auto t = env.apb_post(write, address, data, 0xF, 0);
-  env.run_until([&] { return t->done; }, OUT_LATENCY + 100, what);
-  env.check(t->setup + 1 == first, what + ": first access cycle " + std::to_string(t->setup + 1) +
-                                       ", expected " + std::to_string(first));
-  return t;
-}
-
-// A register read completes one cycle after its first access cycle, a LUT read two or more
 void placed_read(Env& env, uint32_t address, int64_t first, uint32_t expect,
                  const std::string& what) {
-  auto t = placed_access(env, false, address, 0, first, what);
+  auto t = access_at(env, false, address, 0, first, what);
   const bool lut = address >= kOffset;
   env.check(lut ? t->end >= first + 2 && t->end <= t->setup + 32 : t->end == first + 1,
             what + ": completed in cycle " + std::to_string(t->end) + ", first access cycle " +
@@ -687,7 +673,7 @@ void test_reads_at_launch(Env& env) {
       case kWriteAt: {
         // Accepted ahead of the swap, so it lands in the bank that becomes active, unheld
         const uint32_t value = 0x3C3;
-        auto t = placed_access(env, true, kSeedThr, value, swap + 1, "SEED_THR write set up" + at);
+        auto t = access_at(env, true, kSeedThr, value, swap + 1, "SEED_THR write set up" + at);
         env.check(!t->slverr && t->end == swap + 1,
                   "SEED_THR write set up" + at + " completed in cycle " + std::to_string(t->end) +
                       ", expected " + std::to_string(swap + 1) + " (not held)");

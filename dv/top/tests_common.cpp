@@ -64,6 +64,18 @@ int64_t write_at(Env& env, uint32_t addr, uint32_t data, int offset) {
   return launch;
 }
 
+std::shared_ptr<ApbTxn> access_at(Env& env, bool write, uint32_t address, uint32_t data,
+                                  int64_t first, const std::string& what) {
+  env.apb_wait();
+  env.check(env.cycle <= first - 2, what + ": cycle " + std::to_string(first) + " already past");
+  if (env.cycle < first - 2) env.run(first - 2 - env.cycle);
+  auto t = env.apb_post(write, address, data, 0xF, 0);
+  env.run_until([&] { return t->done; }, OUT_LATENCY + 200, what);
+  env.check(t->setup == first - 1, what + ": setup phase in cycle " + std::to_string(t->setup) +
+                                       ", expected " + std::to_string(first - 1));
+  return t;
+}
+
 void finish_resync(Env& env, uint32_t strap) {
   const int64_t ready = std::max(env.model.drain_cycle(), env.model.last_x0_launch() + 352);
   if (ready > env.cycle) env.run(ready - env.cycle);

@@ -36,6 +36,10 @@ void retune(Env& env, const Bank& next, int64_t limit);
 // A register write that completes at a given cycle after a launch, returning that launch
 int64_t write_at(Env& env, uint32_t addr, uint32_t data, int offset);
 
+// An access whose first access cycle is the given cycle. The APB must be idle well before it.
+std::shared_ptr<ApbTxn> access_at(Env& env, bool write, uint32_t address, uint32_t data,
+                                  int64_t first, const std::string& what);
+
 // Resync once every header of the last crossing is in, and take a new strap at the first bc0
 // the block accepts
 void finish_resync(Env& env, uint32_t strap);

@@ -102,19 +102,6 @@ ServoDecision servo_rule(uint32_t early, uint32_t late, int32_t offset, const Se
   return r;
 }
 
-// An access whose first access cycle is the given cycle. The APB must be idle well before it.
-std::shared_ptr<ApbTxn> access_at(Env& env, bool write, uint32_t address, uint32_t data,
-                                  int64_t first, const std::string& what) {
-  env.apb_wait();
-  env.check(env.cycle <= first - 2, what + ": cycle " + std::to_string(first) + " already past");
-  if (env.cycle < first - 2) env.run(first - 2 - env.cycle);
-  auto t = env.apb_post(write, address, data, 0xF, 0);
-  env.run_until([&] { return t->done; }, OUT_LATENCY + 200, what);
-  env.check(t->setup == first - 1, what + ": setup phase in cycle " + std::to_string(t->setup) +
-                                       ", expected " + std::to_string(first - 1));
-  return t;
-}
-
 // Runs to the next launch of a crossing 0 and returns its cycle
 int64_t next_boundary(Env& env, int64_t limit = 11 * 4096 + 400) {
   env.run(1);
