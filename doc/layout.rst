@@ -1,7 +1,7 @@
 Torsk-L1T layout
 ================
 
-The whole design is about 1.9 million cells after synthesis, far more than one run of the
+The whole design is about 2.0 million cells after synthesis, far more than one run of the
 layout flow takes, so we lay it out in pieces. Each piece is a layout top, a row of
 ``syn/layout_tops.txt`` that names a module, its file list and its parameters. A unit of at
 most 40,000 cells is a layout top of its own. A larger unit is laid out through its
@@ -84,8 +84,8 @@ therefore gets 12 % and pins on M6 and M7 as well, which keeps the die smaller.
 The histogram unit ``tsk_mon_hist`` is placed at a density of 0.50. At 0.60 its layout of
 release 1.3 stopped in global routing, which found about 2 % of the die short of tracks, with
 a demand of up to 140 % of what detailed routing can fill. With its cells spread further it
-routes with no violation (see Results). Since release 1.4 its row builds only part of the 18
-slices, ten of them since release 1.6 (see Layout of the monitor), at the same density.
+routes with no violation (see Results). Its row now builds ten of the 18 slices (see Layout
+of the monitor), at the same density.
 
 The constraints hold for the top and for every layout top, whose ports are named alike.
 
@@ -261,27 +261,21 @@ only just meets the clock fails again after an unrelated change. With 100 ps in 
 move leaves the design met, and the layouts, whose clock trees and wires the synthesis only
 estimates, start from stages with room.
 
-On the final RTL of release 1.4, ``make synth`` meets 2.27 ns with a worst setup slack of
-+103.4 ps and TNS 0, on 1,861,431 cells and an area of 719,872 µm². No endpoint has less
-than 100 ps of slack, and no net on a path within 100 ps of failing drives more than 32
-loads (``fanout.rpt``). The synthesis's own estimate of the layout (wires, clock tree and
-port buffers) misses by 36 ps, on an exchange out-stream port (``xchg_data_o[754]``) that
-the layout of ``xchg`` meets.
+On the RTL of release 1.6.1 (commit c446791), ``make synth`` with ``NPROC=3`` meets 2.27 ns
+with a worst setup slack of +125.3 ps and TNS 0, on 1,996,464 cells and an area of
+742,977.5 µm². No endpoint has less than 100 ps of slack, and no net on a path within 100 ps
+of failing drives more than 32 loads (``fanout.rpt``). The count of three-copy registers
+(``tmr.rpt``) finds 111 instances with 3,745 bits and reads ``verdict passed``. The
+synthesis's own estimate of the layout (wires, clock tree and port buffers) misses the clock
+by 39 ps, on an exchange out-stream port (``xchg_data_o[751]``) that the layout of ``xchg``
+meets at WC, where its worst setup slack is +70.6 ps.
 
-Release 1.3 met the margin in its first whole-design run, and release 1.4 took three. The
-first gave +44.0 ps, with three endpoints below +100 ps, all of them APB read-data bits
-(``u_ctrl.u_apb.prdata_q[29]`` to ``[31]``). Their paths started at the timer's orbit length
-and ran through its end-of-orbit compare into the servo's view of the launch, which the APB
-reads, with a net of 54 loads on the way. The timer now registers that compare a cycle ahead
-(``wrap_q``), and the next run gave +222.8 ps. The final run gave +103.4 ps, on a path that
-the servo does not touch and that was not among the ten worst endpoints of the run before.
-That is the spread between runs described above.
-
-The two worst endpoints are bits of the sorter's final merge (``b_wins_q``). Their paths
-start at the flag of the last merge pair (``final_last_q``), which selects the merge's first
-operand and reaches nets of 43, 186 and 63 loads on the way. These paths have 103 ps of slack
-or more, so ``fanout.rpt`` does not count those nets. The final merge also held the worst
-endpoint of release 1.2.1. The ten worst endpoints (``endpoints.rpt``):
+The three worst endpoints are frame flags of receiver lane 10
+(``u_rx.g_lane[10].u_lane.flags_q``). Their paths start at the tile select of that lane's spy
+memory (``u_monitor.u_spy.g_lane[10].u_data.g_macro.tile_sel_q``), because the spy hands its
+playback word to the receiver in the same cycle (see Layout of the monitor), and they cross
+nets of 33, 40 and 32 loads on the way. These paths have more than 100 ps of slack, so
+``fanout.rpt`` does not count those nets. The ten worst endpoints (``endpoints.rpt``):
 
 .. list-table::
    :header-rows: 1
@@ -289,41 +283,41 @@ endpoint of release 1.2.1. The ten worst endpoints (``endpoints.rpt``):
    * - endpoint
      - start
      - slack (ps)
-   * - ``u_sort.u_final_merge.b_wins_q[11]``
-     - ``u_sort.final_last_q``
-     - 103.4
-   * - ``u_sort.u_final_merge.b_wins_q[10]``
-     - ``u_sort.final_last_q``
-     - 125.0
-   * - ``u_jetfind.u_pileup.g_row[0].product_high_q[21]``
-     - ``u_jetfind.u_pileup.g_row[0].reciprocal_q[13]``
-     - 132.4
-   * - ``u_jetfind.u_pileup.g_row[0].product_high_q[22]``
-     - ``u_jetfind.u_pileup.g_row[0].reciprocal_q[13]``
-     - 137.3
-   * - ``u_rx.g_lane[34].u_lane.flags_q[28]``
-     - ``u_xchg.delay_launch_q[1]``
-     - 141.5
-   * - ``u_rx.g_lane[34].u_lane.flags_q[6]``
-     - ``u_xchg.delay_launch_q[1]``
-     - 141.6
-   * - ``u_rx.g_lane[34].u_lane.flags_q[17]``
-     - ``u_xchg.delay_launch_q[1]``
-     - 141.6
-   * - ``u_jettime.g_lane[1].u_lane.g_bank[5].u_bank.g_flops.rdata_q[87]``
-     - ``u_jettime.g_lane[1].u_lane.count_q[0]``
-     - 161.2
-   * - ``u_jettime.g_lane[1].u_lane.g_bank[5].u_bank.g_flops.rdata_q[88]``
-     - ``u_jettime.g_lane[1].u_lane.count_q[0]``
-     - 161.2
-   * - ``u_jettime.g_lane[1].u_lane.g_bank[5].u_bank.g_flops.rdata_q[101]``
-     - ``u_jettime.g_lane[1].u_lane.count_q[0]``
-     - 161.2
+   * - ``u_rx.g_lane[10].u_lane.flags_q[6]``
+     - ``u_monitor.u_spy.g_lane[10].u_data.g_macro.tile_sel_q``
+     - 125.3
+   * - ``u_rx.g_lane[10].u_lane.flags_q[28]``
+     - ``u_monitor.u_spy.g_lane[10].u_data.g_macro.tile_sel_q``
+     - 125.8
+   * - ``u_rx.g_lane[10].u_lane.flags_q[17]``
+     - ``u_monitor.u_spy.g_lane[10].u_data.g_macro.tile_sel_q``
+     - 125.8
+   * - ``u_ctrl.u_upset.vote_q[7]``
+     - ``u_ctrl.u_upset.vote_q[0]``
+     - 146.8
+   * - ``u_ctrl.u_upset.vote_q[11]``
+     - ``u_ctrl.u_upset.vote_q[0]``
+     - 146.8
+   * - ``u_jetfind.u_pileup.g_row[2].product_high_q[21]``
+     - ``u_jetfind.u_pileup.g_row[2].reciprocal_q[13]``
+     - 156.0
+   * - ``u_ctrl.u_upset.vote_q[1]``
+     - ``u_ctrl.u_upset.vote_q[0]``
+     - 161.9
+   * - ``u_ctrl.u_upset.vote_q[3]``
+     - ``u_ctrl.u_upset.vote_q[0]``
+     - 161.9
+   * - ``u_ctrl.u_upset.vote_q[5]``
+     - ``u_ctrl.u_upset.vote_q[0]``
+     - 161.9
+   * - ``u_ctrl.u_upset.vote_q[15]``
+     - ``u_ctrl.u_upset.vote_q[0]``
+     - 161.9
 
 The cells of each unit in the same run are given below. A gate is counted under the first
 unit, in name order, whose registers it feeds, and a gate that feeds no register under the
 top level. These counts are not those of the layout tops, whose synthesis sees a unit alone
-(``u_servo`` has 14,301 cells here, and the layout top ``servo`` 14,836).
+(``u_ctrl`` has 23,993 cells here, and the layout top ``ctrl`` 23,685).
 
 .. list-table::
    :header-rows: 1
@@ -331,44 +325,44 @@ top level. These counts are not those of the layout tops, whose synthesis sees a
    * - unit
      - cells
    * - accumulator (``u_acc``)
-     - 654,057
+     - 654,477
    * - jet timing (``u_jettime``)
-     - 644,606
-   * - receiver (``u_rx``)
-     - 164,614
+     - 652,711
    * - jet finder (``u_jetfind``)
-     - 143,467
+     - 167,064
+   * - receiver (``u_rx``)
+     - 165,322
    * - monitor (``u_monitor``)
-     - 93,896
+     - 111,222
    * - weighting (``u_weight``)
-     - 49,370
+     - 56,677
    * - sorter (``u_sort``)
-     - 38,679
-   * - calibration servo (``u_servo``)
-     - 14,301
-   * - output (``u_out``)
-     - 13,569
+     - 46,543
    * - time correction (``u_tcorr``)
-     - 12,682
-   * - halo exchange (``u_xchg``)
-     - 11,735
-   * - classifier (``u_classify``)
-     - 8,209
+     - 32,040
+   * - calibration servo (``u_servo``)
+     - 29,204
+   * - output (``u_out``)
+     - 26,751
    * - control (``u_ctrl``)
-     - 6,766
+     - 23,993
+   * - classifier (``u_classify``)
+     - 14,321
+   * - halo exchange (``u_xchg``)
+     - 9,582
    * - top level (``tsk_top``)
-     - 5,477
+     - 6,554
    * - reset synchronizer (``u_rst_sync``)
      - 3
    * - total
-     - 1,861,431
+     - 1,996,464
 
 The margin was first met in release 1.2.1. It took these changes to that release's RTL, each
 one register where a cycle held too much or a copy of a register that drove too many loads:
 
 * The APB address, controls and data are registered in the setup phase with no decode, and
-  decoded in the first access cycle. Reads take one wait state (doc/interface.rst, Wait
-  states and errors).
+  decoded in the first access cycle. Reads take one wait state (Torsk-L1T interface
+  specification, section Wait states and errors).
 * Jet timing registers the finished eta sums with their seeds, and picks each block's seed a
   cycle later, so the pipeline depth grows from 137 to 138 cycles. Its four-term adds take
   two carry-save rows into 8-bit carry-select segments, the dividers register each stage's
@@ -380,109 +374,41 @@ one register where a cycle held too much or a copy of a register that drove too 
 * The weighting and the classifier's fraction product reduce their partial products to two
   carry-save rows in one stage and resolve them in the next.
 * The jet finder's pile-up stage registers rho before the subtract.
-* The exchange unit gives every lane its own kept copies of the strap in force, one per half
+* The exchange unit gives every lane its own kept copies of the strap in force, one per byte
   of the lane word.
 
-In release 1.2.1 these took six whole-design runs, because each change of the RTL redrew
-cells elsewhere. The first, with the APB, eta-sum, accumulator, divider, weighting and
-pile-up changes, gave −291.3 ps on the classifier's fraction product, a stage that had met
-the clock in release 1.2 and was not touched. With the product split, the second gave
-+90.6 ps, three endpoints behind the exchange unit's strap select. Copies of the strap that
-synthesis merged back into one register gave +143.2 ps with an exchange netlist equal to the
-one before, so that step was the redraw alone. Kept copies, one per half word, gave −31.9 ps
-on the jet-timing lane's winner read, whose bank select drove 139 loads, and with the select
-copied per slice of the moment word −48.1 ps on a half-word strap copy whose decode drove 36
-mux inputs. One kept copy per byte gave the final figures of release 1.2.1, a worst setup
-slack of +167.2 ps and TNS 0 on 1,764,331 cells and 686,604 µm², with the worst endpoint in
-the sorter's final merge.
+In release 1.2.1 these took six whole-design runs, because each change of the RTL redrew cells
+elsewhere. One step only added copies of the strap that synthesis merged back into one
+register, so the exchange netlist stayed the same, yet the worst slack moved from +90.6 ps
+to +143.2 ps. In release 1.4 the first run gave +44.0 ps on APB read-data bits
+(``u_ctrl.u_apb.prdata_q[29]`` to ``[31]``), whose paths ran from the timer's orbit length
+through its end-of-orbit compare into the servo's view of the launch, with a net of 54 loads
+on the way. The timer now registers that compare a cycle ahead, as the ``wrap`` bit of its
+state register. The next two runs gave +222.8 ps and +103.4 ps, the last on a path that the
+servo does not touch.
 
 Results
 -------
 
-The table has one row for each of the 33 tops of ``syn/layout_tops.txt``. The tops whose RTL
-changed in release 1.5 were laid out again from its final RTL with ``make -j2 pnr
-LAYOUT_TOPS=...`` and ``PNR_CORES=2``, two tops at a time on two cores each, in two runs. The
-first took the twelve tops of the jet finder and the monitor:
+Every row of the table comes from one run of ``make -j3 pnr`` on the RTL of release 1.6.1
+(commit c446791), with ``LAYOUT_TOPS`` naming all 33 tops of ``syn/layout_tops.txt`` and
+``PNR_CORES=2``, so three tops ran at a time on two cores each, in one build folder. Every top
+passed at its first attempt, with every net routed and no router violation, and each routed
+netlist was proved (see Equivalence of the routed netlists).
 
-* ``jetfind_core``, the new core plane ``tsk_jetfind_core``, laid out whole from
-  ``rtl/jetfind/jetfind.f``
-* ``jetfind_plane``, whose group shift register is now the shared module
-  ``tsk_jetfind_shift``. Its layout came out with the same figures as in release 1.4.
-* ``jetfind_strip`` and ``jetfind_seed``, whose pair sums take the reach of their plane as a
-  parameter, and ``jetfind_pileup`` and ``jetfind_store``. All four carry the core half width
-  (``core_half``) in their beats.
-* ``jetfind_compact``, which registers the core sums with the jet ET and puts ``E_core`` in
-  every candidate
-* ``jetfind_small``, which holds all of these
-* ``mon_slice``, ``mon_hist`` and ``mon_small``, whose histogram and servo counts now share
-  one increment pipeline, ``tsk_mon_increment``, and ``mon_small`` with the three new flag
-  counters (narrow, tau and narrow-delayed jets)
-* ``mon_spy``, whose own RTL did not change but which reads the changed package and file
-  list of the monitor. Its layout also came out with the same figures as in release 1.4.
+Release 1.6.1 changed logic only in the control unit and the spy. Every other top's RTL
+changed only in its elaboration checks, which make no logic, and those 30 tops came out with
+the same figures as their earlier layouts, apart from their times. ``mon_small`` builds the
+spy at ``SpyDepth=16``, where each spy RAM is a single tile, so synthesis drops the 39
+tile-select flops (``tile_sel_q``) that only ever load 0 there. The equivalence check still
+passes on that top.
 
-Eleven of them passed at their first attempt, and each routed netlist was proved (see
-Equivalence of the routed netlists). ``jetfind_small`` stopped at synthesis with 45,854
-cells at its former eight live columns, 5,854 over the limit of 40,000, so its row now keeps
-seven, where it passed (see Failures and fixes).
-
-Outside those two units eight tops changed, and they ran together in the second run, in a
-build folder of their own:
-
-* ``sort``, which carries ``E_core`` beside ``E_prev`` with every candidate and rank
-* ``jettime_lane``, whose ranks, timed jets and calculation context (``jet_info_t``) carry
-  ``E_core``
-* ``jettime_calc``, which takes that context down its pipeline
-* ``jettime_edge``, whose output registers hold the timed jets
-* ``jettime_seeds``, whose candidate port carries ``E_core`` as well. The seed maps read only
-  the valid bit and position of a candidate, so the new bits drive no logic, but the ports
-  are wider than those of the layout of release 1.4.
-* ``classify``, with the shape flags and a τ isolation table for each jet lane
-* ``out``, whose stored jet has grown to 96 bits
-* ``ctrl``, with the three banked shape registers and the address window of the τ isolation
-  table
-
-Every one of them passed at its first attempt, and its routed netlist was proved (see
-Equivalence of the routed netlists). Synthesis alone had already given ``sort`` 45,809 cells
-and ``jettime_lane`` 95,802, over the limits of 40,000 and 95,000 that their rows had before.
-The sorter now has a limit of its own and the lane's was raised (see Layout tops).
-
-``jettime_strip`` and ``jettime_eta`` were not laid out again. Neither reads a candidate, a
-rank, a timed jet or the calculation context, and the two packages they import only gained
-fields and names that these modules do not use, so their logic is that of release 1.4. The
-same holds for the other tops outside the jet finder and the monitor. The LUT bus gained a
-table number, but ``tsk_tcorr_lut`` compares it with its own three tables only. The row of
-``rx_small`` keeps the figures of release 1.4, laid out with ``PNR_CORES=3``. Those of
-``rx_lane``, ``rx_vtx``, the accumulator's tops, ``jettime_strip`` and ``jettime_eta`` come
-from the run of release 1.3 with ``make -j3 pnr PNR_CORES=2``.
-
-Release 1.6 stores the tables of time correction and weighting as code words, decodes every
-read and scrubs every copy of a table (``tsk_scrub`` and ``tsk_scrub_copy``), and keeps the
-scrub state and the held flag of each copy in three-copy registers. The four tops of these
-units, ``tcorr``, ``weight_slice``, ``weight_lut`` and ``weight_small``, were laid out again
-from release 1.6's final RTL with ``make -j2 pnr LAYOUT_TOPS=...`` and ``PNR_CORES=2``, two
-tops at a time on two cores each, in a build folder of their own. All four passed at their
-first attempt, and each routed netlist was proved (see Equivalence of the routed netlists).
-``tsk_weight_lut`` is still a module of the weighting, and its top is unchanged in form.
-
-Release 1.6 also gave ``classify``, ``ctrl``, ``xchg``, ``out`` and ``servo`` three-copy
-registers and upset reporting, and the classifier code words on its tables.
-These five tops were laid out again from release 1.6's final RTL with ``make -j2 pnr
-LAYOUT_TOPS=...`` and ``PNR_CORES=2``, two tops at a time on two cores each, in a build folder
-of their own. ``ctrl``, ``xchg`` and ``out`` passed at their first attempt. ``ctrl`` was laid
-out once more, alone, after its own copy errors were delayed by a cycle, and passed again.
-``servo`` missed setup at WC by 8.7 ps on a path from port to port, and is now laid out
-through ``tsk_servo_layout``, which registers every input (see Failures and fixes). ``classify`` was
-laid out with the LUT response that gives a value for every table number, without which its
-netlist could not be proved (see Equivalence of the routed netlists). All five then passed,
-and each routed netlist was proved.
-
-``ctrl`` has 23,900 cells after synthesis, up from 7,024. Most of the growth is the three
-copies kept apart. Team tools, section Three-copy registers, gives 8,267 cells with the copies
-joined and 22,903 with them kept, for the RTL before control's own copy errors were delayed by
-a cycle. That is still well under 40,000, so its row needs no limit of its own. The count of
-every three-copy bit (``tmr.rpt`` of ``make pnr``) reads ``verdict passed`` in all five tops,
-with one flop in each copy of every bit, and the routed netlists hold the same flops, counted
-by their names.
+``ctrl`` has 23,685 cells after synthesis, most of them the three copies kept apart. Team
+tools, section Three-copy registers, gives 8,267 cells with the copies joined and 22,903 with
+them kept, measured on an earlier RTL of control. That is well under 40,000, so its row needs
+no limit of its own. The count of every three-copy bit (``tmr.rpt`` of ``make pnr``) reads
+``verdict passed`` in the five tops below, with one flop in each copy of every bit, and the
+routed netlists hold the same flops, counted by their names.
 
 .. list-table::
    :header-rows: 1
@@ -512,43 +438,18 @@ by their names.
      - 510
      - 1,530
 
-Release 1.6 stores the monitor's histogram and servo count words as code words, which every
-slice decodes on a read and encodes again on its write, and reports every read of a count word
-with its upset enable. The four monitor tops were laid out again from release 1.6's final RTL
-with ``make -j2 pnr LAYOUT_TOPS=...`` and ``PNR_CORES=2``, at most two tops at a time on two
-cores each, in a build folder of their own. ``mon_slice``, ``mon_spy`` and ``mon_small`` passed
-at their first attempt. ``mon_hist`` stopped at synthesis with 54,213 cells at its former 15
-slices, 14,213 over the limit of 40,000, so its row now builds ten slices, where it passed at
-its first attempt (see Layout of the monitor). Each routed netlist was proved (see Equivalence
-of the routed netlists). ``mon_spy`` came out with the same figures as in release 1.5, apart
-from its time.
-
 The monitor has no three-copy register, since the specification keeps its counters, bank
 roles, snapshot, spy and playback state single (Torsk-L1T interface specification, section
 Three-copy registers). The count of ``make pnr`` (``tmr.rpt``) therefore finds no instance in
-any of the four tops and ends ``verdict failed``. For these tops that means there were no
-three-copy registers to check. It is not a pass.
-
-After release 1.5 the previous-crossing plane and the core plane became two instances of one
-module, ``tsk_jetfind_plane`` (Torsk-L1T architecture, section Jet finder and sorter). The
-eight jet-finder rows below come from the layouts of that merged plane, made with ``make -j2
-pnr LAYOUT_TOPS=...`` and ``PNR_CORES=2``, two tops at a time on two cores each, in a build
-folder of their own. All eight passed at their first attempt. ``jetfind_strip``,
-``jetfind_seed``, ``jetfind_pileup``, ``jetfind_compact``, ``jetfind_store`` and
-``jetfind_small`` came out with the same figures as before, apart from their times. ``jetfind_core`` now builds the plane module at ``MinHalf=0``,
-``Half=2`` and ``SumW=15``. Its synthesis still has 17,951 cells, and its layout has 48 cells
-more and 19.3 ps less setup slack at WC than that of the former core module. ``jetfind_plane``
-takes half widths at its ports instead of window codes, and synthesis gives it 28,695 cells,
-697 fewer than before.
+any of the four monitor tops and ends ``verdict failed``. For these tops that means there were
+no three-copy registers to check. It is not a pass.
 
 Cells after layout include the buffers, clock tree and hold buffers that the flow adds, and
 leave out fillers, decaps and taps. The area counts the RAM macros, and the utilization is
 that area over the core area. Area, die edge, utilization and slacks are given as the
 layout's result file has them. Slacks are the worst of each corner, in ps, and a positive
-number is met. The time is that of the whole top, synthesis included. The tops of releases
-1.5 and 1.6 ran two at a time on two cores each, on a machine busy with other runs, those of
-release 1.4 on three cores and most of those of release 1.3 on two, so their times do not
-compare.
+number is met. The time is that of the whole top, synthesis included, in wall seconds on an
+8-core machine that was running other jobs as well.
 
 .. list-table::
    :header-rows: 1
@@ -577,20 +478,20 @@ compare.
      - 848.5
      - 14.6
      - 0
-     - 167
+     - 79
      - passed
    * - ``ctrl``
-     - 23,900
-     - 29,280
-     - 4,127.2
-     - 44.8 %
-     - 100.24
-     - 45.6
-     - 59.3
-     - 138.5
-     - 18.7
+     - 23,685
+     - 28,671
+     - 4,096.7
+     - 44.5 %
+     - 100.05
+     - 36.6
+     - 43.7
+     - 135.6
+     - 18.1
      - 0
-     - 118
+     - 102
      - passed
    * - ``xchg``
      - 14,040
@@ -603,7 +504,7 @@ compare.
      - 149.8
      - 19.2
      - 0
-     - 98
+     - 68
      - passed
    * - ``out``
      - 23,616
@@ -616,7 +517,7 @@ compare.
      - 639.6
      - 16.6
      - 0
-     - 149
+     - 106
      - passed
    * - ``sort``
      - 45,809
@@ -629,7 +530,7 @@ compare.
      - 848.3
      - 14.9
      - 0
-     - 515
+     - 172
      - passed
    * - ``tcorr``
      - 34,511
@@ -642,7 +543,7 @@ compare.
      - 825.8
      - 5.0
      - 0
-     - 539
+     - 316
      - passed
    * - ``rx_lane``
      - 4,629
@@ -655,7 +556,7 @@ compare.
      - 129.5
      - 18.8
      - 0
-     - 96
+     - 48
      - passed
    * - ``rx_vtx``
      - 542
@@ -668,7 +569,7 @@ compare.
      - 202.3
      - 19.6
      - 0
-     - 86
+     - 40
      - passed
    * - ``acc_lane``
      - 15,351
@@ -681,7 +582,7 @@ compare.
      - 894.9
      - 17.0
      - 0
-     - 208
+     - 67
      - passed
    * - ``acc_small``
      - 21,803
@@ -694,7 +595,7 @@ compare.
      - 938.1
      - 15.6
      - 0
-     - 234
+     - 71
      - passed
    * - ``rx_small``
      - 21,374
@@ -707,7 +608,7 @@ compare.
      - 793.4
      - 16.5
      - 0
-     - 112
+     - 88
      - passed
    * - ``weight_slice``
      - 3,328
@@ -720,7 +621,7 @@ compare.
      - 151.0
      - 19.7
      - 0
-     - 107
+     - 61
      - passed
    * - ``weight_lut``
      - 254
@@ -733,7 +634,7 @@ compare.
      - 986.9
      - 20.6
      - 0
-     - 83
+     - 41
      - passed
    * - ``weight_small``
      - 15,526
@@ -746,7 +647,7 @@ compare.
      - 763.4
      - 13.7
      - 0
-     - 206
+     - 111
      - passed
    * - ``jetfind_strip``
      - 26,790
@@ -759,7 +660,7 @@ compare.
      - 728.2
      - 18.6
      - 0
-     - 280
+     - 82
      - passed
    * - ``jetfind_seed``
      - 23,737
@@ -772,7 +673,7 @@ compare.
      - 774.8
      - 8.9
      - 0
-     - 230
+     - 78
      - passed
    * - ``jetfind_pileup``
      - 17,316
@@ -785,7 +686,7 @@ compare.
      - 1004.8
      - 13.8
      - 0
-     - 164
+     - 51
      - passed
    * - ``jetfind_compact``
      - 26,063
@@ -798,7 +699,7 @@ compare.
      - 1034.0
      - 20.0
      - 0
-     - 388
+     - 123
      - passed
    * - ``jetfind_store``
      - 22,028
@@ -811,7 +712,7 @@ compare.
      - 1054.9
      - 19.4
      - 0
-     - 205
+     - 59
      - passed
    * - ``jetfind_plane``
      - 28,695
@@ -824,7 +725,7 @@ compare.
      - 805.5
      - 15.2
      - 0
-     - 185
+     - 62
      - passed
    * - ``jetfind_core``
      - 17,951
@@ -837,7 +738,7 @@ compare.
      - 826.5
      - 15.8
      - 0
-     - 148
+     - 51
      - passed
    * - ``jetfind_small``
      - 35,855
@@ -850,7 +751,7 @@ compare.
      - 974.6
      - 13.2
      - 0
-     - 300
+     - 79
      - passed
    * - ``jettime_strip``
      - 30,082
@@ -863,7 +764,7 @@ compare.
      - 775.7
      - 20.6
      - 0
-     - 217
+     - 69
      - passed
    * - ``jettime_eta``
      - 35,319
@@ -876,7 +777,7 @@ compare.
      - 119.1
      - 18.0
      - 0
-     - 274
+     - 87
      - passed
    * - ``jettime_seeds``
      - 5,680
@@ -889,7 +790,7 @@ compare.
      - 893.9
      - 19.4
      - 0
-     - 88
+     - 48
      - passed
    * - ``jettime_calc``
      - 44,677
@@ -902,7 +803,7 @@ compare.
      - 1008.6
      - 17.0
      - 0
-     - 207
+     - 91
      - passed
    * - ``jettime_edge``
      - 19,274
@@ -915,7 +816,7 @@ compare.
      - 172.3
      - 88.8
      - 0
-     - 170
+     - 96
      - passed
    * - ``jettime_lane``
      - 95,802
@@ -928,7 +829,7 @@ compare.
      - 885.6
      - 9.1
      - 0
-     - 676
+     - 212
      - passed
    * - ``mon_slice``
      - 3,530
@@ -941,7 +842,7 @@ compare.
      - 152.0
      - 18.2
      - 0
-     - 81
+     - 56
      - passed
    * - ``mon_hist``
      - 37,048
@@ -954,33 +855,33 @@ compare.
      - 734.7
      - 14.3
      - 0
-     - 222
+     - 171
      - passed
    * - ``mon_spy``
-     - 6,377
-     - 13,793
-     - 30,836.2
+     - 6,374
+     - 13,186
+     - 30,782.0
      - 40.9 %
-     - 278.61
-     - 248.4
-     - 87.6
-     - 685.8
-     - 18.3
+     - 278.64
+     - 405.5
+     - 84.5
+     - 762.9
+     - 10.8
      - 0
-     - 124
+     - 75
      - passed
    * - ``mon_small``
-     - 12,074
-     - 21,458
-     - 21,026.6
-     - 41.6 %
-     - 228.89
-     - 366.3
-     - 42.9
-     - 777.2
-     - 9.3
+     - 11,920
+     - 21,945
+     - 21,075.1
+     - 41.8 %
+     - 228.80
+     - 499.8
+     - 65.5
+     - 822.9
+     - 12.7
      - 0
-     - 123
+     - 75
      - passed
    * - ``servo``
      - 21,007
@@ -993,7 +894,7 @@ compare.
      - 726.2
      - 10.5
      - 0
-     - 180
+     - 67
      - passed
 
 Every die is square. Every top meets every check, every net is routed, and the flow wrote
@@ -1002,18 +903,18 @@ its own 45,000, followed by ``sort``, 2,191 under its own 48,000, and ``mon_hist
 under 40,000. Neither the flow's KLayout DRC nor LVS was run, and the top level is not laid
 out.
 
-``tcorr`` has 34,511 cells after synthesis and 75,754 after layout in release 1.6, up from
-15,811 and 57,639 in release 1.4. The growth is the upset protection of its three tables. With
-the three copies joined, synthesis gave 33,936 cells where it now gives 34,511 (Team tools,
-section Three-copy registers), so keeping the copies apart costs 575 cells. The 88 bits of its 58 three-copy
+``tcorr`` has 34,511 cells after synthesis and 75,754 after layout, up from 15,811 and
+57,639 before the upset protection of its three tables. With the three copies joined,
+synthesis gave 33,936 cells where it now gives 34,511 (Team tools, section Three-copy
+registers), so keeping the copies apart costs 575 cells. The 88 bits of its 58 three-copy
 registers are 264 flops after synthesis, one in each copy of every bit (``tmr.rpt`` of ``make
 pnr``), and the routed netlist holds the same 264. ``weight_slice`` holds 1 such bit and
 ``weight_small`` 21, as 3 and 63 flops in both netlists. ``tsk_weight_lut`` has no three-copy
 register, so its count finds no instance and ends ``verdict failed``, which here means that
 there was nothing to count.
 
-The hold slack of ``tcorr`` at BC is +5.0 ps (+2.2 ps in release 1.4). The path runs from a
-decoded field of the path table's copy to the next register of the slice
+The hold slack of ``tcorr`` at BC is +5.0 ps. The path runs from a decoded field of the path
+table's copy to the next register of the slice
 (``u_tcorr.g_slice[1].u_slice.u_path_copy.data_q[3]`` to ``flight4_q[3]`` of the same slice),
 through one inverter, and the clock reaches the end register about 19 ps later than the start.
 That is under the 20 ps margin that hold repair works to, but it is not negative, and the top
@@ -1021,9 +922,9 @@ passes. Its worst setup path at WC (+352.0 ps) runs from the registered servo re
 (``servo_req_q[188]``) through 30 cells, two of them hold buffers, to the held code word of
 slice 1's offset copy (``u_offset_copy.held_code_q[1]``).
 
-In ``weight_slice`` the worst setup path at WC (+64.6 ps, from +640.8 ps) runs from port to
-port, from ``report_en_i`` through two gates to ``report_found_o``, with the 230 ps that the
-constraints leave such a path. In the unit both ends are registers, ``report_en3_q`` and the
+In ``weight_slice`` the worst setup path at WC (+64.6 ps) runs from port to port, from
+``report_en_i`` through two gates to ``report_found_o``, with the 230 ps that the constraints
+leave such a path. In the unit both ends are registers, ``report_en3_q`` and the
 upset report of ``tsk_weight`` (``upset_o``), and ``weight_small`` meets that path inside the
 top. The worst setup path of ``weight_small`` at WC (+179.7 ps) runs from the port
 ``mem_init_i[13]`` through 14 hold buffers, an input buffer, 15 gates and 8 more hold buffers
@@ -1031,9 +932,8 @@ to a copy of slice 2's held flag (``g_slice[2].u_slice.u_weight_copy.u_held.copy
 hold slack at BC is +13.7 ps, and that of ``weight_slice`` +19.7 ps, both under the 20 ps
 margin and not negative.
 
-``mon_hist`` has +178.6 ps of setup slack at WC in release 1.6, up from +38.7 ps in release
-1.5 at 15 slices. The worst path runs from the port ``servo_count_i[19]`` to a read address
-pin of a servo count macro of slice 1
+The worst setup path of ``mon_hist`` at WC (+178.6 ps) runs from the port
+``servo_count_i[19]`` to a read address pin of a servo count macro of slice 1
 (``g_slice[1].u_slice.u_servo_count.u_counts.g_macro.g_depth[3].g_width[0].u_macro``). Of its
 33 cells, 27 are hold buffers, which hold repair adds because the clock reaches that macro
 about 297 ps after ``clk_i``. In the design the servo's count requests come from the
@@ -1043,12 +943,14 @@ The worst setup path of ``mon_slice`` at WC (+69.2 ps) runs from port to port, f
 ``read_bank_i[1]`` to ``read_port_busy_o``, with the 230 ps that the constraints leave such a
 path. In ``tsk_mon_hist`` the bank comes from ``snap_q`` and the busy flag goes to the read
 issue, and ``mon_hist`` meets that path inside the top. The hold slack of the monitor tops at
-BC lies between +9.3 ps (``mon_small``) and +18.3 ps (``mon_spy``), under the 20 ps margin and
-not negative. The path of ``mon_small`` runs from a key register of slice 0's increment
-pipeline (``u_increment.r1_key_q[4]``) through an inverter, one hold buffer and one gate to a
-read address pin of a histogram macro of the same slice. That of ``mon_hist`` (+14.3 ps) runs
-from ``r1_key_q[8]`` to ``r2_key_q[8]`` of slice 0's increment pipeline through an inverter
-and one hold buffer.
+BC lies between +10.8 ps (``mon_spy``) and +18.2 ps (``mon_slice``), under the 20 ps margin
+and not negative. The path of ``mon_spy`` runs from the registered LUT request
+(``lut_req_q[20]``) through two buffers and one gate to a write data pin of a spy memory of
+lane 30 (``u_spy.g_lane[30].u_data``). That of ``mon_small`` (+12.7 ps) runs from the
+histogram unit's row data (``u_monitor.u_hist.row_data_q[19]``) through an inverter and one
+gate to its read data register (``read_data_q[19]``), and that of ``mon_hist`` (+14.3 ps) from
+``r1_key_q[8]`` to ``r2_key_q[8]`` of slice 0's increment pipeline through an inverter and one
+hold buffer.
 
 Up to release 1.5 the synthesis of ``servo`` alone missed the clock by up to 73.5 ps on paths
 from ``count_i`` and ``stamp_i`` into the first stage of the pass engines, because the
@@ -1057,14 +959,19 @@ constraints give every input of a layout top its 1,000 ps of input delay. Throug
 the clock with +196.6 ps. Its worst setup path at WC (+208.3 ps) runs from a copy of the
 controller's kept state (``u_servo.u_ctrl.u_keep.copy_q[1][92]``) to ``view_o[82]``.
 
-``ctrl`` passes, but its synthesis alone misses the clock by 72.3 ps, from the port ``bc0_i``
-into its upset unit (``u_upset.pick_q``), for the same reason. In the design ``bc0_i`` comes
-from the bc0 register of the top level. The layout meets these paths, and its worst setup path
-at WC (+45.6 ps) runs from port to port, from ``servo_unsynced_busy_i`` to ``ctx_o[65]``.
-``make pnr`` judges a top after routing, so the negative slack shows only in the report of the
-top's own synthesis.
+``make pnr`` judges a top after routing, so a miss in the report of a top's own synthesis
+does not fail it. Thirteen tops pass although that report misses the clock. In ten of them
+the worst path starts at an input port, with its 1,000 ps of input delay. In the other three
+it runs between registers. ``mon_small`` misses by 1,115.3 ps at the spy's word-0 mirror
+(``u_monitor.u_spy.word0_q``) and ``tcorr`` by 70.9 ps, both behind nets of 40 to 57 loads
+that synthesis, which does not buffer, leaves as they are. ``ctrl`` misses by 33.2 ps on a
+chain of 42 gates in its upset unit, from ``u_upset.report_q[39]`` to ``u_upset.pick_q``. The
+layouts meet all of these paths. The worst setup path of ``ctrl`` at WC (+36.6 ps) runs from
+port to port, from ``bc0_i`` to ``ctx_o[63]``, with the 230 ps that the constraints leave
+such a path. In the design ``bc0_i`` comes from the bc0 register of the top level.
 
-The hold slack at BC of the five tops of release 1.6 lies between +10.5 ps (``servo``, from
+The hold slack at BC of ``classify``, ``ctrl``, ``xchg``, ``out`` and ``servo`` lies between
++10.5 ps (``servo``, from
 ``early_p_q`` to ``down_q`` of pass engine 6) and +19.2 ps (``xchg``). All five are under the
 20 ps margin that hold repair works to, and none is negative. That of ``classify`` (+14.6 ps)
 ends at a data pin of a threshold table macro, from the scrubber's write-back word
@@ -1073,8 +980,8 @@ ends at a data pin of a threshold table macro, from the scrubber's write-back wo
 Layout of the monitor
 ---------------------
 
-The monitor has 93,896 cells in the whole-design synthesis of release 1.4 (``u_monitor`` in
-``make synth``), more than twice the limit of a layout top. It is laid out through four rows
+The monitor has 111,222 cells in the whole-design synthesis (``u_monitor`` in ``make
+synth``), more than twice the limit of a layout top. It is laid out through four rows
 of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monitor/``.
 
 .. list-table::
@@ -1180,8 +1087,7 @@ cells past its count of release 1.4. None of the layout settings helps here, sin
 is that of synthesis, and a row with parameters may not carry a cell limit of its own, so
 the row now keeps seven live columns. There the same RTL synthesizes to 35,855 cells and
 passes every check, with 51,845 cells after layout, +695.2 ps of setup slack at WC and
-+13.2 ps of hold slack at BC, and its routed netlist was proved in 80 s. That run gave
-``make pnr`` and ``make equiv`` a copy of the table with the new row as ``PNR_TABLE``. At
++13.2 ps of hold slack at BC, and its routed netlist is proved. At
 ``LiveCols=6`` it synthesizes to 27,808 cells.
 
 ``out`` first failed with 456 router violations (449 on M4, 18 shorts) along the pin
@@ -1270,51 +1176,13 @@ top works in ``build/signoff/equiv/<name>/``, and its result line gives the verd
 layout's verdict, the cells of synthesis and of the routed netlist, the physical-only cells
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
-The table gives the layouts of the Results section. The twenty tops laid out again in release
-1.5 were checked on its final RTL with ``make equiv LAYOUT_TOPS=...`` and ``SIGNOFF_JOBS=2``,
-two tops at a time on one thread each, in the build folders of the two layout runs. Every one
-was proved with no physical-only cell dropped. The result of these rows gives the time of the
-proof, and the check's own synthesis took 1 to 43 s per top. The longest proof was that of
-``jettime_lane``, 115 s on 183,410 cells.
-
-The eight jet-finder rows were checked again on the layouts of the merged plane, with ``make
-equiv LAYOUT_TOPS=...`` in the build folder of those layouts. Seven ran two at a time on one
-thread each (``SIGNOFF_JOBS=2``), and ``jetfind_compact`` ran alone once its layout had ended.
-Every one was proved with no physical-only cell dropped, and the check's own synthesis took 3
-to 24 s per top. The merge itself was proved in the same way as a surviving mutant: the whole
-jet finder (``tsk_jetfind`` at full size) of the merged RTL, synthesized to 168,698 cells, is
-equivalent to the RTL of the two separate plane modules.
-
-The four tops of time correction and weighting laid out again in release 1.6 were checked on
-its final RTL with ``make equiv LAYOUT_TOPS=...`` and ``SIGNOFF_JOBS=2``, two tops at a time
-on one thread each, in the build folder of their layouts. Every one was proved with no
-physical-only cell dropped, and the check's own synthesis took 0 to 21 s per top. The longest
-proof was that of ``tcorr``, 46 s on 75,754 cells with its 264 copy flops.
-
-The five tops of the classifier, control, the exchange, the output unit and the servo, laid
-out again in release 1.6, were checked on its final RTL with ``make equiv LAYOUT_TOPS=...``
-and ``SIGNOFF_JOBS=2``, two tops at a time on one thread each, in the build folder of their
-layouts. Every one was proved with no physical-only cell dropped, and the check's own
-synthesis took 3 to 17 s per top. The longest proof was that of ``out``, 106 s on 32,530 cells
-with its 4,323 copy flops. ``ctrl`` was laid out and checked again on its own after a change to
-its upset unit, and those are its figures.
-
-The four monitor tops, laid out again in release 1.6, were checked on its final RTL with
-``make equiv LAYOUT_TOPS=...`` and ``SIGNOFF_JOBS=2``, two tops at a time on one thread each, in
-the build folder of their layouts, ``mon_hist`` at the ten slices of its row. Every one was
-proved with no physical-only cell dropped, and the check's own synthesis took 1 to 9 s per top.
-The longest proof was that of ``mon_hist``, 25 s on 75,372 cells with 160 macros compared at
-their pins.
-
-The other rows keep the checks of the release whose layouts they keep, and were not run
-again. Those of release 1.4 give the time of the proof. Those of release 1.3 ran on its final
-RTL, three tops at a time on one thread each, and every one was proved. The machine was shut
-down while the check of that release's ``mon_hist`` was still running, and the build folder
-of the run was lost with the result lines of its proofs. Their verdicts are known, but not
-their check times or how many physical-only cells were dropped, so the table gives no time
-for them. A proof only runs
-when the check's own synthesis equals the flow's netlist byte for byte, so the cells of
-synthesis and after layout are those of the Results table.
+The table gives the proofs of the layouts of the Results section. ``make equiv`` checked all
+33 tops on the RTL of release 1.6.1 (commit c446791), in two runs over the build folder of
+that layout run, and proved every one with no physical-only cell dropped. The check's own
+synthesis took 0 to 13 s per top, and the result gives the time of the proof. The longest
+check was that of ``jettime_lane``, 13 s of synthesis and 44 s of proof on 183,410 cells. A
+proof only runs when the check's own synthesis equals the flow's netlist byte for byte, so
+the cells of synthesis and after layout are those of the Results table.
 
 .. list-table::
    :header-rows: 1
@@ -1328,142 +1196,142 @@ synthesis and after layout are those of the Results table.
      - ``tsk_classify``
      - 13,128
      - 21,869
-     - proved, 15 s
+     - proved, 9 s
    * - ``ctrl``
      - ``tsk_ctrl``
-     - 23,900
-     - 29,280
-     - proved, 23 s
+     - 23,685
+     - 28,671
+     - proved, 26 s
    * - ``xchg``
      - ``tsk_xchg``
      - 14,040
      - 22,286
-     - proved, 11 s
+     - proved, 3 s
    * - ``out``
      - ``tsk_out``
      - 23,616
      - 32,530
-     - proved, 106 s
+     - proved, 44 s
    * - ``sort``
      - ``tsk_sort``
      - 45,809
      - 67,291
-     - proved, 38 s
+     - proved, 14 s
    * - ``tcorr``
      - ``tsk_tcorr_layout``
      - 34,511
      - 75,754
-     - proved, 46 s
+     - proved, 18 s
    * - ``rx_lane``
      - ``tsk_rx_lane``
      - 4,629
      - 6,610
-     - proved
+     - proved, 3 s
    * - ``rx_vtx``
      - ``tsk_rx_vtx``
      - 542
      - 1,068
-     - proved
+     - proved, 1 s
    * - ``acc_lane``
      - ``tsk_acc_lane``
      - 15,351
      - 25,167
-     - proved
+     - proved, 12 s
    * - ``acc_small``
      - ``tsk_acc_layout``, ``BuiltLanes=1``
      - 21,803
      - 32,669
-     - proved
+     - proved, 13 s
    * - ``rx_small``
      - ``tsk_rx_layout``, ``BuiltLanes=4``
      - 21,374
      - 33,682
-     - proved, 15 s
+     - proved, 11 s
    * - ``weight_slice``
      - ``tsk_weight_slice``
      - 3,328
      - 5,107
-     - proved, 7 s
+     - proved, 2 s
    * - ``weight_lut``
      - ``tsk_weight_lut``
      - 254
      - 469
-     - proved, 2 s
+     - proved, under 1 s
    * - ``weight_small``
      - ``tsk_weight``, ``BuiltSlices=4``
      - 15,526
      - 25,734
-     - proved, 35 s
+     - proved, 9 s
    * - ``jetfind_strip``
      - ``tsk_jetfind_strip``
      - 26,790
      - 41,457
-     - proved, 56 s
+     - proved, 27 s
    * - ``jetfind_seed``
      - ``tsk_jetfind_seed``
      - 23,737
      - 35,050
-     - proved, 23 s
+     - proved, 13 s
    * - ``jetfind_pileup``
      - ``tsk_jetfind_pileup``
      - 17,316
      - 29,992
-     - proved, 11 s
+     - proved, 7 s
    * - ``jetfind_compact``
      - ``tsk_jetfind_compact``
      - 26,063
      - 50,583
-     - proved, 26 s
+     - proved, 14 s
    * - ``jetfind_store``
      - ``tsk_jetfind_store``
      - 22,028
      - 37,690
-     - proved, 14 s
+     - proved, 11 s
    * - ``jetfind_plane``
      - ``tsk_jetfind_plane``
      - 28,695
      - 38,214
-     - proved, 42 s
+     - proved, 12 s
    * - ``jetfind_core``
      - ``tsk_jetfind_plane``, ``MinHalf=0``, ``Half=2``, ``SumW=15``
      - 17,951
      - 28,059
-     - proved, 24 s
+     - proved, 6 s
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=7``
      - 35,855
      - 51,845
-     - proved, 91 s
+     - proved, 39 s
    * - ``jettime_strip``
      - ``tsk_jettime_strip``, ``Cols=1``
      - 30,082
      - 34,770
-     - proved
+     - proved, 17 s
    * - ``jettime_eta``
      - ``tsk_jettime_eta``, ``Cols=2``
      - 35,319
      - 42,658
-     - proved
+     - proved, 19 s
    * - ``jettime_seeds``
      - ``tsk_jettime_seeds_layout``
      - 5,680
      - 7,638
-     - proved, 6 s
+     - proved, 2 s
    * - ``jettime_calc``
      - ``tsk_jettime_calc``
      - 44,677
      - 71,608
-     - proved, 53 s
+     - proved, 24 s
    * - ``jettime_edge``
      - ``tsk_jettime_edge``
      - 19,274
      - 65,976
-     - proved, 11 s
+     - proved, 4 s
    * - ``jettime_lane``
      - ``tsk_jettime_lane``
      - 95,802
      - 183,410
-     - proved, 115 s
+     - proved, 44 s
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
      - 3,530
@@ -1473,22 +1341,22 @@ synthesis and after layout are those of the Results table.
      - ``tsk_mon_hist``, ``BuiltSlices=10``
      - 37,048
      - 75,372
-     - proved, 25 s
+     - proved, 19 s
    * - ``mon_spy``
      - ``tsk_mon_spy_layout``, ``BuiltLanes=2``
-     - 6,377
-     - 13,793
-     - proved, 5 s
+     - 6,374
+     - 13,186
+     - proved, 4 s
    * - ``mon_small``
      - ``tsk_monitor_layout``, ``BuiltLanes=2``, ``SpyDepth=16``
-     - 12,074
-     - 21,458
-     - proved, 11 s
+     - 11,920
+     - 21,945
+     - proved, 10 s
    * - ``servo``
      - ``tsk_servo_layout``
      - 21,007
      - 31,379
-     - proved, 51 s
+     - proved, 11 s
 
 Every proof above holds on the routed netlist as a whole, macros at their pins. The
 receiver's tops and the jet-timing lane first ended without an answer, each for an x that the
@@ -1501,7 +1369,7 @@ although the layout routed clean. Both flop RAM wrappers and the lane now read z
 so the RTL gives a value at every address and each of these tops is proved in full. The
 assertions of the RAM wrappers still report a read past the end in simulation.
 
-``classify`` of release 1.6 first gave no answer in the same way. On a trial layout the check
+``classify`` first gave no answer in the same way. On a trial layout the check
 ended after 140 s, naming 25 points at the LUT response register (``lut_rsp_q``), and it ends
 the same way on the synthesized netlist, with the three copies kept (143 s) or joined, so the
 copies are not the cause. The response took the decoded word of a LUT read by its two-bit
@@ -1510,7 +1378,7 @@ past the array and gave an x on the read data, the error bit and the upset repor
 leads to that value, but only an upset of the register or a start without reset, and the
 check lets the netlist start in any state, where the x had to be matched whatever it stood
 for. The RTL now compares the table number with each table and reads a zero word with no
-upset for the fourth value, and the routed netlist is proved in 15 s with no reset named.
+upset for the fourth value, and the routed netlist is proved in 9 s with no reset named.
 
 To see that the check fails where it should, we ran it on altered copies of the
 ``classify`` layout, each through ``make equiv LAYOUT_TOPS=classify PNR_DIR=<copy>``.
@@ -1536,7 +1404,7 @@ To see that the check fails where it should, we ran it on altered copies of the
      - ``netlist-missing``
 
 A reference built at another parameter value (``LiveCols=4`` for ``jetfind_small``,
-whose row gives 8) was refused for ports of another width, so the parameters reach the
+whose row then gave 8) was refused for ports of another width, so the parameters reach the
 reference.
 
 Top netlist from unknown values
@@ -1580,5 +1448,5 @@ Each check counts once, so a run makes 417 of them (1 + 16 + 2 × 200). The targ
 only when the simulator exits cleanly with ``gates: 417 passed, 0 failed``. A failed check,
 any other error or a run longer than ``GATES_TIMEOUT`` (2,400 s) fails it.
 
-On the RTL of release 1.6, synthesized again in the sign-off folder with three threads
-(1,992,654 cells, worst setup slack +205.8 ps, TNS 0), all 417 checks passed in 19 s.
+On the netlist of the ``make synth`` run of commit c446791 (1,996,464 cells, worst setup
+slack +125.3 ps, TNS 0, see Whole-design synthesis), all 417 checks passed in 8 s.
