@@ -124,15 +124,15 @@ be moved with the code it names.
      - 6
      - ``rows_after`` and ``num_levels`` only compute the localparams of the reducer's
        levels, so they run at elaboration
-   * - ``rtl/jettime/tsk_jettime_mom_add.sv:21-28``
-     - 5
-     - ``field_width`` only gives the widths of localparams and generate loops, so it runs
-       at elaboration
-   * - ``rtl/acc/tsk_acc_lane.sv:110-117``
-     - 5
-     - the same ``field_width`` in the accumulator lane
+   * - ``rtl/jettime/tsk_jettime_mom_add.sv:21-35``
+     - 7
+     - ``field_width`` and ``field_lo`` only give the widths of localparams and generate
+       loops and the operand of an elaboration check, so they run at elaboration
+   * - ``rtl/acc/tsk_acc_lane.sv:110-124``
+     - 7
+     - the same two functions in the accumulator lane
    * - ``rtl/common/tsk_secded_dec.sv:59-61``
-     - 2
+     - 4
      - the failure actions of the decoder's two immediate assertions, which run only when an
        assertion fails
    * - ``rtl/monitor/tsk_mon_increment.sv:70-93``
@@ -143,10 +143,12 @@ be moved with the code it names.
 Results
 -------
 
-The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on a clean
-clone of release 1.5, over the 14 unit testbenches and 87 top-level tests, five of them on a
-chip of four blocks, with every block of those five counted. Every test passed, and the run
-passed.
+The figures below come from the data of ``make coverage`` in a run of ``.ci/run`` on a clean
+clone of release 1.6.1 (commit ``2331a5f``), over the 15 unit testbenches and 104 top-level
+tests, six of them on a chip of four blocks, with every block of those six counted. Every test
+passed but ``upset_servo``, whose data count as for any other test. That run's own report gave
+99.4% of line points (862/867), because the ranges of the two ``field_lo`` functions were not
+yet excluded. The table is the report of the same data with the exclusions above.
 
 .. list-table::
    :header-rows: 1
@@ -156,64 +158,63 @@ passed.
      - line points
      - branch points
    * - ``rtl/acc``
-     - 100% (36/36)
+     - 100% (30/30)
      - 100% (38/38)
    * - ``rtl/classify``
-     - 100% (44/44)
-     - 100% (60/60)
+     - 100% (77/77)
+     - 100% (114/114)
    * - ``rtl/common``
-     - 100% (15/15)
-     - 100% (20/20)
+     - 100% (34/34)
+     - 100% (44/44)
    * - ``rtl/ctrl``
-     - 100% (84/84)
-     - 99.6% (223/224)
+     - 100% (81/81)
+     - 98.8% (261/264)
    * - ``rtl/jetfind``
-     - 100% (121/121)
+     - 100% (89/89)
      - 100% (60/60)
    * - ``rtl/jettime``
-     - 100% (109/109)
+     - 100% (101/101)
      - 100% (118/118)
    * - ``rtl/monitor``
-     - 100% (107/107)
-     - 99.4% (169/170)
+     - 100% (128/128)
+     - 99.5% (213/214)
    * - ``rtl/rx``
-     - 100% (53/53)
+     - 100% (51/51)
      - 100% (106/106)
    * - ``rtl/servo``
-     - 98.1% (51/52)
-     - 99.0% (99/100)
+     - 98.1% (53/54)
+     - 99.0% (107/108)
    * - ``rtl/sort_out``
-     - 100% (116/116)
-     - 100% (130/130)
+     - 100% (104/104)
+     - 100% (128/128)
    * - ``rtl/tcorr``
-     - 100% (34/34)
      - 100% (62/62)
+     - 100% (66/66)
    * - ``rtl/top``
-     - 100% (6/6)
+     - 100% (2/2)
      - 100% (4/4)
    * - ``rtl/weight``
-     - 100% (24/24)
-     - 100% (52/52)
+     - 100% (39/39)
+     - 100% (66/66)
    * - ``rtl/xchg``
-     - 100% (13/13)
+     - 100% (11/11)
      - 100% (16/16)
    * - total
-     - 99.9% (813/814)
-     - 99.7% (1,157/1,160)
+     - 99.9% (862/863)
+     - 99.6% (1,341/1,346)
 
 The line point and branch point of ``rtl/servo`` that were never hit are the default of the
 case that gives the phase of the software view in ``tsk_servo_ctrl``. The controller's eight
-states fill its 3-bit state, so no value reaches it. A release in the four launches between a
-pass orbit's crossing 0 and m = 5, never reached in release 1.4, is now a case of
-``servo_enable_disable``.
+states fill its 3-bit state, so no value reaches it.
 
-Two more branch points were never hit, and both are kept in the figures because they are real
-logic. They are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits (``skipped_inc`` in
-``tsk_ctrl_snap``) and the saturation of a histogram read whose slice counts add up to more than
-24 bits (``read_sum`` in ``tsk_mon_hist``). Neither count can be reached in a simulation of
-practical length.
+Four more branch points were never hit, and all are kept in the figures because they are real
+logic. Two are arms of ``lower`` in ``tsk_ctrl_upset``, which picks the lower of two upset
+locations. The others are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skipped orbits
+(``skipped_inc`` in ``tsk_ctrl_snap``) and the saturation of a histogram read whose slice
+counts add up to more than 24 bits (``read_sum`` in ``tsk_mon_hist``). Neither count can be
+reached in a simulation of practical length.
 
-Every one of the 66 cover points was hit, the six of the out-of-time veto, the ten of the
+Every one of the 95 cover points was hit, the six of the out-of-time veto, the ten of the
 calibration servo and the nine of the shape flags among them. The 17 points of the halo exchange take each
 lane's source from the strap in force by the rule of the interface specification, so the
 cover file needs nothing from the exchange's package, which the builds of the other units do
@@ -222,8 +223,8 @@ not compile. The 16 corner points are bound into ``tsk_xchg``. The point
 as well, so only the top-level tests can reach it.
 
 In that run ``make coverage`` ran beside ``make test`` on an 8-core machine, and the whole of
-``.ci/run`` took 33 minutes 48 s. The coverage tests took 1,771 s of it, 842 s of which went to
-the build of the top harness. In release 1.4 they took 1,909 s of a 42-minute run.
+``.ci/run`` took 33 minutes 12 s. The coverage tests took 1,479 s of it, 777 s of which went to
+the build of the top harness.
 
 Release 1.1 counted only the first block of each chip-level test, because all four blocks
 wrote the same coverage file. Each block now writes a file of its own, and the figures above

@@ -278,9 +278,9 @@ Results
 -------
 
 Every row below is from one run of ``make mutants`` (``dv/mutants/run.sh`` on the units of
-``dv/mutants/units.txt``) on the RTL of release 1.6 at commit ``3b2d4ea``, with
-``MUTANT_JOBS=3``. It took 757 s on an 8-core machine that other simulations, proofs and
-layouts were sharing, and the proof of mutant 79 takes most of it. Lines are given as drawn,
+``dv/mutants/units.txt``) in ``.ci/run`` on a clean clone of release 1.6.1 at commit
+``2331a5f``, with every core of an 8-core machine. It took 434 s, and the proof of mutant 79
+takes most of it. Lines are given as drawn,
 and most have moved since. Rows 3, 13, 16 and 26 of the first draw left the table because
 their lines were rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are the halo
 exchange's own draw, of which row 39 left with its line, rows 42 to 47 are the vertex time's
@@ -288,13 +288,13 @@ draw and rows 48 to 53 the out-of-time veto's. Rows 51 and 52 of the veto left w
 lines when the jet finder's window sums moved into one shared module, and a further draw for
 the veto added rows 54 and 55. Rows 56 to 62 are the calibration servo's draw, of which row
 60 left with its line, rows 63 to 68 the narrow-jet and τ classifier's, and rows 69 to 74 and
-82 upset protection's. Rows 75 to 81 replace rows that left in release 1.6, as described
-below. The classifier joined ``dv/mutants/units.txt`` with its first rows, and the servo with
+82 upset protection's. Rows 75 to 81 replace rows that left in release 1.6, and row 83 the row
+that left in release 1.6.1, as described below. The classifier joined ``dv/mutants/units.txt`` with its first rows, and the servo with
 its own. Release 1.3 had 48 rows, with 43 killed, 3 proved equivalent and 2 waived. Release
 1.4 had 54 rows, with 49 killed, and release 1.5 had 60, with 55 killed, 3
-proved equivalent and 2 waived. Of the 66 rows now, 54 are killed, 5 are proved equivalent (46, 47, 49, 75 and 79),
-1 is waived (28) and the 6 servo rows are not counted. ``make mutants`` therefore fails on
-this run, because a listed unit fails its test unchanged.
+proved equivalent and 2 waived, and release 1.6 had 66, of which the 6 servo rows were not
+counted because the servo testbench failed unchanged. Of the 66 rows now, 60 are killed, 5 are
+proved equivalent (46, 47, 49, 75 and 79) and 1 is waived (28).
 
 .. list-table::
    :header-rows: 1
@@ -607,7 +607,7 @@ this run, because a listed unit fails its test unchanged.
      - ``servo/tsk_servo_ctrl.sv:228``
      - ``free_sub_d   = FreeSubW'(1);``
      - ``free_sub_d   = FreeSubW'(2);``
-     - killed, not counted
+     - killed
    * - 58
      - control
      - unit/ctrl
@@ -621,7 +621,7 @@ this run, because a listed unit fails its test unchanged.
      - ``servo/tsk_servo_ctrl.sv:239``
      - ``ctrl_d.owned = 1'b0;``
      - ``ctrl_d.owned = 1'b1;``
-     - killed, not counted
+     - killed
    * - 61
      - datapath
      - unit/ctrl
@@ -635,7 +635,7 @@ this run, because a listed unit fails its test unchanged.
      - ``servo/tsk_servo_ctrl.sv:335``
      - ``assign view_o.locked = ctrl_q.owned || ctrl_s.owned;``
      - ``assign view_o.locked = ctrl_q.owned;``
-     - killed, not counted
+     - killed
    * - 63
      - control
      - unit/classify
@@ -684,7 +684,7 @@ this run, because a listed unit fails its test unchanged.
      - ``servo/tsk_servo_pass.sv:178``
      - ``diff_q <= count_i.high > count_i.low ? count_i.high - count_i.low : count_i.low - count_i.high;``
      - ``diff_q <= count_i.high > count_i.low ? count_i.high + count_i.low : count_i.low - count_i.high;``
-     - killed, not counted
+     - killed
    * - 72
      - datapath
      - unit/tcorr
@@ -747,7 +747,7 @@ this run, because a listed unit fails its test unchanged.
      - ``servo/tsk_servo_ctrl.sv:202``
      - ``assign stamp_mark = ctrl_s.state == StateAccum && !released;``
      - ``assign stamp_mark = ctrl_s.state == StateAccum && released;``
-     - killed, not counted
+     - killed
    * - 81
      - control
      - unit/ctrl
@@ -761,7 +761,7 @@ this run, because a listed unit fails its test unchanged.
      - ``servo/tsk_servo_pass.sv:288``
      - ``else if (take) strobes_q <= strobes_q + 1'b1;``
      - ``else if (take) strobes_q <= strobes_q + 1'b0;``
-     - killed, not counted
+     - killed
    * - 83
      - datapath
      - unit/ctrl
@@ -845,11 +845,9 @@ differently. A main draw added row 83 in its place, on the snapshot unit of cont
 takes no snapshot at a synchronizing launch, and the control testbench finds the snapshot bit
 missing from the context of that crossing 0.
 
-The servo rows (56, 59, 62, 70, 80 and 82) are not counted in this run, because the servo
-testbench fails on the unchanged RTL. Its view check expects ``frozen`` still set in the cycle
-in which a playback ends (cycle 27153), while the servo controller now ends the freeze in that
-cycle. Every servo mutant also fails other checks or assertions of the testbench, besides
-that one.
+The servo rows (56, 59, 62, 70, 80 and 82) are killed by the servo testbench, which passes
+on the unchanged RTL since its view check expects the freeze to end in the cycle in which a
+playback ends.
 
 Mutant 75 loads the sequence count of a jet timing seed map with every candidate beat but the
 first of its crossing, instead of the first alone. Every beat of a crossing carries the same
