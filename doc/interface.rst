@@ -1962,7 +1962,7 @@ Spy and playback
      - SPY_CTRL
      - RW
      - 0 ARM (capture from the next launch of crossing 0), 1 PLAY (replay from the next
-       launch of crossing 0), both clear when done
+       launch of crossing 0), each clears when done
    * - 0x50004
      - SPY_STICKY0
      - RO
@@ -2166,6 +2166,9 @@ except where a row names the first access cycle of a read.
      - PSLVERR, neither acts
    * - ``ARM`` or ``PLAY`` and a crossing-0 launch in the same cycle
      - the capture or playback starts at that launch
+   * - ``ARM`` or ``PLAY`` written while a capture or playback runs
+     - it starts at the first crossing-0 launch after the running one has ended, and its bit
+       clears when its own capture or playback is done
    * - ``PLAY`` written with 0 after a playback, and a header on a lane in the same cycle
      - the lane takes that frame live (on an exchange lane, a header two cycles later at the
        in-stream port)
