@@ -309,6 +309,7 @@ package tsk_ctrl_pkg;
     logic spy_arm;
     logic spy_play;
     logic play_hold;
+    logic spy_ran_play;
     logic servo_en;
     logic servo_en_set;
     logic upset_en;

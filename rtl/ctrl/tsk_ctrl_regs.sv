@@ -140,6 +140,13 @@ module tsk_ctrl_regs
     err_set[ErrUpset] = upset_found_i;
   end
 
+  // The monitor's done pulse ends the run that it reported last, as spy_ran_play keeps it
+  logic capture_done;
+  logic play_done;
+
+  assign capture_done = spy_done_i && !state_q.spy_ran_play;
+  assign play_done = spy_done_i && state_q.spy_ran_play;
+
   always_comb begin
     state_d = state_q;
 
@@ -147,17 +154,18 @@ module tsk_ctrl_regs
     if (write_err) state_d.err = state_q.err & ~write_i.data[ErrBits-1:0];
     state_d.err = state_d.err | err_set;
 
-    // Spy commands drop when the monitor reports the run done
-    if (spy_done_i) begin
-      state_d.spy_arm  = 1'b0;
-      state_d.spy_play = 1'b0;
-    end
+    // A spy command drops when the monitor reports its own run done. A command written while
+    // the other run goes on stays and starts after it.
+    if (spy_playing_i) state_d.spy_ran_play = 1'b1;
+    else if (spy_capturing_i) state_d.spy_ran_play = 1'b0;
+    if (capture_done) state_d.spy_arm = 1'b0;
+    if (play_done) state_d.spy_play = 1'b0;
     if (write_spy_ctrl) begin
       state_d.spy_arm  = write_i.data[0];
       state_d.spy_play = write_i.data[1];
     end
     if (write_spy_ctrl) state_d.play_hold = 1'b0;
-    else if (spy_done_i && state_q.spy_play) state_d.play_hold = 1'b1;
+    else if (play_done && state_q.spy_play) state_d.play_hold = 1'b1;
 
     if (write_irq_en) state_d.irq_en = write_i.data[ErrBits-1:0];
     if (write_orbit_len) state_d.orbit_len = write_i.data[XingW-1:0];
@@ -296,6 +304,8 @@ module tsk_ctrl_regs
   `TSK_ASSERT_NEVER(a_orbit_len_min, state_q.orbit_len < XingW'(MinOrbitLen))
   `TSK_ASSERT_NEVER(a_recover_zero, state_q.recover_count == '0)
   `TSK_ASSERT_NEVER(a_spy_both, state_q.spy_arm && state_q.spy_play)
+  `TSK_ASSERT(a_spy_done_after_run, spy_done_i |-> $past(spy_capturing_i || spy_playing_i))
+  `TSK_ASSERT_NEVER(a_spy_one_run, spy_capturing_i && spy_playing_i)
   `TSK_ASSERT_KNOWN(a_irq_known, irq_o)
   `TSK_ASSERT(a_servo_step_err, servo_step_done_i |=> state_q.err[ErrServoStep])
   `TSK_ASSERT(a_upset_err, upset_found_i |=> state_q.err[ErrUpset])
