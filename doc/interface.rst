@@ -2013,7 +2013,8 @@ A playback starts at a crossing 0, for which the previous map never counts, so t
 ``E_prev`` and the veto of every played crossing come from played crossings alone and are
 reproduced as well.
 After the playback the lanes are idle until ``PLAY`` is written with
-0, and then take live input from the next frame boundary. The vertex port stays live
+0, and then take live input from the next frame boundary. A write with ``PLAY`` 0 while the
+playback runs (``ARM``, for example) leaves no hold. The vertex port stays live
 during that hold, so a crossing of the hold takes a live vertex and its time as usual,
 while every lane is missing: its output frame carries the error flag and, when its event
 time came from the vertex, the "event time from vertex" bit, and it is counted in
