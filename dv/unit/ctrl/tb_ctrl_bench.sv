@@ -255,6 +255,7 @@ module tb_ctrl_bench
   bit m_spy_arm;
   bit m_spy_play;
   bit m_play_hold;
+  bit m_last_run_play;
   snap_e m_snap;
   int m_snap_held_at;
   int unsigned m_snap_orbit;
@@ -313,6 +314,7 @@ module tb_ctrl_bench
     m_spy_arm = 1'b0;
     m_spy_play = 1'b0;
     m_play_hold = 1'b0;
+    m_last_run_play = 1'b0;
     m_snap = SnapIdle;
     m_snap_held_at = Never;
     m_snap_orbit = 0;
@@ -950,8 +952,16 @@ module tb_ctrl_bench
       else fail($sformatf("servo_resync_o %b", servo_resync));
       resync_done_prev = resync_done;
 
-      if (spy_done && m_spy_play) m_play_hold = 1'b1;
-      if (spy_done) {m_spy_play, m_spy_arm} = 2'b00;
+      // The done pulse ends the run that STATUS showed last, and only that run's command drops.
+      // The lanes are held after a playback that PLAY still asked for.
+      if (spy_done && m_last_run_play) begin
+        if (m_spy_play) m_play_hold = 1'b1;
+        m_spy_play = 1'b0;
+      end else if (spy_done) begin
+        m_spy_arm = 1'b0;
+      end
+      if (spy_playing) m_last_run_play = 1'b1;
+      else if (spy_capturing) m_last_run_play = 1'b0;
       if (write_done) write_step();
       count_reports();
 

@@ -126,6 +126,27 @@ task automatic read_status(output logic [31:0] status);
   read_reg(AddrStatus, status);
 endtask
 
+// Monitor stand-in. A capture or playback shows in STATUS while it runs, and its done pulse
+// comes in the first cycle after the run.
+task automatic spy_start(input bit play);
+  drv.spy_capturing = !play;
+  drv.spy_playing   = play;
+endtask
+
+task automatic spy_finish();
+  drv.spy_capturing = 1'b0;
+  drv.spy_playing = 1'b0;
+  drv.spy_done = 1'b1;
+  @(negedge clk);
+  drv.spy_done = 1'b0;
+endtask
+
+task automatic spy_run(input bit play, input int cycles);
+  spy_start(play);
+  idle(cycles);
+  spy_finish();
+endtask
+
 // ---------------------------------------------------------------------------------------------
 // Reset
 // ---------------------------------------------------------------------------------------------
@@ -367,9 +388,7 @@ task automatic test_register_kinds();
   drv.lane_bad = 1'b1;
   @(negedge clk);
   drv.lane_bad = 1'b0;
-  drv.spy_done = 1'b1;
-  @(negedge clk);
-  drv.spy_done = 1'b0;
+  spy_run(1'b0, 3);
   expect_error(1'b0, AddrUnmapped, 0, 4'h0, "unmapped read");
   expect_read(AddrErr, 32'h32, "ERR holds lane error, APB error and spy done");
   write_reg(AddrErr, 32'h10);
@@ -532,12 +551,12 @@ task automatic test_errors();
   expect_error(1'b1, 20'h80004, 32'h3, 4'hF, "SPY_FLAGS write while capturing");
   expect_error(1'b0, 20'hB0000, 0, 4'h0, "SPY_VTX read while capturing");
   expect_read(AddrStatus, 32'h080, "STATUS.7 while capturing");
-  drv.spy_capturing = 1'b0;
-  drv.spy_playing   = 1'b1;
+  spy_finish();
+  spy_start(1'b1);
   expect_error(1'b1, 20'h80000, 32'h1234, 4'hF, "SPY_DATA write while playing");
   expect_error(1'b0, 20'hB0004, 0, 4'h0, "SPY_VTX read while playing");
   expect_read(AddrStatus, 32'h100, "STATUS.8 while playing");
-  drv.spy_playing = 1'b0;
+  spy_finish();
 
   // The strap in force passes through to STATUS
   drv.halo_src = 8'hA5;
@@ -552,7 +571,7 @@ task automatic test_errors();
   settle();
   check(!spy_arm && !spy_play, "spy outputs stay low");
 
-  expect_read(AddrErr, 32'h10, "ERR.4 after the refused accesses");
+  expect_read(AddrErr, 32'h30, "ERR.4 after the refused accesses, ERR.5 after the spy runs");
   clear_err();
 endtask
 
@@ -658,9 +677,9 @@ task automatic test_first_access_cycle();
   fork
     apb(1'b0, 20'h80000 + 8 * 5, 32'h0, 4'h0, data, error, aborted);
     begin
-      drv.spy_capturing = 1'b1;
+      spy_start(1'b0);
       @(negedge clk);
-      drv.spy_capturing = 1'b0;
+      spy_finish();
     end
   join
   check(!error, "spy memory read with the capture ended by its first access cycle");
@@ -668,9 +687,9 @@ task automatic test_first_access_cycle();
     apb(1'b0, 20'h80000 + 8 * 5, 32'h0, 4'h0, data, error, aborted);
     begin
       @(negedge clk);
-      drv.spy_playing = 1'b1;
+      spy_start(1'b1);
       @(negedge clk);
-      drv.spy_playing = 1'b0;
+      spy_finish();
     end
   join
   check(error && data == 0, "spy memory read with a playback from its first access cycle");
@@ -678,14 +697,14 @@ task automatic test_first_access_cycle();
     apb(1'b1, 20'h80004 + 8 * 5, 32'h1, 4'hF, data, error, aborted);
     begin
       @(negedge clk);
-      drv.spy_capturing = 1'b1;
+      spy_start(1'b0);
       @(negedge clk);
-      drv.spy_capturing = 1'b0;
+      spy_finish();
     end
   join
   check(error && last_result.done == last_result.setup + 1,
         "spy memory write with a capture from its first access cycle ends there with PSLVERR");
-  expect_read(AddrErr, 32'h10, "ERR.4 from the refused spy accesses");
+  expect_read(AddrErr, 32'h30, "ERR.4 from the refused spy accesses, ERR.5 from the runs");
   clear_err();
 
   // A register read returns the value of its first access cycle
@@ -1304,12 +1323,7 @@ task automatic test_spy_and_lanes();
   expect_read(AddrSpyCtrl, 32'h1, "ARM set");
   settle();
   check(spy_arm && !spy_play, "spy_arm_o");
-  drv.spy_capturing = 1'b1;
-  idle(5);
-  drv.spy_capturing = 1'b0;
-  drv.spy_done = 1'b1;
-  @(negedge clk);
-  drv.spy_done = 1'b0;
+  spy_run(1'b0, 5);
   expect_read(AddrSpyCtrl, 0, "ARM cleared when done");
   expect_read(AddrErr, 32'h20, "ERR.5 when done");
 
@@ -1326,10 +1340,9 @@ task automatic test_spy_and_lanes();
   fork
     write_reg(AddrSpyCtrl, 32'h2);
     begin
+      spy_start(1'b0);
       @(negedge clk);
-      drv.spy_done = 1'b1;
-      @(negedge clk);
-      drv.spy_done = 1'b0;
+      spy_finish();
     end
   join
   check(last_result.done == done_cycle, "write completes with spy_done");
@@ -2456,9 +2469,6 @@ task automatic random_access();
     if ($urandom_range(29, 0) == 0) data = 32'h4;
   end else if (pick < 92) begin
     drv.lane_bad = 1'($urandom_range(1, 0));
-    drv.spy_done = $urandom_range(3, 0) == 0;
-    drv.spy_capturing = $urandom_range(3, 0) == 0;
-    drv.spy_playing = $urandom_range(5, 0) == 0;
     drv.lane_sticky = NumLanes'({$urandom(), $urandom()});
     drv.servo_view = servo_view_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     drv.servo_view.pass_busy &= drv.servo_view.owned;
@@ -2477,7 +2487,6 @@ task automatic random_access();
     end
     @(negedge clk);
     drv.lane_bad = 1'b0;
-    drv.spy_done = 1'b0;
     drv.servo_step_done = 1'b0;
     drv.upset = '0;
     drv.tmr_err = '0;
@@ -2489,11 +2498,26 @@ task automatic random_access();
   apb(write, addr, data, strb, rdata, error, aborted);
 endtask
 
+// Captures and playbacks at random beside the random traffic, whatever SPY_CTRL holds
+bit random_traffic = 1'b0;
+
+task automatic random_spy_runs();
+  while (random_traffic) begin
+    idle($urandom_range(60, 0));
+    if (random_traffic) spy_run(1'($urandom_range(1, 0)), $urandom_range(40, 1));
+  end
+endtask
+
 task automatic test_random();
   section("random traffic");
-  for (int i = 0; i < RandomAccesses; i++) random_access();
-  drv.spy_capturing = 1'b0;
-  drv.spy_playing = 1'b0;
+  random_traffic = 1'b1;
+  fork
+    begin
+      for (int i = 0; i < RandomAccesses; i++) random_access();
+      random_traffic = 1'b0;
+    end
+    random_spy_runs();
+  join
   drv.servo_view = '0;
   idle(3 * FrameDone);
 endtask
