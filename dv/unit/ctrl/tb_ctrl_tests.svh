@@ -1314,6 +1314,34 @@ endtask
 // Spy commands, lanes and interrupts
 // ---------------------------------------------------------------------------------------------
 
+// Checks SPY_CTRL, the spy outputs and ERR.5 after a done pulse, then clears ERR
+task automatic expect_spy(input logic [31:0] spy_ctrl, input bit arm, input bit play,
+                          input string what);
+  expect_read(AddrSpyCtrl, spy_ctrl, what);
+  check(spy_arm === arm && spy_play === play, $sformatf(
+        "%s: spy_arm_o %b and spy_play_o %b, expected %b and %b", what, spy_arm, spy_play, arm, play
+        ));
+  expect_read(AddrErr, 32'h20, {what, ": ERR.5 at the done pulse"});
+  clear_err();
+endtask
+
+// A SPY_CTRL write that completes in the cycle of the done pulse of a run
+task automatic write_spy_at_done(input bit play, input logic [31:0] data);
+  int done_cycle;
+  spy_start(play);
+  idle(4);
+  done_cycle = now() + 3;
+  setup_at(done_cycle - 1);
+  fork
+    write_reg(AddrSpyCtrl, data);
+    begin
+      @(negedge clk);
+      spy_finish();
+    end
+  join
+  check(last_result.done == done_cycle, "SPY_CTRL write completes with spy_done");
+endtask
+
 task automatic test_spy_and_lanes();
   int done_cycle;
   section("spy commands, lane sticky bits and interrupts");
@@ -1324,8 +1352,7 @@ task automatic test_spy_and_lanes();
   settle();
   check(spy_arm && !spy_play, "spy_arm_o");
   spy_run(1'b0, 5);
-  expect_read(AddrSpyCtrl, 0, "ARM cleared when done");
-  expect_read(AddrErr, 32'h20, "ERR.5 when done");
+  expect_spy(0, 1'b0, 1'b0, "ARM cleared when done");
 
   write_reg(AddrSpyCtrl, 32'h2);
   settle();
@@ -1334,20 +1361,64 @@ task automatic test_spy_and_lanes();
   settle();
   check(!spy_play, "PLAY written with 0");
 
-  // A SPY_CTRL write completing with spy_done wins
-  done_cycle = now() + 3;
-  setup_at(done_cycle - 1);
-  fork
-    write_reg(AddrSpyCtrl, 32'h2);
-    begin
-      spy_start(1'b0);
-      @(negedge clk);
-      spy_finish();
-    end
-  join
-  check(last_result.done == done_cycle, "write completes with spy_done");
-  expect_read(AddrSpyCtrl, 32'h2, "write wins over spy_done in the same cycle");
+  // A run with no command still sets ERR.5
+  spy_run(1'b1, 3);
+  expect_spy(0, 1'b0, 1'b0, "playback done with no command");
+
+  // PLAY written during a capture waits for it, and only the playback's own done clears it
+  write_reg(AddrSpyCtrl, 32'h1);
+  spy_start(1'b0);
+  idle(3);
+  write_reg(AddrSpyCtrl, 32'h2);
+  idle(3);
+  spy_finish();
+  expect_spy(32'h2, 1'b0, 1'b1, "PLAY written during a capture stays at its done");
+  spy_run(1'b1, 6);
+  expect_spy(0, 1'b0, 1'b1, "PLAY cleared at the playback's done, lanes held");
+  idle(20);
+  check(spy_play, "lanes held until SPY_CTRL is written");
   write_reg(AddrSpyCtrl, 32'h0);
+  settle();
+  check(!spy_play && !spy_arm, "hold ends with the SPY_CTRL write");
+
+  // The hold also ends with a write of ARM, which writes PLAY with 0
+  write_reg(AddrSpyCtrl, 32'h2);
+  spy_run(1'b1, 4);
+  expect_spy(0, 1'b0, 1'b1, "PLAY cleared at the playback's done");
+  write_reg(AddrSpyCtrl, 32'h1);
+  settle();
+  check(spy_arm && !spy_play, "hold ends with a write of ARM");
+  spy_run(1'b0, 4);
+  expect_spy(0, 1'b0, 1'b0, "ARM cleared at the capture's done");
+
+  // ARM written during a playback outlasts its done, and the playback holds no lane
+  write_reg(AddrSpyCtrl, 32'h2);
+  spy_start(1'b1);
+  idle(3);
+  write_reg(AddrSpyCtrl, 32'h1);
+  settle();
+  check(spy_arm && !spy_play, "ARM written during a playback");
+  idle(3);
+  spy_finish();
+  expect_spy(32'h1, 1'b1, 1'b0, "ARM written during a playback stays at its done");
+  spy_run(1'b0, 6);
+  expect_spy(0, 1'b0, 1'b0, "ARM cleared at the capture's done");
+
+  // A SPY_CTRL write completing with spy_done wins for both bits
+  write_reg(AddrSpyCtrl, 32'h1);
+  write_spy_at_done(1'b0, 32'h1);
+  expect_spy(32'h1, 1'b1, 1'b0, "ARM written at the capture's done");
+  write_spy_at_done(1'b0, 32'h2);
+  expect_spy(32'h2, 1'b0, 1'b1, "PLAY written at the capture's done");
+  write_spy_at_done(1'b1, 32'h2);
+  expect_spy(32'h2, 1'b0, 1'b1, "PLAY written at the playback's done");
+  write_spy_at_done(1'b1, 32'h0);
+  expect_spy(0, 1'b0, 1'b0, "PLAY written with 0 at the playback's done, no hold");
+  write_reg(AddrSpyCtrl, 32'h2);
+  write_spy_at_done(1'b1, 32'h1);
+  expect_spy(32'h1, 1'b1, 1'b0, "ARM written at the playback's done, no hold");
+  spy_run(1'b0, 3);
+  expect_spy(0, 1'b0, 1'b0, "ARM cleared at the capture's done");
 
   // Lane sticky bits
   for (int i = 0; i < 4; i++) begin
@@ -2326,11 +2397,15 @@ endtask
 int unsigned upsets_injected = 0;
 
 // At a falling edge: the copy differs until the next rising edge reloads it from the vote
-task automatic inject_upset(input int target);
-  flip_copy(target, $urandom_range(2, 0), $urandom_range(tmr_width(target) - 1, 0));
+task automatic inject_upset_at(input int target, input int copy, input int index);
+  flip_copy(target, copy, index);
   upsets_injected++;
   m_vote = saturate(m_vote, 1);
   m_report_last = now();
+endtask
+
+task automatic inject_upset(input int target);
+  inject_upset_at(target, $urandom_range(2, 0), $urandom_range(tmr_width(target) - 1, 0));
 endtask
 
 task automatic test_upset_copies();
@@ -2375,6 +2450,12 @@ task automatic test_upset_copies();
       end
     join
     @(negedge clk);
+  end
+
+  // Every bit of the software registers, the spy state among them, in one copy or another
+  for (int index = 0; index < tmr_width(6); index++) begin
+    inject_upset_at(6, index % 3, index);
+    idle(2);
   end
 
   // The held access and LUT request while a LUT read waits for its answer
