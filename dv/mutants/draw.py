@@ -297,6 +297,9 @@ def feature_lines(name):
 
 
 def shuffled(lines, source):
+    # shuf turns an empty pool into one empty line
+    if not lines:
+        return []
     out = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(lines) + "\n",
                          capture_output=True, text=True, check=True).stdout
     return out.splitlines()
