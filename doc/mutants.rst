@@ -222,6 +222,19 @@ the monitor's histogram and increment pipeline, the servo's pass engines, time c
 weighting. The shared modules hold 26 of them, and the exchange's new lines hold no operator
 of the list.
 
+A repair that came after a release gets rows on its lines in the same way. The repair that
+clears only the spy command whose own run has ended is named ``spyrun`` and drawn with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --feature spyrun --count 4
+
+Its release is 1.6.1, whose RTL is that of ``9efc71b``, and its one path is the control unit's
+registers (``tsk_ctrl_regs.sv``). Its seven mutable lines are all control lines, because each
+begins with ``if`` or names the state or a done pulse, so the draw takes two control rows and
+no datapath row. The control unit is also among the paths of upset protection, whose lines
+held these seven until the repair was named, and they now belong to the repair alone.
+
 Equivalent mutants and waivers
 ------------------------------
 
@@ -280,7 +293,8 @@ Results
 Every row below is from one run of ``make mutants`` (``dv/mutants/run.sh`` on the units of
 ``dv/mutants/units.txt``) in ``.ci/run`` on a clean clone of release 1.6.1 at commit
 ``2331a5f``, with every core of an 8-core machine. It took 434 s, and the proof of mutant 79
-takes most of it. Lines are given as drawn,
+takes most of it. Rows 84 and 85 were drawn after that run, and their results are from
+``dv/mutants/run.sh 84 85`` with two jobs, which took 9 s. Lines are given as drawn,
 and most have moved since. Rows 3, 13, 16 and 26 of the first draw left the table because
 their lines were rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are the halo
 exchange's own draw, of which row 39 left with its line, rows 42 to 47 are the vertex time's
@@ -289,11 +303,12 @@ lines when the jet finder's window sums moved into one shared module, and a furt
 the veto added rows 54 and 55. Rows 56 to 62 are the calibration servo's draw, of which row
 60 left with its line, rows 63 to 68 the narrow-jet and τ classifier's, and rows 69 to 74 and
 82 upset protection's. Rows 75 to 81 replace rows that left in release 1.6, and row 83 the row
-that left in release 1.6.1, as described below. The classifier joined ``dv/mutants/units.txt`` with its first rows, and the servo with
+that left in release 1.6.1, as described below. Rows 84 and 85 are the draw of the spy repair.
+The classifier joined ``dv/mutants/units.txt`` with its first rows, and the servo with
 its own. Release 1.3 had 48 rows, with 43 killed, 3 proved equivalent and 2 waived. Release
 1.4 had 54 rows, with 49 killed, and release 1.5 had 60, with 55 killed, 3
 proved equivalent and 2 waived, and release 1.6 had 66, of which the 6 servo rows were not
-counted because the servo testbench failed unchanged. Of the 66 rows now, 60 are killed, 5 are
+counted because the servo testbench failed unchanged. Of the 68 rows now, 62 are killed, 5 are
 proved equivalent (46, 47, 49, 75 and 79) and 1 is waived (28).
 
 .. list-table::
@@ -769,6 +784,20 @@ proved equivalent (46, 47, 49, 75 and 79) and 1 is waived (28).
      - ``assign take_o = take_steady || take_sync;``
      - ``assign take_o = take_steady;``
      - killed
+   * - 84
+     - control
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_regs.sv:160``
+     - ``else if (spy_capturing_i) state_d.spy_ran_play = 1'b0;``
+     - ``else if (spy_capturing_i) state_d.spy_ran_play = 1'b1;``
+     - killed
+   * - 85
+     - control
+     - unit/ctrl
+     - ``ctrl/tsk_ctrl_regs.sv:159``
+     - ``if (spy_playing_i) state_d.spy_ran_play = 1'b1;``
+     - ``if (spy_playing_i) state_d.spy_ran_play = 1'b0;``
+     - killed
 
 Mutant 28 changes the default write address of the output frame RAM from 0 to 127. The default
 only applies while ``ram_we`` is low, and the RAM takes no address then, so no frame changes.
@@ -844,6 +873,11 @@ the timer's view of COMMIT, and that view now also clears at a steady swap, so t
 differently. A main draw added row 83 in its place, on the snapshot unit of control. Mutant 83
 takes no snapshot at a synchronizing launch, and the control testbench finds the snapshot bit
 missing from the context of that crossing 0.
+
+Mutants 84 and 85 break the flag that keeps which run the monitor reported last
+(``spy_ran_play``). Mutant 84 sets it during a capture as well, so every done pulse ends a
+playback, and the control testbench finds ARM still set after a capture's done. Mutant 85 never sets it, so every done pulse ends a capture, and the testbench finds
+PLAY still set after the playback's done.
 
 The servo rows (56, 59, 62, 70, 80 and 82) are killed by the servo testbench, which passes
 on the unchanged RTL since its view check expects the freeze to end in the cycle in which a

@@ -13,9 +13,9 @@ UNITS = "rx tcorr weight acc jetfind sort_out jettime classify monitor ctrl xchg
 # Units that came after the first draw get rows of their own with --unit, outside PER_KIND, or
 # belong to the feature that brought them
 OWN_DRAW = {"xchg", "servo"}
-# Features that came after a release get rows of their own with --feature, on the code lines
-# their paths gained since that release. Lines added by the commits of other changes to the same
-# files are left out.
+# Features and repairs that came after a release get rows of their own with --feature, on the
+# code lines their paths gained since that release. Lines added by the commits of other changes
+# to the same files are left out.
 FEATURES = {
     "vtxtime": {
         "since": "dd65f50",
@@ -48,6 +48,11 @@ FEATURES = {
             rtl/tcorr rtl/weight rtl/classify rtl/monitor rtl/servo rtl/ctrl
             rtl/sort_out/tsk_out.sv rtl/xchg""".split(),
         "leave_out": ["4aef62c"],
+    },
+    "spyrun": {
+        "since": "9efc71b",
+        "paths": ["rtl/ctrl/tsk_ctrl_regs.sv"],
+        "leave_out": [],
     },
 }
 
