@@ -51,6 +51,7 @@ module tsk_mon_spy_layout
 
     input  logic spy_arm_i,
     input  logic spy_play_i,
+    input  logic spy_write_i,
     output logic spy_capturing_o,
     output logic spy_playing_o,
     output logic spy_done_o,
@@ -84,6 +85,7 @@ module tsk_mon_spy_layout
   logic health_save_q;
   logic spy_arm_q;
   logic spy_play_q;
+  logic spy_write_q;
   lut_req_t lut_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -97,6 +99,7 @@ module tsk_mon_spy_layout
       health_save_q <= 1'b0;
       spy_arm_q <= 1'b0;
       spy_play_q <= 1'b0;
+      spy_write_q <= 1'b0;
       lut_req_q <= '0;
     end else begin
       lane_valid_q <= lane_valid_i;
@@ -108,6 +111,7 @@ module tsk_mon_spy_layout
       health_save_q <= health_save_i;
       spy_arm_q <= spy_arm_i;
       spy_play_q <= spy_play_i;
+      spy_write_q <= spy_write_i;
       lut_req_q <= lut_req_i;
     end
   end
@@ -183,6 +187,7 @@ module tsk_mon_spy_layout
       .health_o           (health_out),
       .spy_arm_i          (spy_arm_q),
       .spy_play_i         (spy_play_q),
+      .spy_write_i        (spy_write_q),
       .spy_capturing_o    (spy_capturing_o),
       .spy_playing_o      (spy_playing_o),
       .spy_done_o         (spy_done_o),

@@ -76,6 +76,7 @@ module tsk_monitor_layout
 
     input  logic spy_arm_i,
     input  logic spy_play_i,
+    input  logic spy_write_i,
     output logic spy_capturing_o,
     output logic spy_playing_o,
     output logic spy_done_o,
@@ -128,6 +129,7 @@ module tsk_monitor_layout
   logic snap_release_q;
   logic spy_arm_q;
   logic spy_play_q;
+  logic spy_write_q;
   lut_req_t lut_req_q;
   logic upset_en_q;
   mem_init_t mem_init_q;
@@ -147,6 +149,7 @@ module tsk_monitor_layout
       snap_release_q <= 1'b0;
       spy_arm_q <= 1'b0;
       spy_play_q <= 1'b0;
+      spy_write_q <= 1'b0;
       lut_req_q <= '0;
       corr_mark_q <= '0;
       servo_count_q <= '0;
@@ -166,6 +169,7 @@ module tsk_monitor_layout
       snap_release_q <= snap_release_i;
       spy_arm_q <= spy_arm_i;
       spy_play_q <= spy_play_i;
+      spy_write_q <= spy_write_i;
       lut_req_q <= lut_req_i;
       corr_mark_q <= corr_mark_i;
       servo_count_q <= servo_count_i;
@@ -283,6 +287,7 @@ module tsk_monitor_layout
       .snap_release_i     (snap_release_q),
       .spy_arm_i          (spy_arm_q),
       .spy_play_i         (spy_play_q),
+      .spy_write_i        (spy_write_q),
       .spy_capturing_o    (spy_capturing_o),
       .spy_playing_o      (spy_playing_o),
       .spy_done_o         (spy_done_o),

@@ -308,7 +308,7 @@ package tsk_ctrl_pkg;
     logic [RecoverW-1:0] recover_count;
     logic spy_arm;
     logic spy_play;
-    logic play_hold;
+    logic spy_write;
     logic spy_ran_play;
     logic servo_en;
     logic servo_en_set;

@@ -35,6 +35,7 @@ module tsk_ctrl_regs
 
     output logic spy_arm_o,
     output logic spy_play_o,
+    output logic spy_write_o,
     input  logic spy_capturing_i,
     input  logic spy_playing_i,
     input  logic spy_done_i,
@@ -164,8 +165,7 @@ module tsk_ctrl_regs
       state_d.spy_arm  = write_i.data[0];
       state_d.spy_play = write_i.data[1];
     end
-    if (write_spy_ctrl) state_d.play_hold = 1'b0;
-    else if (play_done && state_q.spy_play) state_d.play_hold = 1'b1;
+    state_d.spy_write = write_spy_ctrl;
 
     if (write_irq_en) state_d.irq_en = write_i.data[ErrBits-1:0];
     if (write_orbit_len) state_d.orbit_len = write_i.data[XingW-1:0];
@@ -225,10 +225,11 @@ module tsk_ctrl_regs
   assign orbit_len_o = state_q.orbit_len;
   assign recover_count_o = state_q.recover_count;
   assign irq_o = |(state_q.err & state_q.irq_en);
+  // The spy holds the lanes idle after a playback until the next SPY_CTRL write, which it sees
+  // as a pulse beside the two commands
   assign spy_arm_o = state_q.spy_arm;
-  // The lanes stay idle after a playback until software writes SPY_CTRL, although PLAY
-  // already reads 0, so the monitor sees PLAY held until that write
-  assign spy_play_o = state_q.spy_play || state_q.play_hold;
+  assign spy_play_o = state_q.spy_play;
+  assign spy_write_o = state_q.spy_write;
 
   // The servo sees EN and its set pulse together, from the cycle after the write, so a write
   // that completes with a launch acts from the next launch on

@@ -6,10 +6,11 @@
 // saved before the readout of crossing 0. A playback sends the same words to the receiver from
 // the launch of a crossing 0, with the vertices at the launches and the saved health loaded
 // before the first readout. Only the switch into a playback closes the receiver's open frames.
-// Afterwards the lanes stay idle while PLAY is high, so the receiver charges the idle crossings
-// as missing. Word 0 of every lane and vertex entry 0 are mirrored in flops, because the launch
-// that starts a playback is seen only in its own cycle. ARM and PLAY come in as levels, and PLAY
-// must stay high after the playback until software writes it with 0.
+// A playback that PLAY still asks for at its end is followed by a hold, in which the lanes stay
+// idle until the next SPY_CTRL write, so the receiver charges the idle crossings as missing.
+// Word 0 of every lane and vertex entry 0 are mirrored in flops, because the launch that starts a
+// playback is seen only in its own cycle. ARM and PLAY come in as levels, and every SPY_CTRL
+// write as a pulse beside them.
 module tsk_mon_spy
   import tsk_pkg::*;
 #(
@@ -52,6 +53,7 @@ module tsk_mon_spy
 
     input  logic spy_arm_i,
     input  logic spy_play_i,
+    input  logic spy_write_i,
     output logic spy_capturing_o,
     output logic spy_playing_o,
     output logic spy_done_o,
@@ -103,12 +105,13 @@ module tsk_mon_spy
   logic capture_start;
   logic play_start;
   logic running;
+  logic free;
 
+  // A SPY_CTRL write ends a hold, and the command it writes may start in the same cycle
   assign running = state_q == SpyCapture || state_q == SpyPlay;
-  assign capture_start = state_q == SpyIdle && launch_i && launch_xing_i == '0 && spy_arm_i &&
-      !spy_play_i;
-  assign play_start = state_q == SpyIdle && launch_i && launch_xing_i == '0 && spy_play_i &&
-      !spy_arm_i;
+  assign free = state_q == SpyIdle || (state_q == SpyHold && spy_write_i);
+  assign capture_start = free && launch_i && launch_xing_i == '0 && spy_arm_i && !spy_play_i;
+  assign play_start = free && launch_i && launch_xing_i == '0 && spy_play_i && !spy_arm_i;
 
   // LUT access decode
   lut_state_e lut_state_q;
@@ -170,7 +173,8 @@ module tsk_mon_spy
     end else begin
       done_q <= 1'b0;
       case (state_q)
-        SpyIdle: begin
+        SpyIdle, SpyHold: begin
+          if (spy_write_i) state_q <= SpyIdle;
           if (capture_start) begin
             state_q <= SpyCapture;
             count_q <= count_t'(1);
@@ -206,12 +210,9 @@ module tsk_mon_spy
             phase_q <= phase_q + 4'd1;
           end
           if (play_last) begin
-            state_q <= SpyHold;
+            state_q <= spy_play_i ? SpyHold : SpyIdle;
             done_q  <= 1'b1;
           end
-        end
-        default: begin
-          if (!spy_play_i) state_q <= SpyIdle;
         end
       endcase
 
@@ -409,12 +410,12 @@ module tsk_mon_spy
 
   logic hold;
 
-  assign hold = state_q == SpyHold && spy_play_i;
+  assign hold = state_q == SpyHold && !spy_write_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) live_q <= '1;
     else if (play_start) live_q <= '0;
-    else if (state_q == SpyIdle || (state_q == SpyHold && !spy_play_i)) live_q <= live_now;
+    else if (free) live_q <= live_now;
   end
 
   // Receiver inputs

@@ -97,6 +97,7 @@ module tsk_top
   logic snap_release;
   logic spy_arm;
   logic spy_play;
+  logic spy_write;
   logic spy_capturing;
   logic spy_playing;
   logic spy_done;
@@ -156,6 +157,7 @@ module tsk_top
       .snap_release_o         (snap_release),
       .spy_arm_o              (spy_arm),
       .spy_play_o             (spy_play),
+      .spy_write_o            (spy_write),
       .spy_capturing_i        (spy_capturing),
       .spy_playing_i          (spy_playing),
       .spy_done_i             (spy_done),
@@ -192,6 +194,7 @@ module tsk_top
   ctx_t rx_launch_ctx;
   logic rx_spy_arm;
   logic rx_spy_play;
+  logic rx_spy_write;
 
   tsk_xchg u_xchg (
       .clk_i         (clk_i),
@@ -218,8 +221,10 @@ module tsk_top
       .rx_ctx_o      (rx_launch_ctx),
       .spy_arm_i     (spy_arm),
       .spy_play_i    (spy_play),
+      .spy_write_i   (spy_write),
       .rx_spy_arm_o  (rx_spy_arm),
       .rx_spy_play_o (rx_spy_play),
+      .rx_spy_write_o(rx_spy_write),
       .lane_valid_o  (lane_valid),
       .lane_sof_o    (lane_sof),
       .lane_data_o   (lane_data),
@@ -577,6 +582,7 @@ module tsk_top
       .snap_release_i     (snap_release),
       .spy_arm_i          (rx_spy_arm),
       .spy_play_i         (rx_spy_play),
+      .spy_write_i        (rx_spy_write),
       .spy_capturing_o    (spy_capturing),
       .spy_playing_o      (spy_playing),
       .spy_done_o         (spy_done),

@@ -45,8 +45,10 @@ module tsk_xchg
 
     input  logic spy_arm_i,
     input  logic spy_play_i,
+    input  logic spy_write_i,
     output logic rx_spy_arm_o,
     output logic rx_spy_play_o,
+    output logic rx_spy_write_o,
 
     output logic [NumLanes-1:0]       lane_valid_o,
     output logic [NumLanes-1:0]       lane_sof_o,
@@ -147,6 +149,7 @@ module tsk_xchg
   ctx_t [XchgDelay-1:0] delay_ctx_q;
   logic [XchgDelay-1:0] delay_spy_arm_q;
   logic [XchgDelay-1:0] delay_spy_play_q;
+  logic [XchgDelay-1:0] delay_spy_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,6 +159,7 @@ module tsk_xchg
       delay_launch_q <= '0;
       delay_spy_arm_q <= '0;
       delay_spy_play_q <= '0;
+      delay_spy_write_q <= '0;
     end else begin
       delay_valid_q <= {delay_valid_q[XchgDelay-2:0], link_valid_q};
       delay_sof_q <= {delay_sof_q[XchgDelay-2:0], link_sof_q};
@@ -163,6 +167,7 @@ module tsk_xchg
       delay_launch_q <= {delay_launch_q[XchgDelay-2:0], launch_i};
       delay_spy_arm_q <= {delay_spy_arm_q[XchgDelay-2:0], spy_arm_i};
       delay_spy_play_q <= {delay_spy_play_q[XchgDelay-2:0], spy_play_i};
+      delay_spy_write_q <= {delay_spy_write_q[XchgDelay-2:0], spy_write_i};
     end
   end
 
@@ -184,6 +189,7 @@ module tsk_xchg
   assign rx_ctx_o = delay_ctx_q[XchgDelay-1];
   assign rx_spy_arm_o = delay_spy_arm_q[XchgDelay-1];
   assign rx_spy_play_o = delay_spy_play_q[XchgDelay-1];
+  assign rx_spy_write_o = delay_spy_write_q[XchgDelay-1];
 
   // Strap in force, taken when the timer synchronizes. No crossing is in flight then. It is
   // kept for the whole time the block stays synchronized, so it has three copies.
