@@ -2012,9 +2012,9 @@ sees the live vertex port only from its ninth cycle on, when the playback span e
 A playback starts at a crossing 0, for which the previous map never counts, so the
 ``E_prev`` and the veto of every played crossing come from played crossings alone and are
 reproduced as well.
-After the playback the lanes are idle until ``PLAY`` is written with
-0, and then take live input from the next frame boundary. A write with ``PLAY`` 0 while the
-playback runs (``ARM``, for example) leaves no hold. The vertex port stays live
+After the playback the lanes are idle until ``SPY_CTRL`` is written again, and then take live
+input from the next frame boundary. A write with ``PLAY`` 0 (``ARM``, for example) that
+completes by ``T_0 + 11·SPY_DEPTH + 8``, during the playback, leaves no hold. The vertex port stays live
 during that hold, so a crossing of the hold takes a live vertex and its time as usual,
 while every lane is missing: its output frame carries the error flag and, when its event
 time came from the vertex, the "event time from vertex" bit, and it is counted in
@@ -2167,10 +2167,12 @@ except where a row names the first access cycle of a read.
      - PSLVERR, neither acts
    * - ``ARM`` or ``PLAY`` and a crossing-0 launch in the same cycle
      - the capture or playback starts at that launch
-   * - ``ARM`` or ``PLAY`` written while a capture or playback runs
+   * - ``ARM`` written while a playback runs, or ``PLAY`` while a capture runs
      - it starts at the first crossing-0 launch after the running one has ended, and its bit
        clears when its own capture or playback is done
-   * - ``PLAY`` written with 0 after a playback, and a header on a lane in the same cycle
+   * - ``SPY_CTRL`` written with 0, or with the bit of the capture or playback that runs
+     - the running one goes on to its end, where that bit clears, and no other starts after it
+   * - ``SPY_CTRL`` written after a playback, and a header on a lane in the same cycle
      - the lane takes that frame live (on an exchange lane, a header two cycles later at the
        in-stream port)
    * - ``RESYNC`` and an armed ``COMMIT``
