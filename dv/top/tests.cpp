@@ -76,6 +76,7 @@ const std::vector<TestCase>& test_cases() {
       {"health_boundary", 200000, sparse(test_health_boundary)},
       {"playback_late_header", 300000, sparse(test_playback_late_header)},
       {"spy_play_at_launch", 40000, test_spy_play_at_launch},
+      {"spy_play_in_hold", 200000, sparse(test_spy_play_in_hold)},
       {"halo_source", 400000, sparse(test_halo_source)},
       {"halo_forward", 300000, sparse(test_halo_forward)},
       {"halo_skew", 200000, sparse(test_halo_skew)},

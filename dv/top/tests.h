@@ -113,6 +113,7 @@ void test_snapshot_boundary(Env& env, const std::vector<int>& offsets);
 void test_health_boundary(Env& env);
 void test_playback_late_header(Env& env);
 void test_spy_play_at_launch(Env& env);
+void test_spy_play_in_hold(Env& env);
 
 // Halo exchange
 void test_halo_source(Env& env);

@@ -731,4 +731,36 @@ void test_spy_play_at_launch(Env& env) {
   env.check(env.model.unknown_reads == 0, "the traffic read only loaded table words");
 }
 
+// PLAY written with 1 again while the lanes are held idle after a playback, without a 0 first
+void test_spy_play_in_hold(Env& env) {
+  constexpr uint32_t kOrbitLength = 40;
+  constexpr int64_t kOrbitCycles = 11 * kOrbitLength;
+  static_assert(SPY_DEPTH < int(kOrbitLength), "the playback ends inside its orbit");
+
+  env.skew.fill(0);
+  env.lanes.quiet_idle = true;
+  bring_up(env, kOrbitLength, standard_bank(env));
+  env.run(kOrbitCycles);
+
+  env.wait_launch(1);
+  env.apb_write(kSpyCtrl, 1);
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 3 * kOrbitCycles, "capture done");
+  env.wait_launch(1);
+  env.apb_write(kSpyCtrl, 2);
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 3 * kOrbitCycles, "playback done");
+
+  // PLAY reads 0 and the lanes are held, so this write asks for a new playback
+  env.wait_launch(1);
+  const int64_t start = env.model.last_x0_launch() + kOrbitCycles;
+  env.apb_write(kSpyCtrl, 2);
+  auto status = access_at(env, false, kStatus, 0, start + 4, "STATUS read in T_0 + 4");
+  env.check(status->rdata >> 8 & 1, "STATUS.8 shows the second playback from T_0 + 4");
+  env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 3 * kOrbitCycles,
+                "second playback done");
+
+  write_at(env, kSpyCtrl, 0, 1);
+  env.run(11 * 40);
+  env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0, "live lanes recovered");
+}
+
 }  // namespace tsk
