@@ -77,6 +77,7 @@ const std::vector<TestCase>& test_cases() {
       {"playback_late_header", 300000, sparse(test_playback_late_header)},
       {"spy_play_at_launch", 40000, test_spy_play_at_launch},
       {"spy_play_in_hold", 200000, sparse(test_spy_play_in_hold)},
+      {"spy_write_at_start", 200000, sparse(test_spy_write_at_start)},
       {"halo_source", 400000, sparse(test_halo_source)},
       {"halo_forward", 300000, sparse(test_halo_forward)},
       {"halo_skew", 200000, sparse(test_halo_skew)},

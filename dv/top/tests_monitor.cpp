@@ -763,4 +763,36 @@ void test_spy_play_in_hold(Env& env) {
   env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0, "live lanes recovered");
 }
 
+// Spy memory writes whose first access cycle is T_0 + 1, the cycle before a capture or a
+// playback runs at the ports
+void test_spy_write_at_start(Env& env) {
+  constexpr uint32_t kOrbitLength = 40;
+  constexpr int64_t kOrbitCycles = 11 * kOrbitLength;
+  static_assert(SPY_DEPTH < int(kOrbitLength), "the run ends inside its orbit");
+  const uint32_t word = kSpyData + 8 * (512 * 5 + 11 * 9 + 1);
+
+  env.skew.fill(0);
+  env.lanes.quiet_idle = true;
+  bring_up(env, kOrbitLength, standard_bank(env));
+  env.run(kOrbitCycles);
+
+  for (const uint32_t command : {1u, 2u}) {
+    const std::string name = command == 1 ? "capture" : "playback";
+    env.wait_launch(1);
+    const int64_t start = env.model.last_x0_launch() + kOrbitCycles;
+    env.apb_write(kSpyCtrl, command);
+    const uint32_t data = 0xA5000000u | command;
+    auto write = access_at(env, true, word, data, start + 1, name + ": spy write in T_0 + 1");
+    env.check(!write->slverr, name + ": spy write in T_0 + 1 taken without PSLVERR");
+    env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 3 * kOrbitCycles, name + " done");
+
+    // A playback reads the memory and leaves it as written
+    if (command == 2) {
+      env.check(env.apb_read(word) == data, name + ": the written word reads back");
+      write_at(env, kSpyCtrl, 0, 1);
+    }
+  }
+  env.check((env.apb_read(kErr) >> 4 & 1) == 0, "ERR.4 clear");
+}
+
 }  // namespace tsk
