@@ -90,6 +90,7 @@ module tb_ctrl_bench
   logic snap_release;
   logic spy_arm;
   logic spy_play;
+  logic spy_write;
   logic spy_capturing;
   logic spy_playing;
   logic spy_done;
@@ -184,6 +185,7 @@ module tb_ctrl_bench
       .snap_release_o         (snap_release),
       .spy_arm_o              (spy_arm),
       .spy_play_o             (spy_play),
+      .spy_write_o            (spy_write),
       .spy_capturing_i        (spy_capturing),
       .spy_playing_i          (spy_playing),
       .spy_done_i             (spy_done),
@@ -254,7 +256,6 @@ module tb_ctrl_bench
   int m_recover;
   bit m_spy_arm;
   bit m_spy_play;
-  bit m_play_hold;
   bit m_last_run_play;
   snap_e m_snap;
   int m_snap_held_at;
@@ -279,6 +280,7 @@ module tb_ctrl_bench
   ctx_t exp_ctx;
   bit exp_release;
   bit exp_en_set;
+  bit exp_spy_write;
   bit resync_done_prev;
 
   // Event counts, for the coverage summary
@@ -313,7 +315,6 @@ module tb_ctrl_bench
     m_recover = ResetRecoverCount;
     m_spy_arm = 1'b0;
     m_spy_play = 1'b0;
-    m_play_hold = 1'b0;
     m_last_run_play = 1'b0;
     m_snap = SnapIdle;
     m_snap_held_at = Never;
@@ -335,6 +336,7 @@ module tb_ctrl_bench
     exp_sync    = 1'b0;
     exp_release = 1'b0;
     exp_en_set = 1'b0;
+    exp_spy_write = 1'b0;
     resync_done_prev = 1'b0;
   endfunction
 
@@ -798,7 +800,7 @@ module tb_ctrl_bench
       RegMonCtrl: if (data[0] && m_snap == SnapIdle) m_snap = SnapArmed;
       RegSpyCtrl: begin
         {m_spy_play, m_spy_arm} = data[1:0];
-        m_play_hold = 1'b0;
+        exp_spy_write = 1'b1;
       end
       default: ;
     endcase
@@ -862,10 +864,10 @@ module tb_ctrl_bench
           ) || int'(mem_init.addr) == cycle - m_init_write - 1))
         passed++;
       else fail($sformatf("mem_init_o %p, MEM_INIT written at %0d", mem_init, m_init_write));
-      // PLAY reads 0 once the playback is done, but stays high to the monitor until the
-      // next SPY_CTRL write, so the lanes stay idle
-      check(spy_arm === m_spy_arm && spy_play === (m_spy_play || m_play_hold),
-            "spy_arm_o or spy_play_o");
+      check(spy_arm === m_spy_arm && spy_play === m_spy_play, "spy_arm_o or spy_play_o");
+      if (spy_write === exp_spy_write) passed++;
+      else fail($sformatf("spy_write_o %b, expected %b", spy_write, exp_spy_write));
+      exp_spy_write = 1'b0;
 
       // Setup phase, or an access phase left over from a reset
       if (psel && !acc.active) accept(cycle);
@@ -952,14 +954,9 @@ module tb_ctrl_bench
       else fail($sformatf("servo_resync_o %b", servo_resync));
       resync_done_prev = resync_done;
 
-      // The done pulse ends the run that STATUS showed last, and only that run's command drops.
-      // The lanes are held after a playback that PLAY still asked for.
-      if (spy_done && m_last_run_play) begin
-        if (m_spy_play) m_play_hold = 1'b1;
-        m_spy_play = 1'b0;
-      end else if (spy_done) begin
-        m_spy_arm = 1'b0;
-      end
+      // The done pulse ends the run that STATUS showed last, and only that run's command drops
+      if (spy_done && m_last_run_play) m_spy_play = 1'b0;
+      else if (spy_done) m_spy_arm = 1'b0;
       if (spy_playing) m_last_run_play = 1'b1;
       else if (spy_capturing) m_last_run_play = 1'b0;
       if (write_done) write_step();

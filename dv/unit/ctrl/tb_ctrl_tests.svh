@@ -1374,24 +1374,22 @@ task automatic test_spy_and_lanes();
   spy_finish();
   expect_spy(32'h2, 1'b0, 1'b1, "PLAY written during a capture stays at its done");
   spy_run(1'b1, 6);
-  expect_spy(0, 1'b0, 1'b1, "PLAY cleared at the playback's done, lanes held");
-  idle(20);
-  check(spy_play, "lanes held until SPY_CTRL is written");
+  expect_spy(0, 1'b0, 1'b0, "PLAY cleared at the playback's done");
   write_reg(AddrSpyCtrl, 32'h0);
   settle();
-  check(!spy_play && !spy_arm, "hold ends with the SPY_CTRL write");
+  check(!spy_play && !spy_arm, "write of 0 after a playback");
 
-  // The hold also ends with a write of ARM, which writes PLAY with 0
+  // ARM written after a playback
   write_reg(AddrSpyCtrl, 32'h2);
   spy_run(1'b1, 4);
-  expect_spy(0, 1'b0, 1'b1, "PLAY cleared at the playback's done");
+  expect_spy(0, 1'b0, 1'b0, "PLAY cleared at the playback's done");
   write_reg(AddrSpyCtrl, 32'h1);
   settle();
-  check(spy_arm && !spy_play, "hold ends with a write of ARM");
+  check(spy_arm && !spy_play, "ARM after a playback");
   spy_run(1'b0, 4);
   expect_spy(0, 1'b0, 1'b0, "ARM cleared at the capture's done");
 
-  // ARM written during a playback outlasts its done, and the playback holds no lane
+  // ARM written during a playback outlasts its done
   write_reg(AddrSpyCtrl, 32'h2);
   spy_start(1'b1);
   idle(3);
@@ -1413,10 +1411,10 @@ task automatic test_spy_and_lanes();
   write_spy_at_done(1'b1, 32'h2);
   expect_spy(32'h2, 1'b0, 1'b1, "PLAY written at the playback's done");
   write_spy_at_done(1'b1, 32'h0);
-  expect_spy(0, 1'b0, 1'b0, "PLAY written with 0 at the playback's done, no hold");
+  expect_spy(0, 1'b0, 1'b0, "PLAY written with 0 at the playback's done");
   write_reg(AddrSpyCtrl, 32'h2);
   write_spy_at_done(1'b1, 32'h1);
-  expect_spy(32'h1, 1'b1, 1'b0, "ARM written at the playback's done, no hold");
+  expect_spy(32'h1, 1'b1, 1'b0, "ARM written at the playback's done");
   spy_run(1'b0, 3);
   expect_spy(0, 1'b0, 1'b0, "ARM cleared at the capture's done");
 
