@@ -990,14 +990,17 @@ module tb_ctrl_bench
 
   launch_log_t launch_log[$];
   int unsigned release_pulses = 0;
+  int unsigned spy_write_pulses = 0;
 
   always @(negedge clk) begin
     if (!rst_n) begin
       check(!pready && !launch && !lut_req.valid && !snap_release && !mem_init.valid && !upset_en,
             "outputs active in reset");
+      check(!spy_write, "spy_write_o in reset");
     end else begin
       if (launch) launch_log.push_back('{cycle, ctx});
       if (snap_release) release_pulses++;
+      if (spy_write) spy_write_pulses++;
     end
   end
 

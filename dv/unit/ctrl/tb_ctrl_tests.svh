@@ -344,7 +344,8 @@ task automatic test_reset_values();
                 ));
   end
   settle();
-  check(recover_count == 16 && !irq && !spy_arm && !spy_play, "control outputs after reset");
+  check(recover_count == 16 && !irq && !spy_arm && !spy_play && !spy_write,
+        "control outputs after reset");
   for (int bank = 0; bank < 2; bank++) begin
     check(
         shape_cfg[bank].tau_core == 2'(TauCoreResetValue) && shape_cfg[bank].narrow_frac == 0 &&
@@ -421,8 +422,9 @@ task automatic test_register_kinds();
 endtask
 
 task automatic test_errors();
-  logic [19:0] unmapped [$];
+  logic [19:0] unmapped[$];
   logic [19:0] read_only[$];
+  int unsigned pulses;
 
   section("every PSLVERR case");
   clear_err();
@@ -566,10 +568,12 @@ task automatic test_errors();
   drv.halo_src = 8'h00;
 
   // ARM and PLAY in one write
+  pulses = spy_write_pulses;
   expect_error(1'b1, AddrSpyCtrl, 32'h3, 4'hF, "ARM and PLAY in one write");
   expect_read(AddrSpyCtrl, 0, "neither ARM nor PLAY acted");
   settle();
-  check(!spy_arm && !spy_play, "spy outputs stay low");
+  check(!spy_arm && !spy_play && spy_write_pulses == pulses,
+        "spy outputs stay low and no write pulse follows");
 
   expect_read(AddrErr, 32'h30, "ERR.4 after the refused accesses, ERR.5 after the spy runs");
   clear_err();
@@ -1325,6 +1329,23 @@ task automatic expect_spy(input logic [31:0] spy_ctrl, input bit arm, input bit 
   clear_err();
 endtask
 
+// Called at the falling edge of a SPY_CTRL write's completion cycle
+task automatic expect_spy_pulse(input string what);
+  check(!spy_write, {what, ": spy_write_o early"});
+  settle();
+  check(spy_write, {what, ": spy_write_o in the cycle after the write"});
+  settle();
+  check(!spy_write, {what, ": spy_write_o longer than one cycle"});
+endtask
+
+// A SPY_CTRL write with its pulse, and the commands it gives to the spy
+task automatic write_spy(input logic [31:0] data, input string what);
+  write_reg(AddrSpyCtrl, data);
+  expect_spy_pulse(what);
+  check(spy_arm === data[0] && spy_play === data[1], $sformatf(
+        "%s: spy_arm_o %b and spy_play_o %b after writing %h", what, spy_arm, spy_play, data));
+endtask
+
 // A SPY_CTRL write that completes in the cycle of the done pulse of a run
 task automatic write_spy_at_done(input bit play, input logic [31:0] data);
   int done_cycle;
@@ -1340,62 +1361,63 @@ task automatic write_spy_at_done(input bit play, input logic [31:0] data);
     end
   join
   check(last_result.done == done_cycle, "SPY_CTRL write completes with spy_done");
+  expect_spy_pulse("SPY_CTRL write with spy_done");
 endtask
 
 task automatic test_spy_and_lanes();
   int done_cycle;
+  int unsigned pulses;
   section("spy commands, lane sticky bits and interrupts");
   clear_err();
 
-  write_reg(AddrSpyCtrl, 32'h1);
+  write_spy(32'h1, "ARM");
   expect_read(AddrSpyCtrl, 32'h1, "ARM set");
-  settle();
-  check(spy_arm && !spy_play, "spy_arm_o");
   spy_run(1'b0, 5);
   expect_spy(0, 1'b0, 1'b0, "ARM cleared when done");
 
-  write_reg(AddrSpyCtrl, 32'h2);
-  settle();
-  check(!spy_arm && spy_play, "spy_play_o");
-  write_reg(AddrSpyCtrl, 32'h0);
-  settle();
-  check(!spy_play, "PLAY written with 0");
+  write_spy(32'h2, "PLAY");
+  write_spy(32'h0, "PLAY written with 0");
 
   // A run with no command still sets ERR.5
   spy_run(1'b1, 3);
   expect_spy(0, 1'b0, 1'b0, "playback done with no command");
 
   // PLAY written during a capture waits for it, and only the playback's own done clears it
-  write_reg(AddrSpyCtrl, 32'h1);
+  write_spy(32'h1, "ARM");
   spy_start(1'b0);
   idle(3);
-  write_reg(AddrSpyCtrl, 32'h2);
+  write_spy(32'h2, "PLAY during a capture");
   idle(3);
   spy_finish();
   expect_spy(32'h2, 1'b0, 1'b1, "PLAY written during a capture stays at its done");
   spy_run(1'b1, 6);
   expect_spy(0, 1'b0, 1'b0, "PLAY cleared at the playback's done");
-  write_reg(AddrSpyCtrl, 32'h0);
-  settle();
-  check(!spy_play && !spy_arm, "write of 0 after a playback");
 
-  // ARM written after a playback
-  write_reg(AddrSpyCtrl, 32'h2);
+  // The spy holds the lanes after a playback until it sees a write pulse, so nothing but a
+  // SPY_CTRL write may give one
+  pulses = spy_write_pulses;
+  idle(20);
+  check(!spy_play && spy_write_pulses == pulses, "no write pulse after a playback until written");
+  write_spy(32'h0, "write of 0 after a playback");
+
+  // PLAY written with 1 after a playback comes with its pulse, so a new playback can start
+  write_spy(32'h2, "PLAY");
   spy_run(1'b1, 4);
   expect_spy(0, 1'b0, 1'b0, "PLAY cleared at the playback's done");
-  write_reg(AddrSpyCtrl, 32'h1);
-  settle();
-  check(spy_arm && !spy_play, "ARM after a playback");
+  write_spy(32'h2, "PLAY written again after a playback");
+  spy_run(1'b1, 5);
+  expect_spy(0, 1'b0, 1'b0, "PLAY cleared at the second playback's done");
+
+  // ARM written after a playback
+  write_spy(32'h1, "ARM after a playback");
   spy_run(1'b0, 4);
   expect_spy(0, 1'b0, 1'b0, "ARM cleared at the capture's done");
 
   // ARM written during a playback outlasts its done
-  write_reg(AddrSpyCtrl, 32'h2);
+  write_spy(32'h2, "PLAY");
   spy_start(1'b1);
   idle(3);
-  write_reg(AddrSpyCtrl, 32'h1);
-  settle();
-  check(spy_arm && !spy_play, "ARM written during a playback");
+  write_spy(32'h1, "ARM during a playback");
   idle(3);
   spy_finish();
   expect_spy(32'h1, 1'b1, 1'b0, "ARM written during a playback stays at its done");
@@ -1403,7 +1425,7 @@ task automatic test_spy_and_lanes();
   expect_spy(0, 1'b0, 1'b0, "ARM cleared at the capture's done");
 
   // A SPY_CTRL write completing with spy_done wins for both bits
-  write_reg(AddrSpyCtrl, 32'h1);
+  write_spy(32'h1, "ARM");
   write_spy_at_done(1'b0, 32'h1);
   expect_spy(32'h1, 1'b1, 1'b0, "ARM written at the capture's done");
   write_spy_at_done(1'b0, 32'h2);
@@ -1412,7 +1434,7 @@ task automatic test_spy_and_lanes();
   expect_spy(32'h2, 1'b0, 1'b1, "PLAY written at the playback's done");
   write_spy_at_done(1'b1, 32'h0);
   expect_spy(0, 1'b0, 1'b0, "PLAY written with 0 at the playback's done");
-  write_reg(AddrSpyCtrl, 32'h2);
+  write_spy(32'h2, "PLAY");
   write_spy_at_done(1'b1, 32'h1);
   expect_spy(32'h1, 1'b1, 1'b0, "ARM written at the playback's done");
   spy_run(1'b0, 3);
