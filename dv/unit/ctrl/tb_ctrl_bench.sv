@@ -294,6 +294,7 @@ module tb_ctrl_bench
   int unsigned n_givebacks;
   int unsigned n_servo_refused;
   int unsigned n_owned_reads;
+  int unsigned n_spy_writes;
 
   function automatic void model_reset();
     m_synced = 1'b0;
@@ -801,6 +802,7 @@ module tb_ctrl_bench
       RegSpyCtrl: begin
         {m_spy_play, m_spy_arm} = data[1:0];
         exp_spy_write = 1'b1;
+        n_spy_writes++;
       end
       default: ;
     endcase

@@ -2610,7 +2610,9 @@ task automatic random_spy_runs();
 endtask
 
 task automatic test_random();
+  int unsigned spy_writes;
   section("random traffic");
+  spy_writes = n_spy_writes;
   random_traffic = 1'b1;
   fork
     begin
@@ -2619,6 +2621,8 @@ task automatic test_random();
     end
     random_spy_runs();
   join
+  check(n_spy_writes - spy_writes >= 10, $sformatf(
+        "%0d SPY_CTRL writes in the random traffic", n_spy_writes - spy_writes));
   drv.servo_view = '0;
   idle(3 * FrameDone);
 endtask
@@ -2670,6 +2674,7 @@ initial begin
       OutLatency, n_launch, n_sync, n_swap, n_held_writes, n_snap_take, n_bc0_err);
   $display("OutLatency %0d: %0d servo stamps, %0d give-backs, %0d owned offset reads, %0d refused",
            OutLatency, n_stamps, n_givebacks, n_owned_reads, n_servo_refused);
+  $display("OutLatency %0d: %0d SPY_CTRL writes", OutLatency, n_spy_writes);
   check(n_givebacks >= 4 && n_owned_reads >= 2 && n_servo_refused >= 4,
         "servo cases reached by the sequence");
   done_o = 1'b1;
