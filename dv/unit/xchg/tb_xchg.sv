@@ -37,8 +37,10 @@ module tb_xchg;
   ctx_t rx_ctx;
   logic spy_arm;
   logic spy_play;
+  logic spy_write;
   logic rx_spy_arm;
   logic rx_spy_play;
+  logic rx_spy_write;
   logic [NumLanes-1:0] seen_valid;
   logic [NumLanes-1:0] seen_sof;
   logic [NumLanes-1:0][31:0] seen_data;
@@ -75,8 +77,10 @@ module tb_xchg;
       .rx_ctx_o      (rx_ctx),
       .spy_arm_i     (spy_arm),
       .spy_play_i    (spy_play),
+      .spy_write_i   (spy_write),
       .rx_spy_arm_o  (rx_spy_arm),
       .rx_spy_play_o (rx_spy_play),
+      .rx_spy_write_o(rx_spy_write),
       .lane_valid_o  (seen_valid),
       .lane_sof_o    (seen_sof),
       .lane_data_o   (seen_data),
@@ -130,6 +134,7 @@ module tb_xchg;
   bit launch_at[MaxEdges];
   bit spy_arm_at[MaxEdges];
   bit spy_play_at[MaxEdges];
+  bit spy_write_at[MaxEdges];
   ctx_t ctx_at[MaxEdges];
   halo_src_t strap_held[MaxEdges];
   halo_src_t strap_in_force[MaxEdges];
@@ -141,6 +146,7 @@ module tb_xchg;
   int source_checks[NumLanes][4];
   int stream_lane_checks;
   int vertex_time_checks;
+  int spy_write_checks;
 
   function automatic void record();
     int e;
@@ -161,6 +167,7 @@ module tb_xchg;
     launch_at[e] = launch;
     spy_arm_at[e] = spy_arm;
     spy_play_at[e] = spy_play;
+    spy_write_at[e] = spy_write;
     ctx_at[e] = ctx;
 
     // The timer raises sync_launch_i one cycle after the synchronizing bc0_i, so the strap
@@ -279,11 +286,21 @@ module tb_xchg;
     if (ran(e, 2)) begin
       report(rx_launch === launch_at[e-1] && rx_ctx === ctx_at[e-1], $sformatf(
              "launch is %b %h, expected %b %h", rx_launch, rx_ctx, launch_at[e-1], ctx_at[e-1]));
-      ok = rx_spy_arm === spy_arm_at[e-1] && rx_spy_play === spy_play_at[e-1];
-      report(ok, $sformatf("spy commands are %b %b", rx_spy_arm, rx_spy_play));
+      ok = rx_spy_arm === spy_arm_at[e-1] && rx_spy_play === spy_play_at[e-1] &&
+          rx_spy_write === spy_write_at[e-1];
+      report(ok, $sformatf(
+             "spy commands are %b %b %b, expected %b %b %b",
+             rx_spy_arm,
+             rx_spy_play,
+             rx_spy_write,
+             spy_arm_at[e-1],
+             spy_play_at[e-1],
+             spy_write_at[e-1]
+             ));
+      if (spy_write_at[e-1]) spy_write_checks++;
     end else begin
-      report(rx_launch === 1'b0 && rx_spy_arm === 1'b0 && rx_spy_play === 1'b0,
-             "launch or spy command after reset");
+      ok = rx_launch === 1'b0 && rx_spy_arm === 1'b0 && rx_spy_play === 1'b0;
+      report(ok && rx_spy_write === 1'b0, "launch or spy command after reset");
     end
   endfunction
 
@@ -327,6 +344,7 @@ module tb_xchg;
     launch = rst_n && $urandom_range(10) == 0;
     spy_arm = rst_n && $urandom_range(7) == 0;
     spy_play = rst_n && $urandom_range(7) == 0;
+    spy_write = rst_n && $urandom_range(7) == 0;
     sync_launch = 1'b0;
   endfunction
 
@@ -522,6 +540,7 @@ module tb_xchg;
     check_source_use();
     report(stream_lane_checks != 0, "no lane checked on a stream");
     report(vertex_time_checks != 0, "no valid vertex time checked");
+    report(spy_write_checks != 0, "no SPY_CTRL write pulse checked");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_xchg: checks failed");
     $finish;
