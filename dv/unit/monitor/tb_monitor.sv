@@ -65,6 +65,7 @@ module tb_monitor;
   logic snap_release = 1'b0;
   logic spy_arm = 1'b0;
   logic spy_play = 1'b0;
+  logic spy_write = 1'b0;
   logic spy_capturing;
   logic spy_playing;
   logic spy_done;
@@ -129,6 +130,7 @@ module tb_monitor;
       .snap_release_i     (snap_release),
       .spy_arm_i          (spy_arm),
       .spy_play_i         (spy_play),
+      .spy_write_i        (spy_write),
       .spy_capturing_o    (spy_capturing),
       .spy_playing_o      (spy_playing),
       .spy_done_o         (spy_done),
@@ -764,13 +766,127 @@ module tb_monitor;
   int unsigned vtx_time_captured;
   int unsigned vtx_time_replayed;
 
+  // A SPY_CTRL write as control passes it on: the new ARM and PLAY, with a pulse for one cycle
+  // beside them. It must be called between clock edges, never at one.
+  task automatic spy_ctrl_write(input logic arm, input logic play);
+    spy_arm   = arm;
+    spy_play  = play;
+    spy_write = 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        #1 spy_write = 1'b0;
+      end
+    join_none
+  endtask
+
+  // Spy run, hold and lanes by the specification, checked in every cycle. A capture or a
+  // playback takes SpyWords cycles from the crossing-0 launch that starts it. A playback that
+  // PLAY still asks for in its last cycle leaves every lane idle until the next SPY_CTRL write,
+  // and in the cycle of that write a run may start again. Outside the runs a lane passes its
+  // live input from its first header after a playback on.
+  typedef enum int {
+    RefIdle,
+    RefCapture,
+    RefPlay,
+    RefHold
+  } ref_spy_e;
+
+  ref_spy_e ref_spy;
+  int unsigned ref_cycle;
+  bit ref_done;
+  bit [NumLanes-1:0] ref_live;
+  int unsigned hold_cycles;
+  int unsigned hold_writes;
+  int unsigned write_headers;
+
+  task automatic spy_reference();
+    bit zero_launch;
+    bit free;
+    bit capture_go;
+    bit play_go;
+    bit ok;
+    bit [NumLanes-1:0] headers;
+    bit [NumLanes-1:0] live;
+
+    zero_launch = launch && launch_ctx.xing == '0;
+    free = ref_spy == RefIdle || (ref_spy == RefHold && spy_write);
+    capture_go = free && zero_launch && spy_arm && !spy_play;
+    play_go = free && zero_launch && spy_play && !spy_arm;
+    headers = lane_valid & lane_sof;
+    live = ref_live | headers;
+
+    check(
+        rx_lane_reset == play_go,
+        play_go ? "no lane reset where a playback starts" : "lane reset where no playback starts");
+    ok = spy_capturing == (ref_spy == RefCapture) && spy_playing == (ref_spy == RefPlay);
+    check(ok && spy_done == ref_done, ok && spy_done == ref_done ? "" : $sformatf(
+          "spy reports capturing %b, playing %b and done %b in %s, cycle %0d of a run",
+          spy_capturing,
+          spy_playing,
+          spy_done,
+          ref_spy.name(),
+          ref_cycle
+          ));
+
+    // Lanes in the hold, and outside the runs
+    if (ref_spy == RefHold && !spy_write) begin
+      hold_cycles++;
+      check(rx_valid == '0 && rx_sof == '0 && rx_data == '0, "lanes not idle in the hold");
+    end else if (free && !capture_go && !play_go) begin
+      ok = rx_valid == (lane_valid & live) && rx_sof == (lane_sof & live);
+      for (int l = 0; l < int'(NumLanes); l++) if (live[l] && rx_data[l] != lane_data[l]) ok = 1'b0;
+      check(ok, ok ? "" : $sformatf(
+            "lanes valid %h and start of frame %h outside a run, expected %h and %h",
+            rx_valid,
+            rx_sof,
+            lane_valid & live,
+            lane_sof & live
+            ));
+    end
+    if (ref_spy == RefHold && spy_write) begin
+      hold_writes++;
+      write_headers += $countones(headers);
+    end
+
+    // Next cycle
+    ref_done = 1'b0;
+    if (capture_go || play_go) begin
+      ref_spy   = capture_go ? RefCapture : RefPlay;
+      ref_cycle = 1;
+    end else if (free) begin
+      ref_spy = RefIdle;
+    end else if (ref_spy != RefHold) begin
+      if (ref_cycle == SpyWords - 1) begin
+        ref_done = 1'b1;
+        ref_spy  = ref_spy == RefPlay && spy_play ? RefHold : RefIdle;
+      end
+      ref_cycle++;
+    end
+    if (play_go) ref_live = '0;
+    else if (free) ref_live = live;
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_spy  = RefIdle;
+      ref_done = 1'b0;
+      ref_live = '1;
+    end else begin
+      spy_reference();
+    end
+  end
+
   // Capture from the next crossing 0. Every cycle is sampled at the clock edge that ends it.
-  task automatic spy_capture();
+  // With writes set, SPY_CTRL is written during the capture with ARM and later with 0, and
+  // neither write may change the capture.
+  task automatic spy_capture(input bit writes = 1'b0);
     int n_vtx;
     bit health_taken;
 
+    @(negedge clk);
     while (xing == 0) @(negedge clk);
-    spy_arm = 1'b1;
+    spy_ctrl_write(1'b1, 1'b0);
     do @(posedge clk); while (!(launch && launch_ctx.xing == '0));
     n_vtx = -1;
     health_taken = 1'b0;
@@ -783,6 +899,16 @@ module tb_monitor;
         check(err2, "spy access during a capture not refused");
       end
     join_none
+    if (writes) begin
+      fork
+        begin
+          repeat (40) @(negedge clk);
+          spy_ctrl_write(1'b1, 1'b0);
+          repeat (100) @(negedge clk);
+          spy_ctrl_write(1'b0, 1'b0);
+        end
+      join_none
+    end
     for (int i = 0; i < int'(SpyWords) + 20; i++) begin
       if (i < int'(SpyWords)) begin
         for (int l = 0; l < int'(NumLanes); l++) begin
@@ -813,17 +939,19 @@ module tb_monitor;
     end
     check(n_vtx == int'(SpyDepth) - 1 && health_taken, "capture saw too few vertices");
     check(vtx_time_captured != 0, "capture saw no vertex with a valid time");
-    spy_arm = 1'b0;
+    #1 spy_arm = 1'b0;
     check_spy_sticky(spy_health.sticky, "saved sticky bits after the capture");
   endtask
 
-  // Playback from the next launch of crossing 0, with PLAY already high or rising by then,
-  // then the hold and the return to live lanes
+  // Playback from the next launch of crossing 0, with PLAY already high or rising by then. It
+  // returns at the clock edge that ends the first cycle after the playback. A write_at above 0
+  // writes SPY_CTRL with write_arm and write_play in that cycle of the playback, counted from 0
+  // at the launch.
   int unsigned playbacks;
 
-  task automatic spy_play_check();
+  task automatic spy_play_check(input int write_at = 0, input logic write_arm = 1'b0,
+                                input logic write_play = 1'b0);
     bit health_taken;
-    bit [NumLanes-1:0] resumed;
 
     do @(posedge clk); while (!(launch && launch_ctx.xing == '0));
     playbacks++;
@@ -837,6 +965,14 @@ module tb_monitor;
         check(err2, "spy access during playback not refused");
       end
     join_none
+    if (write_at > 0) begin
+      fork
+        begin
+          repeat (write_at) @(negedge clk);
+          spy_ctrl_write(write_arm, write_play);
+        end
+      join_none
+    end
     for (int i = 0; i < int'(SpyWords); i++) begin
       for (int l = 0; l < int'(NumLanes); l++) begin
         bit same;
@@ -868,28 +1004,29 @@ module tb_monitor;
     end
     check(health_taken, "no health load during playback");
     check(vtx_time_replayed != 0, "playback sent no vertex with a valid time");
+  endtask
 
-    // Idle lanes until PLAY drops, with no lane reset, so the receiver charges the idle
-    // crossings as missing. The vertex port is live again.
-    for (int i = 0; i < 4 * int'(CyclesPerCrossing); i++) begin
+  // Idle lanes in the hold, with no lane reset, so the receiver charges the idle crossings as
+  // missing. The vertex port is live. It starts and ends at a clock edge.
+  task automatic spy_hold_check(input int unsigned cycles);
+    repeat (cycles) begin
       check(rx_valid == '0 && rx_sof == '0 && rx_data == '0, "lanes not idle after playback");
-      check(!rx_lane_reset, $sformatf("lane reset %0d cycles after the playback", i));
+      check(!rx_lane_reset, "lane reset in the hold after a playback");
       check(
           rx_vtx_valid == vtx_valid && rx_vtx_crossing == vtx_crossing && rx_vtx_z == vtx_z &&
                 rx_vtx_t_valid == vtx_t_valid && rx_vtx_t == vtx_t,
           "vertex port not live after playback");
       @(posedge clk);
     end
-    check_spy_sticky(spy_health.sticky, "saved sticky bits after the playback");
-    for (int i = 0; i < 2 * int'(CyclesPerCrossing); i++) begin
-      check(rx_valid == '0 && rx_sof == '0 && !rx_lane_reset, "lanes not idle after playback");
-      @(posedge clk);
-    end
-    @(negedge clk);
-    spy_play = 1'b0;
-    resumed  = '0;
+  endtask
+
+  // Each lane live from its next header on, a header in the current cycle included. It starts
+  // and ends at a clock edge.
+  task automatic spy_resume_check();
+    bit [NumLanes-1:0] resumed;
+
+    resumed = '0;
     repeat (200) begin
-      @(posedge clk);
       for (int l = 0; l < int'(NumLanes); l++) begin
         if (lane_valid[l] && lane_sof[l]) resumed[l] = 1'b1;
         if (resumed[l]) begin
@@ -899,7 +1036,21 @@ module tb_monitor;
           check(!rx_valid[l], $sformatf("lane %0d live before its header", l));
         end
       end
+      @(posedge clk);
     end
+  endtask
+
+  // The usual end of a hold. Control clears PLAY a few cycles after the done pulse, and the
+  // lanes must stay idle until software writes SPY_CTRL with 0.
+  task automatic spy_release();
+    spy_hold_check(4);
+    #1 spy_play = 1'b0;
+    @(posedge clk);
+    spy_hold_check(3 * CyclesPerCrossing);
+    @(negedge clk);
+    spy_ctrl_write(1'b0, 1'b0);
+    @(posedge clk);
+    spy_resume_check();
   endtask
 
   task automatic spy_test();
@@ -944,10 +1095,24 @@ module tb_monitor;
     lut_access(1'b0, LutSpy, 2 * int'(SpyWords), '0, rdata, err);
     check(err, "spy read past the last word not refused");
 
-    // Playback from the next crossing 0
+    // Playback from the next crossing 0. PLAY stays high through the hold after it and through
+    // the next crossing-0 launch, which must start nothing.
+    @(negedge clk);
     while (xing == 0) @(negedge clk);
-    spy_play = 1'b1;
+    spy_ctrl_write(1'b0, 1'b1);
     spy_play_check();
+    spy_hold_check(4 * CyclesPerCrossing);
+    check_spy_sticky(spy_health.sticky, "saved sticky bits after the playback");
+    @(posedge clk);
+    while (!(launch && launch_ctx.xing == '0)) spy_hold_check(1);
+    spy_hold_check(CyclesPerCrossing);
+
+    // PLAY written again in the hold, while it still reads high: the hold ends at the write, and
+    // the capture is played again from the next crossing-0 launch
+    before_zero_launch(5);
+    spy_ctrl_write(1'b0, 1'b1);
+    spy_play_check();
+    spy_release();
   endtask
 
   // Returns at the falling edge before the clock edge that ends cycle T0 - lead, where T0 is the
@@ -966,7 +1131,7 @@ module tb_monitor;
     logic err;
 
     before_zero_launch(10);
-    spy_play = 1'b1;
+    spy_ctrl_write(1'b0, 1'b1);
     repeat (8 - ahead) @(negedge clk);
     fork
       begin
@@ -975,6 +1140,7 @@ module tb_monitor;
       end
     join_none
     spy_play_check();
+    spy_release();
   endtask
 
   // Playbacks that start at any cycle after PLAY rises or after a write of entry 0
@@ -992,18 +1158,21 @@ module tb_monitor;
     xing = 0;
     stop_launches = 1'b0;
     before_zero_launch(1);
-    spy_play = 1'b1;
+    spy_ctrl_write(1'b0, 1'b1);
     spy_play_check();
+    spy_release();
 
     // PLAY one cycle before the launch, and in it, each time after a capture
     spy_capture();
     before_zero_launch(1);
-    spy_play = 1'b1;
+    spy_ctrl_write(1'b0, 1'b1);
     spy_play_check();
+    spy_release();
     spy_capture();
     before_zero_launch(0);
-    spy_play = 1'b1;
+    spy_ctrl_write(1'b0, 1'b1);
     spy_play_check();
+    spy_release();
 
     // Entry 0 written while PLAY waits, one or two cycles before the launch
     lane = $urandom_range(NumLanes - 1);
@@ -1024,6 +1193,54 @@ module tb_monitor;
                   "lane %0d word 0 flags", l));
     end
     read_expect(LutSpyVtx, 0, 32'(spy_vtx[0]), "spy vertex 0");
+  endtask
+
+  // Ends of the hold after a playback, and SPY_CTRL writes that must change nothing
+  task automatic spy_hold_test();
+    // PLAY cleared by control in the hold, then written in the cycle of a crossing-0 launch:
+    // the playback starts at that launch. SPY_CTRL is written with 0 in its last cycle, so no
+    // hold follows it.
+    @(negedge clk);
+    while (xing == 0) @(negedge clk);
+    spy_ctrl_write(1'b0, 1'b1);
+    spy_play_check();
+    spy_hold_check(4);
+    #1 spy_play = 1'b0;
+    before_zero_launch(0);
+    spy_ctrl_write(1'b0, 1'b1);
+    spy_play_check(SpyWords - 1, 1'b0, 1'b0);
+    spy_resume_check();
+
+    // PLAY written with 0 early in a playback leaves no hold either
+    @(negedge clk);
+    spy_ctrl_write(1'b0, 1'b1);
+    spy_play_check(100, 1'b0, 1'b0);
+    spy_resume_check();
+
+    // ARM written in the hold, early in an orbit so that every lane has taken a header before
+    // the capture starts at the next crossing-0 launch. SPY_CTRL is written with ARM and then
+    // with 0 during the capture, which still runs to its end and is played back whole.
+    @(negedge clk);
+    spy_ctrl_write(1'b0, 1'b1);
+    spy_play_check();
+    spy_hold_check(4);
+    #1 spy_play = 1'b0;
+    @(posedge clk);
+    while (!(launch && launch_ctx.xing == '0)) spy_hold_check(1);
+    repeat (3 * CyclesPerCrossing) @(posedge clk);
+    spy_capture(1'b1);
+    @(negedge clk);
+    while (xing == 0) @(negedge clk);
+    spy_ctrl_write(1'b0, 1'b1);
+    spy_play_check();
+    spy_release();
+
+    // Writes of 0 while idle, one of them in the cycle of a crossing-0 launch, start nothing
+    before_zero_launch(0);
+    spy_ctrl_write(1'b0, 1'b0);
+    repeat (5 * CyclesPerCrossing) @(negedge clk);
+    spy_ctrl_write(1'b0, 1'b0);
+    repeat (2 * OrbitLen * CyclesPerCrossing) @(negedge clk);
   endtask
 
   // Servo reads and clears every word of every slice on consecutive cycles, each slice in an
@@ -1684,15 +1901,19 @@ module tb_monitor;
     spy_test();
     $display("tb_monitor: %0d playback words and %0d vertices replayed", play_checked,
              vtx_replayed);
-    check(lane_resets == 1, $sformatf(
-          "%0d lane resets, expected one at the switch into playback", lane_resets));
+    check(lane_resets == playbacks, $sformatf(
+          "%0d lane resets for %0d playbacks", lane_resets, playbacks));
 
     while (!servo_done) @(negedge clk);
     upset_test();
 
     spy_start_test();
+    spy_hold_test();
     check(lane_resets == playbacks, $sformatf(
           "%0d lane resets for %0d playbacks", lane_resets, playbacks));
+    check(hold_cycles != 0 && hold_writes != 0, "no hold ended by a write");
+    check(write_headers != 0, "no header in the cycle of a write that ended a hold");
+    $display("tb_monitor: %0d hold cycles, %0d holds ended by a write", hold_cycles, hold_writes);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_monitor: %0d checks failed", failed);
