@@ -222,18 +222,25 @@ the monitor's histogram and increment pipeline, the servo's pass engines, time c
 weighting. The shared modules hold 26 of them, and the exchange's new lines hold no operator
 of the list.
 
-A repair that came after a release gets rows on its lines in the same way. The repair that
-clears only the spy command whose own run has ended is named ``spyrun`` and drawn with
+A repair that came after a release gets rows on its lines in the same way. The two repairs of
+the spy runs are named ``spyrun`` together and drawn with
 
 .. code-block:: sh
 
-   dv/mutants/draw.py --feature spyrun --count 4
+   dv/mutants/draw.py --feature spyrun --count 8
 
-Its release is 1.6.1, whose RTL is that of ``9efc71b``, and its one path is the control unit's
-registers (``tsk_ctrl_regs.sv``). Its seven mutable lines are all control lines, because each
-begins with ``if`` or names the state or a done pulse, so the draw takes two control rows and
-no datapath row. The control unit is also among the paths of upset protection, whose lines
-held these seven until the repair was named, and they now belong to the repair alone.
+Their release is 1.6.1, whose RTL is that of ``9efc71b``. The first repair clears only the spy
+command whose own run has ended, in the control unit's registers (``tsk_ctrl_regs.sv``). The
+second lets the spy hold the lanes after a playback until the next ``SPY_CTRL`` write, which
+control sends to the spy as a pulse through the halo exchange, so the paths also hold the spy
+(``tsk_mon_spy.sv``) and the exchange (``tsk_xchg.sv``). The 14 mutable lines are all control
+lines, because each begins with ``if``, names the state, a start or a done pulse, or loads a
+register with a constant. Six of them are in the registers, seven in the spy, and one is the
+reset of the exchange's new delay line. The first draw had only the registers as its path and
+a count of 4, and it gave rows 84 and 85. The count of 8 adds two control rows on the spy, 86
+and 87, and still no datapath row. The control unit, the monitor and the exchange are also
+among the paths of earlier features, whose lines held these until the repairs were named, and
+they now belong to the repairs alone.
 
 Equivalent mutants and waivers
 ------------------------------
@@ -294,7 +301,9 @@ Every row below is from one run of ``make mutants`` (``dv/mutants/run.sh`` on th
 ``dv/mutants/units.txt``) in ``.ci/run`` on a clean clone of release 1.6.1 at commit
 ``2331a5f``, with every core of an 8-core machine. It took 434 s, and the proof of mutant 79
 takes most of it. Rows 84 and 85 were drawn after that run, and their results are from
-``dv/mutants/run.sh 84 85`` with two jobs, which took 9 s. Lines are given as drawn,
+``dv/mutants/run.sh 84 85`` with two jobs, which took 9 s. Rows 86 and 87 came later still,
+and their results are from ``dv/mutants/run.sh 86 87`` with two jobs, which took 43 s. Lines
+are given as drawn,
 and most have moved since. Rows 3, 13, 16 and 26 of the first draw left the table because
 their lines were rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are the halo
 exchange's own draw, of which row 39 left with its line, rows 42 to 47 are the vertex time's
@@ -303,12 +312,12 @@ lines when the jet finder's window sums moved into one shared module, and a furt
 the veto added rows 54 and 55. Rows 56 to 62 are the calibration servo's draw, of which row
 60 left with its line, rows 63 to 68 the narrow-jet and τ classifier's, and rows 69 to 74 and
 82 upset protection's. Rows 75 to 81 replace rows that left in release 1.6, and row 83 the row
-that left in release 1.6.1, as described below. Rows 84 and 85 are the draw of the spy repair.
+that left in release 1.6.1, as described below. Rows 84 to 87 are the draws of the spy repairs.
 The classifier joined ``dv/mutants/units.txt`` with its first rows, and the servo with
 its own. Release 1.3 had 48 rows, with 43 killed, 3 proved equivalent and 2 waived. Release
 1.4 had 54 rows, with 49 killed, and release 1.5 had 60, with 55 killed, 3
 proved equivalent and 2 waived, and release 1.6 had 66, of which the 6 servo rows were not
-counted because the servo testbench failed unchanged. Of the 68 rows now, 62 are killed, 5 are
+counted because the servo testbench failed unchanged. Of the 70 rows now, 64 are killed, 5 are
 proved equivalent (46, 47, 49, 75 and 79) and 1 is waived (28).
 
 .. list-table::
@@ -798,6 +807,20 @@ proved equivalent (46, 47, 49, 75 and 79) and 1 is waived (28).
      - ``if (spy_playing_i) state_d.spy_ran_play = 1'b1;``
      - ``if (spy_playing_i) state_d.spy_ran_play = 1'b0;``
      - killed
+   * - 86
+     - control
+     - unit/monitor
+     - ``monitor/tsk_mon_spy.sv:213``
+     - ``state_q <= spy_play_i ? SpyHold : SpyIdle;``
+     - ``state_q <= spy_play_i ? SpyIdle : SpyHold;``
+     - killed
+   * - 87
+     - control
+     - unit/monitor
+     - ``monitor/tsk_mon_spy.sv:413``
+     - ``assign hold = state_q == SpyHold && !spy_write_i;``
+     - ``assign hold = state_q == SpyHold && spy_write_i;``
+     - killed
 
 Mutant 28 changes the default write address of the output frame RAM from 0 to 127. The default
 only applies while ``ram_we`` is low, and the RAM takes no address then, so no frame changes.
@@ -878,6 +901,13 @@ Mutants 84 and 85 break the flag that keeps which run the monitor reported last
 (``spy_ran_play``). Mutant 84 sets it during a capture as well, so every done pulse ends a
 playback, and the control testbench finds ARM still set after a capture's done. Mutant 85 never sets it, so every done pulse ends a capture, and the testbench finds
 PLAY still set after the playback's done.
+
+Mutants 86 and 87 break the lane hold after a playback. Mutant 86 swaps the states that follow
+a playback, so one that PLAY still asks for at its end leaves no hold and one that it no longer
+asks for leaves a hold. Mutant 87 inverts the write term of the hold, so during the hold a lane
+passes every header it sees, and in the cycle of the write that ends the hold every lane is
+idle. The monitor testbench finds both in the hold after its first playback, where a lane shows
+a header although every lane must be idle.
 
 The servo rows (56, 59, 62, 70, 80 and 82) are killed by the servo testbench, which passes
 on the unchanged RTL since its view check expects the freeze to end in the cycle in which a

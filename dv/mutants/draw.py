@@ -51,7 +51,8 @@ FEATURES = {
     },
     "spyrun": {
         "since": "9efc71b",
-        "paths": ["rtl/ctrl/tsk_ctrl_regs.sv"],
+        "paths": """rtl/ctrl/tsk_ctrl_regs.sv rtl/monitor/tsk_mon_spy.sv
+            rtl/xchg/tsk_xchg.sv""".split(),
         "leave_out": [],
     },
 }
