@@ -177,7 +177,10 @@ void Model::launch(uint32_t crossing) {
 
   const uint64_t seq = seq_++;
   next_tick_.launched = true;
-  if (crossing == 0 && spy_depth_ > 0) {
+  // ARM or PLAY written while the spy runs waits for a crossing 0 after the run's last cycle
+  const int64_t last_run = std::max(capture_x0_, play_x0_);
+  const bool spy_idle = last_run < 0 || k >= last_run + spy_cycles();
+  if (crossing == 0 && spy_depth_ > 0 && spy_idle) {
     if ((spy_ctrl_ & 1) && !capture_taken_) {
       capture_taken_ = true;
       next_tick_.capture = true;
@@ -1296,13 +1299,14 @@ void Model::receive_cycle(const Tick& tick, const PortsIn& in) {
     readout(seq);
   }
 
-  // Spy capture and playback end. The registers follow two cycles later.
+  // Spy capture and playback end. The registers follow two cycles later. The lanes are held
+  // idle only if PLAY is still set, so an ARM written during the playback leaves them live.
   if (capture_start_ >= 0 && tick.cycle >= capture_start_ + spy_cycles() - 1) {
     capture_start_ = -1;
     capture_done_at_ = cycle_ + 2;
   }
-  if (play_start_ >= 0 && tick.cycle == play_start_ + spy_cycles() - 1 && (spy_ctrl_ & 2)) {
-    live_blocked_ = true;
+  if (play_start_ >= 0 && tick.cycle == play_start_ + spy_cycles() - 1) {
+    if (spy_ctrl_ & 2) live_blocked_ = true;
     play_done_at_ = cycle_ + 2;
   }
 }

@@ -407,6 +407,7 @@ class Model : public TableReader {
   bool spy_running() const { return capturing() || playing(); }
   bool spy_capturing() const { return capturing(); }
   bool spy_playing() const { return playing(); }
+  bool spy_lanes_held() const { return live_blocked_; }
 
   // Calibration servo
   const ServoState& servo() const { return servo_view_; }

@@ -1046,6 +1046,65 @@ static void check_spy_start() {
   }
 }
 
+// PLAY written during a capture, and ARM during a playback. The second run starts at the first
+// crossing 0 after the first has ended, each bit clears at the end of its own run and ERR.5 is
+// set at both ends. Only a playback that ends with PLAY set holds the lanes.
+static void check_spy_meet() {
+  constexpr int64_t kOrbit = 11 * 32, kDone = 11 * 32 + 12;
+  for (const uint32_t first : {1u, 2u}) {
+    const uint32_t second = 3 - first;
+    const std::string name = first == 1 ? "PLAY during a capture" : "ARM during a playback";
+    Model m = apb_model();
+    apb_access(m, true, addr::kOrbitLen, 32);
+    PortsIn in;
+    in.rst_n = true;
+    in.bc0 = true;
+    m.step(in, ApbOut{});
+    in.bc0 = false;
+    const int64_t x0 = m.last_launch() + kOrbit;
+    apb_access(m, true, addr::kSpyCtrl, first);
+    while (m.cycle() < x0 + 20) m.step(in, ApbOut{});
+    apb_access(m, true, addr::kSpyCtrl, second);
+
+    // The crossing 0 inside the first run starts nothing, the one after it starts the second
+    const int64_t x1 = x0 + 2 * kOrbit;
+    const int64_t capture = first == 1 ? x0 : x1, play = first == 1 ? x1 : x0;
+    auto status = [&](int64_t start, int64_t at) {
+      return at >= start + 4 && at < start + kDone - 1;
+    };
+    int64_t clear_at = -1;
+    int wrong_ctrl = 0, wrong_status = 0, wrong_err = 0;
+    while (m.cycle() < x1 + kOrbit + 40) {
+      for (const uint32_t a : {addr::kSpyCtrl, addr::kStatus, addr::kErr}) {
+        const int64_t at = m.cycle() + 2;
+        const ApbResult r = apb_access(m, false, a, 0);
+        if (a == addr::kSpyCtrl) wrong_ctrl += r.rdata != (at < x1 + kDone ? second : 0);
+        if (a == addr::kStatus)
+          wrong_status += (r.rdata >> 7 & 3) !=
+                          (uint32_t(status(capture, at)) | uint32_t(status(play, at)) << 1);
+        if (a == addr::kErr) {
+          const bool set = (at >= x0 + kDone && (clear_at < 0 || at <= clear_at)) ||
+                           at >= x1 + kDone;
+          wrong_err += (r.rdata >> 5 & 1) != uint32_t(set);
+        }
+      }
+      if (clear_at < 0 && m.cycle() > x0 + kDone + 20) {
+        apb_access(m, true, addr::kErr, 1u << 5);
+        clear_at = m.cycle();
+      }
+    }
+    expect(wrong_ctrl == 0, name + ": SPY_CTRL holds the second bit until its own run ends (" +
+                                std::to_string(wrong_ctrl) + " reads wrong)");
+    expect(wrong_status == 0, name + ": STATUS.7 and STATUS.8 from T_0 + 4 of each run (" +
+                                  std::to_string(wrong_status) + " reads wrong)");
+    expect(wrong_err == 0, name + ": ERR.5 at the end of each run (" +
+                               std::to_string(wrong_err) + " reads wrong)");
+    expect(m.spy_lanes_held() == (first == 1),
+           name + (first == 1 ? ": lanes held after the playback" : ": no hold after it"));
+    expect(m.errors.empty(), name + ": no model complaint");
+  }
+}
+
 // Core sums, the narrow and tau flags and their counts at hand-computed cases
 static void check_shape() {
   Bank bank;
@@ -1976,6 +2035,7 @@ int main() {
   check_leakage();
   check_apb();
   check_spy_start();
+  check_spy_meet();
   check_shape();
   check_shape_example();
   check_shape_objects();
