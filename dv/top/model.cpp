@@ -1225,9 +1225,12 @@ void Model::spy_lanes(PortsIn& in) {
       in.lane_valid = 0;
       return;
     }
+    // Also without a hold, such as after ARM was written during the playback, each lane takes
+    // live input only from its next frame boundary
     play_start_ = -1;
     play_taken_ = false;
     play_seq_ = ~uint64_t(0);
+    wait_boundary_.fill(true);
   }
   for (int lane = 0; lane < kLanes; ++lane) {
     if (!wait_boundary_[lane]) continue;
