@@ -115,6 +115,7 @@ void test_playback_late_header(Env& env);
 void test_spy_play_at_launch(Env& env);
 void test_spy_play_in_hold(Env& env);
 void test_spy_write_at_start(Env& env);
+void test_spy_ctrl_meet(Env& env);
 
 // Halo exchange
 void test_halo_source(Env& env);
