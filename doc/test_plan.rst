@@ -141,7 +141,7 @@ tests that use it are ``traffic``, ``vtx_time_physics``, ``oot_veto_physics``,
 ``window_lane_error``, the four ``orbit_len`` tests, ``bc0_first_cycle``, ``lane_errors``,
 ``skew``, ``stuck_orbit``, ``commit_sweep``, ``reset_mid_traffic``, ``monitor``,
 ``resync_bc0``, ``spy_capture``, both ``snapshot_boundary`` tests, ``health_boundary``,
-``playback_late_header``, ``spy_play_at_launch``, the seven ``halo_`` tests,
+``playback_late_header``, ``spy_play_at_launch``, ``spy_ctrl_meet``, the seven ``halo_`` tests,
 ``apb_back_to_back``, ``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``,
 ``oot_boundary_change``, ``oot_playback``, ``oot_snapshot``, ``oot_reset_traffic``,
 ``servo_enable_disable``, ``servo_resync``, ``servo_playback``, ``servo_monitor``,
@@ -329,6 +329,20 @@ model's banks hold what the harness recorded.
        completion cycle of each of these writes. Cells go on block row 0 only, so that
        bring-up loads just 480 LUT entries, and the test takes about 12 s of CPU time on the
        simulator's harness and 9 s on Verilator
+   * - ``spy_ctrl_meet``
+     - PLAY written while a capture runs, then ARM while a playback runs, at ORBIT_LEN 32
+       with frames on every lane. ``SPY_CTRL``, ``STATUS`` and ``ERR`` are read every few
+       cycles, about 780 reads in all, and each read is checked by the model and against the
+       spy table for runs that start at the first crossing-0 launch after the running one has
+       ended. A run covers the next crossing 0, so the second run of each pair must start two
+       orbits after the first, and each bit must stay set until its own run is done.
+       ``ERR.5`` must be seen after each of the four runs. The playback after the capture must
+       equal it, and every crossing of the hold that follows must carry the missing kind with
+       all 36 lanes masked. No frame may be missing after ``SPY_CTRL`` is written with 0, and
+       the sticky bits must be clear about 20 crossings later. The second playback must equal
+       the same capture, and no frame may be missing from its end to the capture that ARM
+       started, because no hold follows it. The test takes about 20 s on the simulator's
+       harness and 13 s on Verilator
    * - ``halo_source``
      - fourteen straps in turn, each taken at a resync: every direction alone, every
        diagonal alone, and straps that give each corner its diagonal, φ side, η side and
