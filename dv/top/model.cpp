@@ -790,7 +790,7 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
       return;
     case kSpyCtrl:
       spy_ctrl_ = data & 3;
-      if (!(data & 2)) unblock_pending_ = true;
+      unblock_pending_ = true;
       return;
     default:
       break;
@@ -1220,17 +1220,18 @@ void Model::spy_lanes(PortsIn& in) {
     in.vtx_valid = false;
     return;
   }
+  // The lane cycle after a playback holds the lanes if PLAY is still set after the writes
+  // that complete in it, which is T_0 + 11·SPY_DEPTH + 8. A later write ends the hold. Without
+  // a hold each lane takes live input only from its next frame boundary.
   if (play_start_ >= 0) {
-    if (live_blocked_ || now_.play_bit) {
-      in.lane_valid = 0;
-      return;
-    }
-    // Also without a hold, such as after ARM was written during the playback, each lane takes
-    // live input only from its next frame boundary
     play_start_ = -1;
-    play_taken_ = false;
     play_seq_ = ~uint64_t(0);
-    wait_boundary_.fill(true);
+    live_blocked_ = now_.play_bit;
+    if (!live_blocked_) wait_boundary_.fill(true);
+  }
+  if (live_blocked_) {
+    in.lane_valid = 0;
+    return;
   }
   for (int lane = 0; lane < kLanes; ++lane) {
     if (!wait_boundary_[lane]) continue;
@@ -1302,16 +1303,13 @@ void Model::receive_cycle(const Tick& tick, const PortsIn& in) {
     readout(seq);
   }
 
-  // Spy capture and playback end. The registers follow two cycles later. The lanes are held
-  // idle only if PLAY is still set, so an ARM written during the playback leaves them live.
+  // Spy capture and playback end. The registers follow two cycles later.
   if (capture_start_ >= 0 && tick.cycle >= capture_start_ + spy_cycles() - 1) {
     capture_start_ = -1;
     capture_done_at_ = cycle_ + 2;
   }
-  if (play_start_ >= 0 && tick.cycle == play_start_ + spy_cycles() - 1) {
-    if (spy_ctrl_ & 2) live_blocked_ = true;
+  if (play_start_ >= 0 && tick.cycle == play_start_ + spy_cycles() - 1)
     play_done_at_ = cycle_ + 2;
-  }
 }
 
 void Model::step(const PortsIn& in, const ApbOut& apb) {
@@ -1448,10 +1446,10 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
   else if (in.psel && in.penable && !access_.active)
     fail("access phase without a setup phase");
 
-  // Clearing PLAY acts in its own cycle, so a header in that lane cycle is taken live
+  // A SPY_CTRL write ends the hold in its own cycle, so a header in that lane cycle is taken
+  // live
   if (unblock_pending_ && !ticks_.empty() && ticks_.back().cycle == cycle_) {
     ticks_.back().unblock = true;
-    ticks_.back().play_bit = false;
     unblock_pending_ = false;
   }
 

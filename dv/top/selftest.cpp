@@ -1105,6 +1105,102 @@ static void check_spy_meet() {
   }
 }
 
+// The lane hold after a playback. PLAY as it stands after the writes that complete by
+// T_0 + 11·SPY_DEPTH + 8 decides it, and any accepted SPY_CTRL write after that ends it. The
+// lane cycle T_0 + 11·SPY_DEPTH + 8 is processed two cycles later, so the hold shows from then.
+static void check_spy_hold() {
+  constexpr int64_t kOrbit = 11 * 32, kSpan = 11 * 32 + 8;
+  PortsIn in;
+  in.rst_n = true;
+
+  // A playback from the first crossing 0 after synchronization
+  auto start = [&](Model& m) {
+    apb_access(m, true, addr::kOrbitLen, 32);
+    in.bc0 = true;
+    m.step(in, ApbOut{});
+    in.bc0 = false;
+    const int64_t x0 = m.last_launch() + kOrbit;
+    apb_access(m, true, addr::kSpyCtrl, 2);
+    return x0;
+  };
+  auto run_to = [&](Model& m, int64_t cycle) {
+    while (m.cycle() < cycle) m.step(in, ApbOut{});
+  };
+  auto write_ending = [&](Model& m, int64_t cycle, uint32_t data) {
+    run_to(m, cycle - 2);
+    const ApbResult r = apb_access(m, true, addr::kSpyCtrl, data);
+    expect(m.cycle() == cycle, "SPY_CTRL write ends in cycle " + std::to_string(cycle));
+    return r;
+  };
+
+  // Writes that end at T_0 + 11·SPY_DEPTH + 8, the last cycle that decides the hold
+  for (const uint32_t data : {0u, 1u, 2u}) {
+    const std::string name = "SPY_CTRL written with " + std::to_string(data) +
+                             " at T_0 + 11·SPY_DEPTH + 8";
+    Model m = apb_model();
+    const int64_t x0 = start(m);
+    write_ending(m, x0 + kSpan, data);
+    run_to(m, x0 + kSpan + 2);
+    expect(m.spy_lanes_held() == (data == 2),
+           name + (data == 2 ? ": lanes held after the playback" : ": no hold"));
+    run_to(m, x0 + 2 * kOrbit + 2);
+    expect(m.spy_capturing() == (data == 1) && !m.spy_playing(),
+           name + (data == 1 ? ": capture at the next crossing 0" : ": no run after it"));
+    expect(m.errors.empty(), name + ": no model complaint");
+  }
+
+  // A write of 0 one cycle later holds the lanes for the lane cycle before it only
+  {
+    Model m = apb_model();
+    const int64_t x0 = start(m);
+    write_ending(m, x0 + kSpan + 1, 0);
+    run_to(m, x0 + kSpan + 2);
+    expect(m.spy_lanes_held(), "0 written at T_0 + 11·SPY_DEPTH + 9: lane cycle before it held");
+    run_to(m, x0 + kSpan + 3);
+    expect(!m.spy_lanes_held(), "0 written at T_0 + 11·SPY_DEPTH + 9: hold ends in its cycle");
+    expect(m.errors.empty(), "0 written at T_0 + 11·SPY_DEPTH + 9: no model complaint");
+  }
+
+  // Writes in the hold, once PLAY has cleared. PLAY and ARM also start a run at the next
+  // crossing 0, or at the launch in their own cycle. A write with PSLVERR leaves the hold.
+  struct Case {
+    uint32_t data;
+    int64_t end;  // from the crossing 0 after the playback's own
+    bool slverr;
+  };
+  for (const Case c : {Case{2, 40, false}, Case{2, kOrbit, false}, Case{1, 40, false},
+                       Case{0, 40, false}, Case{3, 40, true}}) {
+    const std::string name = "SPY_CTRL written with " + std::to_string(c.data) + " in the hold" +
+                             (c.end == kOrbit ? " at a crossing-0 launch" : "");
+    Model m = apb_model();
+    const int64_t x0 = start(m);
+    const int64_t x1 = x0 + 2 * kOrbit;
+    run_to(m, x1);
+    expect(m.spy_lanes_held() && apb_access(m, false, addr::kSpyCtrl, 0).rdata == 0,
+           name + ": lanes held and PLAY clear before the write");
+    const ApbResult r = write_ending(m, x1 + c.end, c.data);
+    expect(r.slverr == c.slverr, name + (c.slverr ? ": PSLVERR" : ": taken"));
+    run_to(m, x1 + c.end + 2);
+    expect(m.spy_lanes_held() == c.slverr, name + (c.slverr ? ": hold kept" : ": hold ended"));
+
+    const int64_t next = x1 + (c.end <= kOrbit - 40 ? kOrbit : c.end);
+    run_to(m, next + 2);
+    const bool capture = c.data == 1 && !c.slverr, play = c.data == 2 && !c.slverr;
+    expect(m.spy_capturing() == capture && m.spy_playing() == play,
+           name + (capture ? ": capture" : play ? ": playback" : ": no run") +
+               " from the crossing-0 launch at " + std::to_string(next));
+    expect(apb_access(m, false, addr::kSpyCtrl, 0).rdata == (c.slverr ? 0 : c.data),
+           name + ": SPY_CTRL holds the written bit during the run");
+
+    // A playback that ends with PLAY set holds the lanes again
+    run_to(m, next + kSpan + 12);
+    expect(m.spy_lanes_held() == (play || c.slverr),
+           name + (play || c.slverr ? ": lanes held after it" : ": no hold after it"));
+    expect(apb_access(m, false, addr::kSpyCtrl, 0).rdata == 0, name + ": SPY_CTRL clear after it");
+    expect(m.errors.empty(), name + ": no model complaint");
+  }
+}
+
 // Core sums, the narrow and tau flags and their counts at hand-computed cases
 static void check_shape() {
   Bank bank;
@@ -2036,6 +2132,7 @@ int main() {
   check_apb();
   check_spy_start();
   check_spy_meet();
+  check_spy_hold();
   check_shape();
   check_shape_example();
   check_shape_objects();
