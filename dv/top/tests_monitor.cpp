@@ -797,37 +797,19 @@ void test_spy_write_at_start(Env& env) {
   env.check((env.apb_read(kErr) >> 4 & 1) == 0, "ERR.4 clear");
 }
 
-// PLAY written while a capture runs, then ARM while a playback runs. Every read of SPY_CTRL,
-// STATUS and ERR is compared with the model by the harness, and here with the spy table, for
-// runs placed by the rule that a request waits for the running capture or playback to end.
-void test_spy_ctrl_meet(Env& env) {
-  constexpr uint32_t kOrbitLen = 32;
-  constexpr int64_t kOrbitCycles = 11 * kOrbitLen;
-  constexpr int64_t kSpan = 11 * SPY_DEPTH + 8;  // lane cycles of a run
-  constexpr int64_t kDone = 11 * SPY_DEPTH + 12;  // first read that shows the end of a run
+namespace {
+
+// Spy runs placed by the rule that a request waits for the running capture or playback to
+// end, with SPY_CTRL, STATUS and ERR read every few cycles and each read checked against the
+// register changes that the writes and runs give. Output frames are kept by launch.
+class SpyTable {
+ public:
+  static constexpr uint32_t kOrbitLen = 32;
+  static constexpr int64_t kOrbitCycles = 11 * kOrbitLen;
+  static constexpr int64_t kSpan = 11 * SPY_DEPTH + 8;  // lane cycles of a run
+  static constexpr int64_t kDone = 11 * SPY_DEPTH + 12;  // first read that shows the end of a run
   static_assert(kOrbitCycles < kSpan, "a run covers the next crossing 0");
 
-  env.skew.fill(0);
-  env.lanes.quiet_idle = true;
-  env.edit_vertex = [&](int64_t launch, uint32_t, int64_t& cycle, uint32_t&, uint32_t&) {
-    cycle = launch + env.rng.uniform(0, 7);
-    return env.rng.chance(0.8);
-  };
-  std::vector<int64_t> orbit_starts;
-  std::map<int64_t, std::array<Frame, kOutLanes>> seen_frames, model_frames;
-  env.on_launch = [&](int64_t launch, uint32_t crossing) {
-    if (crossing == 0) orbit_starts.push_back(launch);
-  };
-  env.on_frame = [&](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
-    seen_frames[expect.launch] = seen;
-    model_frames[expect.launch] = expect.words;
-  };
-
-  // Register changes, each by the first access cycle of the first read that shows it
-  struct Change {
-    int64_t at;
-    uint32_t address, clear, set;
-  };
   struct Read {
     int64_t first;
     uint32_t address, value;
@@ -836,157 +818,205 @@ void test_spy_ctrl_meet(Env& env) {
     bool capture;
     int64_t requested, start;
   };
-  std::vector<Change> changes;
-  std::vector<Read> reads;
-  std::vector<Run> runs;
 
-  auto write = [&](uint32_t address, uint32_t data) {
-    auto t = env.apb_post(true, address, data, 0xF, 0);
-    env.run_until([&] { return t->done; }, 50, "write of " + hex_of(address));
-    env.check(!t->slverr, "write of " + hex_of(data) + " to " + hex_of(address) + " accepted");
-    if (address == kSpyCtrl) changes.push_back({t->end + 1, kSpyCtrl, 3, data});
-    if (address == kErr) changes.push_back({t->end + 1, kErr, data, 0});
+  explicit SpyTable(Env& env) : env_(env) {
+    env.skew.fill(0);
+    env.lanes.quiet_idle = true;
+    env.edit_vertex = [this](int64_t launch, uint32_t, int64_t& cycle, uint32_t&, uint32_t&) {
+      cycle = launch + env_.rng.uniform(0, 7);
+      return env_.rng.chance(0.8);
+    };
+    env.on_launch = [this](int64_t launch, uint32_t crossing) {
+      if (crossing == 0) orbit_starts_.push_back(launch);
+    };
+    env.on_frame = [this](const OutFrame& expect, const std::array<Frame, kOutLanes>& seen) {
+      seen_frames_[expect.launch] = seen;
+      model_frames_[expect.launch] = expect.words;
+    };
+  }
+
+  const std::vector<Run>& runs() const { return runs_; }
+  size_t reads() const { return reads_.size(); }
+
+  int err5_seen() const { return err5_seen_; }
+
+  // A register write, returning its completion cycle. A write of SPY_CTRL alone asks for no run.
+  int64_t write(uint32_t address, uint32_t data) {
+    auto t = env_.apb_post(true, address, data, 0xF, 0);
+    env_.run_until([&] { return t->done; }, 50, "write of " + hex_of(address));
+    env_.check(!t->slverr, "write of " + hex_of(data) + " to " + hex_of(address) + " accepted");
+    if (address == kSpyCtrl) changes_.push_back({t->end + 1, kSpyCtrl, 3, data});
+    if (address == kErr) changes_.push_back({t->end + 1, kErr, data, 0});
     return t->end;
-  };
-  auto request = [&](uint32_t command) {
+  }
+
+  // ARM or PLAY that starts a run
+  int64_t request(uint32_t command) {
     const int64_t end = write(kSpyCtrl, command);
-    runs.push_back({command == 1, end, -1});
+    runs_.push_back({command == 1, end, -1});
     return end;
-  };
+  }
 
   // A run starts at the first crossing-0 launch from its write on that comes after the last
   // lane cycle of the run before it
-  auto place_runs = [&] {
+  void place_runs() {
     int64_t free_from = 0;
-    for (Run& run : runs) {
+    for (Run& run : runs_) {
       if (run.start < 0) {
-        for (const int64_t x0 : orbit_starts)
+        for (const int64_t x0 : orbit_starts_)
           if (x0 >= run.requested && x0 >= free_from) {
             run.start = x0;
             break;
           }
         if (run.start < 0) return;
         const uint32_t bit = run.capture ? 1 : 2;
-        changes.push_back({run.start + 4, kStatus, 0, run.capture ? 1u << 7 : 1u << 8});
-        changes.push_back({run.start + kDone - 1, kStatus, run.capture ? 1u << 7 : 1u << 8, 0});
-        changes.push_back({run.start + kDone, kSpyCtrl, bit, 0});
-        changes.push_back({run.start + kDone, kErr, 0, 1u << 5});
+        changes_.push_back({run.start + 4, kStatus, 0, run.capture ? 1u << 7 : 1u << 8});
+        changes_.push_back({run.start + kDone - 1, kStatus, run.capture ? 1u << 7 : 1u << 8, 0});
+        changes_.push_back({run.start + kDone, kSpyCtrl, bit, 0});
+        changes_.push_back({run.start + kDone, kErr, 0, 1u << 5});
       }
       free_from = run.start + kSpan;
     }
-  };
+  }
 
-  // SPY_CTRL, STATUS and ERR read every few cycles. A read that shows ERR.5 clears it.
-  int err5_seen = 0;
-  auto poll = [&](const std::string& name, const std::function<bool()>& until,
-                  const std::function<void(const Read&)>& act) {
-    const int64_t limit = env.cycle + 6 * kOrbitCycles;
+  int64_t first_launch(int64_t from) const {
+    for (const int64_t x0 : orbit_starts_)
+      if (x0 >= from) return x0;
+    return INT64_MAX / 2;
+  }
+
+  // SPY_CTRL, STATUS and ERR read every few cycles until done. A read that shows ERR.5 clears it.
+  void poll(const std::string& name, const std::function<bool()>& until,
+            const std::function<void(const Read&)>& act) {
+    const int64_t limit = env_.cycle + 6 * kOrbitCycles;
     while (!until()) {
-      if (env.cycle > limit) {
-        env.check(false, name + ": stimulus not done by cycle " + std::to_string(limit));
+      if (env_.cycle > limit) {
+        env_.check(false, name + ": stimulus not done by cycle " + std::to_string(limit));
         return;
       }
       for (const uint32_t address : {kSpyCtrl, kStatus, kErr}) {
-        auto t = env.apb_post(false, address, 0, 0xF, 0);
-        env.run_until([&] { return t->done; }, 50, "read of " + hex_of(address));
-        env.check(!t->slverr, "read of " + hex_of(address) + " without PSLVERR");
-        reads.push_back({t->setup + 1, address, t->rdata});
-        const Read r = reads.back();
+        auto t = env_.apb_post(false, address, 0, 0xF, 0);
+        env_.run_until([&] { return t->done; }, 50, "read of " + hex_of(address));
+        env_.check(!t->slverr, "read of " + hex_of(address) + " without PSLVERR");
+        reads_.push_back({t->setup + 1, address, t->rdata});
+        const Read r = reads_.back();
         if (address == kErr && (r.value >> 5 & 1)) {
-          ++err5_seen;
+          ++err5_seen_;
           write(kErr, 1u << 5);
         }
         act(r);
       }
-      env.run(env.rng.uniform(1, 6));
+      env_.run(env_.rng.uniform(1, 6));
     }
-  };
+  }
 
-  // Every read against the changes before it
-  size_t checked = 0;
-  auto check_reads = [&](const std::string& name) {
+  // Every read since the last call against the changes before it
+  void check_reads(const std::string& name) {
     place_runs();
-    std::vector<Change> order = changes;
+    std::vector<Change> order = changes_;
     std::stable_sort(order.begin(), order.end(),
                      [](const Change& a, const Change& b) { return a.at < b.at; });
     int wrong = 0;
-    for (; checked < reads.size(); ++checked) {
-      const Read& r = reads[checked];
+    for (; checked_ < reads_.size(); ++checked_) {
+      const Read& r = reads_[checked_];
       uint32_t value = 0;
       for (const Change& c : order)
         if (c.address == r.address && c.at <= r.first) value = (value & ~c.clear) | c.set;
       const uint32_t mask = r.address == kSpyCtrl ? 3 : r.address == kStatus ? 3u << 7 : 1u << 5;
       if (((r.value ^ value) & mask) == 0) continue;
       if (++wrong <= 8)
-        env.check(false, name + ": read of " + hex_of(r.address) + " with first access cycle " +
-                             std::to_string(r.first) + " gives " + hex_of(r.value & mask) +
-                             ", the spy table " + hex_of(value & mask));
+        env_.check(false, name + ": read of " + hex_of(r.address) + " with first access cycle " +
+                              std::to_string(r.first) + " gives " + hex_of(r.value & mask) +
+                              ", the spy table " + hex_of(value & mask));
     }
-    env.check(wrong == 0, name + ": " + std::to_string(wrong) + " reads differ from the spy table");
-  };
+    env_.check(wrong == 0,
+               name + ": " + std::to_string(wrong) + " reads differ from the spy table");
+  }
 
   // Output of the played crossings against the captured orbit
-  auto check_playback = [&](const std::string& name, int64_t capture, int64_t play) {
+  void check_playback(const std::string& name, int64_t capture, int64_t play) {
     int differ = 0;
     for (int n = 0; n < SPY_DEPTH; ++n) {
-      auto live = seen_frames.find(capture + 11 * n), again = seen_frames.find(play + 11 * n);
-      auto model = model_frames.find(play + 11 * n);
-      if (live == seen_frames.end() || again == seen_frames.end() || model == model_frames.end()) {
-        env.check(false, name + ": frames of crossing " + std::to_string(n) + " seen");
+      auto live = seen_frames_.find(capture + 11 * n), again = seen_frames_.find(play + 11 * n);
+      auto model = model_frames_.find(play + 11 * n);
+      if (live == seen_frames_.end() || again == seen_frames_.end() ||
+          model == model_frames_.end()) {
+        env_.check(false, name + ": frames of crossing " + std::to_string(n) + " seen");
         continue;
       }
-      env.check(model->second == live->second, name + ": model's playback of crossing " +
-                                                   std::to_string(n) + " equals the capture");
+      env_.check(model->second == live->second, name + ": model's playback of crossing " +
+                                                    std::to_string(n) + " equals the capture");
       differ += again->second != live->second;
     }
-    env.check(differ == 0,
-              name + ": " + std::to_string(differ) + " played crossings differ from the capture");
-  };
+    env_.check(differ == 0,
+               name + ": " + std::to_string(differ) + " played crossings differ from the capture");
+  }
 
   // Crossings seen whose headers arrive in [from, to), and how many of them miss a frame, or
   // with every_lane, miss frames with every lane masked
-  auto missing = [&](int64_t from, int64_t to, bool every_lane, int& crossings) {
+  int missing(int64_t from, int64_t to, bool every_lane, int& crossings) const {
     int count = 0;
     crossings = 0;
-    for (const auto& [launch, frame] : seen_frames) {
+    for (const auto& [launch, frame] : seen_frames_) {
       if (launch < from || launch + 8 >= to) continue;
       ++crossings;
       const bool all_masked = frame[1][10] == 0xFFFFFFFFu && (frame[2][10] & 0xF) == 0xF;
       if ((frame[2][10] >> 9 & 1) && (all_masked || !every_lane)) ++count;
     }
     return count;
+  }
+
+ private:
+  // A register change, by the first access cycle of the first read that shows it
+  struct Change {
+    int64_t at;
+    uint32_t address, clear, set;
   };
 
-  bring_up(env, kOrbitLen, standard_bank(env));
+  Env& env_;
+  std::vector<int64_t> orbit_starts_;
+  std::map<int64_t, std::array<Frame, kOutLanes>> seen_frames_, model_frames_;
+  std::vector<Change> changes_;
+  std::vector<Read> reads_;
+  std::vector<Run> runs_;
+  size_t checked_ = 0;
+  int err5_seen_ = 0;
+};
+
+}  // namespace
+
+// PLAY written while a capture runs, then ARM while a playback runs. Every read of SPY_CTRL,
+// STATUS and ERR is compared with the model by the harness, and here with the spy table.
+void test_spy_ctrl_meet(Env& env) {
+  constexpr int64_t kOrbitCycles = SpyTable::kOrbitCycles;
+  constexpr int64_t kSpan = SpyTable::kSpan, kDone = SpyTable::kDone;
+  SpyTable spy(env);
+  bring_up(env, SpyTable::kOrbitLen, standard_bank(env));
   env.run(2 * kOrbitCycles);
 
   // Case 1: PLAY while the capture runs. The crossing 0 inside the capture starts nothing, and
   // after the playback the lanes stay idle until SPY_CTRL is written.
-  const int64_t arm = request(1);
-  const size_t first_capture = runs.size() - 1;
+  const int64_t arm = spy.request(1);
+  const size_t first_capture = spy.runs().size() - 1;
   int64_t play = -1, release = -1;
-  auto first_launch = [&](int64_t from) {
-    for (const int64_t x0 : orbit_starts)
-      if (x0 >= from) return x0;
-    return INT64_MAX / 2;
-  };
-  poll(
+  spy.poll(
       "PLAY during a capture",
       [&] {
-        return release >= 0 && env.cycle > first_launch(arm) + 4 * kOrbitCycles &&
+        return release >= 0 && env.cycle > spy.first_launch(arm) + 4 * kOrbitCycles &&
                env.cycle > release + 11 * 20 + 40;
       },
-      [&](const Read& r) {
-        if (play < 0 && r.address == kStatus && (r.value >> 7 & 1)) play = request(2);
+      [&](const SpyTable::Read& r) {
+        if (play < 0 && r.address == kStatus && (r.value >> 7 & 1)) play = spy.request(2);
         // Three crossings of the hold, after the end of the playback that the spy table gives
-        place_runs();
-        if (play >= 0 && release < 0 && runs.back().start >= 0 &&
-            env.cycle > runs.back().start + kDone + 3 * 11)
-          release = write(kSpyCtrl, 0);
+        spy.place_runs();
+        if (play >= 0 && release < 0 && spy.runs().back().start >= 0 &&
+            env.cycle > spy.runs().back().start + kDone + 3 * 11)
+          release = spy.write(kSpyCtrl, 0);
       });
-  check_reads("PLAY during a capture");
-  if (runs.size() != first_capture + 2) return;
-  const Run capture = runs[first_capture], playback = runs[first_capture + 1];
+  spy.check_reads("PLAY during a capture");
+  if (spy.runs().size() != first_capture + 2) return;
+  const SpyTable::Run capture = spy.runs()[first_capture];
+  const SpyTable::Run playback = spy.runs()[first_capture + 1];
   std::printf("case 1: ARM written at %lld, capture from %lld, PLAY written at %lld, playback from "
               "%lld, SPY_CTRL written 0 at %lld\n",
               static_cast<long long>(arm), static_cast<long long>(capture.start),
@@ -996,31 +1026,33 @@ void test_spy_ctrl_meet(Env& env) {
             "PLAY written before the crossing 0 inside the capture");
   env.check(playback.start == capture.start + 2 * kOrbitCycles,
             "playback at the second crossing 0 after the capture's own");
-  check_playback("PLAY during a capture", capture.start, playback.start);
+  spy.check_playback("PLAY during a capture", capture.start, playback.start);
   int held = 0, live = 0, unheld = 0;
-  const int held_missing = missing(playback.start + kSpan, release, true, held);
+  const int held_missing = spy.missing(playback.start + kSpan, release, true, held);
   env.check(held > 0 && held_missing == held,
             "every lane missing in the " + std::to_string(held) + " crossings of the hold, " +
                 std::to_string(held_missing) + " seen");
-  const int live_missing = missing(release + 11, env.cycle, false, live);
+  const int live_missing = spy.missing(release + 11, env.cycle, false, live);
   env.check(live > 0 && live_missing == 0, "no lane held in the " + std::to_string(live) +
                                                " crossings after SPY_CTRL is written");
   env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0, "live lanes recovered");
 
   // Case 2: ARM while the playback runs. The capture waits for the playback's end, and no hold
   // follows it.
-  const int64_t play_again = request(2);
-  const size_t second_play = runs.size() - 1;
+  const int64_t play_again = spy.request(2);
+  const size_t second_play = spy.runs().size() - 1;
   int64_t arm_again = -1;
-  poll(
+  spy.poll(
       "ARM during a playback",
       [&] { return arm_again >= 0 && env.cycle > arm_again + 3 * kOrbitCycles + 80; },
-      [&](const Read& r) {
-        if (arm_again < 0 && r.address == kStatus && (r.value >> 8 & 1)) arm_again = request(1);
+      [&](const SpyTable::Read& r) {
+        if (arm_again < 0 && r.address == kStatus && (r.value >> 8 & 1))
+          arm_again = spy.request(1);
       });
-  check_reads("ARM during a playback");
-  if (runs.size() != second_play + 2) return;
-  const Run replay = runs[second_play], recapture = runs[second_play + 1];
+  spy.check_reads("ARM during a playback");
+  if (spy.runs().size() != second_play + 2) return;
+  const SpyTable::Run replay = spy.runs()[second_play];
+  const SpyTable::Run recapture = spy.runs()[second_play + 1];
   std::printf("case 2: PLAY written at %lld, playback from %lld, ARM written at %lld, capture "
               "from %lld\n",
               static_cast<long long>(play_again), static_cast<long long>(replay.start),
@@ -1029,15 +1061,15 @@ void test_spy_ctrl_meet(Env& env) {
             "ARM written before the crossing 0 inside the playback");
   env.check(recapture.start == replay.start + 2 * kOrbitCycles,
             "capture at the second crossing 0 after the playback's own");
-  check_playback("ARM during a playback", capture.start, replay.start);
-  const int after_missing = missing(replay.start + kSpan, recapture.start, false, unheld);
+  spy.check_playback("ARM during a playback", capture.start, replay.start);
+  const int after_missing = spy.missing(replay.start + kSpan, recapture.start, false, unheld);
   env.check(unheld > 0 && after_missing == 0,
             "no lane held in the " + std::to_string(unheld) + " crossings after the playback");
-  env.check(err5_seen == 4, "ERR.5 seen after each of the four runs, " +
-                                std::to_string(err5_seen) + " times");
+  env.check(spy.err5_seen() == 4, "ERR.5 seen after each of the four runs, " +
+                                      std::to_string(spy.err5_seen()) + " times");
   std::printf("spy_ctrl_meet: %zu reads against the spy table, %d crossings held after the first "
               "playback, %d live after SPY_CTRL was written, %d live after the second playback\n",
-              reads.size(), held, live, unheld);
+              spy.reads(), held, live, unheld);
 }
 
 }  // namespace tsk
