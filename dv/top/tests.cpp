@@ -79,6 +79,7 @@ const std::vector<TestCase>& test_cases() {
       {"spy_play_in_hold", 200000, sparse(test_spy_play_in_hold)},
       {"spy_write_at_start", 200000, sparse(test_spy_write_at_start)},
       {"spy_ctrl_meet", 80000, sparse(test_spy_ctrl_meet)},
+      {"spy_hold_release", 80000, sparse(test_spy_hold_release)},
       {"halo_source", 400000, sparse(test_halo_source)},
       {"halo_forward", 300000, sparse(test_halo_forward)},
       {"halo_skew", 200000, sparse(test_halo_skew)},

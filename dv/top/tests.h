@@ -116,6 +116,7 @@ void test_spy_play_at_launch(Env& env);
 void test_spy_play_in_hold(Env& env);
 void test_spy_write_at_start(Env& env);
 void test_spy_ctrl_meet(Env& env);
+void test_spy_hold_release(Env& env);
 
 // Halo exchange
 void test_halo_source(Env& env);

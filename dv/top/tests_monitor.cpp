@@ -838,6 +838,12 @@ class SpyTable {
   const std::vector<Run>& runs() const { return runs_; }
   size_t reads() const { return reads_.size(); }
 
+  // Reads of an address whose first access cycle is in [from, to)
+  int reads_in(uint32_t address, int64_t from, int64_t to) const {
+    int count = 0;
+    for (const Read& r : reads_) count += r.address == address && r.first >= from && r.first < to;
+    return count;
+  }
   int err5_seen() const { return err5_seen_; }
 
   // A register write, returning its completion cycle. A write of SPY_CTRL alone asks for no run.
@@ -1070,6 +1076,139 @@ void test_spy_ctrl_meet(Env& env) {
   std::printf("spy_ctrl_meet: %zu reads against the spy table, %d crossings held after the first "
               "playback, %d live after SPY_CTRL was written, %d live after the second playback\n",
               spy.reads(), held, live, unheld);
+}
+
+// SPY_CTRL written around the lane hold after a playback: the running capture's or playback's
+// own bit again during it, PLAY and then ARM in the hold, and 0 during a playback. Reads of
+// SPY_CTRL, STATUS and ERR are checked against the spy table, in which only PLAY and ARM
+// written in the hold ask for a run.
+void test_spy_hold_release(Env& env) {
+  constexpr int64_t kOrbitCycles = SpyTable::kOrbitCycles;
+  constexpr int64_t kSpan = SpyTable::kSpan, kDone = SpyTable::kDone;
+  SpyTable spy(env);
+  bring_up(env, SpyTable::kOrbitLen, standard_bank(env));
+  env.run(2 * kOrbitCycles);
+
+  // The last requested run, placed and started more than the given cycles ago
+  auto past = [&](int64_t cycles) {
+    spy.place_runs();
+    const int64_t start = spy.runs().back().start;
+    return start >= 0 && env.cycle > start + cycles;
+  };
+  // One write of SPY_CTRL from the given cycle of that run on, well before its end
+  auto write_during = [&](int64_t& written, uint32_t data, int64_t offset) {
+    if (written < 0 && past(offset)) written = spy.write(kSpyCtrl, data);
+  };
+
+  // Case 1: ARM written again while its own capture runs
+  spy.request(1);
+  const size_t first = spy.runs().size() - 1;
+  int64_t arm_again = -1;
+  const int64_t arm_offset = env.rng.uniform(200, 300);
+  spy.poll(
+      "ARM during its capture", [&] { return arm_again >= 0 && past(2 * kOrbitCycles + 40); },
+      [&](const SpyTable::Read&) { write_during(arm_again, 1, arm_offset); });
+  spy.check_reads("ARM during its capture");
+
+  // Case 2: PLAY written again while its own playback runs
+  spy.request(2);
+  int64_t play_again = -1;
+  const int64_t play_offset = env.rng.uniform(200, 300);
+  spy.poll(
+      "PLAY during its playback", [&] { return play_again >= 0 && past(2 * kOrbitCycles + 40); },
+      [&](const SpyTable::Read&) { write_during(play_again, 2, play_offset); });
+  spy.check_reads("PLAY during its playback");
+
+  // Case 3: PLAY written in the hold, early in an orbit so that live crossings come before the
+  // playback it asks for
+  env.wait_launch(6);
+  const int64_t play_in_hold = spy.request(2);
+  spy.poll("PLAY in the hold", [&] { return past(kDone + 3 * 11); }, [](const SpyTable::Read&) {});
+  spy.check_reads("PLAY in the hold");
+
+  // Case 4: ARM written in the hold after that playback
+  env.wait_launch(6);
+  const int64_t arm_in_hold = spy.request(1);
+  spy.poll("ARM in the hold", [&] { return past(kDone + 20); }, [](const SpyTable::Read&) {});
+  spy.check_reads("ARM in the hold");
+
+  // Case 5: 0 written while a playback of the new capture runs, polled until the frames of the
+  // crossings after it are out
+  spy.request(2);
+  int64_t cleared = -1;
+  const int64_t clear_offset = env.rng.uniform(200, 300);
+  spy.poll(
+      "0 during a playback",
+      [&] { return cleared >= 0 && past(kSpan + OUT_LATENCY + 11 * 8); },
+      [&](const SpyTable::Read&) { write_during(cleared, 0, clear_offset); });
+  spy.check_reads("0 during a playback");
+
+  if (spy.runs().size() != first + 5) return;
+  const SpyTable::Run capture = spy.runs()[first], playback = spy.runs()[first + 1];
+  const SpyTable::Run replay = spy.runs()[first + 2], recapture = spy.runs()[first + 3];
+  const SpyTable::Run last = spy.runs()[first + 4];
+  std::printf("capture from %lld, ARM again at %lld\n", static_cast<long long>(capture.start),
+              static_cast<long long>(arm_again));
+  std::printf("playback from %lld, PLAY again at %lld, PLAY in the hold at %lld\n",
+              static_cast<long long>(playback.start), static_cast<long long>(play_again),
+              static_cast<long long>(play_in_hold));
+  std::printf("playback from %lld, ARM in the hold at %lld, capture from %lld\n",
+              static_cast<long long>(replay.start), static_cast<long long>(arm_in_hold),
+              static_cast<long long>(recapture.start));
+  std::printf("playback from %lld, 0 written at %lld\n", static_cast<long long>(last.start),
+              static_cast<long long>(cleared));
+
+  // Writes of the running bit or of 0 completed during their runs, and the crossing 0 after
+  // each of those runs was polled where a second run would show in STATUS
+  env.check(arm_again > capture.start + 4 && arm_again < capture.start + kSpan,
+            "ARM written again during its capture");
+  env.check(play_again > playback.start + 4 && play_again <= playback.start + kSpan,
+            "PLAY written again during its playback");
+  env.check(cleared > last.start + 4 && cleared <= last.start + kSpan,
+            "0 written during the playback");
+  for (const SpyTable::Run& run : {capture, playback}) {
+    const int64_t next = run.start + 2 * kOrbitCycles;
+    env.check(spy.reads_in(kStatus, next + 4, next + kDone - 1) > 0,
+              "STATUS read where a second " + std::string(run.capture ? "capture" : "playback") +
+                  " from " + std::to_string(next) + " would show");
+  }
+
+  // The captures took live frames, and each playback reproduces the capture before it
+  int crossings = 0;
+  const int capture_missing = spy.missing(capture.start, capture.start + 11 * SPY_DEPTH, false,
+                                          crossings);
+  env.check(crossings == SPY_DEPTH && capture_missing == 0, "first capture of live frames");
+  spy.check_playback("PLAY again during its playback", capture.start, playback.start);
+  spy.check_playback("PLAY in the hold", capture.start, replay.start);
+  spy.check_playback("0 during a playback", recapture.start, last.start);
+
+  // Every lane held from the end of each playback with PLAY set to the next SPY_CTRL write,
+  // and live from the crossing after that write, through the capture that ARM asked for
+  int held = 0, held_again = 0, live = 0, live_again = 0, unheld = 0;
+  const int held_missing = spy.missing(playback.start + kSpan, play_in_hold, true, held);
+  env.check(held > 0 && held_missing == held,
+            "every lane missing in the " + std::to_string(held) + " crossings of the first hold");
+  const int live_missing = spy.missing(play_in_hold + 11, replay.start, false, live);
+  env.check(live > 0 && live_missing == 0, "no lane missing in the " + std::to_string(live) +
+                                               " crossings from PLAY in the hold to its playback");
+  const int again_missing = spy.missing(replay.start + kSpan, arm_in_hold, true, held_again);
+  env.check(held_again > 0 && again_missing == held_again,
+            "every lane missing in the " + std::to_string(held_again) +
+                " crossings of the second hold");
+  const int64_t recapture_end = recapture.start + 11 * SPY_DEPTH;
+  const int live_again_missing = spy.missing(arm_in_hold + 11, recapture_end, false, live_again);
+  env.check(live_again > SPY_DEPTH && live_again_missing == 0,
+            "no lane missing in the " + std::to_string(live_again) +
+                " crossings from ARM in the hold through its capture");
+  const int unheld_missing = spy.missing(last.start + kSpan, env.cycle, false, unheld);
+  env.check(unheld > 0 && unheld_missing == 0,
+            "no lane missing in the " + std::to_string(unheld) +
+                " crossings after the playback that 0 was written during");
+  env.check(spy.err5_seen() == 5, "ERR.5 seen after each of the five runs, " +
+                                      std::to_string(spy.err5_seen()) + " times");
+  std::printf("spy_hold_release: %zu reads against the spy table, %d and %d crossings held, %d "
+              "and %d live after the writes in the holds, %d live after the last playback\n",
+              spy.reads(), held, held_again, live, live_again, unheld);
 }
 
 }  // namespace tsk
