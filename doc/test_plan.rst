@@ -141,8 +141,9 @@ tests that use it are ``traffic``, ``vtx_time_physics``, ``oot_veto_physics``,
 ``window_lane_error``, the four ``orbit_len`` tests, ``bc0_first_cycle``, ``lane_errors``,
 ``skew``, ``stuck_orbit``, ``commit_sweep``, ``reset_mid_traffic``, ``monitor``,
 ``resync_bc0``, ``spy_capture``, both ``snapshot_boundary`` tests, ``health_boundary``,
-``playback_late_header``, ``spy_play_at_launch``, ``spy_ctrl_meet``, the seven ``halo_`` tests,
-``apb_back_to_back``, ``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``,
+``playback_late_header``, ``spy_play_at_launch``, ``spy_play_in_hold``, ``spy_write_at_start``,
+``spy_ctrl_meet``, ``spy_hold_release``, the seven ``halo_`` tests, ``apb_back_to_back``,
+``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``,
 ``oot_boundary_change``, ``oot_playback``, ``oot_snapshot``, ``oot_reset_traffic``,
 ``servo_enable_disable``, ``servo_resync``, ``servo_playback``, ``servo_monitor``,
 ``servo_snapshot``, ``tau_physics``, ``tau_reset_value``, ``tau_boundary_change``, ``tau_retune``,
@@ -329,6 +330,20 @@ model's banks hold what the harness recorded.
        completion cycle of each of these writes. Cells go on block row 0 only, so that
        bring-up loads just 480 LUT entries, and the test takes about 12 s of CPU time on the
        simulator's harness and 9 s on Verilator
+   * - ``spy_play_in_hold``
+     - a capture and its playback at ORBIT_LEN 40, after which PLAY reads 0 and the lanes are
+       held. PLAY written with 1 in the hold, early in an orbit, must start a new playback at
+       the next crossing 0, with ``STATUS.8`` set in a read whose first access cycle is
+       ``T_0 + 4``, and the model checks every frame of it and of the live crossings before
+       it. ``SPY_CTRL`` written with 0 then ends the second hold, and the sticky bits must be
+       clear an orbit later
+   * - ``spy_write_at_start``
+     - a write of lane 5's word 100 in the spy memory whose first access cycle is ``T_0 + 1``
+       of a capture, and another one in ``T_0 + 1`` of the playback that follows. A run
+       starts at the ports only in ``T_0 + 2``, so both writes must complete without PSLVERR,
+       ``ERR.4`` must stay clear and the word must read back as written after the playback.
+       The current RTL answers both writes with PSLVERR, so the test fails and is listed
+       among the known failures, which CI does not count
    * - ``spy_ctrl_meet``
      - PLAY written while a capture runs, then ARM while a playback runs, at ORBIT_LEN 32
        with frames on every lane. ``SPY_CTRL``, ``STATUS`` and ``ERR`` are read every few
@@ -341,8 +356,21 @@ model's banks hold what the harness recorded.
        all 36 lanes masked. No frame may be missing after ``SPY_CTRL`` is written with 0, and
        the sticky bits must be clear about 20 crossings later. The second playback must equal
        the same capture, and no frame may be missing from its end to the capture that ARM
-       started, because no hold follows it. The test takes about 20 s on the simulator's
-       harness and 13 s on Verilator
+       started, because no hold follows it. The test takes about 25 s on the simulator's
+       harness and 15 s on Verilator
+   * - ``spy_hold_release``
+     - five runs at ORBIT_LEN 32 with frames on every lane, and about 1,100 reads of
+       ``SPY_CTRL``, ``STATUS`` and ``ERR`` checked as in ``spy_ctrl_meet``. ARM is written
+       again late in its own capture, and PLAY late in its own playback. Neither may start a
+       run at the crossing 0 after its own run, where ``STATUS`` is read, and each bit must
+       clear at the end of its run. Every crossing of the hold after that playback must have
+       all 36 lanes masked. PLAY written with 1 in the hold must start a playback at the next
+       crossing 0 that equals the first capture, and ARM written in the hold that follows it
+       must start a capture at the next crossing 0. No frame may be missing from the crossing
+       after each of these two writes through the run that it asked for. Last, 0 is written
+       late in a playback of the new capture. The playback must equal that capture, ``ERR.5``
+       must be seen after it as after each of the other four runs, and no frame may be missing
+       after it. The test takes about 26 s on the simulator's harness and 16 s on Verilator
    * - ``halo_source``
      - fourteen straps in turn, each taken at a resync: every direction alone, every
        diagonal alone, and straps that give each corner its diagonal, φ side, η side and
