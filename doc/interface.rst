@@ -2012,10 +2012,11 @@ sees the live vertex port only from its ninth cycle on, when the playback span e
 A playback starts at a crossing 0, for which the previous map never counts, so the
 ``E_prev`` and the veto of every played crossing come from played crossings alone and are
 reproduced as well.
-After the playback the lanes are idle until ``SPY_CTRL`` is written again, and then take live
-input from the next frame boundary. A write with ``PLAY`` 0 (``ARM``, for example) that
-completes by ``T_0 + 11·SPY_DEPTH + 8``, during the playback, leaves no hold. The vertex port stays live
-during that hold, so a crossing of the hold takes a live vertex and its time as usual,
+After the playback the lanes are idle in a hold, which ends with the first ``SPY_CTRL`` write
+that completes after ``T_0 + 11·SPY_DEPTH + 7``, and then take live input from the next frame
+boundary. The hold follows only if ``PLAY`` is 1 after the writes that complete by
+``T_0 + 11·SPY_DEPTH + 7``, so a write with ``PLAY`` 0 (``ARM``, for example) by then leaves
+none. The vertex port stays live during that hold, so a crossing of the hold takes a live vertex and its time as usual,
 while every lane is missing: its output frame carries the error flag and, when its event
 time came from the vertex, the "event time from vertex" bit, and it is counted in
 ``SNAP_ERRXING`` and in ``SNAP_VTXTIME``. The spy works in the lanes' own
@@ -2036,6 +2037,9 @@ capture or playback starts).
      - ``T_0 + 11·SPY_DEPTH + 11``
    * - ARM or PLAY clears, and ``ERR.5`` is set
      - ``T_0 + 11·SPY_DEPTH + 12``
+
+For a ``SPY_CTRL`` write a capture or playback runs until its bit clears, in
+``T_0 + 11·SPY_DEPTH + 11``, and a write that completes in that cycle comes after it.
 
 The spy memory is accessible over APB only while neither capture nor playback is running.
 Otherwise the access ends with PSLVERR.
