@@ -347,6 +347,13 @@ a playback needs no neighbour. Its vertex memory keeps the taken vertex of each 
 its time and time-valid bit, and a playback presents that entry as one vertex word at the
 crossing's launch. During the hold after a playback the vertex port stays live. The out-streams keep forwarding the live links.
 
+Control sends the spy ARM and PLAY as levels and every ``SPY_CTRL`` write as a pulse beside
+them, and the exchange unit delays all three by its two cycles. The spy decides the hold
+itself, from PLAY in the last cycle of the playback, and ends it at the next pulse, so a PLAY
+written in the hold starts a new playback. Control keeps which run the spy reported last and
+clears only that run's bit at the done pulse, so a command written during the other run
+waits for it to end.
+
 The spy sees the launch that starts a playback only in its own cycle, too late to read word 0
 from the memories, so it keeps word 0 of every lane and vertex entry 0 in flops. Every write
 to those entries, by a capture or over the LUT bus, also writes the flops. After a reset the
