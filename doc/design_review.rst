@@ -569,3 +569,67 @@ stages stays well under ``OUT_LATENCY``; about 150 decoders are needed; a servo 
 a decode still fits between its strobes; the frame store and the spy words are covered by the
 lane CRCs and the length checks; APB writes are whole words, so no partial write meets a code
 word; and ``ERR.7`` was free.
+
+Spy commands
+------------
+
+Release 1.6.2 changes how control and the spy share the spy commands and the lane hold after
+a playback. The change was reviewed by working concrete cases through the control unit, the
+spy and the specification: commands written while the other run goes on, while the same run
+goes on and during the hold, writes in the cycles around a run's start and end, and the other
+commands of control that a done pulse or a shared state could meet (snapshot request and
+release, ``COMMIT``, ``RESYNC``, ``MEM_INIT``, ``SERVO_CTRL`` and the upset clears). Those other
+commands were found to hold. The faults are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - ``PLAY`` written while a capture runs. The capture's done pulse cleared both bits and
+       set the lane hold, so ``PLAY`` read 0 from the capture's end while the spy still
+       played back at the next crossing 0 and then held the lanes idle.
+     - high
+     - Control keeps which run the spy reported last and clears only that run's bit.
+     - ``unit/ctrl``, ``top/spy_ctrl_meet``
+   * - S2
+     - ``ARM`` written while a playback runs. The playback's done pulse cleared it, and no
+       capture followed.
+     - high
+     - As S1.
+     - ``unit/ctrl``, ``top/spy_ctrl_meet``
+   * - S3
+     - ``PLAY`` written with 1 in the hold after a playback. Control sent the hold as
+       ``PLAY`` held high, so the spy saw no change and stayed in the hold. No playback
+       started, and the lanes stayed idle while ``SPY_CTRL`` read 2.
+     - high
+     - The spy holds the lanes itself, and every ``SPY_CTRL`` write reaches it as a pulse that
+       ends the hold.
+     - ``unit/monitor``, ``top/spy_play_in_hold``, ``top/spy_hold_release``
+   * - S4
+     - The specification did not say what a write of the running run's own bit, or of 0,
+       does, nor which cycles decide and end the hold.
+     - minor
+     - The specification states both (Torsk-L1T interface specification, section Spy and
+       playback, and the rows of Requests that meet).
+     - ``top/spy_hold_release``, ``top/spy_hold_edges``
+   * - S5
+     - A spy memory write whose first access cycle is ``T_0 + 1`` of a capture or playback
+       ends with PSLVERR, while the specification starts the run at the ports at ``T_0 + 2``
+       and makes its checks in the first access cycle.
+     - minor
+     - None in this release. The write is refused with an error, so software sees it.
+     - ``top/spy_write_at_start``, which fails (the README's known issues)
+   * - S6
+     - A capture that starts in the cycle in which a ``SPY_CTRL`` write ends a hold (``ARM``
+       written in a crossing-0 launch cycle) passes on a lane that has not seen a header
+       since the hold, where the specification takes live input only from the next frame
+       boundary.
+     - minor
+     - None in this release.
+     - no test (the README's known issues)
