@@ -578,8 +578,10 @@ a playback. The change was reviewed by working concrete cases through the contro
 spy and the specification: commands written while the other run goes on, while the same run
 goes on and during the hold, writes in the cycles around a run's start and end, and the other
 commands of control that a done pulse or a shared state could meet (snapshot request and
-release, ``COMMIT``, ``RESYNC``, ``MEM_INIT``, ``SERVO_CTRL`` and the upset clears). Those other
-commands were found to hold. The faults are below.
+release, ``COMMIT``, ``RESYNC``, ``MEM_INIT``, ``SERVO_CTRL`` and the upset clears). The spy
+cases were run as top-level tests. The other commands were read against the specification
+and hold, apart from two cases that the specification leaves open (the README's known
+issues). The faults are below.
 
 .. list-table::
    :header-rows: 1
