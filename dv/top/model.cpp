@@ -108,7 +108,7 @@ void Model::reset_state() {
   capture_start_ = play_start_ = -1;
   capture_x0_ = play_x0_ = capture_done_at_ = play_done_at_ = -1;
   capture_seq_ = play_seq_ = ~uint64_t(0);
-  live_blocked_ = false;
+  live_blocked_ = hold_asked_ = spy_written_ = false;
   capture_taken_ = play_taken_ = unblock_pending_ = false;
   wait_boundary_ = {};
   halo_ = 0;
@@ -177,15 +177,17 @@ void Model::launch(uint32_t crossing) {
 
   const uint64_t seq = seq_++;
   next_tick_.launched = true;
-  // ARM or PLAY written while the spy runs waits for a crossing 0 after the run's last cycle
+  // ARM or PLAY written while the spy runs waits for a crossing 0 after the run's last cycle.
+  // A write in the cycle where the run's bit clears comes after the run, so it may start a new
+  // run at a launch in that cycle.
   const int64_t last_run = std::max(capture_x0_, play_x0_);
   const bool spy_idle = last_run < 0 || k >= last_run + spy_cycles();
   if (crossing == 0 && spy_depth_ > 0 && spy_idle) {
-    if ((spy_ctrl_ & 1) && !capture_taken_) {
+    if ((spy_ctrl_ & 1) && (!capture_taken_ || (spy_written_ && k == capture_done_at_))) {
       capture_taken_ = true;
       next_tick_.capture = true;
     }
-    if ((spy_ctrl_ & 2) && !play_taken_) {
+    if ((spy_ctrl_ & 2) && (!play_taken_ || (spy_written_ && k == play_done_at_))) {
       play_taken_ = true;
       play_port_seq_ = seq;
       next_tick_.play = true;
@@ -1218,15 +1220,17 @@ void Model::spy_lanes(PortsIn& in) {
       in.lane_data[lane] = spy_data[512 * lane + i];
     }
     in.vtx_valid = false;
+    hold_asked_ = now_.play_bit;
     return;
   }
-  // The lane cycle after a playback holds the lanes if PLAY is still set after the writes
-  // that complete in it, which is T_0 + 11·SPY_DEPTH + 8. A later write ends the hold. Without
-  // a hold each lane takes live input only from its next frame boundary.
+  // PLAY as it stands after the writes that complete in the playback's last lane cycle,
+  // T_0 + 11·SPY_DEPTH + 7, decides the hold, and any later write ends it. A write in the
+  // next cycle therefore ends the hold as it begins. Without a hold each lane takes live input
+  // only from its next frame boundary.
   if (play_start_ >= 0) {
     play_start_ = -1;
     play_seq_ = ~uint64_t(0);
-    live_blocked_ = now_.play_bit;
+    live_blocked_ = hold_asked_ && !now_.unblock;
     if (!live_blocked_) wait_boundary_.fill(true);
   }
   if (live_blocked_) {
@@ -1349,9 +1353,9 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
 
   // A SPY_CTRL write also acts ahead of a launch, so that ARM or PLAY written in the cycle of
   // a crossing-0 launch starts at that launch
-  if (completing && access_.write && access_.paddr == addr::kSpyCtrl && access_.decoded &&
-      !access_.error)
-    spy_ctrl_ = access_.pwdata & 3;
+  spy_written_ = completing && access_.write && access_.paddr == addr::kSpyCtrl &&
+                 access_.decoded && !access_.error;
+  if (spy_written_) spy_ctrl_ = access_.pwdata & 3;
 
   // The block registers bc0_i at its port, so a read whose first access cycle is the
   // synchronizing launch still sees the state ahead of it
@@ -1422,14 +1426,16 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
     receive_cycle(behind, in);
   }
 
-  // ARM or PLAY clears and ERR.5 is set, so that a read sees it from T_0 + 11·SPY_DEPTH + 12
+  // ARM or PLAY clears and ERR.5 is set, so that a read sees it from T_0 + 11·SPY_DEPTH + 12.
+  // A SPY_CTRL write in this cycle is applied again after it, and a run that it started at
+  // this cycle's launch stays taken.
   if (cycle_ == capture_done_at_) {
-    capture_taken_ = false;
+    if (!next_tick_.capture) capture_taken_ = false;
     spy_ctrl_ &= ~1u;
     err_ |= 1u << 5;
   }
   if (cycle_ == play_done_at_) {
-    play_taken_ = false;
+    if (!next_tick_.play) play_taken_ = false;
     spy_ctrl_ &= ~2u;
     err_ |= 1u << 5;
   }

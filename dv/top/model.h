@@ -607,6 +607,8 @@ class Model : public TableReader {
   int64_t capture_start_ = -1, play_start_ = -1;
   uint64_t capture_seq_ = ~uint64_t(0), play_seq_ = ~uint64_t(0);
   bool live_blocked_ = false;
+  // PLAY in the playback's last lane cycle, and a SPY_CTRL write completed in this cycle
+  bool hold_asked_ = false, spy_written_ = false;
   bool capture_taken_ = false, play_taken_ = false, unblock_pending_ = false;
   uint64_t play_port_seq_ = 0;
   std::array<bool, kLanes> wait_boundary_{};

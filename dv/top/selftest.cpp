@@ -1106,20 +1106,20 @@ static void check_spy_meet() {
 }
 
 // The lane hold after a playback. PLAY as it stands after the writes that complete by
-// T_0 + 11·SPY_DEPTH + 8 decides it, and any accepted SPY_CTRL write after that ends it. The
-// lane cycle T_0 + 11·SPY_DEPTH + 8 is processed two cycles later, so the hold shows from then.
+// T_0 + 11·SPY_DEPTH + 7 decides it, and any accepted SPY_CTRL write after that ends it. A
+// lane cycle is processed two cycles later, so the hold shows from T_0 + 11·SPY_DEPTH + 10.
 static void check_spy_hold() {
   constexpr int64_t kOrbit = 11 * 32, kSpan = 11 * 32 + 8;
   PortsIn in;
   in.rst_n = true;
 
   // A playback from the first crossing 0 after synchronization
-  auto start = [&](Model& m) {
-    apb_access(m, true, addr::kOrbitLen, 32);
+  auto start = [&](Model& m, uint32_t orbit_len = 32) {
+    apb_access(m, true, addr::kOrbitLen, orbit_len);
     in.bc0 = true;
     m.step(in, ApbOut{});
     in.bc0 = false;
-    const int64_t x0 = m.last_launch() + kOrbit;
+    const int64_t x0 = m.last_launch() + 11 * orbit_len;
     apb_access(m, true, addr::kSpyCtrl, 2);
     return x0;
   };
@@ -1133,32 +1133,75 @@ static void check_spy_hold() {
     return r;
   };
 
-  // Writes that end at T_0 + 11·SPY_DEPTH + 8, the last cycle that decides the hold
-  for (const uint32_t data : {0u, 1u, 2u}) {
-    const std::string name = "SPY_CTRL written with " + std::to_string(data) +
-                             " at T_0 + 11·SPY_DEPTH + 8";
-    Model m = apb_model();
-    const int64_t x0 = start(m);
-    write_ending(m, x0 + kSpan, data);
-    run_to(m, x0 + kSpan + 2);
-    expect(m.spy_lanes_held() == (data == 2),
-           name + (data == 2 ? ": lanes held after the playback" : ": no hold"));
-    run_to(m, x0 + 2 * kOrbit + 2);
-    expect(m.spy_capturing() == (data == 1) && !m.spy_playing(),
-           name + (data == 1 ? ": capture at the next crossing 0" : ": no run after it"));
-    expect(m.errors.empty(), name + ": no model complaint");
+  // One write of 0, ARM or PLAY completing from T_0 + 11·SPY_DEPTH + 7 to + 11, with the hold
+  // checked in every cycle around it. PLAY stays the running playback's own bit up to + 10,
+  // so only a write of PLAY in + 11 asks for a second playback.
+  for (int offset = 7; offset <= 11; ++offset) {
+    for (const uint32_t data : {0u, 1u, 2u}) {
+      const std::string name = "SPY_CTRL written with " + std::to_string(data) +
+                               " at T_0 + 11·SPY_DEPTH + " + std::to_string(offset);
+      Model m = apb_model();
+      const int64_t x0 = start(m);
+      const int64_t end = x0 + 11 * 32 + offset;
+      const bool asked = offset > 7 || data == 2;
+      run_to(m, end - 2);
+      int wrong = 0;
+      bool taken = false;
+      for (int64_t cycle = end - 1; cycle <= x0 + kSpan + 8; ++cycle) {
+        PortsIn p = in;
+        if (cycle == end - 1 || cycle == end) {
+          p.psel = p.pwrite = true;
+          p.penable = cycle == end;
+          p.paddr = addr::kSpyCtrl;
+          p.pwdata = data;
+          p.pstrb = 0xF;
+        }
+        const ApbOut out = m.respond(p);
+        m.step(p, out);
+        if (cycle == end) taken = out.pready && !out.pslverr;
+        const bool held = asked && !(offset > 7 && end <= cycle - 2);
+        if (cycle >= x0 + kSpan + 2 && m.spy_lanes_held() != held) ++wrong;
+      }
+      expect(taken, name + ": write taken in its first access cycle");
+      expect(wrong == 0, name + (asked ? ": lanes held" : ": no hold") +
+                             (asked && offset > 7 ? " until the write's lane cycle" : "") + " (" +
+                             std::to_string(wrong) + " cycles wrong)");
+
+      const bool capture = data == 1, replay = data == 2 && offset == 11;
+      expect(apb_access(m, false, addr::kSpyCtrl, 0).rdata == (capture ? 1u : replay ? 2u : 0u),
+             name + ": SPY_CTRL after the playback's end");
+      expect((apb_access(m, false, addr::kErr, 0).rdata >> 5 & 1) == 1,
+             name + ": ERR.5 after the playback's end");
+      run_to(m, x0 + 2 * kOrbit + 2);
+      expect(m.spy_capturing() == capture && m.spy_playing() == replay,
+             name + (capture ? ": capture" : replay ? ": second playback" : ": no run") +
+                 " at the next crossing 0");
+      run_to(m, x0 + 2 * kOrbit + kSpan + 12);
+      expect(m.spy_lanes_held() == (replay || (data == 2 && offset == 7)),
+             name + (replay ? ": held after the second playback"
+                            : data == 2 && offset == 7 ? ": still held" : ": no hold later"));
+      expect(m.errors.empty(), name + ": no model complaint");
+    }
   }
 
-  // A write of 0 one cycle later holds the lanes for the lane cycle before it only
-  {
+  // An orbit of SPY_DEPTH + 1 crossings launches crossing 0 in T_0 + 11·SPY_DEPTH + 11, the
+  // cycle in which PLAY clears. PLAY written in that cycle starts a playback at that launch,
+  // and PLAY written one cycle earlier starts none there. Neither starts one at the next
+  // crossing 0, where the second playback's own bit clears.
+  for (const int offset : {10, 11}) {
+    const std::string name = "PLAY written at T_0 + 11·SPY_DEPTH + " + std::to_string(offset) +
+                             " with crossing 0 launched at + 11";
     Model m = apb_model();
-    const int64_t x0 = start(m);
-    write_ending(m, x0 + kSpan + 1, 0);
-    run_to(m, x0 + kSpan + 2);
-    expect(m.spy_lanes_held(), "0 written at T_0 + 11·SPY_DEPTH + 9: lane cycle before it held");
-    run_to(m, x0 + kSpan + 3);
-    expect(!m.spy_lanes_held(), "0 written at T_0 + 11·SPY_DEPTH + 9: hold ends in its cycle");
-    expect(m.errors.empty(), "0 written at T_0 + 11·SPY_DEPTH + 9: no model complaint");
+    const int64_t x0 = start(m, 33);
+    write_ending(m, x0 + 11 * 32 + offset, 2);
+    run_to(m, x0 + 11 * 33 + 2);
+    expect(m.spy_playing() == (offset == 11),
+           name + (offset == 11 ? ": playback from that launch" : ": no playback there"));
+    run_to(m, x0 + 2 * 11 * 33 + 2);
+    expect(!m.spy_playing() && !m.spy_capturing(), name + ": no run at the next crossing 0");
+    run_to(m, x0 + 11 * 33 + kSpan + 12);
+    expect(apb_access(m, false, addr::kSpyCtrl, 0).rdata == 0, name + ": PLAY clear at the end");
+    expect(m.errors.empty(), name + ": no model complaint");
   }
 
   // Writes in the hold, once PLAY has cleared. PLAY and ARM also start a run at the next
