@@ -117,6 +117,7 @@ void test_spy_play_in_hold(Env& env);
 void test_spy_write_at_start(Env& env);
 void test_spy_ctrl_meet(Env& env);
 void test_spy_hold_release(Env& env);
+void test_spy_hold_edges(Env& env);
 
 // Halo exchange
 void test_halo_source(Env& env);

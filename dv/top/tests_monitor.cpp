@@ -846,19 +846,27 @@ class SpyTable {
   }
   int err5_seen() const { return err5_seen_; }
 
-  // A register write, returning its completion cycle. A write of SPY_CTRL alone asks for no run.
-  int64_t write(uint32_t address, uint32_t data) {
-    auto t = env_.apb_post(true, address, data, 0xF, 0);
-    env_.run_until([&] { return t->done; }, 50, "write of " + hex_of(address));
-    env_.check(!t->slverr, "write of " + hex_of(data) + " to " + hex_of(address) + " accepted");
+  // A register write, returning its completion cycle, which may be given. A write of SPY_CTRL
+  // alone asks for no run.
+  int64_t write(uint32_t address, uint32_t data, int64_t end = -1) {
+    const std::string what = "write of " + hex_of(data) + " to " + hex_of(address);
+    std::shared_ptr<ApbTxn> t;
+    if (end < 0) {
+      t = env_.apb_post(true, address, data, 0xF, 0);
+      env_.run_until([&] { return t->done; }, 50, what);
+    } else {
+      t = access_at(env_, true, address, data, end, what);
+      env_.check(t->end == end, what + " completes in cycle " + std::to_string(end));
+    }
+    env_.check(!t->slverr, what + " accepted");
     if (address == kSpyCtrl) changes_.push_back({t->end + 1, kSpyCtrl, 3, data});
     if (address == kErr) changes_.push_back({t->end + 1, kErr, data, 0});
     return t->end;
   }
 
   // ARM or PLAY that starts a run
-  int64_t request(uint32_t command) {
-    const int64_t end = write(kSpyCtrl, command);
+  int64_t request(uint32_t command, int64_t end = -1) {
+    end = write(kSpyCtrl, command, end);
     runs_.push_back({command == 1, end, -1});
     return end;
   }
@@ -1209,6 +1217,126 @@ void test_spy_hold_release(Env& env) {
   std::printf("spy_hold_release: %zu reads against the spy table, %d and %d crossings held, %d "
               "and %d live after the writes in the holds, %d live after the last playback\n",
               spy.reads(), held, held_again, live, live_again, unheld);
+}
+
+// One SPY_CTRL write around the end of a playback: by T_0 + 11·SPY_DEPTH + 7 it decides the
+// lane hold, after that it ends the hold, and up to + 10 PLAY is the playback's own bit. The
+// orbit has SPY_DEPTH + 1 crossings, so the next crossing 0 is launched in + 11, where PLAY
+// clears, and a PLAY written in that cycle starts a playback at that launch. Each case asks
+// for the playback of the next one as soon as its write has acted, and its frames are
+// checked at the end.
+void test_spy_hold_edges(Env& env) {
+  constexpr uint32_t kOrbitLen = SPY_DEPTH + 1;
+  constexpr int64_t kOrbitCycles = 11 * kOrbitLen;
+  constexpr int64_t kSpan = SpyTable::kSpan, kDone = SpyTable::kDone;
+  static_assert(kOrbitCycles == kDone - 1, "crossing 0 launched where PLAY clears");
+  SpyTable spy(env);
+  bring_up(env, kOrbitLen, standard_bank(env));
+  env.run(kOrbitCycles);
+
+  auto past = [&](int64_t cycles) {
+    spy.place_runs();
+    const int64_t start = spy.runs().back().start;
+    return start >= 0 && env.cycle > start + cycles;
+  };
+  const auto any = [](const SpyTable::Read&) {};
+  // LANE_STICKY0 and LANE_STICKY1, checked against the model as every read, and whether every
+  // lane is sticky
+  auto sticky = [&] {
+    const uint32_t low = env.apb_read(kSticky0), high = env.apb_read(kSticky1);
+    return low == 0xFFFFFFFFu && high == 0xF;
+  };
+
+  spy.request(1);
+  const size_t first = spy.runs().size() - 1;
+  spy.poll("capture", [&] { return past(kDone + 10); }, any);
+  spy.request(2);
+
+  // The second playback of PLAY in + 11 and + 12 is the playback of the case after it. PLAY
+  // written in the hold ends it and asks for the next playback.
+  struct Case {
+    uint32_t data;
+    int offset;
+    int64_t start, end, release;
+  };
+  std::vector<Case> cases = {{2, 11}, {2, 12}, {2, 7}, {0, 7}, {2, 8}, {0, 8}, {2, 10}};
+  for (Case& c : cases) {
+    const std::string name = std::to_string(c.data) + " written at T_0 + 11·SPY_DEPTH + " +
+                             std::to_string(c.offset);
+    const bool last = &c == &cases.back();
+    spy.poll(name, [&] { return past(kSpan - 60); }, any);
+    c.start = spy.runs().back().start;
+    c.end = c.start + 11 * SPY_DEPTH + c.offset;
+    c.release = -1;
+    if (c.data == 2 && c.offset >= 11) {
+      spy.request(2, c.end);
+    } else if (c.data == 2 && c.offset == 7) {
+      spy.write(kSpyCtrl, c.data, c.end);
+      spy.poll(name, [&] { return past(kDone + 3 * 11); }, any);
+      env.check(sticky(), name + ": every lane sticky in the hold");
+      c.release = spy.request(2);
+    } else {
+      spy.write(kSpyCtrl, c.data, c.end);
+      spy.poll(name, [&] { return past(kDone + 10); }, any);
+      sticky();
+      if (!last) spy.request(2);
+    }
+    spy.check_reads(name);
+    std::printf("%s: playback from %lld, write at %lld\n", name.c_str(),
+                static_cast<long long>(c.start), static_cast<long long>(c.end));
+  }
+  spy.poll("last case", [&] { return past(kSpan + 11 * 6 + OUT_LATENCY + 20); }, any);
+  sticky();
+  spy.check_reads("last case");
+  if (spy.runs().size() != first + 1 + cases.size()) {
+    env.check(false, std::to_string(spy.runs().size() - first) + " runs placed");
+    return;
+  }
+
+  // Crossings after each playback, by the frames that the block sent
+  const int64_t capture = spy.runs()[first].start;
+  for (size_t i = 0; i < cases.size(); ++i) {
+    const Case& c = cases[i];
+    const std::string name = std::to_string(c.data) + " written at T_0 + 11·SPY_DEPTH + " +
+                             std::to_string(c.offset);
+    const bool last = i + 1 == cases.size();
+    const int64_t next = last ? env.cycle : cases[i + 1].start;
+    spy.check_playback(name, capture, c.start);
+    int crossings = 0, live = 0;
+    if (c.data == 2 && c.offset >= 11) {
+      env.check(next == (c.offset == 11 ? c.end : c.start + 2 * kOrbitCycles),
+                name + ": second playback from " + std::to_string(next));
+    } else {
+      const int64_t x0 = c.start + kOrbitCycles;
+      env.check(spy.reads_in(kStatus, x0 + 4, x0 + kDone - 1) > 0,
+                name + ": STATUS read where a second playback from " + std::to_string(x0) +
+                    " would show");
+      env.check(last || next == c.start + 2 * kOrbitCycles,
+                name + ": next playback from " + std::to_string(next));
+    }
+    int64_t live_from = c.start + kSpan;
+    if (c.release >= 0) {
+      const int missing = spy.missing(c.start + kSpan, c.release, true, crossings);
+      env.check(crossings > 0 && missing == crossings,
+                name + ": every lane missing in the " + std::to_string(crossings) +
+                    " crossings of the hold, " + std::to_string(missing) + " seen");
+      live_from = c.release + 11;
+    }
+    if (c.offset == 12) {
+      const int missing = spy.missing(c.start + kSpan, c.end + 8, true, crossings);
+      env.check(crossings == 1 && missing == 1,
+                name + ": every lane missing in the crossing launched in + 11");
+      live_from = c.end;
+    }
+    if (c.offset == 11) continue;
+    const int late = spy.missing(live_from, next, false, live);
+    env.check(live > 0 && late == 0, name + ": no lane missing in the " + std::to_string(live) +
+                                         " crossings before the next playback, " +
+                                         std::to_string(late) + " seen");
+  }
+  env.check(spy.err5_seen() == 8, "ERR.5 seen after each of the eight runs, " +
+                                      std::to_string(spy.err5_seen()) + " times");
+  std::printf("spy_hold_edges: %zu reads against the spy table\n", spy.reads());
 }
 
 }  // namespace tsk
