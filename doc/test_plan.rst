@@ -142,7 +142,7 @@ tests that use it are ``traffic``, ``vtx_time_physics``, ``oot_veto_physics``,
 ``skew``, ``stuck_orbit``, ``commit_sweep``, ``reset_mid_traffic``, ``monitor``,
 ``resync_bc0``, ``spy_capture``, both ``snapshot_boundary`` tests, ``health_boundary``,
 ``playback_late_header``, ``spy_play_at_launch``, ``spy_play_in_hold``, ``spy_write_at_start``,
-``spy_ctrl_meet``, ``spy_hold_release``, the seven ``halo_`` tests, ``apb_back_to_back``,
+``spy_ctrl_meet``, ``spy_hold_release``, ``spy_hold_edges``, the seven ``halo_`` tests, ``apb_back_to_back``,
 ``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``,
 ``oot_boundary_change``, ``oot_playback``, ``oot_snapshot``, ``oot_reset_traffic``,
 ``servo_enable_disable``, ``servo_resync``, ``servo_playback``, ``servo_monitor``,
@@ -191,7 +191,13 @@ model's banks hold what the harness recorded.
        active before the swap, with ``STATUS.HOLD`` rising in the cycle after it. ARM or
        PLAY that completes in the cycle of a crossing-0 launch, or one or two cycles before
        it, must start at that launch, and one that completes a cycle after it at the next
-       crossing 0
+       crossing 0. A write of 0, ARM or PLAY is placed in each cycle from
+       ``T_0 + 11·SPY_DEPTH + 7`` to ``T_0 + 11·SPY_DEPTH + 11`` of a playback, and the lane
+       hold is checked in every cycle around it. Only PLAY written by ``+ 7`` may leave a hold,
+       and a later write must end it in its own cycle. ARM, and PLAY written in ``+ 11``, must
+       start a run at the next crossing 0. With ORBIT_LEN 33 that crossing 0 is launched in
+       ``+ 11`` itself, and PLAY written in that cycle must start its playback there, while
+       PLAY written in ``+ 10`` starts none
    * - ``traffic``
      - 2,000 back-to-back crossings from the toy generator at a pile-up of 120, with 95 % of
        the lanes carrying five cell records, random skew, vertices and delayed jets, on the
@@ -371,6 +377,21 @@ model's banks hold what the harness recorded.
        late in a playback of the new capture. The playback must equal that capture, ``ERR.5``
        must be seen after it as after each of the other four runs, and no frame may be missing
        after it. The test takes about 26 s on the simulator's harness and 16 s on Verilator
+   * - ``spy_hold_edges``
+     - seven playbacks of one capture at ORBIT_LEN 33, so that the crossing 0 after a
+       playback is launched in ``T_0 + 11·SPY_DEPTH + 11``, the cycle in which PLAY clears.
+       In each playback one ``SPY_CTRL`` write completes at a set offset from
+       ``T_0 + 11·SPY_DEPTH``. PLAY written at offset 7 must leave a hold in which every
+       crossing has all 36 lanes masked and every lane is sticky, and 0 written there must
+       leave none. Writes of 0 or PLAY at offset 8 and of PLAY at offset 10 end the hold, so
+       no frame may be missing after those playbacks, and none of these writes may start a
+       playback at the next crossing 0, where ``STATUS`` is read. PLAY written at offset 11
+       must start a playback at the launch in that cycle. PLAY written at offset 12 must
+       start one at the crossing 0 after it, and the crossing launched at offset 11 must miss
+       every lane. Every playback must equal the capture. About 1,300 reads of ``SPY_CTRL``,
+       ``STATUS`` and ``ERR`` are checked as in ``spy_ctrl_meet``, ``LANE_STICKY0`` and
+       ``LANE_STICKY1`` are read after each write, and the model checks every read and frame.
+       The test takes about 27 s on the simulator's harness and 16 s on Verilator
    * - ``halo_source``
      - fourteen straps in turn, each taken at a resync: every direction alone, every
        diagonal alone, and straps that give each corner its diagonal, φ side, η side and
