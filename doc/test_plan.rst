@@ -1246,6 +1246,14 @@ over all.
    * - ``c_playback``
      - ``tsk_mon_spy``
      - the last word of a playback run
+   * - ``c_playback_no_hold``
+     - ``tsk_mon_spy``
+     - the last word of a playback whose ``PLAY`` was written with 0 during it, so no hold
+       follows
+   * - ``c_hold_end_start``
+     - ``tsk_mon_spy``
+     - a capture or playback that starts in the cycle in which a ``SPY_CTRL`` write ends the
+       hold
    * - ``c_lane0_diagonal`` to ``c_lane35_link``
      - ``tsk_xchg``
      - a header on each corner lane (0, 5, 30 and 35) from each of its sources: the

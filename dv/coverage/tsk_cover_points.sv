@@ -606,17 +606,25 @@ bind tsk_mon_increment tsk_cover_increment u_cover (
 module tsk_cover_spy (
     input logic clk_i,
     input logic rst_ni,
-    input logic play_end_i
+    input logic play_end_i,
+    input logic play_i,
+    input logic hold_end_i,
+    input logic start_i
 );
 
   `TSK_COVER_POINT(c_playback, play_end_i)
+  `TSK_COVER_POINT(c_playback_no_hold, play_end_i && !play_i)
+  `TSK_COVER_POINT(c_hold_end_start, hold_end_i && start_i)
 
 endmodule
 
 bind tsk_mon_spy tsk_cover_spy u_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .play_end_i(state_q == SpyPlay && play_last)
+    .play_end_i(state_q == SpyPlay && play_last),
+    .play_i    (spy_play_i),
+    .hold_end_i(state_q == SpyHold && spy_write_i),
+    .start_i   (capture_start || play_start)
 );
 
 // Servo counts
