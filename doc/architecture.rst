@@ -540,13 +540,13 @@ Three copies
 ``tsk_tmr_reg`` holds its copies in ``copy_q[3]``. Every cycle each copy loads the new value or
 the vote, and ``err_o`` shows copies that differ. Every unit ORs the ``err_o`` of its wrappers
 into one registered ``tmr_err_o``, and control counts the cycles in which any is high. Control
-keeps its timer state, both configuration banks, the software registers, the APB slave's held
-access, the LUT request, the ``MEM_INIT`` count and the snapshot request in eight wrappers of
-1,649 bits in all. The servo keeps its controller state, step latch and the unpublished step
-counts in one wrapper and each pass engine's sequencer in another. The exchange unit keeps the
-strap in force and the output unit its cycle counter and launch queue in wrappers of their own.
-The synthesis script keeps the copies apart, and ``make synth`` counts three flops for every
-protected bit of the netlist.
+keeps its timer state, both configuration banks, the software registers, the APB slave's state
+and held access, the LUT request, the ``MEM_INIT`` count and the snapshot request in nine
+wrappers of 1,650 bits in all. The servo keeps its controller state, step latch and the
+unpublished step counts in one wrapper and each pass engine's sequencer in another. The
+exchange unit keeps the strap in force and the output unit its cycle counter and launch queue
+in wrappers of their own. The synthesis script keeps the copies apart, and ``make synth``
+counts three flops for every protected bit of the netlist.
 
 Memories
 --------

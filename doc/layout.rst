@@ -261,21 +261,25 @@ only just meets the clock fails again after an unrelated change. With 100 ps in 
 move leaves the design met, and the layouts, whose clock trees and wires the synthesis only
 estimates, start from stages with room.
 
-On the RTL of release 1.6.1 (commit c446791), ``make synth`` with ``NPROC=3`` meets 2.27 ns
-with a worst setup slack of +125.3 ps and TNS 0, on 1,996,464 cells and an area of
-742,977.5 µm². No endpoint has less than 100 ps of slack, and no net on a path within 100 ps
+On the RTL of release 1.6.2 (commit 57f6f5c), ``make synth`` with ``NPROC=3`` meets 2.27 ns
+with a worst setup slack of +190.4 ps and TNS 0, on 1,995,219 cells and an area of
+742,955.0 µm². No endpoint has less than 100 ps of slack, and no net on a path within 100 ps
 of failing drives more than 32 loads (``fanout.rpt``). The count of three-copy registers
-(``tmr.rpt``) finds 111 instances with 3,745 bits and reads ``verdict passed``. The
+(``tmr.rpt``) finds 111 instances with 3,746 bits and reads ``verdict passed``. The
 synthesis's own estimate of the layout (wires, clock tree and port buffers) misses the clock
-by 39 ps, on an exchange out-stream port (``xchg_data_o[751]``) that the layout of ``xchg``
+by 38 ps, on an exchange out-stream port (``xchg_data_o[100]``) that the layout of ``xchg``
 meets at WC, where its worst setup slack is +70.6 ps.
 
-The three worst endpoints are frame flags of receiver lane 10
-(``u_rx.g_lane[10].u_lane.flags_q``). Their paths start at the tile select of that lane's spy
-memory (``u_monitor.u_spy.g_lane[10].u_data.g_macro.tile_sel_q``), because the spy hands its
-playback word to the receiver in the same cycle (see Layout of the monitor), and they cross
-nets of 33, 40 and 32 loads on the way. These paths have more than 100 ps of slack, so
-``fanout.rpt`` does not count those nets. The ten worst endpoints (``endpoints.rpt``):
+The worst endpoint is a bit of the high product of jet-finder row 2 in the pile-up stage
+(``u_jetfind.u_pileup.g_row[2].product_high_q[21]``). Its path starts at the reciprocal of the
+same row (``reciprocal_q[13]``) and runs through 30 cells, 17 of them full adders, on nets of
+at most 14 loads. The other nine are bits of the uncorrectable-read count of the control unit's
+upset block (``u_ctrl.u_upset.uncorr_q``), at +191.9 ps. Their paths start at bit 0 of the same
+count, run through its saturating add and cross nets of 17 and 37 loads near their end. They
+have more than 100 ps of slack, so ``fanout.rpt`` does not count those nets. Release 1.6.2
+changed only the register block of control, yet the worst slack moved from +125.3 ps to
++190.4 ps, and the frame flags of receiver lane 10, the worst endpoints of release 1.6.1, are
+no longer among the ten. The ten worst endpoints (``endpoints.rpt``):
 
 .. list-table::
    :header-rows: 1
@@ -283,79 +287,79 @@ nets of 33, 40 and 32 loads on the way. These paths have more than 100 ps of sla
    * - endpoint
      - start
      - slack (ps)
-   * - ``u_rx.g_lane[10].u_lane.flags_q[6]``
-     - ``u_monitor.u_spy.g_lane[10].u_data.g_macro.tile_sel_q``
-     - 125.3
-   * - ``u_rx.g_lane[10].u_lane.flags_q[28]``
-     - ``u_monitor.u_spy.g_lane[10].u_data.g_macro.tile_sel_q``
-     - 125.8
-   * - ``u_rx.g_lane[10].u_lane.flags_q[17]``
-     - ``u_monitor.u_spy.g_lane[10].u_data.g_macro.tile_sel_q``
-     - 125.8
-   * - ``u_ctrl.u_upset.vote_q[7]``
-     - ``u_ctrl.u_upset.vote_q[0]``
-     - 146.8
-   * - ``u_ctrl.u_upset.vote_q[11]``
-     - ``u_ctrl.u_upset.vote_q[0]``
-     - 146.8
    * - ``u_jetfind.u_pileup.g_row[2].product_high_q[21]``
      - ``u_jetfind.u_pileup.g_row[2].reciprocal_q[13]``
-     - 156.0
-   * - ``u_ctrl.u_upset.vote_q[1]``
-     - ``u_ctrl.u_upset.vote_q[0]``
-     - 161.9
-   * - ``u_ctrl.u_upset.vote_q[3]``
-     - ``u_ctrl.u_upset.vote_q[0]``
-     - 161.9
-   * - ``u_ctrl.u_upset.vote_q[5]``
-     - ``u_ctrl.u_upset.vote_q[0]``
-     - 161.9
-   * - ``u_ctrl.u_upset.vote_q[15]``
-     - ``u_ctrl.u_upset.vote_q[0]``
-     - 161.9
+     - 190.4
+   * - ``u_ctrl.u_upset.uncorr_q[9]``
+     - ``u_ctrl.u_upset.uncorr_q[0]``
+     - 191.9
+   * - ``u_ctrl.u_upset.uncorr_q[11]``
+     - ``u_ctrl.u_upset.uncorr_q[0]``
+     - 191.9
+   * - ``u_ctrl.u_upset.uncorr_q[13]``
+     - ``u_ctrl.u_upset.uncorr_q[0]``
+     - 191.9
+   * - ``u_ctrl.u_upset.uncorr_q[14]``
+     - ``u_ctrl.u_upset.uncorr_q[0]``
+     - 191.9
+   * - ``u_ctrl.u_upset.uncorr_q[15]``
+     - ``u_ctrl.u_upset.uncorr_q[0]``
+     - 191.9
+   * - ``u_ctrl.u_upset.uncorr_q[16]``
+     - ``u_ctrl.u_upset.uncorr_q[0]``
+     - 191.9
+   * - ``u_ctrl.u_upset.uncorr_q[17]``
+     - ``u_ctrl.u_upset.uncorr_q[0]``
+     - 191.9
+   * - ``u_ctrl.u_upset.uncorr_q[19]``
+     - ``u_ctrl.u_upset.uncorr_q[0]``
+     - 191.9
+   * - ``u_ctrl.u_upset.uncorr_q[20]``
+     - ``u_ctrl.u_upset.uncorr_q[0]``
+     - 191.9
 
-The cells of each unit in the same run are given below. A gate is counted under the first
-unit, in name order, whose registers it feeds, and a gate that feeds no register under the
-top level. These counts are not those of the layout tops, whose synthesis sees a unit alone
-(``u_ctrl`` has 23,993 cells here, and the layout top ``ctrl`` 23,685).
+The cells of each unit in the same run are given below (``instances.rpt``). A gate is counted
+under the first unit, in name order, whose registers it feeds, and a gate that feeds no
+register under the top level. These counts are not those of the layout tops, whose synthesis
+sees a unit alone (``u_ctrl`` has 23,736 cells here, and the layout top ``ctrl`` 23,662).
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - cells
-   * - accumulator (``u_acc``)
-     - 654,477
    * - jet timing (``u_jettime``)
-     - 652,711
+     - 653,355
+   * - accumulator (``u_acc``)
+     - 652,124
    * - jet finder (``u_jetfind``)
-     - 167,064
+     - 167,115
    * - receiver (``u_rx``)
-     - 165,322
+     - 161,281
    * - monitor (``u_monitor``)
-     - 111,222
+     - 115,409
    * - weighting (``u_weight``)
-     - 56,677
+     - 56,562
    * - sorter (``u_sort``)
-     - 46,543
+     - 47,067
    * - time correction (``u_tcorr``)
-     - 32,040
+     - 31,870
    * - calibration servo (``u_servo``)
-     - 29,204
+     - 28,003
    * - output (``u_out``)
-     - 26,751
+     - 27,883
    * - control (``u_ctrl``)
-     - 23,993
+     - 23,736
    * - classifier (``u_classify``)
-     - 14,321
+     - 14,609
    * - halo exchange (``u_xchg``)
-     - 9,582
+     - 9,684
    * - top level (``tsk_top``)
-     - 6,554
+     - 6,518
    * - reset synchronizer (``u_rst_sync``)
      - 3
    * - total
-     - 1,996,464
+     - 1,995,219
 
 The margin was first met in release 1.2.1. It took these changes to that release's RTL, each
 one register where a cycle held too much or a copy of a register that drove too many loads:
@@ -390,20 +394,24 @@ servo does not touch.
 Results
 -------
 
-Every row of the table comes from one run of ``make -j3 pnr`` on the RTL of release 1.6.1
+The table mixes two runs. Release 1.6.2 changed logic only in the register block of the
+control unit, which no other top holds, so only ``ctrl`` was laid out again. Its row comes from
+``make pnr LAYOUT_TOPS=ctrl`` with ``PNR_CORES=3`` on the RTL of release 1.6.2 (commit
+57f6f5c). The other 32 rows come from one run of ``make -j3 pnr`` on the RTL of release 1.6.1
 (commit c446791), with ``LAYOUT_TOPS`` naming all 33 tops of ``syn/layout_tops.txt`` and
-``PNR_CORES=2``, so three tops ran at a time on two cores each, in one build folder. Every top
+``PNR_CORES=2``, so three tops ran at a time on two cores each, in one build folder. The RTL of
+those 32 tops has not changed since that commit, and they were not laid out again. Every top
 passed at its first attempt, with every net routed and no router violation, and each routed
 netlist was proved (see Equivalence of the routed netlists).
 
-Release 1.6.1 changed logic only in the control unit and the spy. Every other top's RTL
-changed only in its elaboration checks, which make no logic, and those 30 tops came out with
-the same figures as their earlier layouts, apart from their times. ``mon_small`` builds the
+Release 1.6.1 changed logic only in the control unit and the spy. In its run every other top's
+RTL had changed only in its elaboration checks, which make no logic, and those 30 tops came out
+with the same figures as their earlier layouts, apart from their times. ``mon_small`` builds the
 spy at ``SpyDepth=16``, where each spy RAM is a single tile, so synthesis drops the 39
 tile-select flops (``tile_sel_q``) that only ever load 0 there. The equivalence check still
 passes on that top.
 
-``ctrl`` has 23,685 cells after synthesis, most of them the three copies kept apart. Team
+``ctrl`` has 23,662 cells after synthesis, most of them the three copies kept apart. Team
 tools, section Three-copy registers, gives 8,267 cells with the copies joined and 22,903 with
 them kept, measured on an earlier RTL of control. That is well under 40,000, so its row needs
 no limit of its own. The count of every three-copy bit (``tmr.rpt`` of ``make pnr``) reads
@@ -423,8 +431,8 @@ routed netlists hold the same flops, counted by their names.
      - 42
    * - ``ctrl``
      - 9
-     - 1,649
-     - 4,947
+     - 1,650
+     - 4,950
    * - ``xchg``
      - 1
      - 8
@@ -481,17 +489,17 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 79
      - passed
    * - ``ctrl``
-     - 23,685
-     - 28,671
-     - 4,096.7
-     - 44.5 %
-     - 100.05
-     - 36.6
-     - 43.7
-     - 135.6
-     - 18.1
+     - 23,662
+     - 28,701
+     - 4,091.8
+     - 44.6 %
+     - 99.97
+     - 45.4
+     - 65.8
+     - 137.6
+     - 18.7
      - 0
-     - 102
+     - 64
      - passed
    * - ``xchg``
      - 14,040
@@ -960,27 +968,31 @@ the clock with +196.6 ps. Its worst setup path at WC (+208.3 ps) runs from a cop
 controller's kept state (``u_servo.u_ctrl.u_keep.copy_q[1][92]``) to ``view_o[82]``.
 
 ``make pnr`` judges a top after routing, so a miss in the report of a top's own synthesis
-does not fail it. Thirteen tops pass although that report misses the clock. In ten of them
-the worst path starts at an input port, with its 1,000 ps of input delay. In the other three
-it runs between registers. ``mon_small`` misses by 1,115.3 ps at the spy's word-0 mirror
+does not fail it. Thirteen tops pass although that report misses the clock. In eleven of them
+the worst path starts at an input port, with its 1,000 ps of input delay. In the other two it
+runs between registers. ``mon_small`` misses by 1,115.3 ps at the spy's word-0 mirror
 (``u_monitor.u_spy.word0_q``) and ``tcorr`` by 70.9 ps, both behind nets of 40 to 57 loads
-that synthesis, which does not buffer, leaves as they are. ``ctrl`` misses by 33.2 ps on a
-chain of 42 gates in its upset unit, from ``u_upset.report_q[39]`` to ``u_upset.pick_q``. The
-layouts meet all of these paths. The worst setup path of ``ctrl`` at WC (+36.6 ps) runs from
-port to port, from ``bc0_i`` to ``ctx_o[63]``, with the 230 ps that the constraints leave
-such a path. In the design ``bc0_i`` comes from the bc0 register of the top level.
+that synthesis, which does not buffer, leaves as they are. ``ctrl`` is one of the eleven. Its
+synthesis misses by 118.7 ps (TNS -1,383.7 ps) on paths from ``bc0_i`` into bit 109 of the
+timer's state, in all three copies (``u_timer.u_state.copy_q[*][109]``), which cross nets
+of 33 and 37 loads. The chain of 42 gates in its upset unit that missed in release 1.6.1, from
+``u_upset.report_q`` to ``u_upset.pick_q``, now meets with +28.4 ps. The layouts meet all of
+these paths. The worst setup path of ``ctrl`` at WC (+45.4 ps) runs from port to port, from
+``bc0_i`` to ``ctx_o[62]``, with the 230 ps that the constraints leave such a path. In the
+design ``bc0_i`` comes from the bc0 register of the top level.
 
 The hold slack at BC of ``classify``, ``ctrl``, ``xchg``, ``out`` and ``servo`` lies between
 +10.5 ps (``servo``, from
 ``early_p_q`` to ``down_q`` of pass engine 6) and +19.2 ps (``xchg``). All five are under the
 20 ps margin that hold repair works to, and none is negative. That of ``classify`` (+14.6 ps)
 ends at a data pin of a threshold table macro, from the scrubber's write-back word
-(``wb_code_q``).
+(``wb_code_q``). That of ``ctrl`` (+18.7 ps) runs from one copy of a configuration bit to
+another, from ``u_cfg.g_bank[1].u_bank.copy_q[2][319]`` to ``copy_q[1][319]``.
 
 Layout of the monitor
 ---------------------
 
-The monitor has 111,222 cells in the whole-design synthesis (``u_monitor`` in ``make
+The monitor has 115,409 cells in the whole-design synthesis (``u_monitor`` in ``make
 synth``), more than twice the limit of a layout top. It is laid out through four rows
 of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monitor/``.
 
@@ -1176,13 +1188,16 @@ top works in ``build/signoff/equiv/<name>/``, and its result line gives the verd
 layout's verdict, the cells of synthesis and of the routed netlist, the physical-only cells
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
-The table gives the proofs of the layouts of the Results section. ``make equiv`` checked all
-33 tops on the RTL of release 1.6.1 (commit c446791), in two runs over the build folder of
-that layout run, and proved every one with no physical-only cell dropped. The check's own
-synthesis took 0 to 13 s per top, and the result gives the time of the proof. The longest
-check was that of ``jettime_lane``, 13 s of synthesis and 44 s of proof on 183,410 cells. A
-proof only runs when the check's own synthesis equals the flow's netlist byte for byte, so
-the cells of synthesis and after layout are those of the Results table.
+The table gives the proofs of the layouts of the Results section.
+``make equiv LAYOUT_TOPS=ctrl`` checked the layout of ``ctrl`` on the RTL of release 1.6.2
+(commit 57f6f5c) and proved it with no physical-only cell dropped, in 6 s of synthesis and 17 s
+of proof. The other 32 rows come from the checks of all 33 tops on the RTL of release 1.6.1
+(commit c446791), in two runs over the build folder of that layout run, which proved every one
+with no physical-only cell dropped. The check's own synthesis took 0 to 13 s per top, and the
+result gives the time of the proof. The longest check was that of ``jettime_lane``, 13 s of
+synthesis and 44 s of proof on 183,410 cells. A proof only runs when the check's own synthesis
+equals the flow's netlist byte for byte, so the cells of synthesis and after layout are those
+of the Results table.
 
 .. list-table::
    :header-rows: 1
@@ -1199,9 +1214,9 @@ the cells of synthesis and after layout are those of the Results table.
      - proved, 9 s
    * - ``ctrl``
      - ``tsk_ctrl``
-     - 23,685
-     - 28,671
-     - proved, 26 s
+     - 23,662
+     - 28,701
+     - proved, 17 s
    * - ``xchg``
      - ``tsk_xchg``
      - 14,040
@@ -1448,5 +1463,6 @@ Each check counts once, so a run makes 417 of them (1 + 16 + 2 × 200). The targ
 only when the simulator exits cleanly with ``gates: 417 passed, 0 failed``. A failed check,
 any other error or a run longer than ``GATES_TIMEOUT`` (2,400 s) fails it.
 
-On the netlist of the ``make synth`` run of commit c446791 (1,996,464 cells, worst setup
-slack +125.3 ps, TNS 0, see Whole-design synthesis), all 417 checks passed in 8 s.
+On the netlist of the ``make synth`` run of commit 57f6f5c, the RTL of release 1.6.2
+(1,995,219 cells, worst setup slack +190.4 ps, TNS 0, see Whole-design synthesis), all 417
+checks passed in 5 s.
