@@ -261,25 +261,27 @@ only just meets the clock fails again after an unrelated change. With 100 ps in 
 move leaves the design met, and the layouts, whose clock trees and wires the synthesis only
 estimates, start from stages with room.
 
-On the RTL of release 1.6.2 (commit 57f6f5c), ``make synth`` with ``NPROC=3`` meets 2.27 ns
-with a worst setup slack of +190.4 ps and TNS 0, on 1,995,219 cells and an area of
-742,955.0 µm². No endpoint has less than 100 ps of slack, and no net on a path within 100 ps
+On the RTL of release 1.6.2 (commit 7416f89), ``make synth`` with ``NPROC=3`` meets 2.27 ns
+with a worst setup slack of +165.9 ps and TNS 0, on 2,003,253 cells and an area of
+743,035.1 µm². No endpoint has less than 100 ps of slack, and no net on a path within 100 ps
 of failing drives more than 32 loads (``fanout.rpt``). The count of three-copy registers
 (``tmr.rpt``) finds 111 instances with 3,746 bits and reads ``verdict passed``. The
 synthesis's own estimate of the layout (wires, clock tree and port buffers) misses the clock
-by 38 ps, on an exchange out-stream port (``xchg_data_o[100]``) that the layout of ``xchg``
-meets at WC, where its worst setup slack is +70.6 ps.
+by 40 ps, on an exchange out-stream port (``xchg_data_o[272]``) that the layout of ``xchg``
+meets at WC, where its worst setup slack is +72.8 ps.
 
-The worst endpoint is a bit of the high product of jet-finder row 2 in the pile-up stage
-(``u_jetfind.u_pileup.g_row[2].product_high_q[21]``). Its path starts at the reciprocal of the
-same row (``reciprocal_q[13]``) and runs through 30 cells, 17 of them full adders, on nets of
-at most 14 loads. The other nine are bits of the uncorrectable-read count of the control unit's
-upset block (``u_ctrl.u_upset.uncorr_q``), at +191.9 ps. Their paths start at bit 0 of the same
-count, run through its saturating add and cross nets of 17 and 37 loads near their end. They
-have more than 100 ps of slack, so ``fanout.rpt`` does not count those nets. Release 1.6.2
-changed only the register block of control, yet the worst slack moved from +125.3 ps to
-+190.4 ps, and the frame flags of receiver lane 10, the worst endpoints of release 1.6.1, are
-no longer among the ten. The ten worst endpoints (``endpoints.rpt``):
+Eight of the ten worst endpoints are bits of the products of jet-finder rows 0 to 2 in the
+pile-up stage, and each path starts at the reciprocal of its own row, bit 13 for the high
+product and bit 5 for the low one. The worst
+(``u_jetfind.u_pileup.g_row[1].product_high_q[21]``) runs through 29 cells, 16 of them full
+adders, on nets of at most 14 loads. The other two are bits of the products of servo pass
+engines 0 and 1, whose paths start at a copy of the controller's kept state
+(``u_servo.u_ctrl.u_keep.copy_q[1][32]``) and cross nets of 69 and 174 loads. These paths have
+more than 100 ps of slack, so ``fanout.rpt`` does not count those nets. Release 1.6.2 changed
+control's register block, the exchange unit, the spy and the wiring of the top level, none of
+them on these paths, yet the worst slack moved from +125.3 ps in release 1.6.1 to +165.9 ps.
+The frame flags of receiver lane 10, the worst endpoints of release 1.6.1, are no longer among
+the ten. The ten worst endpoints (``endpoints.rpt``):
 
 .. list-table::
    :header-rows: 1
@@ -287,41 +289,41 @@ no longer among the ten. The ten worst endpoints (``endpoints.rpt``):
    * - endpoint
      - start
      - slack (ps)
+   * - ``u_jetfind.u_pileup.g_row[1].product_high_q[21]``
+     - ``u_jetfind.u_pileup.g_row[1].reciprocal_q[13]``
+     - 165.9
+   * - ``u_jetfind.u_pileup.g_row[1].product_high_q[22]``
+     - ``u_jetfind.u_pileup.g_row[1].reciprocal_q[13]``
+     - 180.9
+   * - ``u_jetfind.u_pileup.g_row[1].product_low_q[21]``
+     - ``u_jetfind.u_pileup.g_row[1].reciprocal_q[5]``
+     - 206.2
+   * - ``u_jetfind.u_pileup.g_row[0].product_low_q[21]``
+     - ``u_jetfind.u_pileup.g_row[0].reciprocal_q[5]``
+     - 214.8
+   * - ``u_jetfind.u_pileup.g_row[1].product_low_q[22]``
+     - ``u_jetfind.u_pileup.g_row[1].reciprocal_q[5]``
+     - 221.3
+   * - ``u_jetfind.u_pileup.g_row[0].product_high_q[21]``
+     - ``u_jetfind.u_pileup.g_row[0].reciprocal_q[13]``
+     - 228.4
+   * - ``u_jetfind.u_pileup.g_row[0].product_low_q[22]``
+     - ``u_jetfind.u_pileup.g_row[0].reciprocal_q[5]``
+     - 229.9
+   * - ``u_servo.g_pass[0].u_pass.product_q[20]``
+     - ``u_servo.u_ctrl.u_keep.copy_q[1][32]``
+     - 237.8
    * - ``u_jetfind.u_pileup.g_row[2].product_high_q[21]``
      - ``u_jetfind.u_pileup.g_row[2].reciprocal_q[13]``
-     - 190.4
-   * - ``u_ctrl.u_upset.uncorr_q[9]``
-     - ``u_ctrl.u_upset.uncorr_q[0]``
-     - 191.9
-   * - ``u_ctrl.u_upset.uncorr_q[11]``
-     - ``u_ctrl.u_upset.uncorr_q[0]``
-     - 191.9
-   * - ``u_ctrl.u_upset.uncorr_q[13]``
-     - ``u_ctrl.u_upset.uncorr_q[0]``
-     - 191.9
-   * - ``u_ctrl.u_upset.uncorr_q[14]``
-     - ``u_ctrl.u_upset.uncorr_q[0]``
-     - 191.9
-   * - ``u_ctrl.u_upset.uncorr_q[15]``
-     - ``u_ctrl.u_upset.uncorr_q[0]``
-     - 191.9
-   * - ``u_ctrl.u_upset.uncorr_q[16]``
-     - ``u_ctrl.u_upset.uncorr_q[0]``
-     - 191.9
-   * - ``u_ctrl.u_upset.uncorr_q[17]``
-     - ``u_ctrl.u_upset.uncorr_q[0]``
-     - 191.9
-   * - ``u_ctrl.u_upset.uncorr_q[19]``
-     - ``u_ctrl.u_upset.uncorr_q[0]``
-     - 191.9
-   * - ``u_ctrl.u_upset.uncorr_q[20]``
-     - ``u_ctrl.u_upset.uncorr_q[0]``
-     - 191.9
+     - 237.9
+   * - ``u_servo.g_pass[1].u_pass.product_q[20]``
+     - ``u_servo.u_ctrl.u_keep.copy_q[1][32]``
+     - 238.9
 
 The cells of each unit in the same run are given below (``instances.rpt``). A gate is counted
 under the first unit, in name order, whose registers it feeds, and a gate that feeds no
 register under the top level. These counts are not those of the layout tops, whose synthesis
-sees a unit alone (``u_ctrl`` has 23,736 cells here, and the layout top ``ctrl`` 23,662).
+sees a unit alone (``u_ctrl`` has 23,735 cells here, and the layout top ``ctrl`` 23,865).
 
 .. list-table::
    :header-rows: 1
@@ -329,37 +331,37 @@ sees a unit alone (``u_ctrl`` has 23,736 cells here, and the layout top ``ctrl``
    * - unit
      - cells
    * - jet timing (``u_jettime``)
-     - 653,355
+     - 654,311
    * - accumulator (``u_acc``)
-     - 652,124
+     - 653,231
    * - jet finder (``u_jetfind``)
-     - 167,115
+     - 167,420
    * - receiver (``u_rx``)
-     - 161,281
+     - 166,662
    * - monitor (``u_monitor``)
-     - 115,409
+     - 114,568
    * - weighting (``u_weight``)
-     - 56,562
+     - 56,523
    * - sorter (``u_sort``)
-     - 47,067
+     - 46,773
    * - time correction (``u_tcorr``)
-     - 31,870
+     - 32,105
    * - calibration servo (``u_servo``)
-     - 28,003
+     - 29,193
    * - output (``u_out``)
-     - 27,883
+     - 27,881
    * - control (``u_ctrl``)
-     - 23,736
+     - 23,735
    * - classifier (``u_classify``)
-     - 14,609
+     - 14,604
    * - halo exchange (``u_xchg``)
-     - 9,684
+     - 9,686
    * - top level (``tsk_top``)
-     - 6,518
+     - 6,558
    * - reset synchronizer (``u_rst_sync``)
      - 3
    * - total
-     - 1,995,219
+     - 2,003,253
 
 The margin was first met in release 1.2.1. It took these changes to that release's RTL, each
 one register where a cycle held too much or a copy of a register that drove too many loads:
@@ -394,24 +396,21 @@ servo does not touch.
 Results
 -------
 
-The table mixes two runs. Release 1.6.2 changed logic only in the register block of the
-control unit, which no other top holds, so only ``ctrl`` was laid out again. Its row comes from
-``make pnr LAYOUT_TOPS=ctrl`` with ``PNR_CORES=3`` on the RTL of release 1.6.2 (commit
-57f6f5c). The other 32 rows come from one run of ``make -j3 pnr`` on the RTL of release 1.6.1
-(commit c446791), with ``LAYOUT_TOPS`` naming all 33 tops of ``syn/layout_tops.txt`` and
-``PNR_CORES=2``, so three tops ran at a time on two cores each, in one build folder. The RTL of
-those 32 tops has not changed since that commit, and they were not laid out again. Every top
+Every row of the table comes from one run of ``make -j3 pnr`` on the RTL of release 1.6.2
+(commit 7416f89), with ``LAYOUT_TOPS`` naming all 33 tops of ``syn/layout_tops.txt`` and
+``PNR_CORES=2``, so three tops ran at a time on two cores each, in one build folder. Every top
 passed at its first attempt, with every net routed and no router violation, and each routed
 netlist was proved (see Equivalence of the routed netlists).
 
-Release 1.6.1 changed logic only in the control unit and the spy. In its run every other top's
-RTL had changed only in its elaboration checks, which make no logic, and those 30 tops came out
-with the same figures as their earlier layouts, apart from their times. ``mon_small`` builds the
-spy at ``SpyDepth=16``, where each spy RAM is a single tile, so synthesis drops the 39
-tile-select flops (``tile_sel_q``) that only ever load 0 there. The equivalence check still
-passes on that top.
+Release 1.6.2 changed logic in control's register block, in the exchange unit's delay of the spy
+commands, in the monitor and its spy, and in the wiring of the top level. Four tops hold that
+logic and have new figures: ``ctrl``, ``xchg``, ``mon_spy`` and ``mon_small``. The RTL of the
+other 29 is that of release 1.6.1, and they came out with the same figures as in that release,
+apart from their times. ``mon_small`` builds the spy at ``SpyDepth=16``, where each spy RAM is a
+single tile, so synthesis drops the 39 tile-select flops (``tile_sel_q``) that only ever load 0
+there. The equivalence check still passes on that top.
 
-``ctrl`` has 23,662 cells after synthesis, most of them the three copies kept apart. Team
+``ctrl`` has 23,865 cells after synthesis, most of them the three copies kept apart. Team
 tools, section Three-copy registers, gives 8,267 cells with the copies joined and 22,903 with
 them kept, measured on an earlier RTL of control. That is well under 40,000, so its row needs
 no limit of its own. The count of every three-copy bit (``tmr.rpt`` of ``make pnr``) reads
@@ -486,33 +485,33 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 848.5
      - 14.6
      - 0
-     - 79
+     - 69
      - passed
    * - ``ctrl``
-     - 23,662
-     - 28,701
-     - 4,091.8
+     - 23,865
+     - 28,805
+     - 4,105.3
      - 44.6 %
-     - 99.97
-     - 45.4
-     - 65.8
-     - 137.6
-     - 18.7
+     - 100.10
+     - 45.9
+     - 63.4
+     - 139.6
+     - 18.6
      - 0
-     - 64
+     - 80
      - passed
    * - ``xchg``
-     - 14,040
-     - 22,286
-     - 3,015.5
+     - 14,044
+     - 22,351
+     - 3,017.7
      - 57.1 %
-     - 76.82
-     - 70.6
-     - 49.9
-     - 149.8
-     - 19.2
+     - 76.83
+     - 72.8
+     - 41.2
+     - 151.0
+     - 15.1
      - 0
-     - 68
+     - 61
      - passed
    * - ``out``
      - 23,616
@@ -525,7 +524,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 639.6
      - 16.6
      - 0
-     - 106
+     - 76
      - passed
    * - ``sort``
      - 45,809
@@ -538,7 +537,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 848.3
      - 14.9
      - 0
-     - 172
+     - 133
      - passed
    * - ``tcorr``
      - 34,511
@@ -551,7 +550,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 825.8
      - 5.0
      - 0
-     - 316
+     - 274
      - passed
    * - ``rx_lane``
      - 4,629
@@ -564,7 +563,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 129.5
      - 18.8
      - 0
-     - 48
+     - 42
      - passed
    * - ``rx_vtx``
      - 542
@@ -577,7 +576,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 202.3
      - 19.6
      - 0
-     - 40
+     - 34
      - passed
    * - ``acc_lane``
      - 15,351
@@ -590,7 +589,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 894.9
      - 17.0
      - 0
-     - 67
+     - 65
      - passed
    * - ``acc_small``
      - 21,803
@@ -603,7 +602,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 938.1
      - 15.6
      - 0
-     - 71
+     - 72
      - passed
    * - ``rx_small``
      - 21,374
@@ -616,7 +615,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 793.4
      - 16.5
      - 0
-     - 88
+     - 72
      - passed
    * - ``weight_slice``
      - 3,328
@@ -629,7 +628,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 151.0
      - 19.7
      - 0
-     - 61
+     - 48
      - passed
    * - ``weight_lut``
      - 254
@@ -642,7 +641,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 986.9
      - 20.6
      - 0
-     - 41
+     - 36
      - passed
    * - ``weight_small``
      - 15,526
@@ -655,7 +654,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 763.4
      - 13.7
      - 0
-     - 111
+     - 120
      - passed
    * - ``jetfind_strip``
      - 26,790
@@ -668,7 +667,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 728.2
      - 18.6
      - 0
-     - 82
+     - 91
      - passed
    * - ``jetfind_seed``
      - 23,737
@@ -681,7 +680,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 774.8
      - 8.9
      - 0
-     - 78
+     - 88
      - passed
    * - ``jetfind_pileup``
      - 17,316
@@ -694,7 +693,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 1004.8
      - 13.8
      - 0
-     - 51
+     - 63
      - passed
    * - ``jetfind_compact``
      - 26,063
@@ -707,7 +706,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 1034.0
      - 20.0
      - 0
-     - 123
+     - 150
      - passed
    * - ``jetfind_store``
      - 22,028
@@ -720,7 +719,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 1054.9
      - 19.4
      - 0
-     - 59
+     - 74
      - passed
    * - ``jetfind_plane``
      - 28,695
@@ -733,7 +732,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 805.5
      - 15.2
      - 0
-     - 62
+     - 75
      - passed
    * - ``jetfind_core``
      - 17,951
@@ -746,7 +745,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 826.5
      - 15.8
      - 0
-     - 51
+     - 66
      - passed
    * - ``jetfind_small``
      - 35,855
@@ -759,7 +758,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 974.6
      - 13.2
      - 0
-     - 79
+     - 94
      - passed
    * - ``jettime_strip``
      - 30,082
@@ -772,7 +771,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 775.7
      - 20.6
      - 0
-     - 69
+     - 75
      - passed
    * - ``jettime_eta``
      - 35,319
@@ -785,7 +784,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 119.1
      - 18.0
      - 0
-     - 87
+     - 91
      - passed
    * - ``jettime_seeds``
      - 5,680
@@ -798,7 +797,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 893.9
      - 19.4
      - 0
-     - 48
+     - 44
      - passed
    * - ``jettime_calc``
      - 44,677
@@ -811,7 +810,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 1008.6
      - 17.0
      - 0
-     - 91
+     - 78
      - passed
    * - ``jettime_edge``
      - 19,274
@@ -824,7 +823,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 172.3
      - 88.8
      - 0
-     - 96
+     - 78
      - passed
    * - ``jettime_lane``
      - 95,802
@@ -837,7 +836,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 885.6
      - 9.1
      - 0
-     - 212
+     - 183
      - passed
    * - ``mon_slice``
      - 3,530
@@ -850,7 +849,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 152.0
      - 18.2
      - 0
-     - 56
+     - 40
      - passed
    * - ``mon_hist``
      - 37,048
@@ -863,33 +862,33 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 734.7
      - 14.3
      - 0
-     - 171
+     - 156
      - passed
    * - ``mon_spy``
-     - 6,374
-     - 13,186
-     - 30,782.0
-     - 40.9 %
-     - 278.64
-     - 405.5
-     - 84.5
-     - 762.9
-     - 10.8
+     - 6,403
+     - 12,991
+     - 30,761.0
+     - 40.8 %
+     - 278.65
+     - 435.6
+     - 80.1
+     - 777.6
+     - 18.1
      - 0
-     - 75
+     - 67
      - passed
    * - ``mon_small``
-     - 11,920
-     - 21,945
-     - 21,075.1
-     - 41.8 %
+     - 11,895
+     - 22,837
+     - 21,142.8
+     - 41.9 %
      - 228.80
-     - 499.8
-     - 65.5
-     - 822.9
-     - 12.7
+     - 283.4
+     - 66.5
+     - 745.8
+     - 17.2
      - 0
-     - 75
+     - 80
      - passed
    * - ``servo``
      - 21,007
@@ -902,7 +901,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 726.2
      - 10.5
      - 0
-     - 67
+     - 66
      - passed
 
 Every die is square. Every top meets every check, every net is routed, and the flow wrote
@@ -951,14 +950,14 @@ The worst setup path of ``mon_slice`` at WC (+69.2 ps) runs from port to port, f
 ``read_bank_i[1]`` to ``read_port_busy_o``, with the 230 ps that the constraints leave such a
 path. In ``tsk_mon_hist`` the bank comes from ``snap_q`` and the busy flag goes to the read
 issue, and ``mon_hist`` meets that path inside the top. The hold slack of the monitor tops at
-BC lies between +10.8 ps (``mon_spy``) and +18.2 ps (``mon_slice``), under the 20 ps margin
-and not negative. The path of ``mon_spy`` runs from the registered LUT request
-(``lut_req_q[20]``) through two buffers and one gate to a write data pin of a spy memory of
-lane 30 (``u_spy.g_lane[30].u_data``). That of ``mon_small`` (+12.7 ps) runs from the
-histogram unit's row data (``u_monitor.u_hist.row_data_q[19]``) through an inverter and one
-gate to its read data register (``read_data_q[19]``), and that of ``mon_hist`` (+14.3 ps) from
-``r1_key_q[8]`` to ``r2_key_q[8]`` of slice 0's increment pipeline through an inverter and one
-hold buffer.
+BC lies between +14.3 ps (``mon_hist``) and +18.2 ps (``mon_slice``), under the 20 ps margin
+and not negative. The path of ``mon_hist`` runs from ``r1_key_q[8]`` to ``r2_key_q[8]`` of
+slice 0's increment pipeline through an inverter and one hold buffer. That of ``mon_small``
+(+17.2 ps) lies in the same pipeline of its one slice, from
+``u_monitor.u_hist.g_slice[0].u_slice.u_increment.r1_key_q[3]`` to ``r2_key_q[3]`` through an
+inverter. That of ``mon_spy`` (+18.1 ps) runs from the tile select of lane 1's data memory
+back to itself (``u_spy.g_lane[1].u_data.g_macro.tile_sel_q``) through an inverter and one
+gate.
 
 Up to release 1.5 the synthesis of ``servo`` alone missed the clock by up to 73.5 ps on paths
 from ``count_i`` and ``stamp_i`` into the first stage of the pass engines, because the
@@ -968,31 +967,112 @@ the clock with +196.6 ps. Its worst setup path at WC (+208.3 ps) runs from a cop
 controller's kept state (``u_servo.u_ctrl.u_keep.copy_q[1][92]``) to ``view_o[82]``.
 
 ``make pnr`` judges a top after routing, so a miss in the report of a top's own synthesis
-does not fail it. Thirteen tops pass although that report misses the clock. In eleven of them
-the worst path starts at an input port, with its 1,000 ps of input delay. In the other two it
-runs between registers. ``mon_small`` misses by 1,115.3 ps at the spy's word-0 mirror
-(``u_monitor.u_spy.word0_q``) and ``tcorr`` by 70.9 ps, both behind nets of 40 to 57 loads
-that synthesis, which does not buffer, leaves as they are. ``ctrl`` is one of the eleven. Its
-synthesis misses by 118.7 ps (TNS -1,383.7 ps) on paths from ``bc0_i`` into bit 109 of the
-timer's state, in all three copies (``u_timer.u_state.copy_q[*][109]``), which cross nets
-of 33 and 37 loads. The chain of 42 gates in its upset unit that missed in release 1.6.1, from
-``u_upset.report_q`` to ``u_upset.pick_q``, now meets with +28.4 ps. The layouts meet all of
-these paths. The worst setup path of ``ctrl`` at WC (+45.4 ps) runs from port to port, from
-``bc0_i`` to ``ctx_o[62]``, with the 230 ps that the constraints leave such a path. In the
-design ``bc0_i`` comes from the bc0 register of the top level.
+does not fail it. Thirteen tops pass although that report misses the clock (``slack.rpt``
+and ``paths.rpt`` of each top's synthesis). In ten of them the worst path starts at an input
+port, with its 1,000 ps of input delay, and in the other three it runs between registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - worst slack (ps)
+     - TNS (ps)
+     - start
+     - end
+   * - ``xchg``
+     - -386.2
+     - -3,089.3
+     - ``sync_launch_i``
+     - ``halo_src_o[0]``
+   * - ``weight_slice``
+     - -62.7
+     - -1,205.5
+     - ``lut_en_i``
+     - ``u_weight_copy.held_code_q[16]``
+   * - ``weight_small``
+     - -183.5
+     - -12,431.1
+     - ``mem_init_i[13]``
+     - ``g_slice[1].u_slice.u_weight_copy.held_code_q[16]``
+   * - ``jetfind_strip``
+     - -147.3
+     - -31,041.8
+     - ``et_rows_i[583]``
+     - ``g_row[2].g_col[3].part_max_q[10]``
+   * - ``jetfind_plane``
+     - -71.7
+     - -2,867.6
+     - ``center_half_i[2]``
+     - ``g_eta_row[2].g_col[13].u_sum.part_sum_q[30]``
+   * - ``jetfind_core``
+     - -146.1
+     - -1,722.7
+     - ``strip_half_i[1]``
+     - ``g_strip_row[2].g_col[12].u_sum.part_sum_q[10]``
+   * - ``jettime_strip``
+     - -148.5
+     - -30,614.3
+     - ``term_en_i[4]``
+     - ``block_q[215]``
+   * - ``jettime_eta``
+     - -165.5
+     - -45,090.1
+     - ``window_ctl_i[166]``
+     - ``done_q[633]``
+   * - ``jettime_seeds``
+     - -150.6
+     - -44,473.6
+     - ``cand_group_i[1]``
+     - ``u_seeds.map_q[6]``
+   * - ``jettime_lane``
+     - -140.7
+     - -39,005.9
+     - ``capture_row_i[13]``
+     - ``g_bank[6].u_bank.g_flops.mem_q[2][1]``
+   * - ``tcorr``
+     - -70.9
+     - -5,237.3
+     - ``u_tcorr.upset_en_q``
+     - ``u_tcorr.g_slice[6].u_slice.u_path_copy.held_code_q[13]``
+   * - ``mon_spy``
+     - -52.9
+     - -1,693.6
+     - ``u_spy.state_q[1]``
+     - ``u_spy.word0_q[0]``
+   * - ``mon_small``
+     - -1,319.7
+     - -215,659.7
+     - ``u_monitor.u_spy.state_q[0]``
+     - ``u_monitor.u_spy.word0_q[34]``
+
+The paths of ``mon_spy`` and ``mon_small`` run from the spy's state to its word-0 mirror
+(``word0_q``), and that of ``tcorr`` to a held code word of slice 6's path table copy. All
+three cross nets of 40 to 99 loads, which synthesis does not buffer. The path of ``xchg`` runs
+from port to port, from ``sync_launch_i`` through the next value of the strap, a net of 148
+loads, to ``halo_src_o[0]``, with the 230 ps that the constraints leave such a path. The
+layouts meet all of these paths. That of ``xchg`` buffers the strap's net, and its worst setup
+path at WC (+72.8 ps) is the same path to ``halo_src_o[2]``.
+
+The synthesis of ``ctrl`` alone now meets the clock, with +13.1 ps on a path from port to
+port, from ``bc0_i`` to ``servo_stamp_sync_o``. The chain in its upset unit from
+``u_upset.report_q`` to ``u_upset.pick_q``, which missed by 33.2 ps in release 1.6.1, meets
+with +13.5 ps through 47 gates. The worst setup path of ``ctrl`` at WC (+45.9 ps) runs from
+port to port, from ``bc0_i`` to ``ctx_o[59]``, with the 230 ps that the constraints leave
+such a path. In the design ``bc0_i`` comes from the bc0 register of the top level.
 
 The hold slack at BC of ``classify``, ``ctrl``, ``xchg``, ``out`` and ``servo`` lies between
 +10.5 ps (``servo``, from
-``early_p_q`` to ``down_q`` of pass engine 6) and +19.2 ps (``xchg``). All five are under the
+``early_p_q`` to ``down_q`` of pass engine 6) and +18.6 ps (``ctrl``). All five are under the
 20 ps margin that hold repair works to, and none is negative. That of ``classify`` (+14.6 ps)
 ends at a data pin of a threshold table macro, from the scrubber's write-back word
-(``wb_code_q``). That of ``ctrl`` (+18.7 ps) runs from one copy of a configuration bit to
-another, from ``u_cfg.g_bank[1].u_bank.copy_q[2][319]`` to ``copy_q[1][319]``.
+(``wb_code_q``). That of ``ctrl`` (+18.6 ps) runs through three gates from a copy of the
+APB slave's held access to a copy of the LUT request (``u_apb.u_access.copy_q[2][29]`` to
+``u_apb.u_lut_req.copy_q[1][19]``).
 
 Layout of the monitor
 ---------------------
 
-The monitor has 115,409 cells in the whole-design synthesis (``u_monitor`` in ``make
+The monitor has 114,568 cells in the whole-design synthesis (``u_monitor`` in ``make
 synth``), more than twice the limit of a layout top. It is laid out through four rows
 of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monitor/``.
 
@@ -1188,16 +1268,13 @@ top works in ``build/signoff/equiv/<name>/``, and its result line gives the verd
 layout's verdict, the cells of synthesis and of the routed netlist, the physical-only cells
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
-The table gives the proofs of the layouts of the Results section.
-``make equiv LAYOUT_TOPS=ctrl`` checked the layout of ``ctrl`` on the RTL of release 1.6.2
-(commit 57f6f5c) and proved it with no physical-only cell dropped, in 6 s of synthesis and 17 s
-of proof. The other 32 rows come from the checks of all 33 tops on the RTL of release 1.6.1
-(commit c446791), in two runs over the build folder of that layout run, which proved every one
-with no physical-only cell dropped. The check's own synthesis took 0 to 13 s per top, and the
-result gives the time of the proof. The longest check was that of ``jettime_lane``, 13 s of
-synthesis and 44 s of proof on 183,410 cells. A proof only runs when the check's own synthesis
-equals the flow's netlist byte for byte, so the cells of synthesis and after layout are those
-of the Results table.
+The table gives the proofs of the layouts of the Results section. ``make equiv`` checked all 33
+tops on the RTL of release 1.6.2 (commit 7416f89), in one run over the build folder of that
+layout run, and proved every one with no physical-only cell dropped. The check's own synthesis
+took 0 to 15 s per top, and the result gives the time of the proof. The longest check was that
+of ``jettime_lane``, 15 s of synthesis and 50 s of proof on 183,410 cells. A proof only runs
+when the check's own synthesis equals the flow's netlist byte for byte, so the cells of
+synthesis and after layout are those of the Results table.
 
 .. list-table::
    :header-rows: 1
@@ -1211,37 +1288,37 @@ of the Results table.
      - ``tsk_classify``
      - 13,128
      - 21,869
-     - proved, 9 s
+     - proved, 6 s
    * - ``ctrl``
      - ``tsk_ctrl``
-     - 23,662
-     - 28,701
-     - proved, 17 s
+     - 23,865
+     - 28,805
+     - proved, 18 s
    * - ``xchg``
      - ``tsk_xchg``
-     - 14,040
-     - 22,286
-     - proved, 3 s
+     - 14,044
+     - 22,351
+     - proved, 2 s
    * - ``out``
      - ``tsk_out``
      - 23,616
      - 32,530
-     - proved, 44 s
+     - proved, 42 s
    * - ``sort``
      - ``tsk_sort``
      - 45,809
      - 67,291
-     - proved, 14 s
+     - proved, 15 s
    * - ``tcorr``
      - ``tsk_tcorr_layout``
      - 34,511
      - 75,754
-     - proved, 18 s
+     - proved, 19 s
    * - ``rx_lane``
      - ``tsk_rx_lane``
      - 4,629
      - 6,610
-     - proved, 3 s
+     - proved, 2 s
    * - ``rx_vtx``
      - ``tsk_rx_vtx``
      - 542
@@ -1251,37 +1328,37 @@ of the Results table.
      - ``tsk_acc_lane``
      - 15,351
      - 25,167
-     - proved, 12 s
+     - proved, 8 s
    * - ``acc_small``
      - ``tsk_acc_layout``, ``BuiltLanes=1``
      - 21,803
      - 32,669
-     - proved, 13 s
+     - proved, 12 s
    * - ``rx_small``
      - ``tsk_rx_layout``, ``BuiltLanes=4``
      - 21,374
      - 33,682
-     - proved, 11 s
+     - proved, 13 s
    * - ``weight_slice``
      - ``tsk_weight_slice``
      - 3,328
      - 5,107
-     - proved, 2 s
+     - proved, 3 s
    * - ``weight_lut``
      - ``tsk_weight_lut``
      - 254
      - 469
-     - proved, under 1 s
+     - proved, 1 s
    * - ``weight_small``
      - ``tsk_weight``, ``BuiltSlices=4``
      - 15,526
      - 25,734
-     - proved, 9 s
+     - proved, 10 s
    * - ``jetfind_strip``
      - ``tsk_jetfind_strip``
      - 26,790
      - 41,457
-     - proved, 27 s
+     - proved, 30 s
    * - ``jetfind_seed``
      - ``tsk_jetfind_seed``
      - 23,737
@@ -1291,17 +1368,17 @@ of the Results table.
      - ``tsk_jetfind_pileup``
      - 17,316
      - 29,992
-     - proved, 7 s
+     - proved, 6 s
    * - ``jetfind_compact``
      - ``tsk_jetfind_compact``
      - 26,063
      - 50,583
-     - proved, 14 s
+     - proved, 13 s
    * - ``jetfind_store``
      - ``tsk_jetfind_store``
      - 22,028
      - 37,690
-     - proved, 11 s
+     - proved, 10 s
    * - ``jetfind_plane``
      - ``tsk_jetfind_plane``
      - 28,695
@@ -1311,32 +1388,32 @@ of the Results table.
      - ``tsk_jetfind_plane``, ``MinHalf=0``, ``Half=2``, ``SumW=15``
      - 17,951
      - 28,059
-     - proved, 6 s
+     - proved, 7 s
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=7``
      - 35,855
      - 51,845
-     - proved, 39 s
+     - proved, 45 s
    * - ``jettime_strip``
      - ``tsk_jettime_strip``, ``Cols=1``
      - 30,082
      - 34,770
-     - proved, 17 s
+     - proved, 19 s
    * - ``jettime_eta``
      - ``tsk_jettime_eta``, ``Cols=2``
      - 35,319
      - 42,658
-     - proved, 19 s
+     - proved, 26 s
    * - ``jettime_seeds``
      - ``tsk_jettime_seeds_layout``
      - 5,680
      - 7,638
-     - proved, 2 s
+     - proved, 3 s
    * - ``jettime_calc``
      - ``tsk_jettime_calc``
      - 44,677
      - 71,608
-     - proved, 24 s
+     - proved, 27 s
    * - ``jettime_edge``
      - ``tsk_jettime_edge``
      - 19,274
@@ -1346,32 +1423,32 @@ of the Results table.
      - ``tsk_jettime_lane``
      - 95,802
      - 183,410
-     - proved, 44 s
+     - proved, 50 s
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
      - 3,530
      - 7,370
-     - proved, 2 s
+     - proved, 3 s
    * - ``mon_hist``
      - ``tsk_mon_hist``, ``BuiltSlices=10``
      - 37,048
      - 75,372
-     - proved, 19 s
+     - proved, 20 s
    * - ``mon_spy``
      - ``tsk_mon_spy_layout``, ``BuiltLanes=2``
-     - 6,374
-     - 13,186
-     - proved, 4 s
+     - 6,403
+     - 12,991
+     - proved, 5 s
    * - ``mon_small``
      - ``tsk_monitor_layout``, ``BuiltLanes=2``, ``SpyDepth=16``
-     - 11,920
-     - 21,945
-     - proved, 10 s
+     - 11,895
+     - 22,837
+     - proved, 9 s
    * - ``servo``
      - ``tsk_servo_layout``
      - 21,007
      - 31,379
-     - proved, 11 s
+     - proved, 13 s
 
 Every proof above holds on the routed netlist as a whole, macros at their pins. The
 receiver's tops and the jet-timing lane first ended without an answer, each for an x that the
@@ -1463,6 +1540,6 @@ Each check counts once, so a run makes 417 of them (1 + 16 + 2 × 200). The targ
 only when the simulator exits cleanly with ``gates: 417 passed, 0 failed``. A failed check,
 any other error or a run longer than ``GATES_TIMEOUT`` (2,400 s) fails it.
 
-On the netlist of the ``make synth`` run of commit 57f6f5c, the RTL of release 1.6.2
-(1,995,219 cells, worst setup slack +190.4 ps, TNS 0, see Whole-design synthesis), all 417
-checks passed in 5 s.
+On the netlist of the ``make synth`` run of commit 7416f89, the RTL of release 1.6.2
+(2,003,253 cells, worst setup slack +165.9 ps, TNS 0, see Whole-design synthesis), all 417
+checks passed in 7 s.
