@@ -42,6 +42,7 @@ module tsk_mutant_spy_vtx
 
     input  logic spy_arm_i,
     input  logic spy_play_i,
+    input  logic spy_write_i,
     output logic spy_capturing_o,
     output logic spy_playing_o,
     output logic spy_done_o,
@@ -106,6 +107,7 @@ module tsk_mutant_spy_vtx
       .health_o           (health_o),
       .spy_arm_i          (spy_arm_i),
       .spy_play_i         (spy_play_i),
+      .spy_write_i        (spy_write_i),
       .spy_capturing_o    (spy_capturing_o),
       .spy_playing_o      (spy_playing_o),
       .spy_done_o         (spy_done_o),
