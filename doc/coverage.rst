@@ -143,12 +143,11 @@ be moved with the code it names.
 Results
 -------
 
-The figures below come from the data of ``make coverage`` in a run of ``.ci/run`` on a clean
-clone of release 1.6.1 (commit ``2331a5f``), over the 15 unit testbenches and 104 top-level
-tests, six of them on a chip of four blocks, with every block of those six counted. Every test
-passed but ``upset_servo``, whose data count as for any other test. That run's own report gave
-99.4% of line points (862/867), because the ranges of the two ``field_lo`` functions were not
-yet excluded. The table is the report of the same data with the exclusions above.
+The figures below come from the report of ``make coverage`` in a run of ``.ci/run`` on a
+clean clone of release 1.6.2 (commit ``b23d9a4``), over the 15 unit testbenches and 109
+top-level tests, six of them on a chip of four blocks, with every block of those six counted.
+Every test passed but ``upset_servo`` and ``spy_write_at_start``, whose data count as for any
+other test.
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +167,7 @@ yet excluded. The table is the report of the same data with the exclusions above
      - 100% (44/44)
    * - ``rtl/ctrl``
      - 100% (81/81)
-     - 98.8% (261/264)
+     - 98.9% (263/266)
    * - ``rtl/jetfind``
      - 100% (89/89)
      - 100% (60/60)
@@ -176,14 +175,14 @@ yet excluded. The table is the report of the same data with the exclusions above
      - 100% (101/101)
      - 100% (118/118)
    * - ``rtl/monitor``
-     - 100% (128/128)
-     - 99.5% (213/214)
+     - 100% (127/127)
+     - 99.5% (215/216)
    * - ``rtl/rx``
      - 100% (51/51)
      - 100% (106/106)
    * - ``rtl/servo``
      - 98.1% (53/54)
-     - 99.0% (107/108)
+     - 99.1% (107/108)
    * - ``rtl/sort_out``
      - 100% (104/104)
      - 100% (128/128)
@@ -200,8 +199,8 @@ yet excluded. The table is the report of the same data with the exclusions above
      - 100% (11/11)
      - 100% (16/16)
    * - total
-     - 99.9% (862/863)
-     - 99.6% (1,341/1,346)
+     - 99.9% (861/862)
+     - 99.6% (1,345/1,350)
 
 The line point and branch point of ``rtl/servo`` that were never hit are the default of the
 case that gives the phase of the software view in ``tsk_servo_ctrl``. The controller's eight
@@ -214,7 +213,7 @@ locations. The others are the saturation of ``SNAP_SKIPPED`` at 2³²−1 skippe
 counts add up to more than 24 bits (``read_sum`` in ``tsk_mon_hist``). Neither count can be
 reached in a simulation of practical length.
 
-Every one of the 95 cover points was hit, the six of the out-of-time veto, the ten of the
+Every one of the 97 cover points was hit, the six of the out-of-time veto, the ten of the
 calibration servo and the nine of the shape flags among them. The 17 points of the halo exchange take each
 lane's source from the strap in force by the rule of the interface specification, so the
 cover file needs nothing from the exchange's package, which the builds of the other units do
@@ -223,7 +222,7 @@ not compile. The 16 corner points are bound into ``tsk_xchg``. The point
 as well, so only the top-level tests can reach it.
 
 In that run ``make coverage`` ran beside ``make test`` on an 8-core machine, and the whole of
-``.ci/run`` took 33 minutes 12 s. The coverage tests took 1,479 s of it, 777 s of which went to
+``.ci/run`` took 31 minutes 51 s. The coverage tests took 1,352 s of it, 667 s of which went to
 the build of the top harness.
 
 Release 1.1 counted only the first block of each chip-level test, because all four blocks

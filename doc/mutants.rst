@@ -298,13 +298,9 @@ Results
 -------
 
 Every row below is from one run of ``make mutants`` (``dv/mutants/run.sh`` on the units of
-``dv/mutants/units.txt``) in ``.ci/run`` on a clean clone of release 1.6.1 at commit
-``2331a5f``, with every core of an 8-core machine. It took 434 s, and the proof of mutant 79
-takes most of it. Rows 84 and 85 were drawn after that run, and their results are from
-``dv/mutants/run.sh 84 85`` with two jobs, which took 9 s. Rows 86 and 87 came later still,
-and their results are from ``dv/mutants/run.sh 86 87`` with two jobs, which took 43 s. Lines
-are given as drawn,
-and most have moved since. Rows 3, 13, 16 and 26 of the first draw left the table because
+``dv/mutants/units.txt``) in ``.ci/run`` on a clean clone of release 1.6.2 at commit
+``b23d9a4``, with every core of an 8-core machine. It took 460 s, and the proof of mutant 79
+takes most of it. Lines are given as drawn, and most have moved since. Rows 3, 13, 16 and 26 of the first draw left the table because
 their lines were rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are the halo
 exchange's own draw, of which row 39 left with its line, rows 42 to 47 are the vertex time's
 draw and rows 48 to 53 the out-of-time veto's. Rows 51 and 52 of the veto left with their
