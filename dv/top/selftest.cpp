@@ -921,6 +921,17 @@ static Model apb_model() {
   return m;
 }
 
+// Synchronizes at the given orbit length with bc0 in the next cycle, and returns the launch of
+// the crossing 0 that follows the synchronizing one
+static int64_t synchronize(Model& m, PortsIn& in, uint32_t orbit_len = 32) {
+  apb_access(m, true, addr::kOrbitLen, orbit_len);
+  in.rst_n = true;
+  in.bc0 = true;
+  m.step(in, ApbOut{});
+  in.bc0 = false;
+  return m.last_launch() + 11 * int64_t(orbit_len);
+}
+
 static void check_apb() {
   Model m = apb_model();
   ApbResult r = apb_access(m, true, addr::kIrqEn, 0x15);
@@ -970,16 +981,11 @@ static void check_apb() {
   // STATUS.HOLD shows the swap's hold from the cycle after the swap.
   for (const bool right : {true, false}) {
     Model swap = apb_model();
-    apb_access(swap, true, addr::kOrbitLen, 32);
     PortsIn in;
-    in.rst_n = true;
-    in.bc0 = true;
-    swap.step(in, ApbOut{});
-    const int64_t t0 = swap.last_launch();
+    const int64_t x0 = synchronize(swap, in);
     apb_access(swap, true, addr::kSeedThr, 5);
     apb_access(swap, true, addr::kCtrl, 1);
-    in.bc0 = false;
-    while (swap.cycle() < t0 + 11 * 32 - 2) swap.step(in, ApbOut{});
+    while (swap.cycle() < x0 - 2) swap.step(in, ApbOut{});
     in.psel = true;
     in.paddr = addr::kSeedThr;
     swap.step(in, ApbOut{});
@@ -998,7 +1004,7 @@ static void check_apb() {
 
     // A banked write after the swap completes in the first cycle with STATUS.HOLD low, which
     // is when the old bank's last frame has been sent
-    const int64_t hold_end = t0 + 11 * 32 + 240;
+    const int64_t hold_end = x0 + 240;
     Model early = swap;
     const ApbResult held = apb_access(swap, true, addr::kSeedThr, 6);
     expect(held.waits > 0 && swap.cycle() == hold_end && swap.errors.empty(),
@@ -1017,13 +1023,8 @@ static void check_spy_start() {
     const std::string name = command == 1 ? "ARM" : "PLAY";
     for (const int offset : {-2, -1, 0, 1}) {
       Model m = apb_model();
-      apb_access(m, true, addr::kOrbitLen, 32);
       PortsIn in;
-      in.rst_n = true;
-      in.bc0 = true;
-      m.step(in, ApbOut{});
-      in.bc0 = false;
-      const int64_t x0 = m.last_launch() + kOrbit;
+      const int64_t x0 = synchronize(m, in);
       while (m.cycle() < x0 + offset - 2) m.step(in, ApbOut{});
       apb_access(m, true, addr::kSpyCtrl, command);
       const std::string where =
@@ -1055,13 +1056,8 @@ static void check_spy_meet() {
     const uint32_t second = 3 - first;
     const std::string name = first == 1 ? "PLAY during a capture" : "ARM during a playback";
     Model m = apb_model();
-    apb_access(m, true, addr::kOrbitLen, 32);
     PortsIn in;
-    in.rst_n = true;
-    in.bc0 = true;
-    m.step(in, ApbOut{});
-    in.bc0 = false;
-    const int64_t x0 = m.last_launch() + kOrbit;
+    const int64_t x0 = synchronize(m, in);
     apb_access(m, true, addr::kSpyCtrl, first);
     while (m.cycle() < x0 + 20) m.step(in, ApbOut{});
     apb_access(m, true, addr::kSpyCtrl, second);
@@ -1111,15 +1107,10 @@ static void check_spy_meet() {
 static void check_spy_hold() {
   constexpr int64_t kOrbit = 11 * 32, kSpan = 11 * 32 + 8;
   PortsIn in;
-  in.rst_n = true;
 
   // A playback from the first crossing 0 after synchronization
   auto start = [&](Model& m, uint32_t orbit_len = 32) {
-    apb_access(m, true, addr::kOrbitLen, orbit_len);
-    in.bc0 = true;
-    m.step(in, ApbOut{});
-    in.bc0 = false;
-    const int64_t x0 = m.last_launch() + 11 * orbit_len;
+    const int64_t x0 = synchronize(m, in, orbit_len);
     apb_access(m, true, addr::kSpyCtrl, 2);
     return x0;
   };
