@@ -1103,29 +1103,29 @@ void test_spy_hold_release(Env& env) {
     const int64_t start = spy.runs().back().start;
     return start >= 0 && env.cycle > start + cycles;
   };
-  // One write of SPY_CTRL from the given cycle of that run on, well before its end
-  auto write_during = [&](int64_t& written, uint32_t data, int64_t offset) {
-    if (written < 0 && past(offset)) written = spy.write(kSpyCtrl, data);
+  // A run of the given command, with one write of SPY_CTRL from a random cycle of it on, well
+  // before its end, polled until the given cycles after its start. Returns the write's cycle.
+  auto write_during = [&](const std::string& name, uint32_t command, uint32_t data,
+                          int64_t until) {
+    spy.request(command);
+    int64_t written = -1;
+    const int64_t offset = env.rng.uniform(200, 300);
+    spy.poll(
+        name, [&] { return written >= 0 && past(until); },
+        [&](const SpyTable::Read&) {
+          if (written < 0 && past(offset)) written = spy.write(kSpyCtrl, data);
+        });
+    spy.check_reads(name);
+    return written;
   };
 
   // Case 1: ARM written again while its own capture runs
-  spy.request(1);
-  const size_t first = spy.runs().size() - 1;
-  int64_t arm_again = -1;
-  const int64_t arm_offset = env.rng.uniform(200, 300);
-  spy.poll(
-      "ARM during its capture", [&] { return arm_again >= 0 && past(2 * kOrbitCycles + 40); },
-      [&](const SpyTable::Read&) { write_during(arm_again, 1, arm_offset); });
-  spy.check_reads("ARM during its capture");
+  const size_t first = spy.runs().size();
+  const int64_t arm_again = write_during("ARM during its capture", 1, 1, 2 * kOrbitCycles + 40);
 
   // Case 2: PLAY written again while its own playback runs
-  spy.request(2);
-  int64_t play_again = -1;
-  const int64_t play_offset = env.rng.uniform(200, 300);
-  spy.poll(
-      "PLAY during its playback", [&] { return play_again >= 0 && past(2 * kOrbitCycles + 40); },
-      [&](const SpyTable::Read&) { write_during(play_again, 2, play_offset); });
-  spy.check_reads("PLAY during its playback");
+  const int64_t play_again =
+      write_during("PLAY during its playback", 2, 2, 2 * kOrbitCycles + 40);
 
   // Case 3: PLAY written in the hold, early in an orbit so that live crossings come before the
   // playback it asks for
@@ -1142,14 +1142,8 @@ void test_spy_hold_release(Env& env) {
 
   // Case 5: 0 written while a playback of the new capture runs, polled until the frames of the
   // crossings after it are out
-  spy.request(2);
-  int64_t cleared = -1;
-  const int64_t clear_offset = env.rng.uniform(200, 300);
-  spy.poll(
-      "0 during a playback",
-      [&] { return cleared >= 0 && past(kSpan + OUT_LATENCY + 11 * 8); },
-      [&](const SpyTable::Read&) { write_during(cleared, 0, clear_offset); });
-  spy.check_reads("0 during a playback");
+  const int64_t cleared =
+      write_during("0 during a playback", 2, 0, kSpan + OUT_LATENCY + 11 * 8);
 
   if (spy.runs().size() != first + 5) return;
   const SpyTable::Run capture = spy.runs()[first], playback = spy.runs()[first + 1];
