@@ -8,6 +8,8 @@
 // before the first readout. Only the switch into a playback closes the receiver's open frames.
 // A playback that PLAY still asks for at its end is followed by a hold, in which the lanes stay
 // idle until the next SPY_CTRL write, so the receiver charges the idle crossings as missing.
+// After a playback every lane stays idle until its next header, through a capture as well, and
+// a capture records the lanes as the receiver gets them.
 // Word 0 of every lane and vertex entry 0 are mirrored in flops, because the launch that starts a
 // playback is seen only in its own cycle. ARM and PLAY come in as levels, and every SPY_CTRL
 // write as a pulse beside them.
@@ -235,6 +237,27 @@ module tsk_mon_spy
   assign health_o = health_q;
   assign health_load_o = (play_start || state_q == SpyPlay) && health_save_i && !health_loaded_q;
 
+  // Lanes back to live input from the next start of frame after a playback
+  logic [NumLanes-1:0] live_q;
+  logic [NumLanes-1:0] live_now;
+  logic [NumLanes-1:0] live_valid;
+  logic [NumLanes-1:0] live_sof;
+  logic [NumLanes-1:0][31:0] live_data;
+
+  assign live_now   = live_q | (lane_valid_i & lane_sof_i);
+  assign live_valid = lane_valid_i & live_now;
+  assign live_sof   = lane_sof_i & live_now;
+
+  always_comb begin
+    for (int l = 0; l < NumLanes; l++) live_data[l] = live_now[l] ? lane_data_i[l] : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= '1;
+    else if (play_start) live_q <= '0;
+    else if (free || state_q == SpyCapture) live_q <= live_now;
+  end
+
   // Lane memories. The flags are not kept with the data words, because a 34-bit wrapper
   // instance does not pass the linter.
   logic capture_write;
@@ -272,7 +295,7 @@ module tsk_mon_spy
       data_rdata[l]
     };
     assign data_we[l] = capture_write || (lut_here && lut_second);
-    assign data_wdata[l] = capture_write ? lane_data_i[l] : lut_req_i.wdata;
+    assign data_wdata[l] = capture_write ? live_data[l] : lut_req_i.wdata;
 
     tsk_ram_sp #(
         .Words(SpyWords),
@@ -297,7 +320,7 @@ module tsk_mon_spy
     always_comb begin
       merged = flag_rdata[g];
       for (int k = 0; k < FlagLanes; k++) begin
-        captured[2*k+:2] = {lane_sof_i[FlagLanes*g+k], lane_valid_i[FlagLanes*g+k]};
+        captured[2*k+:2] = {live_sof[FlagLanes*g+k], live_valid[FlagLanes*g+k]};
         if (32'(lut_lane) == FlagLanes * g + k) merged[2*k+:2] = lut_req_i.wdata[1:0];
       end
     end
@@ -402,23 +425,11 @@ module tsk_mon_spy
     else if (preload_q) vtx0_q <= vtx_rdata;
   end
 
-  // Lanes back to live input from the next start of frame after a playback
-  logic [NumLanes-1:0] live_q;
-  logic [NumLanes-1:0] live_now;
-
-  assign live_now = live_q | (lane_valid_i & lane_sof_i);
-
+  // Receiver inputs
   logic hold;
 
   assign hold = state_q == SpyHold && !spy_write_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) live_q <= '1;
-    else if (play_start) live_q <= '0;
-    else if (free) live_q <= live_now;
-  end
-
-  // Receiver inputs
   logic play_vtx;
   logic [VtxW-1:0] play_vtx_word;
 
@@ -430,9 +441,9 @@ module tsk_mon_spy
   assign play_word = play_start ? word0_q : lane_rdata;
 
   always_comb begin
-    lane_valid_o = lane_valid_i;
-    lane_sof_o = lane_sof_i;
-    lane_data_o = lane_data_i;
+    lane_valid_o = live_valid;
+    lane_sof_o = live_sof;
+    lane_data_o = live_data;
     lane_reset_o = play_start;
     vtx_valid_o = vtx_valid_i;
     vtx_crossing_o = vtx_crossing_i;
@@ -460,10 +471,6 @@ module tsk_mon_spy
       lane_valid_o = '0;
       lane_sof_o   = '0;
       lane_data_o  = '0;
-    end else if (state_q != SpyCapture) begin
-      lane_valid_o = lane_valid_i & live_now;
-      lane_sof_o   = lane_sof_i & live_now;
-      for (int l = 0; l < NumLanes; l++) if (!live_now[l]) lane_data_o[l] = '0;
     end
   end
 
@@ -568,6 +575,20 @@ module tsk_mon_spy
       lut_word[31:0] == word0_q[lut_lane_q][31:0]);
 
   `TSK_ASSERT(a_word0_mirror, lut_read0 && !$isunknown(mirror_same) |-> mirror_same)
+
+  // A capture records what the receiver is sent
+  logic [NumLanes-1:0][1:0] sent_flags;
+  logic [NumLanes-1:0][1:0] written_flags;
+
+  always_comb begin
+    for (int l = 0; l < NumLanes; l++) begin
+      sent_flags[l] = {lane_sof_o[l], lane_valid_o[l]};
+      written_flags[l] = flag_wdata[l/FlagLanes][2*(l%FlagLanes)+:2];
+    end
+  end
+
+  `TSK_ASSERT(a_capture_as_sent,
+              capture_write |-> data_wdata == lane_data_o && written_flags == sent_flags)
 `endif
   // verilator lint_on SYNCASYNCNET
 
