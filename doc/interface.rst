@@ -2041,8 +2041,11 @@ capture or playback starts).
 For a ``SPY_CTRL`` write a capture or playback runs until its bit clears, in
 ``T_0 + 11·SPY_DEPTH + 11``, and a write that completes in that cycle comes after it.
 
-The spy memory is accessible over APB only while neither capture nor playback is running.
-Otherwise the access ends with PSLVERR.
+An access to the spy memory whose first access cycle is one in which ``STATUS.7`` or
+``STATUS.8`` reads 1 (``T_0 + 4`` to ``T_0 + 11·SPY_DEPTH + 10``) ends with PSLVERR. One that
+reaches the spy after the run has started there ends with PSLVERR too, which the spy gives when
+it serves it: every access in ``T_0 + 2`` or ``T_0 + 3``, and one in ``T_0`` or ``T_0 + 1`` whose
+memory cycles meet the start, as a write in ``T_0 + 1`` does.
 
 Wait states and errors
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2052,11 +2055,11 @@ setup phase and decodes the access only from those registers, in the first acces
 register write can therefore complete in its first access cycle. A read needs one wait state,
 because its data leaves from a register: the register is selected in the first access cycle
 and its value is returned in the second. Every check below is made in the first access
-cycle, with the state of the block in that cycle, except for an unlisted spy word and an
-uncorrectable word, which the owning unit finds when it serves the access. A read returns
-the value that the register holds in its first access cycle. A launch, and a swap or any
-other change made at it, is seen by a read whose first access cycle is that launch cycle or
-later. The synchronizing launch is the exception, because ``bc0_i`` is registered at the port.
+cycle, with the state of the block in that cycle, except for an unlisted spy word, a spy
+access that meets the start of a capture or playback, and an uncorrectable word, which the
+owning unit finds when it serves the access. A read returns the value that the register holds
+in its first access cycle. A launch, and a swap or any other change made at it, is seen by a
+read whose first access cycle is that launch cycle or later. The synchronizing launch is the exception, because ``bc0_i`` is registered at the port.
 It is seen from ``T_0 + 1``, where ``CROSSING`` reads crossing 0 with phase 1, and a read whose
 first access cycle is ``T_0`` still finds the block not synchronized. ``pready_o`` is low while
 the block is in reset.
@@ -2077,10 +2080,12 @@ the block is in reset.
      - the second access cycle (one wait state)
    * - any other LUT, histogram or spy access, or read of a register that the monitor holds
        (``SNAP_CROSSINGS`` to ``SNAP_UPSET``, ``SNAP_LANEERR``, ``SPY_STICKY0`` and
-       ``SPY_STICKY1``). This includes a read of an uncorrectable word and an access to an
-       unlisted spy word, which the owning unit ends with PSLVERR
+       ``SPY_STICKY1``). This includes a read of an uncorrectable word, an access to an
+       unlisted spy word and a spy access that meets the start of a capture or playback, which
+       the owning unit ends with PSLVERR
      - the cycle after the owning unit has served it. The request leaves at the end of the
-       first access cycle, so such an access takes at least two wait states
+       first access cycle, so such an access takes at least two wait states. A spy access that
+       meets the start of a capture or playback takes three, or four for a write in ``T_0 + 1``
    * - a held write
      - a register write in the first cycle in which ``STATUS.HOLD`` is low. A held LUT write
        sends its request in that cycle and completes as any LUT access
@@ -2104,7 +2109,7 @@ An access ends with ``pslverr_o`` high, and has no effect, when:
 * it writes the offset table while the calibration servo owns it, or reads the offset table
   while the servo owns it and a pass runs;
 * it reads a snapshot register or histogram while no snapshot is held;
-* it accesses the spy memory while a capture or playback is running;
+* it accesses the spy memory during a capture or playback, as Spy and playback gives;
 * it writes ``CTRL.MEM_INIT`` while the block is synchronized, a resync waits, the servo owns
   the offset table or an initialization runs, or it is served by the LUT bus while an
   initialization runs (see Memory initialization);
@@ -2167,6 +2172,8 @@ except where a row names the first access cycle of a read.
        same write is taken at the next crossing-0 launch
    * - ``SNAP_REQ`` and a crossing-0 launch in the same cycle
      - the request is taken at the next crossing-0 launch
+   * - ``SNAP_REL`` while a snapshot is pending (requested, or taken and not yet held)
+     - ignored, and the snapshot is taken and held as usual
    * - ``ARM`` and ``PLAY`` in one write
      - PSLVERR, neither acts
    * - ``ARM`` or ``PLAY`` and a crossing-0 launch in the same cycle
@@ -2239,3 +2246,5 @@ except where a row names the first access cycle of a read.
        within ``OUT_LATENCY`` cycles before it may have the upset bit either way
    * - a write that clears an upset count or ``UPSET_LOC``, and a report in the same cycle
      - the clear acts first and the report is counted or located after it
+   * - ``ERR`` written with 1 in a bit, and a new event of that bit in the same cycle
+     - the bit stays set
