@@ -197,7 +197,18 @@ model's banks hold what the harness recorded.
        and a later write must end it in its own cycle. ARM, and PLAY written in ``+ 11``, must
        start a run at the next crossing 0. With ORBIT_LEN 33 that crossing 0 is launched in
        ``+ 11`` itself, and PLAY written in that cycle must start its playback there, while
-       PLAY written in ``+ 10`` starts none
+       PLAY written in ``+ 10`` starts none. A spy memory read and write are placed, each in a
+       capture and a playback of its own, with their first access cycle in ``T_0`` to
+       ``T_0 + 4``, in ``T_0 + 11·SPY_DEPTH + 10`` and in ``+ 11``, and each must end with the
+       PSLVERR, wait states, ``ERR.4`` and memory word that the specification gives. An access
+       in ``T_0`` and a read in ``T_0 + 1``, which the specification leaves open, are served
+       by the model. The model must flag a block that serves a write in ``T_0 + 1`` or
+       ``T_0 + 3``, refuses a read in ``T_0 + 1`` or ``T_0 + 11·SPY_DEPTH + 11``, or ends a
+       refusal in ``T_0 + 1`` or ``T_0 + 2`` a cycle early. A write of 1 to ``ERR.5`` that
+       completes in the cycle in which a capture's end sets it must leave it set, and one a
+       cycle later must clear it. ``SNAP_REL`` before the launch that takes a snapshot, and
+       after it while the snapshot is not yet held, must leave the snapshot to be held as
+       usual
    * - ``traffic``
      - 2,000 back-to-back crossings from the toy generator at a pile-up of 120, with 95 % of
        the lanes carrying five cell records, random skew, vertices and delayed jets, on the
@@ -344,12 +355,18 @@ model's banks hold what the harness recorded.
        it. ``SPY_CTRL`` written with 0 then ends the second hold, and the sticky bits must be
        clear an orbit later
    * - ``spy_write_at_start``
-     - a write of lane 5's word 100 in the spy memory whose first access cycle is ``T_0 + 1``
-       of a capture, and another one in ``T_0 + 1`` of the playback that follows. A run
-       starts at the ports only in ``T_0 + 2``, so both writes must complete without PSLVERR,
-       ``ERR.4`` must stay clear and the word must read back as written after the playback.
-       The current RTL answers both writes with PSLVERR, so the test fails and is listed
-       among the known failures, which CI does not count
+     - five captures and then five playbacks at ORBIT_LEN 40, one in each orbit, each with
+       two accesses to word 0 of lane 5 in the spy memory. The first has its first access
+       cycle at the run's start: a write in ``T_0 + 1``, a read or a write in ``T_0 + 2`` or
+       ``T_0 + 3``. It must end with PSLVERR after four wait states for the write in
+       ``T_0 + 1`` and three for the others. The second is a read or a write in
+       ``T_0 + 11·SPY_DEPTH + 10``, which must end with PSLVERR in its first access cycle (one
+       wait state for a read), or in ``+ 11``, which must be served. A served read must return
+       the word. ``ERR.4`` must be set after each refusal and clear after each served access.
+       After each run the word must read as the capture recorded it, or as it was before a
+       playback, unless the write in ``+ 11`` was served, when it must read as written. A
+       capture records word 0 in ``T_0 + 2``, so a refused write that landed at the start
+       would show after it. The test takes about 18 s of CPU time on the simulator's harness
    * - ``spy_ctrl_meet``
      - PLAY written while a capture runs, then ARM while a playback runs, at ORBIT_LEN 32
        with frames on every lane. ``SPY_CTRL``, ``STATUS`` and ``ERR`` are read every few

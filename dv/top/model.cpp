@@ -86,7 +86,7 @@ void Model::reset_state() {
   any_orbit_ = false;
   orbit_len_ = orbit_len_active_ = 3564;
   recover_ = 16;
-  irq_en_ = err_ = 0;
+  irq_en_ = err_ = err_events_ = 0;
   active_bank_ = 0;
   commit_armed_ = false;
   hold_from_ = hold_until_ = 0;
@@ -106,7 +106,7 @@ void Model::reset_state() {
   snap_orbit_ = snap_skipped_ = 0;
   spy_ctrl_ = 0;
   capture_start_ = play_start_ = -1;
-  capture_x0_ = play_x0_ = capture_done_at_ = play_done_at_ = -1;
+  capture_x0_ = play_x0_ = spy_x0_ = capture_done_at_ = play_done_at_ = -1;
   capture_seq_ = play_seq_ = ~uint64_t(0);
   live_blocked_ = hold_asked_ = spy_written_ = false;
   capture_taken_ = play_taken_ = unblock_pending_ = false;
@@ -186,11 +186,13 @@ void Model::launch(uint32_t crossing) {
     if ((spy_ctrl_ & 1) && (!capture_taken_ || (spy_written_ && k == capture_done_at_))) {
       capture_taken_ = true;
       next_tick_.capture = true;
+      spy_x0_ = k;
     }
     if ((spy_ctrl_ & 2) && (!play_taken_ || (spy_written_ && k == play_done_at_))) {
       play_taken_ = true;
       play_port_seq_ = seq;
       next_tick_.play = true;
+      spy_x0_ = k;
     }
   }
   servo_launch(crossing, seq, next_tick_.capture);
@@ -334,7 +336,7 @@ void Model::readout(uint64_t seq) {
       ++masked_lane_crossings;
     }
   }
-  if (any_bad) err_ |= 1u << 1;
+  if (any_bad) set_err(1);
 
   const Bank& bank = banks_[c.bank];
   const uint32_t zbin = z_bin(bank, c.vtx_taken ? c.z : 0);
@@ -456,12 +458,25 @@ void Model::readout(uint64_t seq) {
   cross_.erase(seq);
 }
 
-bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, int& kind,
-                   bool& error, bool& volatile_reg, bool* word_error) const {
+// A spy memory access whose memory cycles meet the start of a run is refused by the spy when it
+// serves it. The specification names every access in T_0 + 2 and T_0 + 3 and a write in
+// T_0 + 1, and leaves other accesses in T_0 and T_0 + 1 open. The model serves those.
+int Model::spy_start_waits(int64_t first, bool write) const {
+  if (spy_x0_ < 0) return 0;
+  const int64_t since = first - spy_x0_;
+  if (since == 2 || since == 3) return 3;
+  if (since == 1 && write) return 4;
+  return 0;
+}
+
+bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, int64_t first,
+                   int& kind, bool& error, bool& volatile_reg, bool* word_error,
+                   int* spy_waits) const {
   using namespace addr;
   kind = kRegister;
   volatile_reg = false;
   error = false;
+  bool spy_memory = false;
   if (paddr & 3) return error = true;
   if (write && pstrb != 0xF) error = true;
 
@@ -516,16 +531,23 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
              ((paddr - kSpyData) / 8) % 512 < uint32_t(11 * spy_depth_ + 8) &&
              (paddr - kSpyData) / 8 / 512 < uint32_t(kLanes)) {
     kind = kWaited;
-    if (capturing() || playing()) error = true;
+    spy_memory = true;
   } else if (spy_depth_ > 0 && in_range(paddr, kSpyVtx, spy_depth_)) {
     kind = kWaited;
-    if (capturing() || playing()) error = true;
+    spy_memory = true;
   } else {
     known = false;
   }
   if (!known || (write && read_only)) error = true;
   // While MEM_INIT runs the LUT bus serves nothing
   if (kind == kWaited && mem_init_running()) error = true;
+  // The spy memory while STATUS.7 or STATUS.8 reads 1, and then what the spy refuses itself
+  if (spy_memory && (spy_flag(capture_x0_, first - 1) || spy_flag(play_x0_, first - 1)))
+    error = true;
+  if (spy_memory && !error && spy_start_waits(first, write)) {
+    error = true;
+    if (spy_waits) *spy_waits = spy_start_waits(first, write);
+  }
   if (!write && !error && lut_read_error(paddr)) {
     error = true;
     if (word_error) *word_error = true;
@@ -735,7 +757,7 @@ void Model::write_register(uint32_t paddr, uint32_t data, int banks) {
       }
       return;
     case kErr:
-      err_ &= ~data;
+      err_ &= ~data | err_events_;
       return;
     case kIrqEn:
       irq_en_ = data & 0xFF;
@@ -940,7 +962,9 @@ void Model::apb_first() {
   a.care = ~0u;
   a.unknown = false;
   a.word_error = false;
-  decode(a.paddr, a.write, a.pwdata, a.pstrb, a.kind, a.error, a.volatile_reg, &a.word_error);
+  a.spy_waits = 0;
+  decode(a.paddr, a.write, a.pwdata, a.pstrb, a.setup + 1, a.kind, a.error, a.volatile_reg,
+         &a.word_error, &a.spy_waits);
   a.words.clear();
   a.error_unknown = a.scrub_unsure = false;
   if (!a.write && (!a.error || a.word_error)) {
@@ -977,11 +1001,13 @@ void Model::apb_first() {
 }
 
 // Earliest cycle in which an access may complete. Only LUT, histogram and spy accesses may
-// complete later than this. A read of an uncorrectable word ends with PSLVERR only once the
-// owning unit has read the word, so it completes as a LUT access does and not one cycle after
-// its first access cycle as other errored reads.
+// complete later than this, and a refusal by the spy at a run's start completes exactly then.
+// A read of an uncorrectable word ends with PSLVERR only once the owning unit has read the
+// word, so it completes as a LUT access does and not one cycle after its first access cycle as
+// other errored reads.
 int64_t Model::completion(const Access& a) const {
   const int64_t first = a.setup + 1;
+  if (a.spy_waits) return first + a.spy_waits;
   if (a.error && !a.word_error) return a.write ? first : first + 1;
   const int64_t start = a.held ? std::max(first, a.held_until) : first;
   if (a.kind == kWaited) return start + 2;
@@ -1010,7 +1036,7 @@ void Model::apb_complete(const ApbOut& apb) {
                        std::to_string(a.setup);
   if (a.held) timing += ", hold end " + std::to_string(a.held_until);
   timing += ")";
-  if ((a.error && !a.word_error) || a.kind == kRegister) {
+  if ((a.error && !a.word_error) || a.kind == kRegister || a.spy_waits) {
     if (cycle_ != due)
       fail(what + timing + ", expected cycle " + std::to_string(due));
   } else {
@@ -1039,7 +1065,7 @@ void Model::apb_complete(const ApbOut& apb) {
   }
 
   if (a.error) {
-    err_ |= 1u << 4;
+    set_err(4);
     if (!a.write && apb.prdata != 0) fail(what + ": errored read returned " + hex(apb.prdata));
     return;
   }
@@ -1087,7 +1113,8 @@ ApbOut Model::respond(const PortsIn& in) const {
     ahead.step(in, ApbOut{});
     a = ahead.access_;
   } else if (!a.decoded) {
-    decode(a.paddr, a.write, a.pwdata, a.pstrb, a.kind, a.error, a.volatile_reg, &a.word_error);
+    decode(a.paddr, a.write, a.pwdata, a.pstrb, a.setup + 1, a.kind, a.error, a.volatile_reg,
+           &a.word_error, &a.spy_waits);
     if (!a.write && !a.error) a.rdata = read_register(a.paddr);
   }
   if (cycle_ + 1 < completion(a)) return out;
@@ -1318,6 +1345,7 @@ void Model::receive_cycle(const Tick& tick, const PortsIn& in) {
 
 void Model::step(const PortsIn& in, const ApbOut& apb) {
   ++cycle_;
+  err_events_ = 0;
   if (!in.rst_n) {
     if (apb.pready) fail("pready high in reset");
     reset_state();
@@ -1371,7 +1399,7 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
         launched = int(next_crossing_);
         launch(next_crossing_);
       }
-      if (in.bc0 && launched != 0) err_ |= 1u << 0;
+      if (in.bc0 && launched != 0) set_err(0);
       break;
     case State::kUnsync:
     case State::kWait:
@@ -1385,7 +1413,7 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
         state_ = State::kSync;
         orbit_len_active_ = orbit_len_;
         halo_ = in.halo_src & 0xFF;
-        err_ |= 1u << 3;
+        set_err(3);
         launch(0);
       }
       break;
@@ -1432,12 +1460,12 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
   if (cycle_ == capture_done_at_) {
     if (!next_tick_.capture) capture_taken_ = false;
     spy_ctrl_ &= ~1u;
-    err_ |= 1u << 5;
+    set_err(5);
   }
   if (cycle_ == play_done_at_) {
     if (!next_tick_.play) play_taken_ = false;
     spy_ctrl_ &= ~2u;
-    err_ |= 1u << 5;
+    set_err(5);
   }
 
   // Snapshot held once its last count is in
@@ -1445,7 +1473,7 @@ void Model::step(const PortsIn& in, const ApbOut& apb) {
     snap_pending_ = false;
     snap_held_ = true;
     snap_skipped_ = 0;
-    err_ |= 1u << 2;
+    set_err(2);
   }
 
   if (completing) apb_complete(apb);
@@ -1705,7 +1733,7 @@ void Model::servo_swap() {
   ++servo_steps_;
   servo_moves_ = pass_moves_;
   servo_skips_ = pass_skips_;
-  err_ |= 1u << 6;
+  set_err(6);
 }
 
 // At a boundary, after any commit at it, software writes would now go to the bank that the
@@ -1955,7 +1983,7 @@ void Model::settle_reports() {
       }
       r.settled = true;
       if (en == 2) r.maybe = true;
-      if (!r.maybe) err_ |= 1u << 7;
+      if (!r.maybe) set_err(7);
     }
     if (r.settled && !r.maybe) first = std::min(first, r.hi);
     ++i;

@@ -510,6 +510,7 @@ class Model : public TableReader {
     bool unknown = false;    // offset entry left unknown by a reset during a pass
     bool error_unknown = false;  // a word never written, which may read as uncorrectable
     bool word_error = false;     // PSLVERR for an uncorrectable word, found by the owning unit
+    int spy_waits = 0;           // wait states of a refusal that the spy gives at a run's start
     bool range = false;      // a count, compared with a range
     uint32_t rmin = 0, rmax = 0;
     std::vector<uint32_t> allowed;  // UPSET_LOC, one of these
@@ -546,8 +547,10 @@ class Model : public TableReader {
   void apb_first();
   void apb_complete(const ApbOut& apb);
   int64_t completion(const Access& a) const;
-  bool decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, int& kind, bool& error,
-              bool& volatile_reg, bool* word_error = nullptr) const;
+  bool decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, int64_t first,
+              int& kind, bool& error, bool& volatile_reg, bool* word_error = nullptr,
+              int* spy_waits = nullptr) const;
+  int spy_start_waits(int64_t first, bool write) const;
   uint32_t read_register(uint32_t paddr) const;
   void write_register(uint32_t paddr, uint32_t data, int banks);
   void sample_volatile();
@@ -577,6 +580,11 @@ class Model : public TableReader {
 
   uint32_t orbit_len_ = 3564, orbit_len_active_ = 3564, recover_ = 16;
   uint32_t irq_en_ = 0, err_ = 0;
+  uint32_t err_events_ = 0;  // ERR bits set by an event in this cycle, which a write keeps
+  void set_err(int bit) {
+    err_ |= 1u << bit;
+    err_events_ |= 1u << bit;
+  }
   int active_bank_ = 0;
   bool commit_armed_ = false;
   int64_t hold_from_ = 0, hold_until_ = 0;
@@ -617,6 +625,7 @@ class Model : public TableReader {
   int spy_cycles() const { return 11 * spy_depth_ + 8; }
   // Crossing 0 launch of the last capture and playback, and when ARM or PLAY clears
   int64_t capture_x0_ = -1, play_x0_ = -1;
+  int64_t spy_x0_ = -1;  // the same for the last run of either kind, from its launch on
   int64_t capture_done_at_ = -1, play_done_at_ = -1;
   // STATUS.7 or STATUS.8 as held after the edge of cycle at, so that a read sees the bit from
   // T_0 + 4 to T_0 + 11·SPY_DEPTH + 10

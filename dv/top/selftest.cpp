@@ -1235,6 +1235,135 @@ static void check_spy_hold() {
   }
 }
 
+// Spy memory accesses around a capture and a playback, by first access cycle from T_0. From
+// T_0 + 4 to T_0 + 11·SPY_DEPTH + 10 they are refused in the first access cycle, in T_0 + 2 and
+// T_0 + 3 the spy refuses them after three wait states and a write in T_0 + 1 after four.
+static void check_spy_refusals() {
+  constexpr int64_t kLast = 11 * 32 + 10;
+  const size_t index = 512 * 5 + 100;
+  const uint32_t word = addr::kSpyData + 8 * uint32_t(index);
+  struct Case {
+    int64_t first;
+    bool write, slverr;
+    int waits;  // -1 for a served access, two or more
+  };
+  const Case cases[] = {{0, true, false, -1},         {0, false, false, -1},
+                        {1, true, true, 4},           {1, false, false, -1},
+                        {2, true, true, 3},           {2, false, true, 3},
+                        {3, true, true, 3},           {3, false, true, 3},
+                        {4, true, true, 0},           {4, false, true, 1},
+                        {kLast, true, true, 0},       {kLast, false, true, 1},
+                        {kLast + 1, true, false, -1}, {kLast + 1, false, false, -1}};
+  PortsIn in;
+  auto run_to = [&](Model& m, int64_t cycle) {
+    while (m.cycle() < cycle) m.step(in, ApbOut{});
+  };
+  for (const uint32_t command : {1u, 2u}) {
+    for (const Case& c : cases) {
+      const std::string name = std::string(command == 1 ? "capture" : "playback") + ": spy " +
+                               (c.write ? "write" : "read") + " in T_0 + " +
+                               std::to_string(c.first);
+      Model m = apb_model();
+      const int64_t x0 = synchronize(m, in);
+      apb_access(m, true, addr::kSpyCtrl, command);
+      run_to(m, x0 + c.first - 2);
+      const uint32_t before = m.spy_data[index];
+      const ApbResult r = apb_access(m, c.write, word, 0xA5000000u | command);
+      expect(r.slverr == c.slverr, name + (c.slverr ? ": PSLVERR" : ": served"));
+      if (c.waits < 0)
+        expect(r.waits >= 2, name + ": two wait states or more");
+      else
+        expect(r.waits == c.waits, name + ": " + std::to_string(c.waits) + " wait states, seen " +
+                                       std::to_string(r.waits));
+      expect((m.err() >> 4 & 1) == uint32_t(c.slverr), name + ": ERR.4");
+      const uint32_t after = c.write && !c.slverr ? 0xA5000000u | command : before;
+      expect(m.spy_data[index] == after, name + ": the word as expected");
+      expect(m.errors.empty(), name + ": no model complaint");
+    }
+  }
+
+  // A block that answers one of these otherwise must be flagged
+  struct Wrong {
+    int64_t first;
+    bool write;
+    int waits;
+    bool slverr;
+    const char* what;
+  };
+  const Wrong wrong[] = {{1, true, 4, false, "a write in T_0 + 1 served"},
+                         {1, true, 3, true, "a write in T_0 + 1 refused after three wait states"},
+                         {2, false, 2, true, "a read in T_0 + 2 refused after two wait states"},
+                         {3, true, 3, false, "a write in T_0 + 3 served"},
+                         {1, false, 2, true, "a read in T_0 + 1 refused"},
+                         {kLast + 1, false, 2, true, "a read in T_0 + 11·SPY_DEPTH + 11 refused"}};
+  for (const Wrong& w : wrong) {
+    Model m = apb_model();
+    const int64_t x0 = synchronize(m, in);
+    apb_access(m, true, addr::kSpyCtrl, 1);
+    run_to(m, x0 + w.first - 2);
+    PortsIn p = in;
+    p.psel = true;
+    p.pwrite = w.write;
+    p.paddr = word;
+    p.pwdata = 1;
+    p.pstrb = 0xF;
+    m.step(p, m.respond(p));
+    p.penable = true;
+    for (int i = 0; i < w.waits; ++i) m.step(p, ApbOut{});
+    ApbOut out;
+    out.pready = true;
+    out.pslverr = w.slverr;
+    m.step(p, out);
+    expect(!m.errors.empty(), std::string("model flags ") + w.what);
+  }
+}
+
+// ERR written with 1 in a bit in the cycle in which a new event sets that bit keeps it set. The
+// end of a capture sets ERR.5 in T_0 + 11·SPY_DEPTH + 11, and a write of ERR.4 and ERR.5 then
+// clears ERR.4 alone. One cycle later it clears both.
+static void check_err_meet() {
+  constexpr int64_t kDone = 11 * 32 + 11;
+  PortsIn in;
+  for (const int64_t end : {kDone, kDone + 1}) {
+    const std::string name = "ERR written with 0x30 at T_0 + 11·SPY_DEPTH + " +
+                             std::to_string(end - 11 * 32);
+    Model m = apb_model();
+    const int64_t x0 = synchronize(m, in);
+    apb_access(m, true, addr::kSpyCtrl, 1);
+    apb_access(m, true, addr::kId, 0);
+    while (m.cycle() < x0 + end - 2) m.step(in, ApbOut{});
+    apb_access(m, true, addr::kErr, 0x30);
+    expect(m.cycle() == x0 + end, name + ": write ends in the intended cycle");
+    const uint32_t err = apb_access(m, false, addr::kErr, 0).rdata;
+    expect((err >> 4 & 1) == 0, name + ": ERR.4 cleared");
+    expect((err >> 5 & 1) == uint32_t(end == kDone),
+           name + (end == kDone ? ": ERR.5 stays set" : ": ERR.5 cleared"));
+    expect(m.errors.empty(), name + ": no model complaint");
+  }
+}
+
+// SNAP_REL while a snapshot is requested or taken and not yet held is ignored, and the snapshot
+// is held as usual. Once held, a release ends it.
+static void check_release_pending() {
+  constexpr int64_t kHeld = 240 + 11;
+  PortsIn in;
+  for (const int64_t release : {int64_t(-20), int64_t(20), kHeld + 20}) {
+    const std::string name = "SNAP_REL at T_0 " + std::string(release < 0 ? "- " : "+ ") +
+                             std::to_string(std::abs(release));
+    Model m = apb_model();
+    const int64_t x0 = synchronize(m, in);
+    apb_access(m, true, addr::kMonCtrl, 1);
+    while (m.cycle() < x0 + release - 2) m.step(in, ApbOut{});
+    apb_access(m, true, addr::kMonCtrl, 2);
+    while (m.cycle() < x0 + kHeld + 40) m.step(in, ApbOut{});
+    const bool held = release < kHeld;
+    expect(m.snapshot_held() == held, name + (held ? ": snapshot held" : ": snapshot released"));
+    expect(apb_access(m, false, addr::kSnapOrbit, 0).slverr == !held,
+           name + (held ? ": SNAP_ORBIT read" : ": SNAP_ORBIT read with PSLVERR"));
+    expect(m.errors.empty(), name + ": no model complaint");
+  }
+}
+
 // Core sums, the narrow and tau flags and their counts at hand-computed cases
 static void check_shape() {
   Bank bank;
@@ -2167,6 +2296,9 @@ int main() {
   check_spy_start();
   check_spy_meet();
   check_spy_hold();
+  check_spy_refusals();
+  check_err_meet();
+  check_release_pending();
   check_shape();
   check_shape_example();
   check_shape_objects();

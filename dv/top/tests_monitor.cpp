@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
+#include <iterator>
 #include <map>
 #include <memory>
 #include <string>
@@ -765,36 +766,98 @@ void test_spy_play_in_hold(Env& env) {
   env.check(env.apb_read(kSticky0) == 0 && env.apb_read(kSticky1) == 0, "live lanes recovered");
 }
 
-// Spy memory writes whose first access cycle is T_0 + 1, the cycle before a capture or a
-// playback runs at the ports
+// Spy memory accesses at the start and the end of captures and playbacks, by first access
+// cycle. Each run has one access at its start and one at its end, on word 0 of lane 5, which a
+// capture records in T_0 + 2, so that a refused write that landed at the start shows after it.
 void test_spy_write_at_start(Env& env) {
   constexpr uint32_t kOrbitLength = 40;
   constexpr int64_t kOrbitCycles = 11 * kOrbitLength;
+  constexpr int64_t kLast = 11 * SPY_DEPTH + 10;
   static_assert(SPY_DEPTH < int(kOrbitLength), "the run ends inside its orbit");
-  const uint32_t word = kSpyData + 8 * (512 * 5 + 11 * 9 + 1);
+  const size_t index = 512 * 5;
+  const uint32_t word = kSpyData + 8 * uint32_t(index);
+
+  struct Access {
+    bool write;
+    int64_t first;
+  };
+  const Access starts[] = {{true, 1}, {false, 2}, {true, 2}, {false, 3}, {true, 3}};
+  const Access ends[] = {{false, kLast}, {true, kLast}, {false, kLast + 1}, {true, kLast + 1},
+                         {true, kLast}};
 
   env.skew.fill(0);
   env.lanes.quiet_idle = true;
   bring_up(env, kOrbitLength, standard_bank(env));
   env.run(kOrbitCycles);
 
-  for (const uint32_t command : {1u, 2u}) {
-    const std::string name = command == 1 ? "capture" : "playback";
-    env.wait_launch(1);
-    const int64_t start = env.model.last_x0_launch() + kOrbitCycles;
-    env.apb_write(kSpyCtrl, command);
-    const uint32_t data = 0xA5000000u | command;
-    auto write = access_at(env, true, word, data, start + 1, name + ": spy write in T_0 + 1");
-    env.check(!write->slverr, name + ": spy write in T_0 + 1 taken without PSLVERR");
-    env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 3 * kOrbitCycles, name + " done");
+  // The spy memory powers up unknown
+  env.apb_write(word, 0x12345678);
 
-    // A playback reads the memory and leaves it as written
-    if (command == 2) {
-      env.check(env.apb_read(word) == data, name + ": the written word reads back");
-      write_at(env, kSpyCtrl, 0, 1);
+  auto err4 = [&](bool expected, const std::string& what) {
+    const bool set = env.apb_read(kErr) >> 4 & 1;
+    env.check(set == expected, what + (expected ? ": ERR.4 set" : ": ERR.4 clear"));
+    if (set) env.apb_write(kErr, 1u << 4);
+  };
+  auto waits = [](const ApbTxn& t) { return t.end - t.setup - 1; };
+
+  for (const uint32_t command : {1u, 2u}) {
+    const bool capture = command == 1;
+    for (size_t run = 0; run < std::size(starts); ++run) {
+      const Access& first = starts[run];
+      const Access& last = ends[run];
+      const std::string name = std::string(capture ? "capture " : "playback ") +
+                               std::to_string(run);
+      const uint32_t before = env.apb_read(word);
+      int64_t start = env.model.last_x0_launch() + kOrbitCycles;
+      if (env.cycle > start - 16) start += kOrbitCycles;
+      env.apb_write(kSpyCtrl, command);
+
+      // Refused by the spy, after four wait states for a write in T_0 + 1 and three otherwise
+      const std::string at_start = name + ": spy " + (first.write ? "write" : "read") +
+                                   " in T_0 + " + std::to_string(first.first);
+      auto t = access_at(env, first.write, word, ~before, start + first.first, at_start);
+      const int64_t due = first.first == 1 ? 4 : 3;
+      env.check(t->slverr, at_start + ": PSLVERR");
+      env.check(waits(*t) == due, at_start + ": " + std::to_string(due) +
+                                      " wait states, seen " + std::to_string(waits(*t)));
+      err4(true, at_start);
+      std::printf("%s: run from %lld, PSLVERR %d after %lld wait states\n", at_start.c_str(),
+                  static_cast<long long>(start), int(t->slverr), static_cast<long long>(waits(*t)));
+      const uint32_t kept = capture ? env.model.spy_data[index] : before;
+
+      // Refused in its first access cycle in T_0 + 11·SPY_DEPTH + 10, served a cycle later
+      const bool served = last.first == kLast + 1;
+      const std::string at_end = name + ": spy " + (last.write ? "write" : "read") +
+                                 " in T_0 + 11·SPY_DEPTH + " +
+                                 std::to_string(last.first - kLast + 10);
+      t = access_at(env, last.write, word, ~kept, start + last.first, at_end);
+      env.check(t->slverr != served, at_end + (served ? ": served" : ": PSLVERR"));
+      if (served)
+        env.check(waits(*t) >= 2, at_end + ": two wait states or more, seen " +
+                                      std::to_string(waits(*t)));
+      else
+        env.check(waits(*t) == (last.write ? 0 : 1),
+                  at_end + ": refused in its first access cycle, seen " +
+                      std::to_string(waits(*t)) + " wait states");
+      if (served && !last.write)
+        env.check(t->rdata == kept, at_end + ": read " + hex_of(t->rdata) + ", expected " +
+                                        hex_of(kept));
+      std::printf("%s: PSLVERR %d after %lld wait states\n", at_end.c_str(), int(t->slverr),
+                  static_cast<long long>(waits(*t)));
+      err4(!served, at_end);
+      env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 3 * kOrbitCycles,
+                    name + " done");
+
+      // Only the served write changed the word. It is put back for the runs that follow.
+      const uint32_t expected = served && last.write ? ~kept : kept;
+      const uint32_t seen = env.apb_read(word);
+      env.check(seen == expected, name + ": word 0 of lane 5 reads " + hex_of(seen) +
+                                      ", expected " + hex_of(expected));
+      if (seen != kept) env.apb_write(word, kept);
     }
   }
-  env.check((env.apb_read(kErr) >> 4 & 1) == 0, "ERR.4 clear");
+  write_at(env, kSpyCtrl, 0, 1);
+  err4(false, "after the runs");
 }
 
 namespace {
