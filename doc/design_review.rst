@@ -580,8 +580,9 @@ goes on and during the hold, writes in the cycles around a run's start and end, 
 commands of control that a done pulse or a shared state could meet (snapshot request and
 release, ``COMMIT``, ``RESYNC``, ``MEM_INIT``, ``SERVO_CTRL`` and the upset clears). The spy
 cases were run as top-level tests. The other commands were read against the specification
-and hold, apart from two cases that the specification leaves open (the README's known
-issues). The faults are below.
+and hold, apart from two cases that the specification left open, a ``SNAP_REL`` while a
+snapshot is pending and an ``ERR`` write in the cycle of a new event, which are now rows of
+Requests that meet. The faults are below.
 
 .. list-table::
    :header-rows: 1
@@ -625,8 +626,12 @@ issues). The faults are below.
        ends with PSLVERR, while the specification starts the run at the ports at ``T_0 + 2``
        and makes its checks in the first access cycle.
      - minor
-     - None in this release. The write is refused with an error, so software sees it.
-     - ``top/spy_write_at_start``, which fails (the README's known issues)
+     - The specification gives the cycles in which the spy memory refuses an access as the
+       block behaves, with the refusals that the spy gives when it serves an access that meets
+       the run's start (Torsk-L1T interface specification, sections Spy and playback, and
+       Wait states and errors). A write in ``T_0 + 1`` cannot be served by memories that the
+       run takes from its start, and it is refused with an error, so the block is unchanged.
+     - ``top/spy_write_at_start``
    * - S6
      - A capture that starts in the cycle in which a ``SPY_CTRL`` write ends a hold (``ARM``
        written in a crossing-0 launch cycle) passes on a lane that has not seen a header
