@@ -541,8 +541,11 @@ module tb_monitor;
     seq++;
   endtask
 
-  // Spy traffic and receiver marks
+  // Spy traffic and receiver marks. In framed mode every lane sends a word in every cycle and a
+  // header at frame_first and every WordsPerFrame cycles after it.
   bit vtx_marks;
+  bit framed;
+  longint unsigned frame_first[NumLanes];
   health_t health_seen[$];
   longint unsigned save_cycles[$];
 
@@ -608,11 +611,16 @@ module tb_monitor;
       end
       health = health_t'({15{$urandom()}});
 
-      // Random live lane words, headers now and then
+      // Random live lane words, headers now and then, or frames
       for (int l = 0; l < int'(NumLanes); l++) begin
         lane_valid[l] = $urandom_range(9) != 0;
         lane_sof[l]   = $urandom_range(10) == 0;
         lane_data[l]  = $urandom();
+        if (framed) begin
+          lane_valid[l] = 1'b1;
+          lane_sof[l]   = cycle >= frame_first[l] &&
+              (cycle - frame_first[l]) % longint'(WordsPerFrame) == 0;
+        end
       end
       vtx_valid = 1'($urandom());
       vtx_crossing = XingW'($urandom());
@@ -783,8 +791,9 @@ module tb_monitor;
   // Spy run, hold and lanes by the specification, checked in every cycle. A capture or a
   // playback takes SpyWords cycles from the crossing-0 launch that starts it. A playback that
   // PLAY still asks for in its last cycle leaves every lane idle until the next SPY_CTRL write,
-  // and in the cycle of that write a run may start again. Outside the runs a lane passes its
-  // live input from its first header after a playback on.
+  // and in the cycle of that write a run may start again. Outside the playback and the hold a
+  // lane passes its live input from its first header after a playback on, and a capture records
+  // the lanes as they are passed.
   typedef enum int {
     RefIdle,
     RefCapture,
@@ -803,6 +812,7 @@ module tb_monitor;
   task automatic spy_reference();
     bit zero_launch;
     bit free;
+    bit capturing;
     bit capture_go;
     bit play_go;
     bit ok;
@@ -811,6 +821,7 @@ module tb_monitor;
 
     zero_launch = launch && launch_ctx.xing == '0;
     free = ref_spy == RefIdle || (ref_spy == RefHold && spy_write);
+    capturing = ref_spy == RefCapture;
     capture_go = free && zero_launch && spy_arm && !spy_play;
     play_go = free && zero_launch && spy_play && !spy_arm;
     headers = lane_valid & lane_sof;
@@ -829,20 +840,28 @@ module tb_monitor;
           ref_cycle
           ));
 
-    // Lanes in the hold, and outside the runs
+    // Lanes in the hold, and outside a playback
     if (ref_spy == RefHold && !spy_write) begin
       hold_cycles++;
       check(rx_valid == '0 && rx_sof == '0 && rx_data == '0, "lanes not idle in the hold");
-    end else if (free && !capture_go && !play_go) begin
+    end else if ((free && !play_go) || capturing) begin
       ok = rx_valid == (lane_valid & live) && rx_sof == (lane_sof & live);
-      for (int l = 0; l < int'(NumLanes); l++) if (live[l] && rx_data[l] != lane_data[l]) ok = 1'b0;
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        if (rx_data[l] != (live[l] ? lane_data[l] : '0)) ok = 1'b0;
+      end
       check(ok, ok ? "" : $sformatf(
-            "lanes valid %h and start of frame %h outside a run, expected %h and %h",
+            "lanes valid %h and start of frame %h outside a playback, expected %h and %h",
             rx_valid,
             rx_sof,
             lane_valid & live,
             lane_sof & live
             ));
+    end
+    if (capture_go || capturing) begin
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        spy_words[l][capture_go ? 0 : ref_cycle] = live[l] ?
+            {lane_sof[l], lane_valid[l], lane_data[l]} : '0;
+      end
     end
     if (ref_spy == RefHold && spy_write) begin
       hold_writes++;
@@ -864,7 +883,7 @@ module tb_monitor;
       ref_cycle++;
     end
     if (play_go) ref_live = '0;
-    else if (free) ref_live = live;
+    else if (free || capturing) ref_live = live;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
@@ -877,16 +896,19 @@ module tb_monitor;
     end
   end
 
-  // Capture from the next crossing 0. Every cycle is sampled at the clock edge that ends it.
+  // Capture from the next crossing 0, with ARM written here unless armed is set. Every cycle is
+  // sampled at the clock edge that ends it, and the reference checks and records the lanes.
   // With writes set, SPY_CTRL is written during the capture with ARM and later with 0, and
   // neither write may change the capture.
-  task automatic spy_capture(input bit writes = 1'b0);
+  task automatic spy_capture(input bit writes = 1'b0, input bit armed = 1'b0);
     int n_vtx;
     bit health_taken;
 
-    @(negedge clk);
-    while (xing == 0) @(negedge clk);
-    spy_ctrl_write(1'b1, 1'b0);
+    if (!armed) begin
+      @(negedge clk);
+      while (xing == 0) @(negedge clk);
+      spy_ctrl_write(1'b1, 1'b0);
+    end
     do @(posedge clk); while (!(launch && launch_ctx.xing == '0));
     n_vtx = -1;
     health_taken = 1'b0;
@@ -910,13 +932,6 @@ module tb_monitor;
       join_none
     end
     for (int i = 0; i < int'(SpyWords) + 20; i++) begin
-      if (i < int'(SpyWords)) begin
-        for (int l = 0; l < int'(NumLanes); l++) begin
-          spy_words[l][i] = {lane_sof[l], lane_valid[l], lane_data[l]};
-          check(rx_valid[l] == lane_valid[l] && rx_data[l] == lane_data[l],
-                "lanes do not pass through during a capture");
-        end
-      end
       check(
           rx_vtx_valid == vtx_valid && rx_vtx_crossing == vtx_crossing && rx_vtx_z == vtx_z &&
                 rx_vtx_t_valid == vtx_t_valid && rx_vtx_t == vtx_t,
@@ -1241,6 +1256,141 @@ module tb_monitor;
     repeat (5 * CyclesPerCrossing) @(negedge clk);
     spy_ctrl_write(1'b0, 1'b0);
     repeat (2 * OrbitLen * CyclesPerCrossing) @(negedge clk);
+  endtask
+
+  // Framed lanes meet a capture at every phase of their frames. The last three lanes send no
+  // header for longer, the last of them none before the capture has ended.
+  function automatic int unsigned frame_skew(input int l);
+    case (l)
+      NumLanes - 3: return 30;
+      NumLanes - 2: return 60;
+      NumLanes - 1: return SpyWords + 40;
+      default: return l % WordsPerFrame;
+    endcase
+  endfunction
+
+  task automatic frame_lanes(input longint unsigned t0);
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      frame_first[l] = t0 + longint'(frame_skew(l));
+      if (frame_skew(l) < WordsPerFrame) frame_first[l] -= 10 * longint'(WordsPerFrame);
+    end
+    framed = 1'b1;
+  endtask
+
+  // Framed lanes from cycle w, the first in which a lane can go live again after a playback,
+  // to three frames after the capture from t0. A lane is idle before its first header from w
+  // on and passes from that header on, and the capture must record it so.
+  logic [33:0] framed_words[NumLanes][SpyWords];
+  longint unsigned live_from[NumLanes];
+
+  task automatic spy_frames_check(input longint unsigned w, input longint unsigned t0);
+    int unsigned waiting;
+    bit ok;
+
+    waiting = 0;
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      live_from[l] = frame_first[l];
+      while (live_from[l] < w) live_from[l] += longint'(WordsPerFrame);
+      if (live_from[l] > t0) waiting++;
+    end
+    check(waiting != 0 && waiting != NumLanes, $sformatf(
+          "%0d of %0d lanes wait for a header as the capture starts", waiting, NumLanes));
+
+    do @(posedge clk); while (cycle < w);
+    while (cycle < t0 + longint'(SpyWords) + 3 * longint'(WordsPerFrame)) begin
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        logic [33:0] sent;
+        sent = cycle >= live_from[l] ? {lane_sof[l], lane_valid[l], lane_data[l]} : '0;
+        if (cycle <= live_from[l]) begin
+          ok = (lane_valid[l] && lane_sof[l]) == (cycle == live_from[l]);
+          check(ok, ok ? "" : $sformatf("lane %0d frames off their schedule", l));
+        end
+        ok = {rx_sof[l], rx_valid[l], rx_data[l]} == sent;
+        check(ok, ok ? "" : $sformatf(
+              "lane %0d valid %b, start of frame %b at capture cycle %0d, header at %0d",
+              l,
+              rx_valid[l],
+              rx_sof[l],
+              longint'(cycle) - longint'(t0),
+              longint'(live_from[l]) - longint'(t0)
+              ));
+        if (cycle >= t0 && cycle < t0 + longint'(SpyWords)) framed_words[l][int'(cycle-t0)] = sent;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Memory words of the capture over the LUT bus: every word before a lane's header, the
+  // header and the two words after it
+  task automatic spy_frames_readback(input longint unsigned t0);
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      longint unsigned last;
+      last = live_from[l] > t0 ? live_from[l] - t0 + 2 : 2;
+      if (last >= longint'(SpyWords)) last = longint'(SpyWords) - 1;
+      for (int i = 0; i <= int'(last); i++) begin
+        read_expect(LutSpy, 2 * (512 * l + i), framed_words[l][i][31:0], $sformatf(
+                    "lane %0d word %0d of a capture after a playback", l, i));
+        read_expect(LutSpy, 2 * (512 * l + i) + 1, 32'(framed_words[l][i][33:32]), $sformatf(
+                    "lane %0d flags %0d of a capture after a playback", l, i));
+      end
+    end
+  endtask
+
+  // Captures that start while lanes still wait for their first header after a playback
+  task automatic spy_capture_after_play_test();
+    longint unsigned t0;
+
+    // ARM written during a playback, with PLAY 0, so no hold follows. The orbit restarts after
+    // crossing 32, so the capture starts at a launch three cycles after the playback.
+    @(negedge clk);
+    while (xing == 0) @(negedge clk);
+    spy_ctrl_write(1'b0, 1'b1);
+    fork
+      begin
+        spy_play_check(100, 1'b1, 1'b0);
+        spy_capture(1'b0, 1'b1);
+      end
+      begin
+        longint unsigned play_start;
+        do @(posedge clk); while (!(launch && launch_ctx.xing == '0));
+        play_start = cycle;
+        do @(posedge clk); while (!(launch && launch_ctx.xing == XingW'(SpyDepth)));
+        t0 = cycle + longint'(CyclesPerCrossing);
+        frame_lanes(t0);
+        @(negedge clk);
+        xing = 0;
+        spy_frames_check(play_start + longint'(SpyWords), t0);
+      end
+    join
+    spy_frames_readback(t0);
+
+    // ARM written in the hold after a playback, in the cycle of a crossing-0 launch and three
+    // cycles before one. Each playback plays the capture before it.
+    for (int lead = 0; lead <= 3; lead += 3) begin
+      @(negedge clk);
+      while (xing == 0) @(negedge clk);
+      spy_ctrl_write(1'b0, 1'b1);
+      spy_play_check();
+      spy_hold_check(4);
+      #1 spy_play = 1'b0;
+      do @(posedge clk); while (!(launch && launch_ctx.xing == XingW'(OrbitLen - 1)));
+      t0 = cycle + longint'(CyclesPerCrossing);
+      frame_lanes(t0);
+      repeat (int'(CyclesPerCrossing) - lead) @(negedge clk);
+      spy_ctrl_write(1'b1, 1'b0);
+      fork
+        spy_capture(1'b0, 1'b1);
+        spy_frames_check(t0 - longint'(lead), t0);
+      join
+      spy_frames_readback(t0);
+    end
+
+    @(negedge clk);
+    while (xing == 0) @(negedge clk);
+    spy_ctrl_write(1'b0, 1'b1);
+    spy_play_check();
+    spy_release();
+    framed = 1'b0;
   endtask
 
   // Servo reads and clears every word of every slice on consecutive cycles, each slice in an
@@ -1909,6 +2059,7 @@ module tb_monitor;
 
     spy_start_test();
     spy_hold_test();
+    spy_capture_after_play_test();
     check(lane_resets == playbacks, $sformatf(
           "%0d lane resets for %0d playbacks", lane_resets, playbacks));
     check(hold_cycles != 0 && hold_writes != 0, "no hold ended by a write");
