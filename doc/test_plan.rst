@@ -74,7 +74,8 @@ Unit testbenches
        cycles for several offsets, launch gaps, late frames
    * - ``unit/monitor``
      - counters across orbit boundaries with late events, snapshot freeze and release,
-       one-bin bursts, bank rotation and clearing, spy capture and playback
+       one-bin bursts, bank rotation and clearing, spy capture and playback, captures that
+       start while lanes still wait for their first header after a playback
    * - ``unit/ctrl``
      - every register kind and PSLVERR case, LUT requests for every table, commit and swap
        at ORBIT_LEN 32, writes held across a swap and accepted just before it, writes
