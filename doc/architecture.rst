@@ -353,6 +353,9 @@ itself, from PLAY in the last cycle of the playback, and ends it at the next pul
 written in the hold starts a new playback. Control keeps which run the spy reported last and
 clears only that run's bit at the done pulse, so a command written during the other run
 waits for it to end.
+After a playback, with or without the hold, each lane stays idle until its next header. The
+spy follows the headers during a capture too and records the lanes as it sends them to the
+receiver, so a capture that starts before a lane's header records that lane idle.
 
 The spy sees the launch that starts a playback only in its own cycle, too late to read word 0
 from the memories, so it keeps word 0 of every lane and vertex entry 0 in flops. Every write

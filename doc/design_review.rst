@@ -636,7 +636,11 @@ Requests that meet. The faults are below.
      - A capture that starts in the cycle in which a ``SPY_CTRL`` write ends a hold (``ARM``
        written in a crossing-0 launch cycle) passes on a lane that has not seen a header
        since the hold, where the specification takes live input only from the next frame
-       boundary.
-     - minor
-     - None in this release.
-     - no test (the README's known issues)
+       boundary. The same holds for a capture armed during a playback that ends with no
+       hold and starts at the next crossing-0 launch. The lane's cut frame is recorded, and
+       the lane is cut again at its first header after the capture, so that crossing is
+       masked.
+     - medium
+     - After a playback the spy keeps each lane idle until its next header through a capture
+       as well, and a capture records the lanes as the receiver gets them.
+     - ``unit/monitor``, ``top/spy_capture_not_live``
