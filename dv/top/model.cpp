@@ -1229,14 +1229,22 @@ void Model::flush_checks(bool final_pass) {
 }
 
 void Model::spy_lanes(PortsIn& in) {
-  if (capturing()) {
+  auto record = [&] {
+    if (!capturing()) return;
     const int64_t i = now_.cycle - capture_start_;
     for (int lane = 0; lane < kLanes; ++lane) {
       spy_data[512 * lane + i] = in.lane_data[lane];
       spy_flags[512 * lane + i] = uint32_t(in.lane_valid >> lane & 1) |
                                   (uint32_t(in.lane_sof >> lane & 1) << 1);
     }
-  }
+  };
+  auto idle = [&](int lane) {
+    const uint64_t bit = uint64_t(1) << lane;
+    in.lane_valid &= ~bit;
+    in.lane_sof &= ~bit;
+    in.lane_data[lane] = 0;
+  };
+
   if (playing()) {
     const int64_t i = now_.cycle - play_start_;
     in.lane_valid = in.lane_sof = 0;
@@ -1248,8 +1256,10 @@ void Model::spy_lanes(PortsIn& in) {
     }
     in.vtx_valid = false;
     hold_asked_ = now_.play_bit;
+    record();
     return;
   }
+
   // PLAY as it stands after the writes that complete in the playback's last lane cycle,
   // T_0 + 11·SPY_DEPTH + 7, decides the hold, and any later write ends it. A write in the
   // next cycle therefore ends the hold as it begins. Without a hold each lane takes live input
@@ -1260,17 +1270,20 @@ void Model::spy_lanes(PortsIn& in) {
     live_blocked_ = hold_asked_ && !now_.unblock;
     if (!live_blocked_) wait_boundary_.fill(true);
   }
-  if (live_blocked_) {
-    in.lane_valid = 0;
-    return;
-  }
+
+  // A held or waiting lane is idle to the receiver and to a capture
   for (int lane = 0; lane < kLanes; ++lane) {
+    if (live_blocked_) {
+      idle(lane);
+      continue;
+    }
     if (!wait_boundary_[lane]) continue;
     if ((in.lane_valid >> lane & 1) && (in.lane_sof >> lane & 1))
       wait_boundary_[lane] = false;
     else
-      in.lane_valid &= ~(uint64_t(1) << lane);
+      idle(lane);
   }
+  record();
 }
 
 void Model::receive_cycle(const Tick& tick, const PortsIn& in) {

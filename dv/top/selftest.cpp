@@ -1364,6 +1364,72 @@ static void check_release_pending() {
   }
 }
 
+// A capture that starts three cycles after a playback with no hold, at ORBIT_LEN 33. Every lane
+// waits for its next header from T_0 + 11·SPY_DEPTH + 8 and is recorded idle until then,
+// whatever its link carries.
+static void check_spy_record_waiting() {
+  Model m = apb_model();
+  PortsIn in;
+  const int64_t x0 = synchronize(m, in, 33);
+  apb_access(m, true, addr::kSpyCtrl, 2);
+  while (m.cycle() < x0 + 100) m.step(in, ApbOut{});
+  apb_access(m, true, addr::kSpyCtrl, 1);
+
+  // Lane 0 carries the rest of a cut frame and its next header in capture word 5, lane 1 a
+  // header in word 0 and then quiet idle, lane 2 idle noise with no header, lane 3 idle noise
+  // with a header in word 2
+  const int64_t x1 = x0 + 11 * 33;
+  auto drive = [&](PortsIn& p, int64_t cycle) {
+    const int64_t i = cycle - x1;
+    p.lane_valid = p.lane_sof = 0;
+    p.lane_data = {};
+    auto word = [&](int lane, bool valid, bool sof, uint32_t data) {
+      if (valid) p.lane_valid |= uint64_t(1) << lane;
+      if (sof) p.lane_sof |= uint64_t(1) << lane;
+      p.lane_data[lane] = data;
+    };
+    if (i < 5)
+      word(0, true, false, 0x1000u + uint32_t(i + 10));
+    else
+      word(0, true, i == 5, 0xA0000000u + uint32_t(i));
+    if (i == 0) word(1, true, true, 0xB0000000u);
+    word(2, false, true, 0xDEAD0000u + uint32_t(i & 0xFF));
+    if (i == 2)
+      word(3, true, true, 0xC0000000u);
+    else
+      word(3, false, true, 0xBEEF0000u + uint32_t(i & 0xFF));
+  };
+  bool started_early = false, started = false;
+  while (m.cycle() < x1 + 11 * 32 + 20) {
+    PortsIn p = in;
+    drive(p, m.cycle() + 1);
+    m.step(p, ApbOut{});
+    if (m.cycle() == x1 + 1) started_early = m.spy_capturing();
+    if (m.cycle() == x1 + 2) started = m.spy_capturing();
+  }
+  expect(!started_early && started,
+         "capture from the crossing-0 launch three cycles after the playback");
+
+  int wrong = 0;
+  auto record = [&](int lane, int i, uint32_t flags, uint32_t data) {
+    const uint32_t index = 512 * lane + i;
+    if (m.spy_flags[index] == flags && m.spy_data[index] == data) return;
+    if (++wrong <= 4)
+      std::printf("  lane %d word %d: flags %u data 0x%08x, expected flags %u data 0x%08x\n", lane,
+                  i, m.spy_flags[index], m.spy_data[index], flags, data);
+  };
+  for (int i = 0; i < 11 * 32 + 8; ++i) {
+    record(0, i, i < 5 ? 0 : i == 5 ? 3 : 1, i < 5 ? 0 : 0xA0000000u + uint32_t(i));
+    record(1, i, i == 0 ? 3 : 0, i == 0 ? 0xB0000000u : 0);
+    record(2, i, 0, 0);
+    record(3, i, i < 2 ? 0 : i == 2 ? 3 : 2,
+           i < 2 ? 0 : i == 2 ? 0xC0000000u : 0xBEEF0000u + uint32_t(i & 0xFF));
+  }
+  expect(wrong == 0, "waiting lanes recorded idle until their header, then as the link carries "
+                     "them (" + std::to_string(wrong) + " words wrong)");
+  expect(m.errors.empty(), "no model complaint in the capture of waiting lanes");
+}
+
 // Core sums, the narrow and tau flags and their counts at hand-computed cases
 static void check_shape() {
   Bank bank;
@@ -2299,6 +2365,7 @@ int main() {
   check_spy_refusals();
   check_err_meet();
   check_release_pending();
+  check_spy_record_waiting();
   check_shape();
   check_shape_example();
   check_shape_objects();
