@@ -81,6 +81,7 @@ const std::vector<TestCase>& test_cases() {
       {"spy_ctrl_meet", 80000, sparse(test_spy_ctrl_meet)},
       {"spy_hold_release", 80000, sparse(test_spy_hold_release)},
       {"spy_hold_edges", 80000, sparse(test_spy_hold_edges)},
+      {"spy_capture_not_live", 80000, sparse(test_spy_capture_not_live)},
       {"halo_source", 400000, sparse(test_halo_source)},
       {"halo_forward", 300000, sparse(test_halo_forward)},
       {"halo_skew", 200000, sparse(test_halo_skew)},

@@ -118,6 +118,7 @@ void test_spy_write_at_start(Env& env);
 void test_spy_ctrl_meet(Env& env);
 void test_spy_hold_release(Env& env);
 void test_spy_hold_edges(Env& env);
+void test_spy_capture_not_live(Env& env);
 
 // Halo exchange
 void test_halo_source(Env& env);

@@ -1396,4 +1396,127 @@ void test_spy_hold_edges(Env& env) {
   std::printf("spy_hold_edges: %zu reads against the spy table\n", spy.reads());
 }
 
+// Captures that start while lanes still wait for their next header after a playback, with lane
+// skews 0 to 8 and noise on idle link words. Case 1, at ORBIT_LEN 33: ARM written during a
+// playback, so that no hold follows and the capture starts at the crossing 0 three cycles after
+// it. Case 2, at ORBIT_LEN 40: ARM written in the hold, completing 8 cycles before the
+// crossing-0 launch at which the capture starts. In each capture a lane must read idle until its
+// crossing-0 header in word skew, unless it took the header of the crossing before live.
+void test_spy_capture_not_live(Env& env) {
+  SpyTable spy(env);
+  for (int lane = 0; lane < kLanes; ++lane) env.skew[lane] = lane % 9;
+  env.lanes.quiet_idle = false;
+
+  auto start_of_last = [&] {
+    spy.place_runs();
+    return spy.runs().back().start;
+  };
+  auto run_started = [&](const std::string& what) {
+    env.run_until([&] { return start_of_last() >= 0; }, 3 * 11 * 40, what);
+    return start_of_last();
+  };
+  auto run_done = [&](const std::string& what) {
+    env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 3 * 11 * 40, what);
+  };
+
+  // Words 0 to skew of every lane, up to its crossing-0 header, which the model checks as it
+  // checks every read. Each lane waits for a header from lead cycles before the capture's
+  // crossing 0, so it takes the header of the crossing before, in word skew − 11, live only if
+  // the skew is 11 − lead or more.
+  auto read_back = [&](const std::string& name, int lead) {
+    struct Word {
+      int lane, index;
+      std::shared_ptr<ApbTxn> data, flags;
+    };
+    std::vector<Word> words;
+    for (int lane = 0; lane < kLanes; ++lane)
+      for (int i = 0; i <= env.skew[lane]; ++i) {
+        const uint32_t address = kSpyData + 8 * (512 * lane + i);
+        words.push_back({lane, i, env.apb_post(false, address), env.apb_post(false, address + 4)});
+      }
+    env.apb_wait();
+    int differ = 0, wrong = 0, waiting = 0;
+    for (const Word& w : words) {
+      const uint32_t index = 512 * w.lane + w.index;
+      differ += w.data->rdata != env.model.spy_data[index] ||
+                w.flags->rdata != env.model.spy_flags[index];
+      const int skew = env.skew[w.lane];
+      const bool live = skew >= 11 - lead;
+      waiting += !live && w.index == 0;
+      uint32_t flags = live ? 1 : 0;
+      if (w.index == skew) flags = 3;
+      const bool idle_wrong = flags == 0 && w.data->rdata != 0;
+      if (w.flags->rdata == flags && !idle_wrong) continue;
+      if (++wrong <= 6)
+        env.check(false, name + ": lane " + std::to_string(w.lane) + " (skew " +
+                             std::to_string(skew) + ") word " + std::to_string(w.index) +
+                             " reads flags " + std::to_string(w.flags->rdata) + " data " +
+                             hex_of(w.data->rdata) + ", expected flags " + std::to_string(flags) +
+                             (flags == 0 ? " data 0" : ""));
+    }
+    env.check(differ == 0, name + ": " + std::to_string(differ) + " of " +
+                               std::to_string(words.size()) +
+                               " words differ from the model's record");
+    env.check(wrong == 0, name + ": " + std::to_string(wrong) + " words wrong ahead of the header");
+    std::printf("%s: %zu words read back, %d lanes waiting at the capture's start, %d differ from "
+                "the model, %d wrong ahead of the header\n",
+                name.c_str(), words.size(), waiting, differ, wrong);
+  };
+
+  // Crossing 32, whose frames start in the capture and end after it, must have every lane good
+  auto crossing_32 = [&](const std::string& name, int64_t capture) {
+    int crossings = 0;
+    const int bad = spy.missing(capture + 11 * 32, capture + 11 * 32 + 9, false, crossings);
+    env.check(crossings == 1 && bad == 0, name + ": crossing 32 of the capture without error");
+  };
+
+  // Case 1
+  bring_up(env, 33, standard_bank(env));
+  env.run(11 * 33);
+  spy.request(1);
+  const int64_t first = run_started("first capture");
+  run_done("first capture");
+  spy.request(2);
+  const int64_t play = run_started("playback with ARM");
+  env.run(100);
+  const int64_t arm = spy.request(1);
+  env.check(arm <= play + 11 * 32 + 7, "ARM completes by T_0 + 11·SPY_DEPTH + 7");
+  const int64_t capture = run_started("capture after a playback with no hold");
+  env.check(capture == play + 11 * 33, "capture three cycles after the playback");
+  run_done("capture after a playback with no hold");
+  read_back("case 1", 3);
+  spy.request(2);
+  const int64_t replay = run_started("playback of case 1");
+  run_done("playback of case 1");
+  env.run(OUT_LATENCY + 40);
+  write_at(env, kSpyCtrl, 0, 1);
+  spy.check_playback("case 1", capture, replay);
+  crossing_32("case 1", capture);
+
+  // Case 2
+  env.apb_write(kOrbitLen, 40);
+  write_at(env, kCtrl, 2, 10);
+  finish_resync(env, 0);
+  spy.request(2);
+  const int64_t held = run_started("playback into the hold");
+  run_done("playback into the hold");
+  const int64_t launch = held + 11 * 40;
+  spy.request(1, launch - 8);
+  env.check(run_started("capture after the hold") == launch, "capture at the launch after ARM");
+  run_done("capture after the hold");
+  read_back("case 2", 8);
+  spy.request(2);
+  const int64_t played = run_started("playback of case 2");
+  run_done("playback of case 2");
+  env.run(OUT_LATENCY + 40);
+  write_at(env, kSpyCtrl, 0, 1);
+  spy.check_playback("case 2", launch, played);
+  crossing_32("case 2", launch);
+  std::printf("spy_capture_not_live: captures from %lld and %lld, played from %lld and %lld, first "
+              "capture from %lld\n",
+              static_cast<long long>(capture), static_cast<long long>(launch),
+              static_cast<long long>(replay), static_cast<long long>(played),
+              static_cast<long long>(first));
+}
+
 }  // namespace tsk
