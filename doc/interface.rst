@@ -2014,7 +2014,8 @@ A playback starts at a crossing 0, for which the previous map never counts, so t
 reproduced as well.
 After the playback the lanes are idle in a hold, which ends with the first ``SPY_CTRL`` write
 that completes after ``T_0 + 11·SPY_DEPTH + 7``, and then take live input from the next frame
-boundary. The hold follows only if ``PLAY`` is 1 after the writes that complete by
+boundary. Until its next header a lane is idle (valid, start of frame and data 0), and a capture
+records it so. The hold follows only if ``PLAY`` is 1 after the writes that complete by
 ``T_0 + 11·SPY_DEPTH + 7``, so a write with ``PLAY`` 0 (``ARM``, for example) by then leaves
 none. The vertex port stays live during that hold, so a crossing of the hold takes a live vertex and its time as usual,
 while every lane is missing: its output frame carries the error flag and, when its event

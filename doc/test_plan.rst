@@ -143,8 +143,8 @@ tests that use it are ``traffic``, ``vtx_time_physics``, ``oot_veto_physics``,
 ``skew``, ``stuck_orbit``, ``commit_sweep``, ``reset_mid_traffic``, ``monitor``,
 ``resync_bc0``, ``spy_capture``, both ``snapshot_boundary`` tests, ``health_boundary``,
 ``playback_late_header``, ``spy_play_at_launch``, ``spy_play_in_hold``, ``spy_write_at_start``,
-``spy_ctrl_meet``, ``spy_hold_release``, ``spy_hold_edges``, the seven ``halo_`` tests, ``apb_back_to_back``,
-``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``,
+``spy_ctrl_meet``, ``spy_hold_release``, ``spy_hold_edges``, ``spy_capture_not_live``,
+the seven ``halo_`` tests, ``apb_back_to_back``, ``apb_write_read``, ``vtx_time_boundary``, ``vtx_time_reset``,
 ``oot_boundary_change``, ``oot_playback``, ``oot_snapshot``, ``oot_reset_traffic``,
 ``servo_enable_disable``, ``servo_resync``, ``servo_playback``, ``servo_monitor``,
 ``servo_snapshot``, ``tau_physics``, ``tau_reset_value``, ``tau_boundary_change``, ``tau_retune``,
@@ -209,7 +209,9 @@ model's banks hold what the harness recorded.
        completes in the cycle in which a capture's end sets it must leave it set, and one a
        cycle later must clear it. ``SNAP_REL`` before the launch that takes a snapshot, and
        after it while the snapshot is not yet held, must leave the snapshot to be held as
-       usual
+       usual. A capture that ARM asks for during a playback at ORBIT_LEN 33 must record a lane
+       as idle (flags and data 0) until its next header, whether its link carries the rest of
+       a cut frame or idle noise, and as the link carries it from that header on
    * - ``traffic``
      - 2,000 back-to-back crossings from the toy generator at a pile-up of 120, with 95 % of
        the lanes carrying five cell records, random skew, vertices and delayed jets, on the
@@ -410,6 +412,19 @@ model's banks hold what the harness recorded.
        ``STATUS`` and ``ERR`` are checked as in ``spy_ctrl_meet``, ``LANE_STICKY0`` and
        ``LANE_STICKY1`` are read after each write, and the model checks every read and frame.
        The test takes about 27 s on the simulator's harness and 16 s on Verilator
+   * - ``spy_capture_not_live``
+     - two captures that start while lanes still wait for their next header after a
+       playback, with lane skews 0 to 8 (the lane number modulo 9) and noise on idle link
+       words. At ORBIT_LEN 33 ARM is written during a playback, so no hold follows and the
+       capture starts at the crossing-0 launch three cycles after its end. At ORBIT_LEN 40,
+       after a resync, a playback ends in the hold and ARM ends it 8 cycles before the
+       crossing-0 launch at which the capture starts. After each capture, words 0 to skew of
+       every lane are read back. A lane that took no header between the start of its wait
+       and the capture must read idle (flags and data 0) up to its crossing-0 header in word
+       skew, and every word must equal the model's record. Crossing 32, whose frames start
+       in the capture and end after it, must have no error, and the playback of each capture
+       must equal it. The model checks every frame and read. The test takes about 26 s on
+       the simulator's harness
    * - ``halo_source``
      - fourteen straps in turn, each taken at a resync: every direction alone, every
        diagonal alone, and straps that give each corner its diagonal, φ side, η side and
