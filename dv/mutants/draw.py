@@ -55,6 +55,11 @@ FEATURES = {
             rtl/xchg/tsk_xchg.sv""".split(),
         "leave_out": [],
     },
+    "spygate": {
+        "since": "e40d1cf",
+        "paths": ["rtl/monitor/tsk_mon_spy.sv"],
+        "leave_out": [],
+    },
 }
 
 # Shared modules of rtl/common belong to no unit's file list, so each names the unit whose
