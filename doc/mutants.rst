@@ -233,14 +233,30 @@ Their release is 1.6.1, whose RTL is that of ``9efc71b``. The first repair clear
 command whose own run has ended, in the control unit's registers (``tsk_ctrl_regs.sv``). The
 second lets the spy hold the lanes after a playback until the next ``SPY_CTRL`` write, which
 control sends to the spy as a pulse through the halo exchange, so the paths also hold the spy
-(``tsk_mon_spy.sv``) and the exchange (``tsk_xchg.sv``). The 14 mutable lines are all control
+(``tsk_mon_spy.sv``) and the exchange (``tsk_xchg.sv``). The 13 mutable lines are all control
 lines, because each begins with ``if``, names the state, a start or a done pulse, or loads a
-register with a constant. Six of them are in the registers, seven in the spy, and one is the
+register with a constant. Six of them are in the registers, six in the spy, and one is the
 reset of the exchange's new delay line. The first draw had only the registers as its path and
 a count of 4, and it gave rows 84 and 85. The count of 8 adds two control rows on the spy, 86
 and 87, and still no datapath row. The control unit, the monitor and the exchange are also
 among the paths of earlier features, whose lines held these until the repairs were named, and
 they now belong to the repairs alone.
+
+The third spy repair gates the lanes during a capture as at every other time outside a playback
+and the hold, keeps each lane's live flag following the headers through a capture, and has the
+capture record the gated words. It is named ``spygate`` and drawn with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --feature spygate --count 4
+
+Its RTL before the change is that of ``e40d1cf``, and its one path is the spy. The diff since
+then gives six mutable lines, five control and one datapath, and the assertion it added sits in
+the part that synthesis does not read. The live flag's register and its clear at a playback's
+start moved in the file with the change, so the clear is one of those six lines and no longer
+belongs to ``spyrun``. The count is that of the first draw of the spy runs, whose path also
+held six mutable lines in one file. It gives two control rows, 88 and 89, and one datapath row,
+90, on the feature's only datapath line.
 
 Equivalent mutants and waivers
 ------------------------------
@@ -308,13 +324,18 @@ lines when the jet finder's window sums moved into one shared module, and a furt
 the veto added rows 54 and 55. Rows 56 to 62 are the calibration servo's draw, of which row
 60 left with its line, rows 63 to 68 the narrow-jet and τ classifier's, and rows 69 to 74 and
 82 upset protection's. Rows 75 to 81 replace rows that left in release 1.6, and row 83 the row
-that left in release 1.6.1, as described below. Rows 84 to 87 are the draws of the spy repairs.
+that left in release 1.6.1, as described below. Rows 84 to 90 are the draws of the spy repairs.
 The classifier joined ``dv/mutants/units.txt`` with its first rows, and the servo with
 its own. Release 1.3 had 48 rows, with 43 killed, 3 proved equivalent and 2 waived. Release
 1.4 had 54 rows, with 49 killed, and release 1.5 had 60, with 55 killed, 3
 proved equivalent and 2 waived, and release 1.6 had 66, of which the 6 servo rows were not
-counted because the servo testbench failed unchanged. Of the 70 rows now, 64 are killed, 5 are
-proved equivalent (46, 47, 49, 75 and 79) and 1 is waived (28).
+counted because the servo testbench failed unchanged. Rows 88 to 90 came after that run. Each
+was run on its own with ``dv/mutants/run.sh <id>`` and one job, at the commit that drew them,
+and rows 86 and 87 were run again in the same way because their lines had moved (to lines 215
+and 431). All five were killed, in 13 s to 17 s of test time, with the monitor test passing
+unchanged in every run. Of the 73 rows now, 67 are killed, 5 are proved equivalent (46, 47, 49,
+75 and 79) and 1 is waived (28), which counts the CI run for rows up to 87 and those single
+runs for rows 88 to 90.
 
 .. list-table::
    :header-rows: 1
@@ -817,6 +838,27 @@ proved equivalent (46, 47, 49, 75 and 79) and 1 is waived (28).
      - ``assign hold = state_q == SpyHold && !spy_write_i;``
      - ``assign hold = state_q == SpyHold && spy_write_i;``
      - killed
+   * - 88
+     - control
+     - unit/monitor
+     - ``monitor/tsk_mon_spy.sv:257``
+     - ``else if (play_start) live_q <= '0;``
+     - ``else if (!(play_start)) live_q <= '0;``
+     - killed
+   * - 89
+     - control
+     - unit/monitor
+     - ``monitor/tsk_mon_spy.sv:248``
+     - ``assign live_valid = lane_valid_i & live_now;``
+     - ``assign live_valid = lane_valid_i | live_now;``
+     - killed
+   * - 90
+     - datapath
+     - unit/monitor
+     - ``monitor/tsk_mon_spy.sv:249``
+     - ``assign live_sof   = lane_sof_i & live_now;``
+     - ``assign live_sof   = lane_sof_i | live_now;``
+     - killed
 
 Mutant 28 changes the default write address of the output frame RAM from 0 to 127. The default
 only applies while ``ram_we`` is low, and the RAM takes no address then, so no frame changes.
@@ -904,6 +946,12 @@ asks for leaves a hold. Mutant 87 inverts the write term of the hold, so during 
 passes every header it sees, and in the cycle of the write that ends the hold every lane is
 idle. The monitor testbench finds both in the hold after its first playback, where a lane shows
 a header although every lane must be idle.
+
+Mutants 88 to 90 break the live gating of the lanes. Mutant 88 clears every live flag in each
+cycle but a playback's start, so outside a playback a lane passes only the words that carry a
+header. Mutants 89 and 90 mark every word of a live lane as valid, or as a start of frame,
+whatever the lane sends. The monitor testbench finds all three in its lane check in the first
+cycles after reset, where the lanes it passes do not match the lane inputs.
 
 The servo rows (56, 59, 62, 70, 80 and 82) are killed by the servo testbench, which passes
 on the unchanged RTL since its view check expects the freeze to end in the cycle in which a
