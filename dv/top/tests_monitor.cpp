@@ -1470,6 +1470,19 @@ void test_spy_capture_not_live(Env& env) {
     env.check(crossings == 1 && bad == 0, name + ": crossing 32 of the capture without error");
   };
 
+  // Each capture is read back and played back, and its crossing 32 checked
+  auto replay_case = [&](const std::string& name, int64_t capture, int lead) {
+    read_back(name, lead);
+    spy.request(2);
+    const int64_t play = run_started("playback of " + name);
+    run_done("playback of " + name);
+    env.run(OUT_LATENCY + 40);
+    write_at(env, kSpyCtrl, 0, 1);
+    spy.check_playback(name, capture, play);
+    crossing_32(name, capture);
+    return play;
+  };
+
   // Case 1
   bring_up(env, 33, standard_bank(env));
   env.run(11 * 33);
@@ -1484,14 +1497,7 @@ void test_spy_capture_not_live(Env& env) {
   const int64_t capture = run_started("capture after a playback with no hold");
   env.check(capture == play + 11 * 33, "capture three cycles after the playback");
   run_done("capture after a playback with no hold");
-  read_back("case 1", 3);
-  spy.request(2);
-  const int64_t replay = run_started("playback of case 1");
-  run_done("playback of case 1");
-  env.run(OUT_LATENCY + 40);
-  write_at(env, kSpyCtrl, 0, 1);
-  spy.check_playback("case 1", capture, replay);
-  crossing_32("case 1", capture);
+  const int64_t replay = replay_case("case 1", capture, 3);
 
   // Case 2
   env.apb_write(kOrbitLen, 40);
@@ -1504,14 +1510,7 @@ void test_spy_capture_not_live(Env& env) {
   spy.request(1, launch - 8);
   env.check(run_started("capture after the hold") == launch, "capture at the launch after ARM");
   run_done("capture after the hold");
-  read_back("case 2", 8);
-  spy.request(2);
-  const int64_t played = run_started("playback of case 2");
-  run_done("playback of case 2");
-  env.run(OUT_LATENCY + 40);
-  write_at(env, kSpyCtrl, 0, 1);
-  spy.check_playback("case 2", launch, played);
-  crossing_32("case 2", launch);
+  const int64_t played = replay_case("case 2", launch, 8);
   std::printf("spy_capture_not_live: captures from %lld and %lld, played from %lld and %lld, first "
               "capture from %lld\n",
               static_cast<long long>(capture), static_cast<long long>(launch),

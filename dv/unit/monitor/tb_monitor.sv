@@ -1210,17 +1210,22 @@ module tb_monitor;
     read_expect(LutSpyVtx, 0, 32'(spy_vtx[0]), "spy vertex 0");
   endtask
 
-  // Ends of the hold after a playback, and SPY_CTRL writes that must change nothing
-  task automatic spy_hold_test();
-    // PLAY cleared by control in the hold, then written in the cycle of a crossing-0 launch:
-    // the playback starts at that launch. SPY_CTRL is written with 0 in its last cycle, so no
-    // hold follows it.
+  // A playback that ends in the hold, with PLAY then cleared as control clears it
+  task automatic play_into_hold();
     @(negedge clk);
     while (xing == 0) @(negedge clk);
     spy_ctrl_write(1'b0, 1'b1);
     spy_play_check();
     spy_hold_check(4);
     #1 spy_play = 1'b0;
+  endtask
+
+  // Ends of the hold after a playback, and SPY_CTRL writes that must change nothing
+  task automatic spy_hold_test();
+    // PLAY cleared by control in the hold, then written in the cycle of a crossing-0 launch:
+    // the playback starts at that launch. SPY_CTRL is written with 0 in its last cycle, so no
+    // hold follows it.
+    play_into_hold();
     before_zero_launch(0);
     spy_ctrl_write(1'b0, 1'b1);
     spy_play_check(SpyWords - 1, 1'b0, 1'b0);
@@ -1367,12 +1372,7 @@ module tb_monitor;
     // ARM written in the hold after a playback, in the cycle of a crossing-0 launch and three
     // cycles before one. Each playback plays the capture before it.
     for (int lead = 0; lead <= 3; lead += 3) begin
-      @(negedge clk);
-      while (xing == 0) @(negedge clk);
-      spy_ctrl_write(1'b0, 1'b1);
-      spy_play_check();
-      spy_hold_check(4);
-      #1 spy_play = 1'b0;
+      play_into_hold();
       do @(posedge clk); while (!(launch && launch_ctx.xing == XingW'(OrbitLen - 1)));
       t0 = cycle + longint'(CyclesPerCrossing);
       frame_lanes(t0);
