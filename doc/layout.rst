@@ -261,27 +261,25 @@ only just meets the clock fails again after an unrelated change. With 100 ps in 
 move leaves the design met, and the layouts, whose clock trees and wires the synthesis only
 estimates, start from stages with room.
 
-On the RTL of release 1.6.2 (commit 7416f89), ``make synth`` with ``NPROC=3`` meets 2.27 ns
-with a worst setup slack of +165.9 ps and TNS 0, on 2,003,253 cells and an area of
-743,035.1 µm². No endpoint has less than 100 ps of slack, and no net on a path within 100 ps
-of failing drives more than 32 loads (``fanout.rpt``). The count of three-copy registers
-(``tmr.rpt``) finds 111 instances with 3,746 bits and reads ``verdict passed``. The
-synthesis's own estimate of the layout (wires, clock tree and port buffers) misses the clock
-by 40 ps, on an exchange out-stream port (``xchg_data_o[272]``) that the layout of ``xchg``
-meets at WC, where its worst setup slack is +72.8 ps.
+The figures below come from the synthesis that ``make gates`` ran (``make synth`` with
+``NPROC=2``) on the RTL of release 1.6.3 (commit 53d182c). It meets 2.27 ns with a worst setup
+slack of +143.6 ps and TNS 0, on 1,995,802 cells and an area of 743,062.6 µm². No endpoint has
+less than 100 ps of slack, and no net on a path within 100 ps of failing drives more than 32
+loads (``fanout.rpt``). The count of three-copy registers (``tmr.rpt``) finds 111 instances
+with 3,746 bits and reads ``verdict passed``. The synthesis's own estimate of the layout
+(wires, clock tree and port buffers) misses the clock by 47 ps, on the path from a copy of the
+APB slave's held access (``u_ctrl.u_apb.u_access.copy_q[1][45]``) to ``pslverr_o``. That path
+lies in the layout of ``ctrl``, which meets it at WC, where its worst setup slack is +45.9 ps.
 
-Eight of the ten worst endpoints are bits of the products of jet-finder rows 0 to 2 in the
-pile-up stage, and each path starts at the reciprocal of its own row, bit 13 for the high
-product and bit 5 for the low one. The worst
-(``u_jetfind.u_pileup.g_row[1].product_high_q[21]``) runs through 29 cells, 16 of them full
-adders, on nets of at most 14 loads. The other two are bits of the products of servo pass
-engines 0 and 1, whose paths start at a copy of the controller's kept state
-(``u_servo.u_ctrl.u_keep.copy_q[1][32]``) and cross nets of 69 and 174 loads. These paths have
-more than 100 ps of slack, so ``fanout.rpt`` does not count those nets. Release 1.6.2 changed
-control's register block, the exchange unit, the spy and the wiring of the top level, none of
-them on these paths, yet the worst slack moved from +125.3 ps in release 1.6.1 to +165.9 ps.
-The frame flags of receiver lane 10, the worst endpoints of release 1.6.1, are no longer among
-the ten. The ten worst endpoints (``endpoints.rpt``):
+Seven of the ten worst endpoints are bits of the low products of jet-finder rows 0 to 2 in the
+pile-up stage, and each path starts at bit 5 of the reciprocal of its own row. The worst
+(``u_jetfind.u_pileup.g_row[2].product_low_q[21]``) runs through 28 gates, 16 of them full
+adders, on nets of at most 18 loads. Two are done bits of the jet-timing eta sums
+(``u_jettime.u_eta.done_q``), whose paths start at window controls of the strip sums
+(``u_jettime.u_strip.window_ctl_q``), and the last is a bit of the histogram read-out
+(``u_monitor.u_hist.read_data_q[1]``). Release 1.6.3 changed only the spy, which lies on none of
+these paths, yet the worst slack moved from +165.9 ps in release 1.6.2 to +143.6 ps. The ten
+worst endpoints (``endpoints.rpt``):
 
 .. list-table::
    :header-rows: 1
@@ -289,41 +287,41 @@ the ten. The ten worst endpoints (``endpoints.rpt``):
    * - endpoint
      - start
      - slack (ps)
-   * - ``u_jetfind.u_pileup.g_row[1].product_high_q[21]``
-     - ``u_jetfind.u_pileup.g_row[1].reciprocal_q[13]``
-     - 165.9
-   * - ``u_jetfind.u_pileup.g_row[1].product_high_q[22]``
-     - ``u_jetfind.u_pileup.g_row[1].reciprocal_q[13]``
-     - 180.9
+   * - ``u_jetfind.u_pileup.g_row[2].product_low_q[21]``
+     - ``u_jetfind.u_pileup.g_row[2].reciprocal_q[5]``
+     - 143.6
+   * - ``u_jetfind.u_pileup.g_row[2].product_low_q[22]``
+     - ``u_jetfind.u_pileup.g_row[2].reciprocal_q[5]``
+     - 158.8
+   * - ``u_jetfind.u_pileup.g_row[2].product_low_q[20]``
+     - ``u_jetfind.u_pileup.g_row[2].reciprocal_q[5]``
+     - 217.5
+   * - ``u_jettime.u_eta.done_q[1328]``
+     - ``u_jettime.u_strip.window_ctl_q[1756]``
+     - 220.4
    * - ``u_jetfind.u_pileup.g_row[1].product_low_q[21]``
      - ``u_jetfind.u_pileup.g_row[1].reciprocal_q[5]``
-     - 206.2
+     - 222.5
+   * - ``u_jettime.u_eta.done_q[1605]``
+     - ``u_jettime.u_strip.window_ctl_q[2116]``
+     - 227.9
    * - ``u_jetfind.u_pileup.g_row[0].product_low_q[21]``
      - ``u_jetfind.u_pileup.g_row[0].reciprocal_q[5]``
-     - 214.8
+     - 232.7
    * - ``u_jetfind.u_pileup.g_row[1].product_low_q[22]``
      - ``u_jetfind.u_pileup.g_row[1].reciprocal_q[5]``
-     - 221.3
-   * - ``u_jetfind.u_pileup.g_row[0].product_high_q[21]``
-     - ``u_jetfind.u_pileup.g_row[0].reciprocal_q[13]``
-     - 228.4
+     - 232.8
    * - ``u_jetfind.u_pileup.g_row[0].product_low_q[22]``
      - ``u_jetfind.u_pileup.g_row[0].reciprocal_q[5]``
-     - 229.9
-   * - ``u_servo.g_pass[0].u_pass.product_q[20]``
-     - ``u_servo.u_ctrl.u_keep.copy_q[1][32]``
-     - 237.8
-   * - ``u_jetfind.u_pileup.g_row[2].product_high_q[21]``
-     - ``u_jetfind.u_pileup.g_row[2].reciprocal_q[13]``
-     - 237.9
-   * - ``u_servo.g_pass[1].u_pass.product_q[20]``
-     - ``u_servo.u_ctrl.u_keep.copy_q[1][32]``
-     - 238.9
+     - 235.3
+   * - ``u_monitor.u_hist.read_data_q[1]``
+     - ``u_monitor.u_hist.row_data_q[49]``
+     - 243.5
 
 The cells of each unit in the same run are given below (``instances.rpt``). A gate is counted
 under the first unit, in name order, whose registers it feeds, and a gate that feeds no
 register under the top level. These counts are not those of the layout tops, whose synthesis
-sees a unit alone (``u_ctrl`` has 23,735 cells here, and the layout top ``ctrl`` 23,865).
+sees a unit alone (``u_ctrl`` has 25,070 cells here, and the layout top ``ctrl`` 23,865).
 
 .. list-table::
    :header-rows: 1
@@ -331,37 +329,37 @@ sees a unit alone (``u_ctrl`` has 23,735 cells here, and the layout top ``ctrl``
    * - unit
      - cells
    * - jet timing (``u_jettime``)
-     - 654,311
+     - 654,517
    * - accumulator (``u_acc``)
-     - 653,231
+     - 652,606
    * - jet finder (``u_jetfind``)
-     - 167,420
+     - 167,084
    * - receiver (``u_rx``)
-     - 166,662
+     - 162,993
    * - monitor (``u_monitor``)
-     - 114,568
+     - 111,937
    * - weighting (``u_weight``)
-     - 56,523
+     - 56,716
    * - sorter (``u_sort``)
-     - 46,773
+     - 46,080
    * - time correction (``u_tcorr``)
-     - 32,105
+     - 31,881
    * - calibration servo (``u_servo``)
-     - 29,193
+     - 31,004
    * - output (``u_out``)
-     - 27,881
+     - 26,980
    * - control (``u_ctrl``)
-     - 23,735
+     - 25,070
    * - classifier (``u_classify``)
-     - 14,604
+     - 13,852
    * - halo exchange (``u_xchg``)
-     - 9,686
+     - 9,585
    * - top level (``tsk_top``)
-     - 6,558
+     - 5,494
    * - reset synchronizer (``u_rst_sync``)
      - 3
    * - total
-     - 2,003,253
+     - 1,995,802
 
 The margin was first met in release 1.2.1. It took these changes to that release's RTL, each
 one register where a cycle held too much or a copy of a register that drove too many loads:
@@ -396,19 +394,18 @@ servo does not touch.
 Results
 -------
 
-Every row of the table comes from one run of ``make -j3 pnr`` on the RTL of release 1.6.2
-(commit 7416f89), with ``LAYOUT_TOPS`` naming all 33 tops of ``syn/layout_tops.txt`` and
-``PNR_CORES=2``, so three tops ran at a time on two cores each, in one build folder. Every top
-passed at its first attempt, with every net routed and no router violation, and each routed
-netlist was proved (see Equivalence of the routed netlists).
+Every row of the table comes from one run of ``make -j2 pnr`` on the RTL of release 1.6.3
+(commit 53d182c), with ``LAYOUT_TOPS`` unset, so that it laid out all 33 tops of
+``syn/layout_tops.txt``, and ``PNR_CORES=2``, so two tops ran at a time on two cores each, in
+one build folder. The run took 22 min 50 s. Every top passed at its first attempt, with every
+net routed and no router violation, and each routed netlist was proved (see Equivalence of the
+routed netlists).
 
-Release 1.6.2 changed logic in control's register block, in the exchange unit's delay of the spy
-commands, in the monitor and its spy, and in the wiring of the top level. Four tops hold that
-logic and have new figures: ``ctrl``, ``xchg``, ``mon_spy`` and ``mon_small``. The RTL of the
-other 29 is that of release 1.6.1, and they came out with the same figures as in that release,
-apart from their times. ``mon_small`` builds the spy at ``SpyDepth=16``, where each spy RAM is a
-single tile, so synthesis drops the 39 tile-select flops (``tile_sel_q``) that only ever load 0
-there. The equivalence check still passes on that top.
+Release 1.6.3 changed logic only in the spy, which ``mon_spy`` and ``mon_small`` hold, and the
+other 31 tops came out with the figures of release 1.6.2, apart from their times.
+``mon_small`` builds the spy at ``SpyDepth=16``, where each spy RAM is a single tile, so
+synthesis drops the 39 tile-select flops (``tile_sel_q``) that only ever load 0 there. The
+equivalence check still passes on that top.
 
 ``ctrl`` has 23,865 cells after synthesis, most of them the three copies kept apart. Team
 tools, section Three-copy registers, gives 8,267 cells with the copies joined and 22,903 with
@@ -511,7 +508,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 151.0
      - 15.1
      - 0
-     - 61
+     - 58
      - passed
    * - ``out``
      - 23,616
@@ -524,7 +521,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 639.6
      - 16.6
      - 0
-     - 76
+     - 93
      - passed
    * - ``sort``
      - 45,809
@@ -537,7 +534,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 848.3
      - 14.9
      - 0
-     - 133
+     - 155
      - passed
    * - ``tcorr``
      - 34,511
@@ -550,7 +547,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 825.8
      - 5.0
      - 0
-     - 274
+     - 317
      - passed
    * - ``rx_lane``
      - 4,629
@@ -563,7 +560,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 129.5
      - 18.8
      - 0
-     - 42
+     - 46
      - passed
    * - ``rx_vtx``
      - 542
@@ -576,7 +573,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 202.3
      - 19.6
      - 0
-     - 34
+     - 41
      - passed
    * - ``acc_lane``
      - 15,351
@@ -589,7 +586,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 894.9
      - 17.0
      - 0
-     - 65
+     - 73
      - passed
    * - ``acc_small``
      - 21,803
@@ -602,7 +599,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 938.1
      - 15.6
      - 0
-     - 72
+     - 74
      - passed
    * - ``rx_small``
      - 21,374
@@ -615,7 +612,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 793.4
      - 16.5
      - 0
-     - 72
+     - 68
      - passed
    * - ``weight_slice``
      - 3,328
@@ -628,7 +625,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 151.0
      - 19.7
      - 0
-     - 48
+     - 43
      - passed
    * - ``weight_lut``
      - 254
@@ -641,7 +638,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 986.9
      - 20.6
      - 0
-     - 36
+     - 28
      - passed
    * - ``weight_small``
      - 15,526
@@ -654,7 +651,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 763.4
      - 13.7
      - 0
-     - 120
+     - 98
      - passed
    * - ``jetfind_strip``
      - 26,790
@@ -667,7 +664,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 728.2
      - 18.6
      - 0
-     - 91
+     - 76
      - passed
    * - ``jetfind_seed``
      - 23,737
@@ -680,7 +677,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 774.8
      - 8.9
      - 0
-     - 88
+     - 70
      - passed
    * - ``jetfind_pileup``
      - 17,316
@@ -693,7 +690,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 1004.8
      - 13.8
      - 0
-     - 63
+     - 51
      - passed
    * - ``jetfind_compact``
      - 26,063
@@ -706,7 +703,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 1034.0
      - 20.0
      - 0
-     - 150
+     - 125
      - passed
    * - ``jetfind_store``
      - 22,028
@@ -719,7 +716,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 1054.9
      - 19.4
      - 0
-     - 74
+     - 62
      - passed
    * - ``jetfind_plane``
      - 28,695
@@ -732,7 +729,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 805.5
      - 15.2
      - 0
-     - 75
+     - 65
      - passed
    * - ``jetfind_core``
      - 17,951
@@ -745,7 +742,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 826.5
      - 15.8
      - 0
-     - 66
+     - 53
      - passed
    * - ``jetfind_small``
      - 35,855
@@ -758,7 +755,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 974.6
      - 13.2
      - 0
-     - 94
+     - 78
      - passed
    * - ``jettime_strip``
      - 30,082
@@ -771,7 +768,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 775.7
      - 20.6
      - 0
-     - 75
+     - 62
      - passed
    * - ``jettime_eta``
      - 35,319
@@ -784,7 +781,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 119.1
      - 18.0
      - 0
-     - 91
+     - 70
      - passed
    * - ``jettime_seeds``
      - 5,680
@@ -797,7 +794,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 893.9
      - 19.4
      - 0
-     - 44
+     - 39
      - passed
    * - ``jettime_calc``
      - 44,677
@@ -823,7 +820,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 172.3
      - 88.8
      - 0
-     - 78
+     - 85
      - passed
    * - ``jettime_lane``
      - 95,802
@@ -836,7 +833,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 885.6
      - 9.1
      - 0
-     - 183
+     - 171
      - passed
    * - ``mon_slice``
      - 3,530
@@ -862,33 +859,33 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 734.7
      - 14.3
      - 0
-     - 156
+     - 138
      - passed
    * - ``mon_spy``
-     - 6,403
-     - 12,991
-     - 30,761.0
-     - 40.8 %
-     - 278.65
-     - 435.6
-     - 80.1
-     - 777.6
-     - 18.1
+     - 6,411
+     - 13,121
+     - 30,791.6
+     - 40.9 %
+     - 278.66
+     - 395.5
+     - 87.8
+     - 735.0
+     - 18.7
      - 0
      - 67
      - passed
    * - ``mon_small``
-     - 11,895
-     - 22,837
-     - 21,142.8
-     - 41.9 %
-     - 228.80
-     - 283.4
-     - 66.5
-     - 745.8
-     - 17.2
+     - 11,894
+     - 21,835
+     - 21,049.9
+     - 41.7 %
+     - 228.81
+     - 483.9
+     - 73.1
+     - 814.4
+     - 16.2
      - 0
-     - 80
+     - 70
      - passed
    * - ``servo``
      - 21,007
@@ -901,7 +898,7 @@ number is met. The time is that of the whole top, synthesis included, in wall se
      - 726.2
      - 10.5
      - 0
-     - 66
+     - 62
      - passed
 
 Every die is square. Every top meets every check, every net is routed, and the flow wrote
@@ -950,14 +947,14 @@ The worst setup path of ``mon_slice`` at WC (+69.2 ps) runs from port to port, f
 ``read_bank_i[1]`` to ``read_port_busy_o``, with the 230 ps that the constraints leave such a
 path. In ``tsk_mon_hist`` the bank comes from ``snap_q`` and the busy flag goes to the read
 issue, and ``mon_hist`` meets that path inside the top. The hold slack of the monitor tops at
-BC lies between +14.3 ps (``mon_hist``) and +18.2 ps (``mon_slice``), under the 20 ps margin
+BC lies between +14.3 ps (``mon_hist``) and +18.7 ps (``mon_spy``), under the 20 ps margin
 and not negative. The path of ``mon_hist`` runs from ``r1_key_q[8]`` to ``r2_key_q[8]`` of
 slice 0's increment pipeline through an inverter and one hold buffer. That of ``mon_small``
-(+17.2 ps) lies in the same pipeline of its one slice, from
-``u_monitor.u_hist.g_slice[0].u_slice.u_increment.r1_key_q[3]`` to ``r2_key_q[3]`` through an
-inverter. That of ``mon_spy`` (+18.1 ps) runs from the tile select of lane 1's data memory
-back to itself (``u_spy.g_lane[1].u_data.g_macro.tile_sel_q``) through an inverter and one
-gate.
+(+16.2 ps) lies in the same pipeline of its one slice, from
+``u_monitor.u_hist.g_slice[0].u_slice.u_increment.w1_code_q[22]`` to ``w2_code_q[22]``, also
+through an inverter and one hold buffer. That of ``mon_spy`` (+18.7 ps) runs from the tile
+select of lane 19's data memory back to itself (``u_spy.g_lane[19].u_data.g_macro.tile_sel_q``)
+through an inverter and one gate.
 
 Up to release 1.5 the synthesis of ``servo`` alone missed the clock by up to 73.5 ps on paths
 from ``count_i`` and ``stamp_i`` into the first stage of the pass engines, because the
@@ -1035,19 +1032,19 @@ port, with its 1,000 ps of input delay, and in the other three it runs between r
      - ``u_tcorr.upset_en_q``
      - ``u_tcorr.g_slice[6].u_slice.u_path_copy.held_code_q[13]``
    * - ``mon_spy``
-     - -52.9
-     - -1,693.6
+     - -5.1
+     - -326.2
      - ``u_spy.state_q[1]``
-     - ``u_spy.word0_q[0]``
+     - ``u_spy.word0_q[34]``
    * - ``mon_small``
-     - -1,319.7
-     - -215,659.7
-     - ``u_monitor.u_spy.state_q[0]``
-     - ``u_monitor.u_spy.word0_q[34]``
+     - -1,028.8
+     - -114,652.7
+     - ``u_monitor.u_spy.state_q[1]``
+     - ``u_monitor.u_spy.word0_q[0]``
 
 The paths of ``mon_spy`` and ``mon_small`` run from the spy's state to its word-0 mirror
 (``word0_q``), and that of ``tcorr`` to a held code word of slice 6's path table copy. All
-three cross nets of 40 to 99 loads, which synthesis does not buffer. The path of ``xchg`` runs
+three cross nets of 41 to 63 loads, which synthesis does not buffer. The path of ``xchg`` runs
 from port to port, from ``sync_launch_i`` through the next value of the strap, a net of 148
 loads, to ``halo_src_o[0]``, with the 230 ps that the constraints leave such a path. The
 layouts meet all of these paths. That of ``xchg`` buffers the strap's net, and its worst setup
@@ -1072,7 +1069,7 @@ APB slave's held access to a copy of the LUT request (``u_apb.u_access.copy_q[2]
 Layout of the monitor
 ---------------------
 
-The monitor has 114,568 cells in the whole-design synthesis (``u_monitor`` in ``make
+The monitor has 111,937 cells in the whole-design synthesis (``u_monitor`` in ``make
 synth``), more than twice the limit of a layout top. It is laid out through four rows
 of ``syn/layout_tops.txt``, which together hold every module of ``rtl/monitor/``.
 
@@ -1269,10 +1266,11 @@ layout's verdict, the cells of synthesis and of the routed netlist, the physical
 dropped and the times. The checker's own words are in Team tools, section Sign-off checks.
 
 The table gives the proofs of the layouts of the Results section. ``make equiv`` checked all 33
-tops on the RTL of release 1.6.2 (commit 7416f89), in one run over the build folder of that
-layout run, and proved every one with no physical-only cell dropped. The check's own synthesis
-took 0 to 15 s per top, and the result gives the time of the proof. The longest check was that
-of ``jettime_lane``, 15 s of synthesis and 50 s of proof on 183,410 cells. A proof only runs
+tops on the RTL of release 1.6.3 (commit 53d182c), in one run over the build folder of that
+layout run with four tops at a time (``SIGNOFF_JOBS=4``), and proved every one with no
+physical-only cell dropped. The run took 183 s. The check's own synthesis took 1 to 14 s per
+top, and the result gives the time of the proof. The longest check was that of ``out``, 5 s of
+synthesis and 60 s of proof on 32,530 cells. A proof only runs
 when the check's own synthesis equals the flow's netlist byte for byte, so the cells of
 synthesis and after layout are those of the Results table.
 
@@ -1288,62 +1286,62 @@ synthesis and after layout are those of the Results table.
      - ``tsk_classify``
      - 13,128
      - 21,869
-     - proved, 6 s
+     - proved, 8 s
    * - ``ctrl``
      - ``tsk_ctrl``
      - 23,865
      - 28,805
-     - proved, 18 s
+     - proved, 20 s
    * - ``xchg``
      - ``tsk_xchg``
      - 14,044
      - 22,351
-     - proved, 2 s
+     - proved, 4 s
    * - ``out``
      - ``tsk_out``
      - 23,616
      - 32,530
-     - proved, 42 s
+     - proved, 60 s
    * - ``sort``
      - ``tsk_sort``
      - 45,809
      - 67,291
-     - proved, 15 s
+     - proved, 16 s
    * - ``tcorr``
      - ``tsk_tcorr_layout``
      - 34,511
      - 75,754
-     - proved, 19 s
+     - proved, 24 s
    * - ``rx_lane``
      - ``tsk_rx_lane``
      - 4,629
      - 6,610
-     - proved, 2 s
+     - proved, 4 s
    * - ``rx_vtx``
      - ``tsk_rx_vtx``
      - 542
      - 1,068
-     - proved, 1 s
+     - proved, 2 s
    * - ``acc_lane``
      - ``tsk_acc_lane``
      - 15,351
      - 25,167
-     - proved, 8 s
+     - proved, 14 s
    * - ``acc_small``
      - ``tsk_acc_layout``, ``BuiltLanes=1``
      - 21,803
      - 32,669
-     - proved, 12 s
+     - proved, 18 s
    * - ``rx_small``
      - ``tsk_rx_layout``, ``BuiltLanes=4``
      - 21,374
      - 33,682
-     - proved, 13 s
+     - proved, 17 s
    * - ``weight_slice``
      - ``tsk_weight_slice``
      - 3,328
      - 5,107
-     - proved, 3 s
+     - proved, 5 s
    * - ``weight_lut``
      - ``tsk_weight_lut``
      - 254
@@ -1353,12 +1351,12 @@ synthesis and after layout are those of the Results table.
      - ``tsk_weight``, ``BuiltSlices=4``
      - 15,526
      - 25,734
-     - proved, 10 s
+     - proved, 13 s
    * - ``jetfind_strip``
      - ``tsk_jetfind_strip``
      - 26,790
      - 41,457
-     - proved, 30 s
+     - proved, 31 s
    * - ``jetfind_seed``
      - ``tsk_jetfind_seed``
      - 23,737
@@ -1378,42 +1376,42 @@ synthesis and after layout are those of the Results table.
      - ``tsk_jetfind_store``
      - 22,028
      - 37,690
-     - proved, 10 s
+     - proved, 11 s
    * - ``jetfind_plane``
      - ``tsk_jetfind_plane``
      - 28,695
      - 38,214
-     - proved, 12 s
+     - proved, 10 s
    * - ``jetfind_core``
      - ``tsk_jetfind_plane``, ``MinHalf=0``, ``Half=2``, ``SumW=15``
      - 17,951
      - 28,059
-     - proved, 7 s
+     - proved, 5 s
    * - ``jetfind_small``
      - ``tsk_jetfind_layout``, ``LiveCols=7``
      - 35,855
      - 51,845
-     - proved, 45 s
+     - proved, 36 s
    * - ``jettime_strip``
      - ``tsk_jettime_strip``, ``Cols=1``
      - 30,082
      - 34,770
-     - proved, 19 s
+     - proved, 15 s
    * - ``jettime_eta``
      - ``tsk_jettime_eta``, ``Cols=2``
      - 35,319
      - 42,658
-     - proved, 26 s
+     - proved, 19 s
    * - ``jettime_seeds``
      - ``tsk_jettime_seeds_layout``
      - 5,680
      - 7,638
-     - proved, 3 s
+     - proved, 2 s
    * - ``jettime_calc``
      - ``tsk_jettime_calc``
      - 44,677
      - 71,608
-     - proved, 27 s
+     - proved, 23 s
    * - ``jettime_edge``
      - ``tsk_jettime_edge``
      - 19,274
@@ -1423,32 +1421,32 @@ synthesis and after layout are those of the Results table.
      - ``tsk_jettime_lane``
      - 95,802
      - 183,410
-     - proved, 50 s
+     - proved, 47 s
    * - ``mon_slice``
      - ``tsk_mon_hist_slice``
      - 3,530
      - 7,370
-     - proved, 3 s
+     - proved, 2 s
    * - ``mon_hist``
      - ``tsk_mon_hist``, ``BuiltSlices=10``
      - 37,048
      - 75,372
-     - proved, 20 s
+     - proved, 21 s
    * - ``mon_spy``
      - ``tsk_mon_spy_layout``, ``BuiltLanes=2``
-     - 6,403
-     - 12,991
-     - proved, 5 s
+     - 6,411
+     - 13,121
+     - proved, 4 s
    * - ``mon_small``
      - ``tsk_monitor_layout``, ``BuiltLanes=2``, ``SpyDepth=16``
-     - 11,895
-     - 22,837
+     - 11,894
+     - 21,835
      - proved, 9 s
    * - ``servo``
      - ``tsk_servo_layout``
      - 21,007
      - 31,379
-     - proved, 13 s
+     - proved, 12 s
 
 Every proof above holds on the routed netlist as a whole, macros at their pins. The
 receiver's tops and the jet-timing lane first ended without an answer, each for an x that the
@@ -1540,6 +1538,6 @@ Each check counts once, so a run makes 417 of them (1 + 16 + 2 × 200). The targ
 only when the simulator exits cleanly with ``gates: 417 passed, 0 failed``. A failed check,
 any other error or a run longer than ``GATES_TIMEOUT`` (2,400 s) fails it.
 
-On the netlist of the ``make synth`` run of commit 7416f89, the RTL of release 1.6.2
-(2,003,253 cells, worst setup slack +165.9 ps, TNS 0, see Whole-design synthesis), all 417
-checks passed in 7 s.
+On the netlist that ``make gates`` synthesized from commit 53d182c, the RTL of release 1.6.3
+(1,995,802 cells, worst setup slack +143.6 ps, TNS 0, see Whole-design synthesis), all 417
+checks passed in 8 s.
