@@ -144,10 +144,9 @@ Results
 -------
 
 The figures below come from the report of ``make coverage`` in a run of ``.ci/run`` on a
-clean clone of release 1.6.2 (commit ``b23d9a4``), over the 15 unit testbenches and 109
+clean clone of release 1.6.3 (commit ``720efb7``), over the 15 unit testbenches and 110
 top-level tests, six of them on a chip of four blocks, with every block of those six counted.
-Every test passed but ``upset_servo`` and ``spy_write_at_start``, whose data count as for any
-other test.
+Every test passed but ``upset_servo``, whose data count as for any other test.
 
 .. list-table::
    :header-rows: 1
@@ -175,7 +174,7 @@ other test.
      - 100% (101/101)
      - 100% (118/118)
    * - ``rtl/monitor``
-     - 100% (127/127)
+     - 100% (129/129)
      - 99.5% (215/216)
    * - ``rtl/rx``
      - 100% (51/51)
@@ -199,7 +198,7 @@ other test.
      - 100% (11/11)
      - 100% (16/16)
    * - total
-     - 99.9% (861/862)
+     - 99.9% (863/864)
      - 99.6% (1,345/1,350)
 
 The line point and branch point of ``rtl/servo`` that were never hit are the default of the

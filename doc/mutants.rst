@@ -314,8 +314,8 @@ Results
 -------
 
 Every row below is from one run of ``make mutants`` (``dv/mutants/run.sh`` on the units of
-``dv/mutants/units.txt``) in ``.ci/run`` on a clean clone of release 1.6.2 at commit
-``b23d9a4``, with every core of an 8-core machine. It took 460 s, and the proof of mutant 79
+``dv/mutants/units.txt``) in ``.ci/run`` on a clean clone of release 1.6.3 at commit
+``720efb7``, with every core of an 8-core machine. It took 465 s, and the proof of mutant 79
 takes most of it. Lines are given as drawn, and most have moved since. Rows 3, 13, 16 and 26 of the first draw left the table because
 their lines were rewritten, and a second draw added rows 31 to 34. Rows 35 to 41 are the halo
 exchange's own draw, of which row 39 left with its line, rows 42 to 47 are the vertex time's
@@ -329,13 +329,9 @@ The classifier joined ``dv/mutants/units.txt`` with its first rows, and the serv
 its own. Release 1.3 had 48 rows, with 43 killed, 3 proved equivalent and 2 waived. Release
 1.4 had 54 rows, with 49 killed, and release 1.5 had 60, with 55 killed, 3
 proved equivalent and 2 waived, and release 1.6 had 66, of which the 6 servo rows were not
-counted because the servo testbench failed unchanged. Rows 88 to 90 came after that run. Each
-was run on its own with ``dv/mutants/run.sh <id>`` and one job, at the commit that drew them,
-and rows 86 and 87 were run again in the same way because their lines had moved (to lines 215
-and 431). All five were killed, in 13 s to 17 s of test time, with the monitor test passing
-unchanged in every run. Of the 73 rows now, 67 are killed, 5 are proved equivalent (46, 47, 49,
-75 and 79) and 1 is waived (28), which counts the CI run for rows up to 87 and those single
-runs for rows 88 to 90.
+counted because the servo testbench failed unchanged. Rows 86 and 87 moved to lines 215 and 431
+with the last spy repair and are still found there. Of the 73 rows now, 67 are killed, 5 are
+proved equivalent (46, 47, 49, 75 and 79) and 1 is waived (28).
 
 .. list-table::
    :header-rows: 1
