@@ -932,6 +932,11 @@ static int64_t synchronize(Model& m, PortsIn& in, uint32_t orbit_len = 32) {
   return m.last_launch() + 11 * int64_t(orbit_len);
 }
 
+// Steps the model with the same inputs until the given cycle
+static void run_to(Model& m, const PortsIn& in, int64_t cycle) {
+  while (m.cycle() < cycle) m.step(in, ApbOut{});
+}
+
 static void check_apb() {
   Model m = apb_model();
   ApbResult r = apb_access(m, true, addr::kIrqEn, 0x15);
@@ -1114,11 +1119,8 @@ static void check_spy_hold() {
     apb_access(m, true, addr::kSpyCtrl, 2);
     return x0;
   };
-  auto run_to = [&](Model& m, int64_t cycle) {
-    while (m.cycle() < cycle) m.step(in, ApbOut{});
-  };
   auto write_ending = [&](Model& m, int64_t cycle, uint32_t data) {
-    run_to(m, cycle - 2);
+    run_to(m, in, cycle - 2);
     const ApbResult r = apb_access(m, true, addr::kSpyCtrl, data);
     expect(m.cycle() == cycle, "SPY_CTRL write ends in cycle " + std::to_string(cycle));
     return r;
@@ -1135,7 +1137,7 @@ static void check_spy_hold() {
       const int64_t x0 = start(m);
       const int64_t end = x0 + 11 * 32 + offset;
       const bool asked = offset > 7 || data == 2;
-      run_to(m, end - 2);
+      run_to(m, in, end - 2);
       int wrong = 0;
       bool taken = false;
       for (int64_t cycle = end - 1; cycle <= x0 + kSpan + 8; ++cycle) {
@@ -1163,11 +1165,11 @@ static void check_spy_hold() {
              name + ": SPY_CTRL after the playback's end");
       expect((apb_access(m, false, addr::kErr, 0).rdata >> 5 & 1) == 1,
              name + ": ERR.5 after the playback's end");
-      run_to(m, x0 + 2 * kOrbit + 2);
+      run_to(m, in, x0 + 2 * kOrbit + 2);
       expect(m.spy_capturing() == capture && m.spy_playing() == replay,
              name + (capture ? ": capture" : replay ? ": second playback" : ": no run") +
                  " at the next crossing 0");
-      run_to(m, x0 + 2 * kOrbit + kSpan + 12);
+      run_to(m, in, x0 + 2 * kOrbit + kSpan + 12);
       expect(m.spy_lanes_held() == (replay || (data == 2 && offset == 7)),
              name + (replay ? ": held after the second playback"
                             : data == 2 && offset == 7 ? ": still held" : ": no hold later"));
@@ -1185,12 +1187,12 @@ static void check_spy_hold() {
     Model m = apb_model();
     const int64_t x0 = start(m, 33);
     write_ending(m, x0 + 11 * 32 + offset, 2);
-    run_to(m, x0 + 11 * 33 + 2);
+    run_to(m, in, x0 + 11 * 33 + 2);
     expect(m.spy_playing() == (offset == 11),
            name + (offset == 11 ? ": playback from that launch" : ": no playback there"));
-    run_to(m, x0 + 2 * 11 * 33 + 2);
+    run_to(m, in, x0 + 2 * 11 * 33 + 2);
     expect(!m.spy_playing() && !m.spy_capturing(), name + ": no run at the next crossing 0");
-    run_to(m, x0 + 11 * 33 + kSpan + 12);
+    run_to(m, in, x0 + 11 * 33 + kSpan + 12);
     expect(apb_access(m, false, addr::kSpyCtrl, 0).rdata == 0, name + ": PLAY clear at the end");
     expect(m.errors.empty(), name + ": no model complaint");
   }
@@ -1209,16 +1211,16 @@ static void check_spy_hold() {
     Model m = apb_model();
     const int64_t x0 = start(m);
     const int64_t x1 = x0 + 2 * kOrbit;
-    run_to(m, x1);
+    run_to(m, in, x1);
     expect(m.spy_lanes_held() && apb_access(m, false, addr::kSpyCtrl, 0).rdata == 0,
            name + ": lanes held and PLAY clear before the write");
     const ApbResult r = write_ending(m, x1 + c.end, c.data);
     expect(r.slverr == c.slverr, name + (c.slverr ? ": PSLVERR" : ": taken"));
-    run_to(m, x1 + c.end + 2);
+    run_to(m, in, x1 + c.end + 2);
     expect(m.spy_lanes_held() == c.slverr, name + (c.slverr ? ": hold kept" : ": hold ended"));
 
     const int64_t next = x1 + (c.end <= kOrbit - 40 ? kOrbit : c.end);
-    run_to(m, next + 2);
+    run_to(m, in, next + 2);
     const bool capture = c.data == 1 && !c.slverr, play = c.data == 2 && !c.slverr;
     expect(m.spy_capturing() == capture && m.spy_playing() == play,
            name + (capture ? ": capture" : play ? ": playback" : ": no run") +
@@ -1227,7 +1229,7 @@ static void check_spy_hold() {
            name + ": SPY_CTRL holds the written bit during the run");
 
     // A playback that ends with PLAY set holds the lanes again
-    run_to(m, next + kSpan + 12);
+    run_to(m, in, next + kSpan + 12);
     expect(m.spy_lanes_held() == (play || c.slverr),
            name + (play || c.slverr ? ": lanes held after it" : ": no hold after it"));
     expect(apb_access(m, false, addr::kSpyCtrl, 0).rdata == 0, name + ": SPY_CTRL clear after it");
@@ -1255,9 +1257,6 @@ static void check_spy_refusals() {
                         {kLast, true, true, 0},       {kLast, false, true, 1},
                         {kLast + 1, true, false, -1}, {kLast + 1, false, false, -1}};
   PortsIn in;
-  auto run_to = [&](Model& m, int64_t cycle) {
-    while (m.cycle() < cycle) m.step(in, ApbOut{});
-  };
   for (const uint32_t command : {1u, 2u}) {
     for (const Case& c : cases) {
       const std::string name = std::string(command == 1 ? "capture" : "playback") + ": spy " +
@@ -1266,7 +1265,7 @@ static void check_spy_refusals() {
       Model m = apb_model();
       const int64_t x0 = synchronize(m, in);
       apb_access(m, true, addr::kSpyCtrl, command);
-      run_to(m, x0 + c.first - 2);
+      run_to(m, in, x0 + c.first - 2);
       const uint32_t before = m.spy_data[index];
       const ApbResult r = apb_access(m, c.write, word, 0xA5000000u | command);
       expect(r.slverr == c.slverr, name + (c.slverr ? ": PSLVERR" : ": served"));
@@ -1300,7 +1299,7 @@ static void check_spy_refusals() {
     Model m = apb_model();
     const int64_t x0 = synchronize(m, in);
     apb_access(m, true, addr::kSpyCtrl, 1);
-    run_to(m, x0 + w.first - 2);
+    run_to(m, in, x0 + w.first - 2);
     PortsIn p = in;
     p.psel = true;
     p.pwrite = w.write;
@@ -1331,7 +1330,7 @@ static void check_err_meet() {
     const int64_t x0 = synchronize(m, in);
     apb_access(m, true, addr::kSpyCtrl, 1);
     apb_access(m, true, addr::kId, 0);
-    while (m.cycle() < x0 + end - 2) m.step(in, ApbOut{});
+    run_to(m, in, x0 + end - 2);
     apb_access(m, true, addr::kErr, 0x30);
     expect(m.cycle() == x0 + end, name + ": write ends in the intended cycle");
     const uint32_t err = apb_access(m, false, addr::kErr, 0).rdata;
@@ -1353,9 +1352,9 @@ static void check_release_pending() {
     Model m = apb_model();
     const int64_t x0 = synchronize(m, in);
     apb_access(m, true, addr::kMonCtrl, 1);
-    while (m.cycle() < x0 + release - 2) m.step(in, ApbOut{});
+    run_to(m, in, x0 + release - 2);
     apb_access(m, true, addr::kMonCtrl, 2);
-    while (m.cycle() < x0 + kHeld + 40) m.step(in, ApbOut{});
+    run_to(m, in, x0 + kHeld + 40);
     const bool held = release < kHeld;
     expect(m.snapshot_held() == held, name + (held ? ": snapshot held" : ": snapshot released"));
     expect(apb_access(m, false, addr::kSnapOrbit, 0).slverr == !held,
@@ -1372,7 +1371,7 @@ static void check_spy_record_waiting() {
   PortsIn in;
   const int64_t x0 = synchronize(m, in, 33);
   apb_access(m, true, addr::kSpyCtrl, 2);
-  while (m.cycle() < x0 + 100) m.step(in, ApbOut{});
+  run_to(m, in, x0 + 100);
   apb_access(m, true, addr::kSpyCtrl, 1);
 
   // Lane 0 carries the rest of a cut frame and its next header in capture word 5, lane 1 a

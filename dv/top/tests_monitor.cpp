@@ -987,6 +987,12 @@ class SpyTable {
     }
   }
 
+  // Start of the last requested run, or -1 while it has not started
+  int64_t last_start() {
+    place_runs();
+    return runs_.back().start;
+  }
+
   // Every read since the last call against the changes before it
   void check_reads(const std::string& name) {
     place_runs();
@@ -1162,8 +1168,7 @@ void test_spy_hold_release(Env& env) {
 
   // The last requested run, placed and started more than the given cycles ago
   auto past = [&](int64_t cycles) {
-    spy.place_runs();
-    const int64_t start = spy.runs().back().start;
+    const int64_t start = spy.last_start();
     return start >= 0 && env.cycle > start + cycles;
   };
   // A run of the given command, with one write of SPY_CTRL from a random cycle of it on, well
@@ -1292,8 +1297,7 @@ void test_spy_hold_edges(Env& env) {
   env.run(kOrbitCycles);
 
   auto past = [&](int64_t cycles) {
-    spy.place_runs();
-    const int64_t start = spy.runs().back().start;
+    const int64_t start = spy.last_start();
     return start >= 0 && env.cycle > start + cycles;
   };
   const auto any = [](const SpyTable::Read&) {};
@@ -1407,13 +1411,9 @@ void test_spy_capture_not_live(Env& env) {
   for (int lane = 0; lane < kLanes; ++lane) env.skew[lane] = lane % 9;
   env.lanes.quiet_idle = false;
 
-  auto start_of_last = [&] {
-    spy.place_runs();
-    return spy.runs().back().start;
-  };
   auto run_started = [&](const std::string& what) {
-    env.run_until([&] { return start_of_last() >= 0; }, 3 * 11 * 40, what);
-    return start_of_last();
+    env.run_until([&] { return spy.last_start() >= 0; }, 3 * 11 * 40, what);
+    return spy.last_start();
   };
   auto run_done = [&](const std::string& what) {
     env.run_until([&] { return env.apb_read(kSpyCtrl) == 0; }, 3 * 11 * 40, what);
