@@ -544,9 +544,10 @@ bool Model::decode(uint32_t paddr, bool write, uint32_t pwdata, uint32_t pstrb, 
   // The spy memory while STATUS.7 or STATUS.8 reads 1, and then what the spy refuses itself
   if (spy_memory && (spy_flag(capture_x0_, first - 1) || spy_flag(play_x0_, first - 1)))
     error = true;
-  if (spy_memory && !error && spy_start_waits(first, write)) {
+  const int start_waits = spy_memory && !error ? spy_start_waits(first, write) : 0;
+  if (start_waits) {
     error = true;
-    if (spy_waits) *spy_waits = spy_start_waits(first, write);
+    if (spy_waits) *spy_waits = start_waits;
   }
   if (!write && !error && lut_read_error(paddr)) {
     error = true;
