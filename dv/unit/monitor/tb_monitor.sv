@@ -788,6 +788,13 @@ module tb_monitor;
     join_none
   endtask
 
+  // The same from a cycle outside crossing 0, so that a run starts at the next crossing 0
+  task automatic spy_ctrl_write_away(input logic arm, input logic play);
+    @(negedge clk);
+    while (xing == 0) @(negedge clk);
+    spy_ctrl_write(arm, play);
+  endtask
+
   // Spy run, hold and lanes by the specification, checked in every cycle. A capture or a
   // playback takes SpyWords cycles from the crossing-0 launch that starts it. A playback that
   // PLAY still asks for in its last cycle leaves every lane idle until the next SPY_CTRL write,
@@ -905,9 +912,7 @@ module tb_monitor;
     bit health_taken;
 
     if (!armed) begin
-      @(negedge clk);
-      while (xing == 0) @(negedge clk);
-      spy_ctrl_write(1'b1, 1'b0);
+      spy_ctrl_write_away(1'b1, 1'b0);
     end
     do @(posedge clk); while (!(launch && launch_ctx.xing == '0));
     n_vtx = -1;
@@ -1112,9 +1117,7 @@ module tb_monitor;
 
     // Playback from the next crossing 0. PLAY stays high through the hold after it and through
     // the next crossing-0 launch, which must start nothing.
-    @(negedge clk);
-    while (xing == 0) @(negedge clk);
-    spy_ctrl_write(1'b0, 1'b1);
+    spy_ctrl_write_away(1'b0, 1'b1);
     spy_play_check();
     spy_hold_check(4 * CyclesPerCrossing);
     check_spy_sticky(spy_health.sticky, "saved sticky bits after the playback");
@@ -1212,9 +1215,7 @@ module tb_monitor;
 
   // A playback that ends in the hold, with PLAY then cleared as control clears it
   task automatic play_into_hold();
-    @(negedge clk);
-    while (xing == 0) @(negedge clk);
-    spy_ctrl_write(1'b0, 1'b1);
+    spy_ctrl_write_away(1'b0, 1'b1);
     spy_play_check();
     spy_hold_check(4);
     #1 spy_play = 1'b0;
@@ -1249,9 +1250,7 @@ module tb_monitor;
     while (!(launch && launch_ctx.xing == '0)) spy_hold_check(1);
     repeat (3 * CyclesPerCrossing) @(posedge clk);
     spy_capture(1'b1);
-    @(negedge clk);
-    while (xing == 0) @(negedge clk);
-    spy_ctrl_write(1'b0, 1'b1);
+    spy_ctrl_write_away(1'b0, 1'b1);
     spy_play_check();
     spy_release();
 
@@ -1347,9 +1346,7 @@ module tb_monitor;
 
     // ARM written during a playback, with PLAY 0, so no hold follows. The orbit restarts after
     // crossing 32, so the capture starts at a launch three cycles after the playback.
-    @(negedge clk);
-    while (xing == 0) @(negedge clk);
-    spy_ctrl_write(1'b0, 1'b1);
+    spy_ctrl_write_away(1'b0, 1'b1);
     fork
       begin
         spy_play_check(100, 1'b1, 1'b0);
@@ -1385,9 +1382,7 @@ module tb_monitor;
       spy_frames_readback(t0);
     end
 
-    @(negedge clk);
-    while (xing == 0) @(negedge clk);
-    spy_ctrl_write(1'b0, 1'b1);
+    spy_ctrl_write_away(1'b0, 1'b1);
     spy_play_check();
     spy_release();
     framed = 1'b0;
